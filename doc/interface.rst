@@ -1,0 +1,701 @@
+Interface
+=========
+
+Celestite-LDPC is one synchronous block. Every port is sampled on the rising edge of ``i_clk``,
+and ``i_rst_n`` is a synchronous active-low reset of the whole block. Firmware programs it through
+APB4, places descriptors in submission rings in buffer memory and reads completions from a
+completion ring, all reached through one AXI4 manager. Each NAND channel has a read-request port,
+a read-data stream and an encoded-data stream.
+
+Two builds exist. The build is chosen at compile time by the ``CEL_SMALL`` define (file lists
+``rtl/cel_large.f`` and ``rtl/cel_small.f``).
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - parameter
+     - large
+     - small
+   * - circulant size Z
+     - 256
+     - 128
+   * - tier-1 engines
+     - 4
+     - 1
+   * - channels ``NUM_CHANNELS``
+     - 4
+     - 2
+   * - AXI data width ``AXI_DATA_W``
+     - 256
+     - 128
+   * - frames per 4 KiB sector
+     - 1
+     - 2
+   * - hard-read frame slots
+     - 16
+     - 4
+   * - recovery frame slots
+     - 8
+     - 2
+   * - job slots
+     - 256
+     - 32
+
+Ports
+-----
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 425 MHz target
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero
+
+.. list-table:: APB4 completer
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+   * - ``i_paddr``
+     - in
+     - 16
+   * - ``i_pwdata``
+     - in
+     - 32
+   * - ``i_pstrb``
+     - in
+     - 4
+   * - ``i_pprot``
+     - in
+     - 3
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1 each
+   * - ``o_prdata``
+     - out
+     - 32
+
+Every transfer takes one wait state: ``o_pready`` is asserted in the second cycle of the access
+phase. ``i_pstrb`` must be all ones on writes, and a write with a partial strobe is refused with
+``o_pslverr``. ``i_pprot`` is ignored.
+
+.. list-table:: AXI4 manager
+   :header-rows: 1
+
+   * - channel
+     - signals
+   * - write address
+     - ``o_axi_awvalid``, ``i_axi_awready``, ``o_axi_awid[3:0]``, ``o_axi_awaddr[63:0]``,
+       ``o_axi_awlen[7:0]``, ``o_axi_awsize[2:0]``, ``o_axi_awburst[1:0]``, ``o_axi_awcache[3:0]``,
+       ``o_axi_awprot[2:0]``, ``o_axi_awlock``
+   * - write data
+     - ``o_axi_wvalid``, ``i_axi_wready``, ``o_axi_wdata[AXI_DATA_W-1:0]``,
+       ``o_axi_wstrb[AXI_DATA_W/8-1:0]``, ``o_axi_wlast``
+   * - write response
+     - ``i_axi_bvalid``, ``o_axi_bready``, ``i_axi_bid[3:0]``, ``i_axi_bresp[1:0]``
+   * - read address
+     - ``o_axi_arvalid``, ``i_axi_arready``, ``o_axi_arid[3:0]``, ``o_axi_araddr[63:0]``,
+       ``o_axi_arlen[7:0]``, ``o_axi_arsize[2:0]``, ``o_axi_arburst[1:0]``, ``o_axi_arcache[3:0]``,
+       ``o_axi_arprot[2:0]``, ``o_axi_arlock``
+   * - read data
+     - ``i_axi_rvalid``, ``o_axi_rready``, ``i_axi_rid[3:0]``, ``i_axi_rdata[AXI_DATA_W-1:0]``,
+       ``i_axi_rresp[1:0]``, ``i_axi_rlast``
+
+Bursts are INCR with full-width beats (``axsize`` = log2 of the bus width in bytes), at most 16
+beats, and never cross a 4 KiB boundary. ``axcache`` is 0011 (normal, bufferable), ``axprot`` is
+000 and ``axlock`` is 0. Write data is issued in address order and never ahead of its address by
+more than one burst. Reads may be outstanding on several IDs at once, and read data of different
+IDs may interleave at burst granularity. A response of SLVERR or DECERR on any beat fails the
+operation that caused it (see `Errors`_). An EXOKAY response is treated as OKAY.
+
+.. list-table:: Per-channel ports, each a packed array indexed by channel
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width per channel
+     - description
+   * - ``o_rreq_valid``, ``i_rreq_ready``
+     - out, in
+     - 1
+     - read-request handshake
+   * - ``o_rreq_id``
+     - out
+     - 8
+     - request id, echoed in ``i_rd_tid``
+   * - ``o_rreq_die``
+     - out
+     - 3
+     - die on the channel
+   * - ``o_rreq_page``
+     - out
+     - 32
+     - page address, ``cel_page_t``
+   * - ``o_rreq_offset``
+     - out
+     - 8
+     - signed read-level offset in steps
+   * - ``o_rreq_soft``
+     - out
+     - 2
+     - soft-read count 0 to 2
+   * - ``i_rd_tvalid``, ``o_rd_tready``
+     - in, out
+     - 1
+     - read-data stream handshake
+   * - ``i_rd_tdata``
+     - in
+     - 64
+     - read data, transmitted bit 64k+i in bit i of beat k
+   * - ``i_rd_tlast``
+     - in
+     - 1
+     - last beat of a plane
+   * - ``i_rd_tid``
+     - in
+     - 8
+     - request id of the plane
+   * - ``i_rd_tuser``
+     - in
+     - 3
+     - bits [1:0] plane index, bit 2 read error
+   * - ``o_wr_tvalid``, ``i_wr_tready``
+     - out, in
+     - 1
+     - encoded-data stream handshake
+   * - ``o_wr_tdata``
+     - out
+     - 64
+     - codeword, transmitted bit 64k+i in bit i of beat k
+   * - ``o_wr_tkeep``
+     - out
+     - 8
+     - byte enables, all ones except on the last beat
+   * - ``o_wr_tlast``
+     - out
+     - 1
+     - last beat of a codeword
+   * - ``o_wr_tuser``
+     - out
+     - 35
+     - bits [31:0] page, bits [34:32] die, constant over the packet
+
+The page address (``cel_page_t``) is ``block`` in bits [15:0], ``wordline`` in [25:16],
+``page_type`` in [27:26] (0 lower, 1 middle, 2 upper), ``unit`` in [30:28] (codeword position in
+the physical page) and ``frame`` in bit 31. Firmware leaves ``frame`` at zero in descriptors. The
+small build sets it to 1 for the second frame of a sector.
+
+A plane is the sequence of beats from the first beat after a ``TLAST`` (or after reset) to the next
+``TLAST``. Each plane carries ``n_tx`` bits, packed as on the encoded-data stream. A request with
+soft-read count s returns 1 + s planes in order, with plane indices 0 to s. The channel sequencer
+returns the planes of its requests in request order.
+
+The encoded-data stream carries one codeword per packet. Once a packet has started it is never cut
+short, because AXI4-Stream does not allow a valid beat to be withdrawn.
+
+Reset
+-----
+
+While ``i_rst_n`` is low the block accepts no transfer on any port. ``o_pready``, ``o_axi_awvalid``,
+``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_rready``, ``o_axi_bready``, ``o_rreq_valid``,
+``o_rd_tready``, ``o_wr_tvalid`` and ``o_irq`` are low. Every register returns to its reset value,
+every ring is disabled, every code is disabled with an in-use count of zero, and every job is
+forgotten without a completion. Contents of the code table entries, of the LLR and retry tables and
+of the frame buffer are not reset, and firmware must rewrite them before use. The channel
+sequencers and the buffer-memory interconnect share this reset, so nothing issued before the
+reset is answered after it. The block accepts an APB access, and starts fetching a ring enabled by
+firmware, from the first cycle after ``i_rst_n`` rises.
+
+Register map
+------------
+
+Registers are 32 bits wide. RW registers read back what was written, masked to their fields. A
+write to a read-only register, an access to an unmapped address and the other cases named below
+end with ``o_pslverr`` asserted and change nothing. Reads of write-only registers return zero.
+Reserved bits read as zero.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43454C31
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [3:0] log2 Z, [7:4] tier-1 engines, [11:8] channels, [15:12] log2 AXI bytes,
+       [19:16] frames per sector, [23:20] log2 job slots
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] host ring enable, [1] GC ring enable, [2] completion ring enable
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] host ring halted, [1] GC ring halted, [2] completion ring halted, [3] idle,
+       [24:16] jobs active
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] completion posted, [1] host ring fatal, [2] GC ring fatal, [3] completion ring fatal,
+       [4] code refused, [5] ECC corrected, [6] ECC uncorrectable, [7] miscorrection detected
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x018
+     - ``ABORT_TAG``
+     - WO
+     - 
+     - [15:0] tag; aborts every job in flight with this tag
+   * - 0x01C
+     - ``ABORT_CHAN``
+     - WO
+     - 
+     - [NUM_CHANNELS-1:0] aborts every job in flight on the channels set
+   * - 0x020
+     - ``FLUSH``
+     - WO
+     - 
+     - [0] write 1 to abort every job in flight
+   * - 0x024
+     - ``CHAN_RESET``
+     - WO
+     - 
+     - [NUM_CHANNELS-1:0] empties the read side of the channel ports set
+   * - 0x028
+     - ``TIMEOUT_PRESCALE``
+     - RW
+     - 0x1000
+     - [15:0] clock cycles per timeout tick, minus one
+   * - 0x02C
+     - ``TIMEOUT_HOST``
+     - RW
+     - 0
+     - [15:0] host job timeout in ticks, 0 disables
+   * - 0x030
+     - ``TIMEOUT_GC``
+     - RW
+     - 0
+     - [15:0] GC job timeout in ticks, 0 disables
+   * - 0x034
+     - ``GC_GUARD``
+     - RW
+     - 8
+     - [7:0] host descriptors fetched in a row while GC work waits before one GC descriptor is
+       taken; 0 gives strict alternation
+   * - 0x038
+     - ``CHAN_CREDITS``
+     - RW
+     - 32
+     - [5:0] read requests outstanding per channel, 1 to 63
+
+``STATUS.idle`` is set when no job is active and no AXI transaction is outstanding.
+
+.. list-table:: Ring registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x100, 0x104
+     - ``HSQ_BASE_LO``, ``HSQ_BASE_HI``
+     - RW
+     - 0
+     - host submission ring base; bits [5:0] of LO are zero
+   * - 0x108
+     - ``HSQ_SIZE``
+     - RW
+     - 2
+     - [3:0] log2 of the entry count, 2 to 12
+   * - 0x10C
+     - ``HSQ_TAIL``
+     - RW
+     - 0
+     - [11:0] producer index, written by firmware (doorbell)
+   * - 0x110
+     - ``HSQ_HEAD``
+     - RO
+     - 0
+     - [11:0] consumer index, advanced by the block as descriptors are fetched
+   * - 0x120 to 0x130
+     - ``GSQ_*``
+     - 
+     - 
+     - GC submission ring, same layout as 0x100 to 0x110
+   * - 0x140, 0x144
+     - ``CQ_BASE_LO``, ``CQ_BASE_HI``
+     - RW
+     - 0
+     - completion ring base; bits [3:0] of LO are zero
+   * - 0x148
+     - ``CQ_SIZE``
+     - RW
+     - 2
+     - [3:0] log2 of the entry count, 2 to 12
+   * - 0x14C
+     - ``CQ_HEAD``
+     - RW
+     - 0
+     - [11:0] consumer index, written by firmware
+   * - 0x150
+     - ``CQ_TAIL``
+     - RO
+     - 0
+     - [11:0] producer index, advanced by the block as completions are written
+
+A write to a base or size register of an enabled ring, a size outside 2 to 12, or an index at or
+above the ring size ends with ``o_pslverr``. Clearing a ring's enable bit stops new fetches (or
+new completion writes) after the transactions already issued. Setting it again resumes at the
+current indices and clears the ring's halted bit.
+
+.. list-table:: Decode and recovery registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x200
+     - ``T1_CTRL``
+     - RW
+     - 0x0000_0214
+     - [2:0] k, 1 to 4; [5:4] β select, β = 2^-(1+field); [10:8] NDS scale select
+   * - 0x204
+     - ``T1_ITER_CAP``
+     - RW
+     - 16
+     - [7:0] tier-1 pass limit, 1 to 255
+   * - 0x208
+     - ``T1_SEED``
+     - RW
+     - 0x1
+     - [31:0] seed of the tier-1 threshold generators
+   * - 0x20C
+     - ``T2_CTRL``
+     - RW
+     - 0x0000_0014
+     - [7:0] tier-2 iteration limit; [9:8] relaxed m, 1 to 3; [15:12] normalization
+   * - 0x210
+     - ``ERASED_THRESHOLD``
+     - RW
+     - 0
+     - [15:0] ones count per frame at or above which a read is judged erased, 0 disables
+   * - 0x214
+     - ``SKIP_THRESHOLD``
+     - RW
+     - 0
+     - [15:0] syndrome weight at or above which a first read goes to tier 2, 0 disables
+   * - 0x218
+     - ``LADDER``
+     - RW
+     - 0x0000_2404
+     - [3:0] retries R, 0 to 15; [5:4] soft-read count 1 or 2; [11:8] recovery jobs in flight,
+       1 to the recovery slot count; [15:12] per-channel share of recovery slots
+   * - 0x21C
+     - ``TRACKER``
+     - RW
+     - 0x0000_0100
+     - [15:0] disparity threshold; [16] tracker enable
+   * - 0x400 + 4·(8·ch + die)
+     - ``LLR_TABLE``
+     - RW
+     - none
+     - eight 4-bit LLRs, entry i in bits [4i+3:4i], indexed by the read bits of the planes
+   * - 0x500 + 4·i, i = 0 to 15
+     - ``RETRY_TABLE``
+     - RW
+     - none
+     - [7:0] signed offset of retry i, in steps
+   * - 0x600 + 4·(8·ch + die)
+     - ``RL_OFFSET``
+     - RW
+     - 0
+     - [7:0] signed tracked read-level offset of the die
+
+Code table
+----------
+
+Eight codes are resident. Each has a dimension register, a control register and a window of 704
+entries, one circulant each.
+
+.. list-table:: Code registers, code c = 0 to 7
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x1000 + 0x20·c
+     - ``CODE_DIMS``
+     - RW
+     - 0
+     - [4:0] mb, [15:8] nb, [25:16] circulant count
+   * - 0x1004 + 0x20·c
+     - ``CODE_CTRL``
+     - RW
+     - 0
+     - write: [0] enable. Read: [0] enabled, [1] loading, [2] refused, [7:4] refusal reason,
+       [15:8] version, [24:16] in-use count
+   * - 0x8000 + 0x1000·c + 4·e, e = 0 to 703
+     - ``CODE_ENTRY``
+     - RW
+     - none
+     - [7:0] shift, [15:8] block column, [19:16] block row
+
+Entries are listed column-major: column ascending, and row ascending inside a column. Firmware
+writes the dimensions and the entries while the code is disabled, then writes 1 to
+``CODE_CTRL.enable``. The block then reads the entries in order, checks them and broadcasts them
+to the private copy of every reader (encoder, precheck, output checker, each tier-1 engine and the
+tier-2 engine), one entry per cycle. ``CODE_CTRL.loading`` is set meanwhile. The code becomes
+enabled only when every reader has acknowledged the complete broadcast, so a job on the code can
+never use a partly written copy. ``version`` then increments. When a check fails, the code stays
+disabled, ``refused`` is set with its reason, and ``IRQ_STATUS.code refused`` is raised.
+
+.. list-table:: Refusal reasons
+   :header-rows: 1
+
+   * - reason
+     - condition
+   * - 1
+     - mb outside 8 to 16
+   * - 2
+     - nb above 160, or kb = nb − mb below 1
+   * - 3
+     - circulant count above 704
+   * - 4
+     - an entry out of order or out of range (row ≥ mb, column ≥ nb, a repeated row in a column)
+   * - 5
+     - the parity columns kb to nb − 1 do not have the dual-diagonal structure of the codec chapter
+   * - 6
+     - an information column with fewer than 3 or more than 5 circulants
+
+Writing 0 to ``CODE_CTRL.enable`` disables the code: later descriptors on it complete
+``BAD_CODE``, and jobs already accepted run on with their copies. The in-use count is the number
+of accepted jobs on the code that have not completed. A write to ``CODE_DIMS`` or ``CODE_ENTRY``
+while the code is enabled, loading or in use, a write of 1 to ``enable`` while loading, and an
+entry index at or above 704 end with ``o_pslverr`` and change nothing. Reads of ``CODE_ENTRY``
+are always allowed. Jobs on other codes are never disturbed by a code's rewrite or enable.
+
+Rings
+-----
+
+Each ring is an array of ``2^SIZE`` entries at its base address. A ring is empty when head equals
+tail and full when tail + 1 equals head modulo the size, so one entry is always left unused.
+
+Firmware fills submission entries and then writes the tail index. The block fetches descriptors
+in ring order, advances the head and takes each as a job. Host descriptors are preferred. When
+both rings have work, at most ``GC_GUARD`` host descriptors are taken in a row before one GC
+descriptor.
+
+The block writes a completion entry at the completion tail and advances the tail. It never writes
+into a full completion ring, and it waits until firmware advances ``CQ_HEAD``. The phase bit of
+each entry is 1 on the first pass through the ring after reset and inverts on every wrap, so
+firmware finds new entries without reading ``CQ_TAIL``. Completions are written in the order in
+which jobs complete, which is not the submission order. ``IRQ_STATUS.completion posted`` is set
+after each completion write has been acknowledged.
+
+.. list-table:: Submission descriptor, 64 bytes, little-endian
+   :header-rows: 1
+
+   * - byte
+     - field
+     - description
+   * - 0
+     - ``opcode``
+     - 1 write, 2 read
+   * - 1
+     - ``code_id``
+     - code 0 to 7
+   * - 2
+     - ``channel``
+     - channel, below ``NUM_CHANNELS``
+   * - 3
+     - ``die``
+     - die, 0 to 7
+   * - 4 to 5
+     - ``tag``
+     - echoed in the completion
+   * - 6
+     - ``meta_len``
+     - metadata bytes per sector, 0 to 64, a multiple of 8
+   * - 7
+     - ``flags``
+     - reserved, zero
+   * - 8 to 11
+     - ``page``
+     - ``cel_page_t``, ``frame`` zero
+   * - 12 to 15
+     - reserved
+     - 
+   * - 16 to 23
+     - ``data_addr``
+     - 4 KiB of sector data, 32-byte aligned
+   * - 24 to 31
+     - ``meta_addr``
+     - metadata, 32-byte aligned, ignored when ``meta_len`` is 0
+   * - 32 to 39
+     - ``soft_addr``
+     - reads only: where the soft data of an uncorrectable sector is written, 32-byte aligned
+   * - 40 to 63
+     - reserved
+     - 
+
+A descriptor with an unknown opcode, a channel or die out of range, a ``meta_len`` above 64 or not
+a multiple of 8, a misaligned address, or a payload that does not fit the code
+(8·(data + metadata + 4) bytes above kb·Z per frame) completes ``BAD_DESCRIPTOR``. A descriptor
+whose code is not enabled completes ``BAD_CODE``. Neither makes any data access. Tags are chosen by
+firmware and should be unique among jobs in flight, because ``ABORT_TAG`` aborts every job in
+flight that carries the tag.
+
+.. list-table:: Completion entry, 16 bytes, little-endian
+   :header-rows: 1
+
+   * - byte
+     - field
+     - description
+   * - 0 to 1
+     - ``tag``
+     - descriptor tag
+   * - 2
+     - ``status``
+     - see below
+   * - 3
+     - ``flags``
+     - [0] phase, [1] poison, [2] miscorrection detected, [3] refresh hint, [4] GC ring
+   * - 4
+     - ``rung``
+     - last ladder rung used (reads), 0 for writes
+   * - 5
+     - ``iterations``
+     - passes of the last decode, 0 for writes
+   * - 6 to 7
+     - ``corrected``
+     - corrected bits, total
+   * - 8 to 9
+     - ``corrected_0to1``
+     - bits read as 0 and corrected to 1
+   * - 10 to 11
+     - ``corrected_1to0``
+     - bits read as 1 and corrected to 0
+   * - 12 to 15
+     - reserved
+     - zero
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - value
+     - name
+     - meaning
+   * - 0
+     - ``OK``
+     - write: codeword fully sent on the channel. Read: data and metadata written with zero
+       syndrome, passing CRC and OKAY responses
+   * - 1
+     - ``ERASED``
+     - read of an erased page, no data written
+   * - 2
+     - ``UNCORRECTABLE``
+     - ladder exhausted, soft data written, poison set
+   * - 3
+     - ``BAD_DESCRIPTOR``
+     - descriptor refused, no data access
+   * - 4
+     - ``BAD_CODE``
+     - code not enabled, no data access
+   * - 5
+     - ``BUS_ERROR``
+     - AXI error on a payload read or a data write
+   * - 6
+     - ``TIMEOUT``
+     - job timeout
+   * - 7
+     - ``ABORTED``
+     - ``ABORT_TAG``, ``ABORT_CHAN`` or ``FLUSH``
+   * - 8
+     - ``ECC_ERROR``
+     - two uncorrectable frame-buffer errors on one rung
+
+Write jobs
+----------
+
+A write job reads the sector data and metadata, adds the CRC, scrambles the payload and encodes it
+as described in the codec chapter. The codeword is held in the channel's output buffer until it is
+complete and error-free, and only then is it sent on the encoded-data stream with the die and page
+in ``TUSER``. The job completes ``OK`` after the last beat has been accepted. If any payload read
+returns an error, no beat of the codeword is sent and the job completes ``BUS_ERROR``. The small
+build sends two packets for a sector, frame 0 first.
+
+Errors, aborts and timeouts
+---------------------------
+
+A job's timeout counts ticks from the cycle its descriptor is accepted. An abort, a flush or a
+timeout ends a job only at a point where no unit holds it any more and every AXI transaction it
+issued has responded. The completion is then written with ``ABORTED`` or ``TIMEOUT``. This keeps a
+late write from landing in a buffer that firmware has already reused. For a write job the point is
+reached before the first beat of its codeword is presented on the channel, and the codeword is then
+never sent. Once the first beat has been presented the job can no longer be aborted or time out: it
+completes ``OK`` after the last beat. An abort or timeout that meets a job whose completion is
+already queued has no effect. A job completes exactly once.
+
+An AXI error on a descriptor fetch halts that ring and raises its fatal bit. An AXI error on a
+completion write halts the completion ring and raises its fatal bit, and the entry is written
+again when firmware re-enables the ring.
+
+Ordering
+--------
+
+.. list-table:: Requests that meet on one resource
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - APB write to a code's entries while a job on another code is in flight
+     - accepted; the other code is untouched
+   * - APB write to an entry or the dimensions of an enabled, loading or in-use code
+     - ``o_pslverr``, nothing changes
+   * - doorbell for a job on a code that is still loading
+     - the job completes ``BAD_CODE``; a code counts as enabled only after its broadcast
+   * - two jobs on one channel
+     - codewords leave in the order the encoder finishes them, which is the order the jobs were
+       accepted
+   * - completion of a job and its abort in the same cycle
+     - the completion stands, the abort has no effect
+   * - ``ABORT_TAG`` and ``FLUSH`` written back to back
+     - each job is aborted at most once and completes once
+   * - firmware advancing ``CQ_HEAD`` while the ring is full
+     - the block resumes writing one cycle after the register write
