@@ -1,0 +1,60 @@
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+VFLAGS_SIM := --binary --timing --assert -Wno-fatal -O2 -j 2 -CFLAGS "-O1"
+
+export TMPDIR := /tmp
+
+.PHONY: all ci lint elab test mutants mutants-draw synth t1-explore clean
+all: lint elab test
+
+# test fragments append their target names to UNIT_TESTS, TB_TESTS and MODEL_TESTS
+UNIT_TESTS :=
+TB_TESTS :=
+MODEL_TESTS :=
+-include $(sort $(wildcard dv/unit/*/test.mk))
+-include dv/tb/tb.mk
+-include dv/model/model.mk
+
+ci: lint elab test mutants
+
+# lint
+LINT_BUILDS := large small
+lint: $(addprefix lint-,$(LINT_BUILDS))
+
+lint-%: rtl/cel_%.f
+	$(VERILATOR) --lint-only -Wall --top-module cel_top rtl/lint.vlt -f $<
+	slang --quiet -Weverything -f $< --top cel_top
+
+# elaboration: no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(LINT_BUILDS))
+
+elab-%: rtl/cel_%.f
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --ignore-assertions -f $< --top cel_top; \
+	  hierarchy -check -top cel_top; proc; flatten; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert -mapped -allow-tbuf"
+
+# tests: every listed target runs; known failures are reported but do not fail the run
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt \
+	  $(MODEL_TESTS) $(UNIT_TESTS) $(TB_TESTS)
+
+# deliberate test bugs, applied to copies
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) dv/mutants/mutants.tsv
+
+mutants-draw:
+	$(PYTHON) dv/mutants/draw_mutants.py dv/mutants/mutants.tsv
+
+synth:
+	$(MAKE) -C syn synth
+
+t1-explore:
+	$(PYTHON) dv/model/t1_explore.py
+
+clean:
+	rm -rf $(BUILD)

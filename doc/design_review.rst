@@ -1,0 +1,131 @@
+Design review
+=============
+
+The plan was reviewed twice before RTL, by reviewers who saw only the requirements and the plan
+and worked concrete cases through it. Each row gives the failing case, its severity, the fix now
+in the design, and the test or run that covers it. A row whose test does not exist yet says so.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 4 36 8 26 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - With one block column per word in the tier-1 channel and decision memories, an eight-slot
+       cycle that starts up to five columns stalls, and a pass takes about 140 cycles instead of 55.
+     - high
+     - Channel and decision memories are banked eight ways by block column.
+     - Not yet run: tier-1 cycles-per-pass measurement and the 600-cycle target run.
+   * - 2
+     - A single-ported code table cannot feed the precheck and checker at one column per cycle,
+       and alternating codes force serial cache reloads in every engine.
+     - high
+     - Each reader keeps a private copy of all resident codes in its own packing, filled by a
+       broadcast on enable.
+     - Encoder part: ``tb-write-all`` alternates codes job by job and ``tb-enc-throughput``
+       measures one column per cycle. Precheck and checker: not yet built.
+   * - 3
+     - Holding a frame slot from request to data through a 50 µs sensing time limits the block to
+       about 1.2 GB/s.
+     - high
+     - Hard-read slots are bound on the first beat and freed by the engine load; 256 job slots and
+       per-channel credits cover the sensing time.
+     - Not yet run: read throughput run with a 50 µs sensing time.
+   * - 4
+     - Jobs waiting for recovery kept their slots, so a weak die filled every slot and stopped
+       first reads on all channels.
+     - high
+     - Separate recovery slots; a waiting job holds only its ladder state.
+     - Not yet written: weak-die test (recovery sequencer not built).
+   * - 5
+     - A channel that stops returning data could neither time its jobs out nor keep them off
+       the other channels.
+     - high
+     - Timeouts and aborts end jobs without the data, drop entries own reserved slots,
+       per-channel credits and shares, and a channel-reset register.
+     - Write side: ``tb-abort`` (timeouts of queued jobs). Dead-channel read test: not yet written.
+   * - 6
+     - After a reset in mid-traffic, planes of old requests were matched by order to new ones.
+     - high
+     - Request ids echoed in ``TID``, mismatched planes dropped, shared reset of the sequencers.
+     - Write side: ``tb-reset``. Channel-port id rules: ``unit-chan``. Read-side reset test: not
+       yet written.
+   * - 7
+     - A limit of 640 circulants and 80 per row refused legal weight-5 codes.
+     - medium
+     - 704 circulants per code, any number per row, larger codes refused at enable.
+     - ``tb-write-all`` encodes the generated weight-5 code; decode not yet run.
+   * - 8
+     - The relaxed tier-2 update on 6-bit values moves down but not up by small steps, biasing
+       relaxed mode toward one.
+     - medium
+     - R is kept with three fraction bits and rounded to nearest, ties away from zero.
+     - Not yet written: tier-2 mirrored-input test.
+   * - 9
+     - On pages read at an even number of levels, uniform drift moves the disparities in opposite
+       directions, so a per-page-type tracker never moves.
+     - medium
+     - One offset per die, updated only from odd-level page types with their polarity.
+     - Not yet run: tracker target run.
+   * - 10
+     - Retry offsets taken from the live tracker value could repeat one level and skip another
+       when the tracker moved mid-ladder.
+     - medium
+     - The die offset is latched at rung 0.
+     - Not yet written: ladder test with the tracker moving mid-ladder.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 4 36 8 26 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 11
+     - An abort or timeout posted while the output checker still had writes pending let those
+       writes land in a buffer that firmware had already reused for a new write job, whose
+       codeword then carried the mixed data with a valid CRC.
+     - high
+     - A job ends only when no unit holds it and all its AXI transactions have responded. A write
+       job whose codeword has started on the channel completes ``OK``.
+     - Write side: ``tb-abort`` and ``unit-job``. Read side: not yet written.
+   * - 12
+     - A job submitted right after enabling a code could be encoded while the broadcast was
+       still filling the encoder's copy, giving parity for a mix of old and new shifts.
+     - high
+     - A code counts as enabled only after every reader has acknowledged its full broadcast.
+     - ``tb-code-enable-race`` and ``unit-regs``.
+   * - 13
+     - In the small build, two sectors whose four frames all failed rung 0 deadlocked: each
+       sector's first frame held a recovery slot until the sector completed, and the second
+       frames waited for a slot forever.
+     - high
+     - A frame's recovery slot is freed when its own ladder has ended and its writes are
+       answered.
+     - Not yet written: small-build recovery test (recovery sequencer not built).
+   * - 14
+     - After a channel reset, stale planes of the old requests each failed one new request, so the
+       channel stayed out of step; keeping the head instead let one lost plane block it.
+     - high
+     - Request ids are per-channel sequence numbers kept across channel reset. Older planes are
+       dropped, a newer plane fails the requests it skipped.
+     - ``unit-chan``. Top-level read test: not yet written.
+   * - 15
+     - Reads of erased pages, nearly all ones, moved the die's tracked offset step by step away
+       from the right level.
+     - medium
+     - The tracker is updated after the precheck verdict and ignores erased reads and read errors.
+     - Not yet written (tracker not built).
+   * - 16
+     - First reads skipped to tier 2 kept their hard-read slots while tier 2 fell behind, filling
+       every slot and stalling all channels.
+     - high
+     - A register bounds the hard-read slots waiting for tier 2; past it, the slot is freed and the
+       job re-reads the page into a recovery slot.
+     - Not yet written (precheck and tier 2 not built).

@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Run make test targets in parallel and summarize them.
+
+A target passes when make exits 0 and its log holds a line starting with "PASS:" and none
+starting with "FAIL:". Targets named in the known-failures file still run; their failures are
+reported but do not make the run fail.
+"""
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        for line in open(path):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def run(target, log_dir):
+    log = os.path.join(log_dir, target + ".log")
+    start = time.time()
+    with open(log, "w") as out:
+        rc = subprocess.call(["make", "--no-print-directory", target], stdout=out,
+                             stderr=subprocess.STDOUT)
+    text = open(log, errors="replace").read().splitlines()
+    passed = rc == 0 and any(l.startswith("PASS:") for l in text) and \
+        not any(l.startswith("FAIL:") for l in text)
+    reason = ""
+    if not passed:
+        fails = [l for l in text if l.startswith("FAIL:")]
+        reason = fails[0] if fails else "exit %d, no PASS line" % rc if rc == 0 else "exit %d" % rc
+    return target, passed, reason, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", type=int, default=os.cpu_count())
+    parser.add_argument("--known")
+    parser.add_argument("--log-dir", default="build/logs")
+    parser.add_argument("targets", nargs="*")
+    args = parser.parse_args()
+    if not args.targets:
+        print("FAIL: no test targets")
+        print("tests: 0 passed, 1 failed")
+        return 1
+    os.makedirs(args.log_dir, exist_ok=True)
+    known = read_known(args.known)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
+        for target, passed, reason, secs, log in pool.map(lambda t: run(t, args.log_dir),
+                                                          args.targets):
+            results.append((target, passed, reason))
+            tag = "PASS" if passed else ("KNOWN" if target in known else "FAIL")
+            print("%s: %s (%.0f s)%s" % (tag, target, secs, "" if passed else " " + reason),
+                  flush=True)
+            if not passed:
+                sys.stdout.write("".join(open(log, errors="replace").readlines()[-20:]))
+    failed = [t for t, p, _ in results if not p]
+    unexpected = [t for t in failed if t not in known]
+    for t, p, _ in results:
+        if p and t in known:
+            print("note: %s passes but is listed as a known failure" % t)
+    if failed and not unexpected:
+        print("known failures, listed in %s: %s" % (args.known, " ".join(failed)))
+    print("tests: %d passed, %d failed" % (len(results) - len(failed), len(failed)))
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
