@@ -421,9 +421,10 @@ current indices and clears the ring's halted bit.
    * - 0x218
      - ``LADDER``
      - RW
-     - 0x0000_2404
+     - 0x0002_2424
      - [3:0] retries R, 0 to 15; [5:4] soft-read count 1 or 2; [11:8] recovery jobs in flight,
-       1 to the recovery slot count; [15:12] per-channel share of recovery slots
+       1 to the recovery slot count; [15:12] per-channel share of recovery slots; [19:16] hard-read
+       slots that may wait for tier 2 at once
    * - 0x21C
      - ``TRACKER``
      - RW
@@ -659,6 +660,68 @@ complete and error-free, and only then is it sent on the encoded-data stream wit
 in ``TUSER``. The job completes ``OK`` after the last beat has been accepted. If any payload read
 returns an error, no beat of the codeword is sent and the job completes ``BUS_ERROR``. The small
 build sends two packets for a sector, frame 0 first.
+
+Read jobs
+---------
+
+A read job reads one page through the ladder of rungs below and writes the corrected sector data
+and metadata to ``data_addr`` and ``meta_addr``. In the small build each of the two frames climbs
+the ladder on its own, and the sector completes once, after both frames, with the worse outcome
+(``OK`` < ``ERASED`` < ``UNCORRECTABLE`` < ``ECC_ERROR`` < ``BUS_ERROR``).
+
+.. list-table:: Ladder
+   :header-rows: 1
+
+   * - rung
+     - read request
+     - decoder
+   * - 0
+     - hard read at the die's ``RL_OFFSET``, latched as the job's base
+     - tier 1, or tier 2 on a syndrome-weight skip
+   * - 1 to R
+     - hard read at base + ``RETRY_TABLE[rung − 1]``
+     - tier 1, or tier 2 on skip
+   * - R + 1
+     - soft read (``LADDER`` soft count) at the offset of the hard rung with the lowest syndrome
+       weight
+     - tier 2
+   * - R + 2
+     - none
+     - tier 2 relaxed
+   * - end
+     - none
+     - 4-bit LLRs written to ``soft_addr``, ``UNCORRECTABLE`` with poison
+
+A rung succeeds only when the output checker finds a zero syndrome over the whole codeword and a
+passing CRC, no uncorrectable buffer error touched the frame and every data write was answered
+OKAY. A decode that converges but fails the re-check or the CRC sets the completion's
+miscorrection flag and the ladder goes on. Data writes of a failed rung are never reported as a
+success, and the rung that succeeds writes the data again in full.
+
+The precheck judges each hard read before decoding. A ones count at or above
+``ERASED_THRESHOLD`` completes the job ``ERASED`` with no data write. A zero syndrome sends the
+read to the output checker without decoding. A syndrome weight at or above ``SKIP_THRESHOLD``
+sends it to tier 2. At most ``LADDER[19:16]`` hard-read slots may wait for tier 2 at once; a
+further skipped read frees its hard-read slot at once, and the job is queued for a recovery slot
+and reads the page again there, so healthy reads never wait behind tier 2.
+
+Read requests carry a request id that is a per-channel sequence number, incremented for every
+request and cleared only by the block reset. The channel port matches each plane with its
+outstanding requests by ``TID``: a plane of the oldest request is taken; a plane older than the
+oldest request is dropped without effect; a plane of a newer outstanding request fails the
+requests before it as read errors and is taken; a plane of no outstanding request is dropped.
+A plane with the read-error bit, a wrong plane index or a wrong length fails its rung. At most
+``CHAN_CREDITS`` requests are outstanding per channel. ``CHAN_RESET`` retires every outstanding
+request of the channel as a read error and lets the port accept new requests at once, and it does
+not touch the encoded-data stream.
+
+A frame that fails rung 0 takes a recovery slot, or waits for one in the recovery queue holding no
+buffer, and keeps it through its later rungs. The slot is freed when that frame's own ladder has
+ended and its writes have been answered, without waiting for the other frame of a small-build
+sector, so the frames of two sectors can never hold each other's slots.
+
+The read-level tracker is updated from hard reads after their precheck verdict. Reads judged
+erased and reads with a read error never update it.
 
 Errors, aborts and timeouts
 ---------------------------
