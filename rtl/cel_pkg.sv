@@ -375,4 +375,104 @@ package cel_pkg;
     logic [15:0]       corrected_1to0;
   } cel_t1_result_t;
 
+  // read path
+  localparam int unsigned FB_BANKS = 8;
+  localparam int unsigned FB_PLANE_WORDS = PAYLOAD_MAX_COLS + MB_MAX;
+  localparam int unsigned FB_WORD_W = $clog2(FB_PLANE_WORDS + 1);
+  localparam int unsigned FB_PLANES = HARD_SLOTS + 3 * RECOVERY_SLOTS;
+  localparam int unsigned FB_HARD_SLOT_W = $clog2(HARD_SLOTS);
+  localparam int unsigned FB_RECOVERY_SLOT_W = (RECOVERY_SLOTS > 1) ? $clog2(RECOVERY_SLOTS) : 1;
+  localparam int unsigned FB_SLOT_W =
+      (FB_HARD_SLOT_W > FB_RECOVERY_SLOT_W) ? FB_HARD_SLOT_W : FB_RECOVERY_SLOT_W;
+  localparam int unsigned FB_LLR_W = 4;
+  localparam int unsigned FB_STREAM_PC = 0;
+  localparam int unsigned FB_STREAM_CHECK = 1;
+  localparam int unsigned FB_STREAM_SOFT = 2;
+  localparam int unsigned FB_STREAM_T1 = 3;
+  localparam int unsigned FB_STREAMS = FB_STREAM_T1 + NUM_T1;
+  localparam int unsigned PC_ONES_W = 16;
+  localparam int unsigned PC_WEIGHT_W = $clog2(MB_MAX * Z + 1);
+
+  // plane destination, carried by the channel port from the request to every word and done
+  typedef struct packed {
+    logic                          recovery;
+    logic [FB_RECOVERY_SLOT_W-1:0] slot;
+  } cel_fb_target_t;
+
+  typedef struct packed {
+    logic                 recovery;
+    logic [FB_SLOT_W-1:0] index;
+  } cel_fb_slot_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]         slot;
+    logic [FB_HARD_SLOT_W-1:0] hard_slot;
+  } cel_fb_bind_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [PLANE_W-1:0] plane;
+    cel_plane_status_e  status;
+    logic               held;
+    cel_fb_slot_t       buffer;
+  } cel_fb_done_t;
+
+  typedef struct packed {
+    cel_fb_slot_t       buffer;
+    logic [PLANE_W-1:0] plane;
+    logic [15:0]        payload_bits;
+    logic [COL_W-1:0]   kb;
+    logic [MB_W-1:0]    mb;
+    logic               free_at_end;
+  } cel_fb_rd_req_t;
+
+  typedef struct packed {
+    logic [COL_W-1:0] col;
+    logic             last;
+    logic             ecc_fail;
+    logic [Z-1:0]     data;
+  } cel_fb_word_t;
+
+  typedef struct packed {
+    cel_fb_slot_t      buffer;
+    logic [1:0]        planes;
+    logic [15:0]       payload_bits;
+    logic [COL_W-1:0]  kb;
+    logic [MB_W-1:0]   mb;
+    logic [CHAN_W-1:0] channel;
+    logic [DIE_W-1:0]  die;
+    logic              free_at_end;
+  } cel_fb_soft_req_t;
+
+  typedef struct packed {
+    logic [COL_W-1:0]           col;
+    logic                       last;
+    logic                       ecc_fail;
+    logic [Z-1:0][FB_LLR_W-1:0] llr;
+  } cel_fb_llr_word_t;
+
+  typedef enum logic [1:0] {
+    PC_DECODE = 2'd0,
+    PC_BYPASS = 2'd1,
+    PC_SKIP   = 2'd2,
+    PC_ERASED = 2'd3
+  } cel_pc_verdict_e;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [CODE_W-1:0]  code;
+    cel_fb_slot_t       buffer;
+    logic [PLANE_W-1:0] plane;
+    logic [15:0]        payload_bits;
+  } cel_pc_job_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]      slot;
+    cel_fb_slot_t           buffer;
+    cel_pc_verdict_e        verdict;
+    logic                   ecc_fail;
+    logic [PC_ONES_W-1:0]   ones;
+    logic [PC_WEIGHT_W-1:0] weight;
+  } cel_pc_result_t;
+
 endpackage

@@ -1,0 +1,883 @@
+// the reference model computes in 32-bit integers
+/* verilator lint_off WIDTHEXPAND */
+module tb_chan_port
+  import cel_pkg::*;
+;
+
+`ifdef CEL_SMALL
+  localparam string TEST_NAME = "chan_port_small";
+`else
+  localparam string TEST_NAME = "chan_port_large";
+`endif
+
+  localparam int unsigned COL_DWORDS = Z / 32;
+  localparam int unsigned META_LENGTHS = 9;
+
+  // ports
+  logic                              i_clk = 1'b0;
+  logic                              i_rst_n = 1'b0;
+  logic                              chan_reset;
+  logic            [            5:0] credits;
+  logic                              req_valid;
+  logic                              req_ready;
+  cel_chan_req_t                     req;
+  cel_fb_target_t                    req_target;
+  logic                              rreq_valid;
+  logic                              rreq_ready;
+  logic            [   REQ_ID_W-1:0] rreq_id;
+  logic            [      DIE_W-1:0] rreq_die;
+  logic            [           31:0] rreq_page;
+  logic            [   OFFSET_W-1:0] rreq_offset;
+  logic            [     SOFT_W-1:0] rreq_soft;
+  logic                              rd_tvalid;
+  logic                              rd_tready;
+  logic            [CHAN_DATA_W-1:0] rd_tdata;
+  logic                              rd_tlast;
+  logic            [   REQ_ID_W-1:0] rd_tid;
+  logic            [  RD_USER_W-1:0] rd_tuser;
+  logic                              fb_valid;
+  logic                              fb_ready;
+  cel_plane_word_t                   fb;
+  cel_fb_target_t                    fb_target;
+  logic                              done_valid;
+  logic                              done_ready;
+  cel_plane_done_t                   done;
+  cel_fb_target_t                    done_target;
+  logic                              drop;
+  logic            [     SLOT_W-1:0] drop_slot;
+  logic                              release_valid;
+  logic            [     SLOT_W-1:0] release_slot;
+  logic                              cw_valid;
+  logic                              cw_ready;
+  cel_cw_beat_t                      cw;
+  logic                              wr_tvalid;
+  logic                              wr_tready;
+  logic            [CHAN_DATA_W-1:0] wr_tdata;
+  logic            [CHAN_KEEP_W-1:0] wr_tkeep;
+  logic                              wr_tlast;
+  logic            [  WR_USER_W-1:0] wr_tuser;
+
+  always #5 i_clk = ~i_clk;
+
+  cel_chan_port dut (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_chan_reset       (chan_reset),
+      .i_credits          (credits),
+      .i_req_valid        (req_valid),
+      .o_req_ready        (req_ready),
+      .i_req              (req),
+      .i_req_target       (req_target),
+      .o_rreq_valid       (rreq_valid),
+      .i_rreq_ready       (rreq_ready),
+      .o_rreq_id          (rreq_id),
+      .o_rreq_die         (rreq_die),
+      .o_rreq_page        (rreq_page),
+      .o_rreq_offset      (rreq_offset),
+      .o_rreq_soft        (rreq_soft),
+      .i_rd_tvalid        (rd_tvalid),
+      .o_rd_tready        (rd_tready),
+      .i_rd_tdata         (rd_tdata),
+      .i_rd_tlast         (rd_tlast),
+      .i_rd_tid           (rd_tid),
+      .i_rd_tuser         (rd_tuser),
+      .o_fb_valid         (fb_valid),
+      .i_fb_ready         (fb_ready),
+      .o_fb               (fb),
+      .o_fb_target        (fb_target),
+      .o_plane_done_valid (done_valid),
+      .i_plane_done_ready (done_ready),
+      .o_plane_done       (done),
+      .o_plane_done_target(done_target),
+      .i_drop             (drop),
+      .i_drop_slot        (drop_slot),
+      .o_drop_release     (release_valid),
+      .o_drop_release_slot(release_slot),
+      .i_cw_valid         (cw_valid),
+      .o_cw_ready         (cw_ready),
+      .i_cw               (cw),
+      .o_wr_tvalid        (wr_tvalid),
+      .i_wr_tready        (wr_tready),
+      .o_wr_tdata         (wr_tdata),
+      .o_wr_tkeep         (wr_tkeep),
+      .o_wr_tlast         (wr_tlast),
+      .o_wr_tuser         (wr_tuser)
+  );
+
+  // random numbers
+  int unsigned rng = 32'hC4A7_0001;
+
+  function automatic int unsigned next_rand();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (next_rand() % 100) < percent;
+  endfunction
+
+  // knobs, changed by the test phases
+  int unsigned fb_ready_pct = 100;
+  int unsigned done_ready_pct = 100;
+  int unsigned rreq_ready_pct = 100;
+  int unsigned tvalid_pct = 100;
+  int unsigned wr_ready_pct = 100;
+  int unsigned fault_pct = 0;
+  int unsigned drop_pct = 0;  // per 10,000 cycles
+  int unsigned reset_pct = 0;
+  int unsigned stale_pct = 0;
+  bit          hold_planes = 1'b0;
+  bit          force_reset = 1'b0;
+  bit          requests_on = 1'b0;
+  int          errors = 0;
+
+  task automatic fail(string message);
+    if (errors < 10) $display("%0t: %s", $time, message);
+    errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // reference model of the port, driven only by what is seen at its ports
+
+  typedef enum int {
+    EV_WORD,
+    EV_DONE,
+    EV_RELEASE
+  } event_kind_e;
+
+  typedef struct {
+    event_kind_e       kind;
+    int unsigned       slot;
+    cel_fb_target_t    target;
+    int unsigned       plane;
+    cel_plane_status_e status;
+    int unsigned       col;
+    bit                last;
+    logic [Z-1:0]      data;
+  } event_t;
+
+  typedef struct {
+    int unsigned    id;
+    int unsigned    slot;
+    cel_fb_target_t target;
+    int unsigned    planes;
+    int unsigned    next_plane;
+    int unsigned    payload_bits;
+    int unsigned    kb;
+    int unsigned    mb;
+    bit             drop;
+  } entry_t;
+
+  event_t      expected         [$];
+  int unsigned flush_marker = 0;
+  event_t      observed         [$];
+  entry_t      outstanding      [$];
+  entry_t      pending;
+  bit          pending_valid;
+  int unsigned next_id;
+
+  // plane in transfer
+  typedef enum int {
+    PL_NONE,
+    PL_LIVE,
+    PL_ABSORB
+  } plane_mode_e;
+
+  plane_mode_e        plane_mode;
+  int unsigned        plane_beats;
+  bit                 plane_read_err;
+  logic        [31:0] plane_dwords          [           $];
+
+  // statistics
+  int                 count_status          [           4];
+  int                 count_words = 0;
+  int                 count_release = 0;
+  int                 count_orphan = 0;
+  int                 count_skip_newer = 0;
+  int                 count_resets = 0;
+  int                 count_resets_mid = 0;
+  int                 count_drops = 0;
+  int                 count_drop_at_end = 0;
+  int                 meta_seen             [META_LENGTHS];
+
+  function automatic int unsigned total_dwords(entry_t e);
+    return e.payload_bits / 32 + e.mb * COL_DWORDS;
+  endfunction
+
+  // column words completed by the first `delivered` dwords, in stream order
+  int unsigned words_emitted;
+
+  task automatic emit_words(entry_t e, int unsigned delivered);
+    int unsigned pd;
+    int unsigned pc;
+    pd = e.payload_bits / 32;
+    pc = (pd + COL_DWORDS - 1) / COL_DWORDS;
+    for (int unsigned c = words_emitted; c < pc + e.mb; c++) begin
+      int unsigned first;
+      int unsigned stop;
+      event_t ev;
+      if (c < pc) begin
+        first = c * COL_DWORDS;
+        stop  = (first + COL_DWORDS < pd) ? first + COL_DWORDS : pd;
+      end else begin
+        first = pd + (c - pc) * COL_DWORDS;
+        stop  = first + COL_DWORDS;
+      end
+      if (stop > delivered) break;
+      ev = '{
+          kind: EV_WORD,
+          slot: e.slot,
+          target: e.target,
+          plane: e.next_plane,
+          status: PLANE_OK,
+          col: (c < pc) ? c : e.kb + (c - pc),
+          last: (c == pc + e.mb - 1),
+          data: '0
+      };
+      for (int unsigned d = first; d < stop; d++) ev.data[(d-first)*32+:32] = plane_dwords[d];
+      expected.push_back(ev);
+      count_words++;
+      words_emitted++;
+    end
+  endtask
+
+  task automatic report_plane(inout entry_t e, input cel_plane_status_e status);
+    expected.push_back('{kind: EV_DONE, slot: e.slot, target: e.target, plane: e.next_plane,
+                       status: status, col: 0, last: 0, data: '0});
+    count_status[status]++;
+    e.next_plane++;
+  endtask
+
+  task automatic retire_head();
+    entry_t e;
+    e = outstanding.pop_front();
+    if (e.drop) begin
+      expected.push_back('{kind: EV_RELEASE, slot: e.slot, target: e.target, plane: 0,
+                         status: PLANE_OK, col: 0, last: 0, data: '0});
+      count_release++;
+    end else begin
+      while (e.next_plane < e.planes) report_plane(e, PLANE_SKIPPED);
+    end
+  endtask
+
+  // first beat of a plane: find its entry by id
+  task automatic start_plane(int unsigned tid);
+    int unsigned distance;
+    int match;
+    plane_mode = PL_ABSORB;
+    plane_beats = 0;
+    plane_read_err = 1'b0;
+    plane_dwords.delete();
+    words_emitted = 0;
+    if (outstanding.size() == 0) begin
+      count_orphan++;
+      return;
+    end
+    distance = (tid - outstanding[0].id) % 256;
+    match = -1;
+    if (distance < 128) begin
+      foreach (outstanding[i]) if (outstanding[i].id == tid) match = i;
+    end
+    if (match < 0) begin
+      count_orphan++;
+      return;
+    end
+    if (match > 0) count_skip_newer++;
+    for (int i = 0; i < match; i++) retire_head();
+    plane_mode = outstanding[0].drop ? PL_ABSORB : PL_LIVE;
+  endtask
+
+  task automatic end_live_plane(bit tlast);
+    entry_t e;
+    int unsigned td;
+    int unsigned expected_beats;
+    cel_plane_status_e status;
+    e = outstanding[0];
+    td = total_dwords(e);
+    expected_beats = (td + 1) / 2;
+    emit_words(e, plane_dwords.size());
+    if (!tlast) return;
+    status = plane_read_err ? PLANE_READ_ERR :
+        ((plane_beats != expected_beats) ? PLANE_LEN_ERR : PLANE_OK);
+    report_plane(e, status);
+    outstanding[0] = e;
+    if (e.next_plane == e.planes) retire_head();
+  endtask
+
+  task automatic model_beat();
+    cel_rd_user_t user;
+    bit first;
+    first = (plane_mode == PL_NONE);
+    if (first) begin
+      start_plane(rd_tid);
+      // a drop entry counts its planes too
+      if (plane_mode == PL_ABSORB && outstanding.size() != 0 && outstanding[0].id == rd_tid &&
+          outstanding[0].drop) begin
+        plane_mode  = PL_ABSORB;
+        plane_beats = 1000000;
+      end
+    end
+    user = cel_rd_user_t'(rd_tuser);
+    if (plane_mode == PL_LIVE) begin
+      int unsigned td;
+      td = total_dwords(outstanding[0]);
+      if (user.read_error || user.plane != PLANE_W'(outstanding[0].next_plane)) begin
+        plane_read_err = 1'b1;
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (plane_dwords.size() < td) plane_dwords.push_back(rd_tdata[32*h+:32]);
+      end
+      plane_beats++;
+      emit_words(outstanding[0], plane_dwords.size());
+      if (rd_tlast) begin
+        end_live_plane(1'b1);
+        plane_mode = PL_NONE;
+      end
+    end else begin
+      if (rd_tlast) begin
+        // end of a plane of a drop entry
+        if (plane_beats == 1000000 && outstanding.size() != 0 && outstanding[0].drop) begin
+          outstanding[0].next_plane++;
+          if (outstanding[0].next_plane == outstanding[0].planes) retire_head();
+        end
+        plane_mode = PL_NONE;
+      end
+    end
+  endtask
+
+  function automatic int unsigned waiting_skips();
+    if (!rd_tvalid || plane_mode != PL_NONE || outstanding.size() == 0) return 0;
+    foreach (outstanding[i]) if (outstanding[i].id == rd_tid && i > 0) return i;
+    return 0;
+  endfunction
+
+  task automatic model_chan_reset();
+    count_resets++;
+    count_resets_mid += (plane_mode != PL_NONE);
+    if (plane_mode == PL_LIVE) begin
+      end_live_plane(1'b0);
+    end
+    if (plane_mode != PL_NONE) begin
+      plane_mode  = PL_ABSORB;
+      plane_beats = 0;
+    end
+    while (outstanding.size() != 0) retire_head();
+    flush_marker = expected.size();
+  endtask
+
+  task automatic model_block_reset();
+    expected.delete();
+    observed.delete();
+    outstanding.delete();
+    flush_marker = 0;
+    pending_valid = 1'b0;
+    next_id = 0;
+    plane_mode = PL_NONE;
+  endtask
+
+  // requests handed to the port, in order, with their geometry for the sequencer model
+  typedef struct {
+    cel_chan_req_t  req;
+    cel_fb_target_t target;
+  } submitted_t;
+
+  submitted_t submitted[$];
+
+  // sequencer's view: requests it accepted, in order
+  typedef struct {
+    int unsigned id;
+    int unsigned planes;
+    int unsigned td;
+    int unsigned time_accepted;
+  } seq_req_t;
+
+  seq_req_t seq_queue[$];
+  int unsigned cycle = 0;
+
+  always @(posedge i_clk) begin
+    cycle++;
+    if (!i_rst_n) begin
+      model_block_reset();
+      submitted.delete();
+      seq_queue.delete();
+      // nothing is accepted in reset
+      if (req_ready || rd_tready || cw_ready || rreq_valid || wr_tvalid || fb_valid ||
+          done_valid || release_valid) begin
+        fail("port active in reset");
+      end
+    end else begin
+      // output side
+      if (fb_valid && fb_ready) begin
+        observed.push_back('{kind: EV_WORD, slot: fb.slot, target: fb_target, plane: fb.plane,
+                           status: PLANE_OK, col: fb.col, last: fb.last, data: fb.data});
+      end
+      if (done_valid && done_ready) begin
+        observed.push_back('{kind: EV_DONE, slot: done.slot, target: done_target,
+                           plane: done.plane, status: done.status, col: 0, last: 0, data: '0});
+      end
+      if (release_valid) begin
+        observed.push_back('{kind: EV_RELEASE, slot: release_slot, target: '0, plane: 0,
+                           status: PLANE_OK, col: 0, last: 0, data: '0});
+      end
+
+      // issue of the pending request
+      if (rreq_valid && rreq_ready) begin
+        if (!pending_valid) begin
+          fail("request issued that was never taken");
+        end else begin
+          submitted_t s;
+          s = submitted.pop_front();
+          if (rreq_id != REQ_ID_W'(next_id) || rreq_die != s.req.die ||
+              rreq_page != s.req.page || rreq_offset != s.req.offset ||
+              rreq_soft != s.req.soft_count) begin
+            fail($sformatf("request fields, id %0d expected %0d", rreq_id, next_id));
+          end
+          pending.id = next_id % 256;
+          outstanding.push_back(pending);
+          seq_queue.push_back('{next_id % 256, pending.planes, total_dwords(pending), cycle});
+          next_id++;
+          pending_valid = 1'b0;
+        end
+      end
+
+      // drop marking
+      if (drop) begin
+        count_drops++;
+        foreach (outstanding[i]) if (outstanding[i].slot == drop_slot) outstanding[i].drop = 1'b1;
+        if (pending_valid && pending.slot == drop_slot) pending.drop = 1'b1;
+      end
+
+      // a request taken by the port
+      if (req_valid && req_ready) begin
+        if (pending_valid) fail("request taken while one is pending");
+        // the port may already have skipped entries ahead of a plane that waits on the stream
+        if (outstanding.size() - waiting_skips() >= credits) begin
+          fail($sformatf(
+               "request taken beyond the credits: %0d outstanding, %0d credits",
+               outstanding.size(),
+               credits
+               ));
+        end
+        pending = '{
+            id: 0,
+            slot: req.slot,
+            target: req_target,
+            planes: req.soft_count + 1,
+            next_plane: 0,
+            payload_bits: req.payload_bits,
+            kb: req.kb,
+            mb: req.mb,
+            drop: 0
+        };
+        pending_valid = 1'b1;
+      end
+
+      // read stream
+      if (drop && rd_tvalid && rd_tready && rd_tlast && plane_mode == PL_LIVE &&
+          outstanding[0].slot == drop_slot) begin
+        count_drop_at_end++;
+      end
+      if (rd_tvalid && rd_tready) model_beat();
+      if (chan_reset) model_chan_reset();
+
+      // compare in order
+      while (expected.size() != 0 && observed.size() != 0) begin
+        event_t e;
+        event_t o;
+        e = expected.pop_front();
+        o = observed.pop_front();
+        if (flush_marker != 0) flush_marker--;
+        if (e.kind != o.kind || e.slot != o.slot ||
+            (e.kind != EV_RELEASE && (e.target != o.target || e.plane != o.plane)) ||
+            (e.kind == EV_DONE && e.status != o.status) ||
+            (e.kind == EV_WORD && (e.col != o.col || e.last != o.last || e.data !== o.data))) begin
+          fail($sformatf(
+               "event kind %0d/%0d slot %0d/%0d plane %0d/%0d status %0d/%0d col %0d/%0d",
+               e.kind,
+               o.kind,
+               e.slot,
+               o.slot,
+               e.plane,
+               o.plane,
+               e.status,
+               o.status,
+               e.col,
+               o.col
+               ));
+        end
+      end
+      if (observed.size() > 8 + 3 * waiting_skips()) begin
+        fail($sformatf(
+             "output without a reason: kind %0d slot %0d plane %0d status %0d, state %0d",
+             observed[0].kind,
+             observed[0].slot,
+             observed[0].plane,
+             observed[0].status,
+             dut.rd_state_r
+             ));
+        observed.delete();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // request driver
+
+  int unsigned slot_in_use[JOB_SLOTS];
+
+  task automatic drive_request();
+    cel_chan_req_t r;
+    int unsigned   meta;
+    int unsigned   payload;
+    int unsigned   pc;
+    r = cel_chan_req_t'({next_rand(), next_rand(), next_rand(), next_rand()});
+    meta = next_rand() % META_LENGTHS;
+    payload = 8 * (FRAME_DATA_BYTES + meta * 8 / FRAMES_PER_SECTOR + CRC_BYTES);
+    pc = (payload + Z - 1) / Z;
+    r.payload_bits = 16'(payload);
+    r.mb = MB_W'(MB_MIN + next_rand() % (MB_MAX - MB_MIN + 1));
+    r.kb = COL_W'(pc + next_rand() % 3);
+    r.soft_count = SOFT_W'(next_rand() % 3);
+    r.slot = SLOT_W'(next_rand() % JOB_SLOTS);
+    req = r;
+    req_target = cel_fb_target_t'(next_rand());
+    req_valid = 1'b1;
+    do @(posedge i_clk); while (!(req_ready && i_rst_n));
+    meta_seen[meta]++;
+    submitted.push_back('{r, req_target});
+    #1;
+    req_valid = 1'b0;
+    req = cel_chan_req_t'({next_rand(), next_rand(), next_rand(), next_rand()});
+  endtask
+
+  initial begin
+    req_valid = 1'b0;
+    req = '0;
+    req_target = '0;
+    forever begin
+      @(negedge i_clk);
+      if (requests_on && i_rst_n && seq_queue.size() < 24 && chance(30)) drive_request();
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // channel sequencer model: planes in request order, with faults
+
+  task automatic send_beat(logic [63:0] data, bit last, int unsigned tid, cel_rd_user_t user);
+    while (!chance(
+        tvalid_pct
+    )) begin
+      rd_tvalid = 1'b0;
+      @(negedge i_clk);
+    end
+    rd_tvalid = 1'b1;
+    rd_tdata = data;
+    rd_tlast = last;
+    rd_tid = REQ_ID_W'(tid);
+    rd_tuser = RD_USER_W'(user);
+    do @(posedge i_clk); while (!rd_tready);
+    #1;
+    rd_tvalid = 1'b0;
+    rd_tdata = {next_rand(), next_rand()};
+    rd_tid = REQ_ID_W'(next_rand());
+  endtask
+
+  task automatic send_plane(int unsigned tid, int unsigned plane, int unsigned td, int fault);
+    int unsigned beats;
+    int unsigned error_beat;
+    beats = (td + 1) / 2;
+    error_beat = next_rand() % beats;
+    // fault 1 read error, 2 wrong plane index, 3 short, 4 long
+    if (fault == 3) beats = 1 + next_rand() % (beats - 1);
+    if (fault == 4) beats = beats + 1 + next_rand() % 3;
+    for (int unsigned b = 0; b < beats; b++) begin
+      cel_rd_user_t user;
+      user.plane = PLANE_W'(plane);
+      user.read_error = (fault == 1) && (b == error_beat);
+      if (fault == 2 && (b == error_beat || b == 0)) user.plane = PLANE_W'(plane + 1);
+      send_beat({next_rand(), next_rand()}, b == beats - 1, tid, user);
+    end
+  endtask
+
+  int unsigned last_sent_id = 0;
+
+  initial begin
+    rd_tvalid = 1'b0;
+    rd_tdata = '0;
+    rd_tlast = 1'b0;
+    rd_tid = '0;
+    rd_tuser = '0;
+    forever begin
+      @(negedge i_clk);
+      if (i_rst_n && !hold_planes && seq_queue.size() != 0 &&
+          cycle - seq_queue[0].time_accepted > 20) begin
+        seq_req_t s;
+        s = seq_queue.pop_front();
+        // stray planes: an old id or one that matches nothing
+        if (chance(stale_pct)) send_plane(s.id - 1 - next_rand() % 4, 0, 64, 0);
+        if (chance(stale_pct)) send_plane(s.id + 64 + next_rand() % 60, 0, 64, 0);
+        // the id of the next request, sent only while no request can be issued
+        if (chance(stale_pct) && !requests_on && !pending_valid) send_plane(next_id, 0, 64, 0);
+        // a request whose planes never come
+        if (chance(fault_pct / 2)) continue;
+        for (int unsigned p = 0; p < s.planes; p++) begin
+          int fault;
+          fault = chance(fault_pct) ? 1 + int'(next_rand() % 4) : 0;
+          send_plane(s.id, p, s.td, fault);
+        end
+        last_sent_id = s.id;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // sequencer ready, frame buffer ready, drops and channel resets
+
+  always @(negedge i_clk) begin
+    fb_ready   <= chance(fb_ready_pct);
+    done_ready <= chance(done_ready_pct);
+    wr_tready  <= chance(wr_ready_pct);
+  end
+
+  // A drop or a channel reset is given only between planes with the stream idle, or inside a
+  // plane, and never while an earlier channel reset is still being reported, so that the
+  // reference model needs no knowledge of the port's internal timing.
+  bit mid_plane;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mid_plane <= 1'b0;
+    end else if (rd_tvalid && rd_tready) begin
+      mid_plane <= !rd_tlast;
+    end
+  end
+
+  always @(negedge i_clk) begin
+    bit quiet;
+    drop = 1'b0;
+    chan_reset = 1'b0;
+    rreq_ready = chance(rreq_ready_pct);
+    quiet = i_rst_n && (!rd_tvalid || mid_plane) && (flush_marker == 0);
+    if (quiet && drop_pct != 0 && rd_tvalid && rd_tlast && outstanding.size() != 0 && chance(
+            10
+        )) begin
+      // the job of the plane that ends in this cycle
+      drop = 1'b1;
+      drop_slot = SLOT_W'(outstanding[0].slot);
+    end else if (quiet && drop_pct != 0 && pending_valid && chance(2)) begin
+      // a request taken but not issued yet
+      drop = 1'b1;
+      drop_slot = SLOT_W'(pending.slot);
+    end else if (quiet && (next_rand() % 10000) < drop_pct && outstanding.size() != 0) begin
+      drop = 1'b1;
+      drop_slot = SLOT_W'(outstanding[next_rand()%outstanding.size()].slot);
+    end else if (quiet && ((next_rand() % 10000) < reset_pct || force_reset ||
+                           (reset_pct != 0 && rreq_valid && rreq_ready && chance(
+            5
+        )))) begin
+      chan_reset  = 1'b1;
+      force_reset = 1'b0;
+      // the sequencer forgets its queue, or keeps it and sends stale planes
+      if (chance(50)) seq_queue.delete();
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // encoded-data side: a pass-through in order, whatever the read side does
+
+  cel_cw_beat_t cw_sent        [$];
+  int           cw_checked = 0;
+
+  initial begin
+    cw_valid = 1'b0;
+    cw = '0;
+    forever begin
+      @(negedge i_clk);
+      if (i_rst_n && chance(60)) begin
+        cw_valid = 1'b1;
+        cw = cel_cw_beat_t'({next_rand(), next_rand(), next_rand(), next_rand()});
+        do @(posedge i_clk); while (!(cw_ready && i_rst_n));
+        cw_sent.push_back(cw);
+        #1;
+        cw_valid = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cw_sent.delete();
+    end else if (wr_tvalid && wr_tready) begin
+      if (cw_sent.size() == 0) begin
+        fail("encoded beat without input");
+      end else begin
+        cel_cw_beat_t c;
+        c = cw_sent.pop_front();
+        if (wr_tdata != c.data || wr_tkeep != c.keep || wr_tlast != c.last ||
+            wr_tuser != WR_USER_W'(c.user)) begin
+          fail("encoded beat differs");
+        end
+        cw_checked++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // phases
+
+  task automatic drain(int unsigned limit);
+    int unsigned waited;
+    int unsigned idle;
+    waited = 0;
+    idle = 0;
+    requests_on = 1'b0;
+    while ((seq_queue.size() != 0 || outstanding.size() != 0 || pending_valid ||
+            expected.size() != 0 || rd_tvalid || submitted.size() != 0) && waited < limit) begin
+      @(posedge i_clk);
+      waited++;
+      // requests whose planes never come are cleared by a channel reset
+      idle = (seq_queue.size() == 0 && !rd_tvalid) ? idle + 1 : 0;
+      if (idle == 2000) force_reset = 1'b1;
+    end
+    if (waited >= limit) begin
+      fail($sformatf(
+           "drain timeout: seq %0d outstanding %0d expected %0d",
+           seq_queue.size(),
+           outstanding.size(),
+           expected.size()
+           ));
+    end
+    repeat (10) @(posedge i_clk);
+  endtask
+
+  // with the planes held, exactly the credit count is issued; an entry left behind shows here
+  task automatic credit_probe(int unsigned limit);
+    logic [5:0] saved;
+    int unsigned saved_resets;
+    saved = credits;
+    saved_resets = reset_pct;
+    reset_pct = 0;
+    credits = 6'(limit);
+    hold_planes = 1'b1;
+    requests_on = 1'b1;
+    repeat (1500) @(posedge i_clk);
+    if (outstanding.size() != limit) begin
+      fail($sformatf("%0d requests outstanding with %0d credits", outstanding.size(), limit));
+    end
+    hold_planes = 1'b0;
+    drain(400000);
+    credits   = saved;
+    reset_pct = saved_resets;
+  endtask
+
+  task automatic run_phase(string name, int unsigned cycles);
+    $display("%0t: phase %s", $time, name);
+    requests_on = 1'b1;
+    repeat (cycles) @(posedge i_clk);
+    drain(400000);
+    credit_probe(1 + next_rand() % 6);
+  endtask
+
+  initial begin
+    int total_words;
+    drop = 1'b0;
+    drop_slot = '0;
+    chan_reset = 1'b0;
+    credits = 6'd32;
+    rreq_ready = 1'b0;
+    fb_ready = 1'b0;
+    done_ready = 1'b0;
+    wr_tready = 1'b0;
+    model_block_reset();
+    foreach (meta_seen[i]) meta_seen[i] = 0;
+    foreach (count_status[i]) count_status[i] = 0;
+    repeat (4) @(posedge i_clk);
+    #1;
+    i_rst_n = 1'b1;
+
+    // clean planes, no backpressure
+    run_phase("clean", 30000);
+
+    // backpressure on every side
+    fb_ready_pct = 70;
+    done_ready_pct = 60;
+    rreq_ready_pct = 40;
+    tvalid_pct = 70;
+    wr_ready_pct = 50;
+    run_phase("backpressure", 30000);
+
+    // faults and stray planes
+    fault_pct = 30;
+    stale_pct = 20;
+    run_phase("faults", 40000);
+
+    // drops
+    drop_pct = 20;
+    run_phase("drops", 40000);
+
+    // channel resets under traffic
+    reset_pct = 3;
+    run_phase("channel reset", 60000);
+    reset_pct = 0;
+    drop_pct  = 0;
+
+    credits   = 6'd63;
+    run_phase("credits 63", 20000);
+
+    // block reset under traffic, then a request in the first cycle after it
+    requests_on = 1'b1;
+    fault_pct   = 10;
+    repeat (5000) @(posedge i_clk);
+    requests_on = 1'b0;
+    @(negedge i_clk);
+    i_rst_n = 1'b0;
+    req_valid = 1'b1;
+    req = '0;
+    req.payload_bits = 16'(8 * (FRAME_DATA_BYTES + CRC_BYTES));
+    req.mb = MB_W'(MB_MIN);
+    req.kb = COL_W'((8 * (FRAME_DATA_BYTES + CRC_BYTES) + Z - 1) / Z);
+    req.slot = SLOT_W'(5);
+    req_target = '0;
+    repeat (3) @(posedge i_clk);
+    #1;
+    i_rst_n = 1'b1;
+    @(posedge i_clk);
+    if (!req_ready) fail("request not taken in the first cycle after reset");
+    submitted.push_back('{req, req_target});
+    meta_seen[0]++;
+    #1;
+    req_valid = 1'b0;
+    run_phase("after block reset", 20000);
+
+    repeat (20) @(posedge i_clk);
+    total_words = count_words;
+    $display("words %0d, done ok %0d read %0d len %0d skipped %0d, releases %0d, orphans %0d",
+             total_words, count_status[PLANE_OK], count_status[PLANE_READ_ERR],
+             count_status[PLANE_LEN_ERR], count_status[PLANE_SKIPPED], count_release, count_orphan);
+    $display("newer-id skips %0d, channel resets %0d (%0d mid-plane), drops %0d, encoded beats %0d",
+             count_skip_newer, count_resets, count_resets_mid, count_drops, cw_checked);
+    $display("drops at the end of a plane of the job %0d", count_drop_at_end);
+    foreach (meta_seen[i]) if (meta_seen[i] == 0) fail($sformatf("meta length %0d unused", 8 * i));
+    foreach (count_status[i]) if (count_status[i] < 3) fail($sformatf("status %0d rare", i));
+    if (count_release < 3 || count_orphan < 3 || count_skip_newer < 3 || count_resets_mid < 3 ||
+        count_drop_at_end < 1 ||
+        cw_checked < 1000) begin
+      fail("a case was not reached");
+    end
+    if (errors != 0) begin
+      $display("FAIL: %s: %0d errors", TEST_NAME, errors);
+      $fatal(1);
+    end
+    $display("PASS: %s", TEST_NAME);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL: %s: simulation timeout", TEST_NAME);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+CHAN_UNIT_SRC := rtl/cel_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
+  $(wildcard rtl/chan/*.sv)
+CHAN_UNIT_TESTS := unit-chan-port-large unit-chan-port-small
+
+UNIT_TESTS += $(CHAN_UNIT_TESTS)
+
+.PHONY: $(CHAN_UNIT_TESTS)
+
+# random initial state, fixed seed
+unit-chan-port-large unit-chan-port-small: unit-chan-port-%:
+	@mkdir -p $(BUILD)/unit-chan-port-$*
+	$(VERILATOR) $(VFLAGS_SIM) $(if $(filter small,$*),-DCEL_SMALL) \
+	  --Mdir $(BUILD)/unit-chan-port-$* --top-module tb_chan_port -o tb \
+	  $(CHAN_UNIT_SRC) dv/unit/chan/tb_chan_port.sv
+	$(BUILD)/unit-chan-port-$*/tb +verilator+seed+1 +verilator+rand+reset+2
