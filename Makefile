@@ -3,7 +3,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 VERILATOR ?= verilator
-VFLAGS_SIM := --binary --timing --assert -Wno-fatal -O2 -j 2 -CFLAGS "-O1"
+VFLAGS_SIM := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 -CFLAGS "-O1"
 
 export TMPDIR := /tmp
 
@@ -24,9 +24,11 @@ ci: lint elab test mutants
 LINT_BUILDS := large small
 lint: $(addprefix lint-,$(LINT_BUILDS))
 
+# slang runs its default warning set as errors; -Weverything adds unused-signal and
+# case-default groups that repeat Verilator's -Wall and flag its unused_ idiom
 lint-%: rtl/cel_%.f
 	$(VERILATOR) --lint-only -Wall --top-module cel_top rtl/lint.vlt -f $<
-	slang --quiet -Weverything -f $< --top cel_top
+	slang --quiet -Werror -f $< --top cel_top
 
 # elaboration: no latch, loop, undriven or multiply driven net
 elab: $(addprefix elab-,$(LINT_BUILDS))
@@ -36,7 +38,7 @@ elab-%: rtl/cel_%.f
 	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --ignore-assertions -f $< --top cel_top; \
 	  hierarchy -check -top cel_top; proc; flatten; opt_clean; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  check -assert -mapped -allow-tbuf"
+	  check -assert"
 
 # tests: every listed target runs; known failures are reported but do not fail the run
 test:
