@@ -177,6 +177,8 @@ module cel_chan_port
   logic                            absorb_nxt;
   logic                            flush_r;
   logic                            flush_nxt;
+  logic                            cut_r;
+  logic                            cut_nxt;
   logic                            end_live_r;
   logic                            end_live_nxt;
   logic                            end_drop_r;
@@ -370,6 +372,7 @@ module cel_chan_port
     rd_state_nxt    = rd_state_r;
     absorb_nxt      = absorb_r;
     flush_nxt       = flush_r;
+    cut_nxt         = cut_r;
     end_live_nxt    = end_live_r;
     end_drop_nxt    = end_drop_r;
     skip_left_nxt   = skip_left_r;
@@ -480,23 +483,27 @@ module cel_chan_port
         end
       end
 
-      // retire entries from the head: live planes skipped, drop entries released
+      // Retire entries from the head: live planes skipped, drop entries released. A live plane
+      // cut by a channel reset is reported first, even when its entry was dropped meanwhile,
+      // because the frame buffer closes a plane only at its report.
       RD_SKIP: begin
         if (skip_left_r == '0) begin
           rd_state_nxt = RD_IDLE;
         end else if (queue_ready) begin
           queue_push = 1'b1;
-          if (head.drop) begin
+          if (head.drop && !cut_r) begin
             queue_in.kind  = QK_RELEASE;
             pop            = 1'b1;
             head_plane_nxt = '0;
           end else begin
             queue_in.kind   = QK_DONE;
             queue_in.status = PLANE_SKIPPED;
-            if (head_last_plane) begin
+            cut_nxt         = 1'b0;
+            // a drop entry stays at the head for its release
+            if (!head.drop && head_last_plane) begin
               pop            = 1'b1;
               head_plane_nxt = '0;
-            end else begin
+            end else if (!head.drop) begin
               head_plane_nxt = head_plane_r + 1'b1;
             end
           end
@@ -541,6 +548,9 @@ module cel_chan_port
           !(beat && i_rd_tlast)) begin
         absorb_nxt = 1'b1;
       end
+      if ((rd_state_r == RD_ACCEPT) && !(beat && i_rd_tlast)) begin
+        cut_nxt = 1'b1;
+      end
     end
   end
 
@@ -549,6 +559,7 @@ module cel_chan_port
       rd_state_r   <= RD_IDLE;
       absorb_r     <= 1'b0;
       flush_r      <= 1'b0;
+      cut_r        <= 1'b0;
       end_live_r   <= 1'b0;
       end_drop_r   <= 1'b0;
       skip_left_r  <= '0;
@@ -559,6 +570,7 @@ module cel_chan_port
       rd_state_r   <= rd_state_nxt;
       absorb_r     <= absorb_nxt;
       flush_r      <= flush_nxt;
+      cut_r        <= cut_nxt;
       end_live_r   <= end_live_nxt;
       end_drop_r   <= end_drop_nxt;
       skip_left_r  <= skip_left_nxt;
@@ -633,6 +645,48 @@ module cel_chan_port
   assign o_wr_tlast = cw_out.last;
   assign o_wr_tuser = cw_out.user;
 
+  // reports owed for words queued and words sent
+  logic               queued_owed_r;
+  logic               queued_owed_nxt;
+  logic               sent_owed_r;
+  logic               sent_owed_nxt;
+  logic [ SLOT_W-1:0] sent_slot_r;
+  logic [PLANE_W-1:0] sent_plane_r;
+
+  always_comb begin
+    queued_owed_nxt = queued_owed_r;
+    sent_owed_nxt   = sent_owed_r;
+    if (queue_push && (queue_in.kind == QK_WORD)) begin
+      queued_owed_nxt = 1'b1;
+    end
+    if (queue_push && (queue_in.kind == QK_DONE)) begin
+      queued_owed_nxt = 1'b0;
+    end
+    if (o_fb_valid && i_fb_ready) begin
+      sent_owed_nxt = 1'b1;
+    end
+    if (o_plane_done_valid && i_plane_done_ready) begin
+      sent_owed_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_owed_r <= 1'b0;
+      sent_owed_r   <= 1'b0;
+    end else begin
+      queued_owed_r <= queued_owed_nxt;
+      sent_owed_r   <= sent_owed_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_fb_valid && i_fb_ready) begin
+      sent_slot_r  <= o_fb.slot;
+      sent_plane_r <= o_fb.plane;
+    end
+  end
+
   // handshakes
   a_rreq_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -686,6 +740,38 @@ module cel_chan_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_fb_valid, o_plane_done_valid, o_drop_release}
   ));
+
+  // A plane with words queued keeps a state that reports it, and its entry is not released
+  // before the report. At the ports, words of a plane are followed by its report before any
+  // other word, report or release.
+  a_report_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queued_owed_r |->
+      (rd_state_r == RD_ACCEPT) || ((rd_state_r == RD_END) && end_live_r) || cut_r);
+
+  a_release_after_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_push && (queue_in.kind == QK_RELEASE) |-> !queued_owed_r);
+
+  a_report_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sent_owed_r |-> queued_owed_r || queue_valid);
+
+  a_word_same_plane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fb_valid && sent_owed_r |-> (o_fb.slot == sent_slot_r) && (o_fb.plane == sent_plane_r));
+
+  a_done_same_plane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_plane_done_valid && sent_owed_r |->
+      (o_plane_done.slot == sent_slot_r) && (o_plane_done.plane == sent_plane_r));
+
+  a_release_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop_release |-> !sent_owed_r);
+
+  a_cut_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_r |-> (rd_state_r == RD_SKIP) && (skip_left_r != '0));
 
   a_soft_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.soft_count != '1);

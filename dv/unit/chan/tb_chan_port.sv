@@ -1,8 +1,7 @@
 // the reference model computes in 32-bit integers
 /* verilator lint_off WIDTHEXPAND */
-module tb_chan_port
+module tb_chan_port;
   import cel_pkg::*;
-;
 
 `ifdef CEL_SMALL
   localparam string TEST_NAME = "chan_port_small";
@@ -130,6 +129,9 @@ module tb_chan_port
   int unsigned stale_pct = 0;
   bit          hold_planes = 1'b0;
   bit          force_reset = 1'b0;
+  bit          inject_drop = 1'b0;
+  bit          inject_reset = 1'b0;
+  int unsigned inject_slot = 0;
   bit          requests_on = 1'b0;
   int          errors = 0;
 
@@ -356,8 +358,13 @@ module tb_chan_port
   task automatic model_chan_reset();
     count_resets++;
     count_resets_mid += (plane_mode != PL_NONE);
+    // a live plane cut here is reported skipped, ahead of the release of a drop entry
     if (plane_mode == PL_LIVE) begin
+      entry_t e;
       end_live_plane(1'b0);
+      e = outstanding[0];
+      report_plane(e, PLANE_SKIPPED);
+      outstanding[0] = e;
     end
     if (plane_mode != PL_NONE) begin
       plane_mode  = PL_ABSORB;
@@ -523,11 +530,70 @@ module tb_chan_port
   end
 
   // ---------------------------------------------------------------------------------------------
+  // the report rule, checked apart from the model: once a word of a plane is sent, its report
+  // comes before any word of another plane and before any release of its slot
+
+  bit          owed = 1'b0;
+  int unsigned owed_slot;
+  int unsigned owed_plane;
+
+  // what a directed test saw
+  bit          tally_after_reset;
+  int          tally_words;
+  int          tally_words_after_reset;
+  int          tally_done              [4];
+  int          tally_release;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed = 1'b0;
+    end else begin
+      if (fb_valid && fb_ready) begin
+        if (owed && (fb.slot != owed_slot || fb.plane != owed_plane)) begin
+          fail($sformatf(
+               "word of slot %0d plane %0d before the report of slot %0d plane %0d",
+               fb.slot,
+               fb.plane,
+               owed_slot,
+               owed_plane
+               ));
+        end
+        owed = 1'b1;
+        owed_slot = fb.slot;
+        owed_plane = fb.plane;
+        tally_words++;
+        if (tally_after_reset) tally_words_after_reset++;
+      end
+      if (done_valid && done_ready) begin
+        if (owed && (done.slot != owed_slot || done.plane != owed_plane)) begin
+          fail($sformatf(
+               "report of slot %0d plane %0d while slot %0d plane %0d is owed",
+               done.slot,
+               done.plane,
+               owed_slot,
+               owed_plane
+               ));
+        end
+        owed = 1'b0;
+        tally_done[done.status]++;
+      end
+      if (release_valid) begin
+        if (owed && release_slot == owed_slot) begin
+          fail($sformatf(
+               "release of slot %0d before the report of its plane %0d", release_slot, owed_plane));
+        end
+        tally_release++;
+      end
+      if (chan_reset) tally_after_reset = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // request driver
 
   int unsigned slot_in_use[JOB_SLOTS];
 
-  task automatic drive_request();
+  task automatic drive_request(int soft_count = -1);
     cel_chan_req_t r;
     int unsigned   meta;
     int unsigned   payload;
@@ -539,7 +605,7 @@ module tb_chan_port
     r.payload_bits = 16'(payload);
     r.mb = MB_W'(MB_MIN + next_rand() % (MB_MAX - MB_MIN + 1));
     r.kb = COL_W'(pc + next_rand() % 3);
-    r.soft_count = SOFT_W'(next_rand() % 3);
+    r.soft_count = SOFT_W'((soft_count < 0) ? next_rand() % 3 : soft_count);
     r.slot = SLOT_W'(next_rand() % JOB_SLOTS);
     req = r;
     req_target = cel_fb_target_t'(next_rand());
@@ -682,6 +748,15 @@ module tb_chan_port
       // the sequencer forgets its queue, or keeps it and sends stale planes
       if (chance(50)) seq_queue.delete();
     end
+
+    // directed tests
+    if (inject_drop || inject_reset) begin
+      drop = inject_drop;
+      drop_slot = SLOT_W'(inject_slot);
+      chan_reset = inject_reset;
+      inject_drop = 1'b0;
+      inject_reset = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -750,6 +825,7 @@ module tb_chan_port
            ));
     end
     repeat (10) @(posedge i_clk);
+    if (owed) fail($sformatf("slot %0d plane %0d has words and no report", owed_slot, owed_plane));
   endtask
 
   // with the planes held, exactly the credit count is issued; an entry left behind shows here
@@ -770,6 +846,119 @@ module tb_chan_port
     drain(400000);
     credits   = saved;
     reset_pct = saved_resets;
+  endtask
+
+  // Directed tests: one request, then a drop, a channel reset or both around a plane that has
+  // sent words. A beat index of -1 means no event and -2 the last beat. An event goes with the
+  // beat when its `_with` flag is set, else in the idle cycle after it. With `hold_fb` the frame
+  // buffer is not ready for the two columns before the reset, so both sit in the output queue.
+  localparam int NO_BEAT = -1;
+  localparam int LAST_BEAT = -2;
+  localparam int unsigned COL_BEATS = COL_DWORDS / 2;
+
+  int directed_count = 0;
+
+  task automatic run_directed(string name, int planes, int cut_plane, int drop_beat, bit drop_with,
+                              int reset_beat, bit reset_with, bit hold_fb, int expect_ok,
+                              int expect_skipped, int expect_release);
+    seq_req_t s;
+    int unsigned slot;
+    int beats;
+    int drop_at;
+    int reset_at;
+    bit cut;
+    int errors_before;
+    $display("%0t: directed %s", $time, name);
+    errors_before = errors;
+    hold_planes   = 1'b1;
+    requests_on   = 1'b0;
+    @(negedge i_clk);
+    drive_request(planes - 1);
+    while (seq_queue.size() == 0) @(posedge i_clk);
+    s = seq_queue.pop_front();
+    slot = outstanding[outstanding.size()-1].slot;
+    tally_after_reset = 1'b0;
+    tally_words = 0;
+    tally_words_after_reset = 0;
+    tally_release = 0;
+    foreach (tally_done[i]) tally_done[i] = 0;
+    @(negedge i_clk);
+
+    cut = 1'b0;
+    for (int p = 0; p < int'(s.planes) && !cut; p++) begin
+      beats = (s.td + 1) / 2;
+      drop_at = (p != cut_plane) ? NO_BEAT : (drop_beat == LAST_BEAT) ? beats - 1 : drop_beat;
+      reset_at = (p != cut_plane) ? NO_BEAT : (reset_beat == LAST_BEAT) ? beats - 1 : reset_beat;
+      for (int b = 0; b < beats; b++) begin
+        cel_rd_user_t user;
+        bit want_drop;
+        bit want_reset;
+        bit after_event;
+        user = '0;
+        user.plane = PLANE_W'(p);
+
+        // hold the frame buffer once the queue has drained
+        if (hold_fb && reset_at != NO_BEAT && b == reset_at + 1 - 2 * int'(COL_BEATS)) begin
+          repeat (3) @(posedge i_clk);
+          fb_ready_pct = 0;
+          @(posedge i_clk);
+          #1;
+        end
+
+        want_drop  = (b == drop_at) && drop_with;
+        want_reset = (b == reset_at) && reset_with;
+        if (want_drop) begin
+          inject_drop = 1'b1;
+          inject_slot = slot;
+        end
+        if (want_reset) inject_reset = 1'b1;
+        send_beat({next_rand(), next_rand()}, b == beats - 1, s.id, user);
+        if ((want_drop && !drop) || (want_reset && !chan_reset)) begin
+          fail($sformatf("%s: beat %0d not taken in the cycle of its event", name, b));
+        end
+
+        after_event = 1'b0;
+        if (b == drop_at && !drop_with) begin
+          inject_drop = 1'b1;
+          inject_slot = slot;
+          after_event = 1'b1;
+        end
+        if (b == reset_at && !reset_with) begin
+          inject_reset = 1'b1;
+          after_event  = 1'b1;
+        end
+        if (after_event) begin
+          @(posedge i_clk);
+          #1;
+        end
+        if (b == reset_at) cut = 1'b1;
+      end
+      fb_ready_pct = 100;
+    end
+
+    drain(40000);
+    hold_planes = 1'b0;
+    if (tally_done[PLANE_OK] != expect_ok || tally_done[PLANE_SKIPPED] != expect_skipped ||
+        tally_done[PLANE_READ_ERR] != 0 || tally_done[PLANE_LEN_ERR] != 0 ||
+        tally_release != expect_release) begin
+      fail($sformatf(
+           "%s: reports ok %0d skipped %0d errors %0d, releases %0d; expected %0d %0d 0, %0d",
+           name,
+           tally_done[PLANE_OK],
+           tally_done[PLANE_SKIPPED],
+           tally_done[PLANE_READ_ERR] + tally_done[PLANE_LEN_ERR],
+           tally_release,
+           expect_ok,
+           expect_skipped,
+           expect_release
+           ));
+    end
+    if (tally_words == 0) fail($sformatf("%s: no word sent", name));
+    if (hold_fb && tally_words_after_reset == 0) begin
+      fail($sformatf("%s: no word left queued at the reset", name));
+    end
+    if (errors != errors_before) $display("%0t: directed %s failed", $time, name);
+    directed_count++;
   endtask
 
   task automatic run_phase(string name, int unsigned cycles);
@@ -851,6 +1040,47 @@ module tb_chan_port
     req_valid = 1'b0;
     run_phase("after block reset", 20000);
 
+    // every plane with words sent is reported, before any release of its entry
+    fb_ready_pct = 100;
+    done_ready_pct = 100;
+    rreq_ready_pct = 100;
+    tvalid_pct = 100;
+    fault_pct = 0;
+    stale_pct = 0;
+    drop_pct = 0;
+    reset_pct = 0;
+    run_directed(.name("drop, plane completes"), .planes(2), .cut_plane(0),
+                 .drop_beat(2 * COL_BEATS), .drop_with(0), .reset_beat(NO_BEAT), .reset_with(0),
+                 .hold_fb(0), .expect_ok(1), .expect_skipped(0), .expect_release(1));
+    run_directed(.name("drop with the last beat"), .planes(1), .cut_plane(0), .drop_beat(LAST_BEAT),
+                 .drop_with(1), .reset_beat(NO_BEAT), .reset_with(0), .hold_fb(0), .expect_ok(1),
+                 .expect_skipped(0), .expect_release(1));
+    run_directed(.name("channel reset mid-plane"), .planes(2), .cut_plane(0), .drop_beat(NO_BEAT),
+                 .drop_with(0), .reset_beat(6 * COL_BEATS - 1), .reset_with(0), .hold_fb(1),
+                 .expect_ok(0), .expect_skipped(2), .expect_release(0));
+    run_directed(.name("drop, then channel reset mid-plane"), .planes(1), .cut_plane(0),
+                 .drop_beat(2 * COL_BEATS), .drop_with(0), .reset_beat(6 * COL_BEATS - 1),
+                 .reset_with(0), .hold_fb(1), .expect_ok(0), .expect_skipped(1),
+                 .expect_release(1));
+    run_directed(.name("drop, then channel reset in plane 1"), .planes(3), .cut_plane(1),
+                 .drop_beat(2 * COL_BEATS), .drop_with(0), .reset_beat(6 * COL_BEATS - 1),
+                 .reset_with(0), .hold_fb(1), .expect_ok(1), .expect_skipped(1),
+                 .expect_release(1));
+    run_directed(.name("drop and channel reset in one idle cycle"), .planes(2), .cut_plane(0),
+                 .drop_beat(6 * COL_BEATS - 1), .drop_with(0), .reset_beat(6 * COL_BEATS - 1),
+                 .reset_with(0), .hold_fb(1), .expect_ok(0), .expect_skipped(1),
+                 .expect_release(1));
+    run_directed(.name("drop and channel reset with a beat"), .planes(2), .cut_plane(0),
+                 .drop_beat(3 * COL_BEATS + 1), .drop_with(1), .reset_beat(3 * COL_BEATS + 1),
+                 .reset_with(1), .hold_fb(0), .expect_ok(0), .expect_skipped(1),
+                 .expect_release(1));
+    run_directed(.name("drop and channel reset with the last beat"), .planes(2), .cut_plane(0),
+                 .drop_beat(LAST_BEAT), .drop_with(1), .reset_beat(LAST_BEAT), .reset_with(1),
+                 .hold_fb(0), .expect_ok(1), .expect_skipped(0), .expect_release(1));
+    run_directed(.name("channel reset with the last beat"), .planes(2), .cut_plane(0),
+                 .drop_beat(NO_BEAT), .drop_with(0), .reset_beat(LAST_BEAT), .reset_with(1),
+                 .hold_fb(0), .expect_ok(1), .expect_skipped(1), .expect_release(0));
+
     repeat (20) @(posedge i_clk);
     total_words = count_words;
     $display("words %0d, done ok %0d read %0d len %0d skipped %0d, releases %0d, orphans %0d",
@@ -862,7 +1092,7 @@ module tb_chan_port
     foreach (meta_seen[i]) if (meta_seen[i] == 0) fail($sformatf("meta length %0d unused", 8 * i));
     foreach (count_status[i]) if (count_status[i] < 3) fail($sformatf("status %0d rare", i));
     if (count_release < 3 || count_orphan < 3 || count_skip_newer < 3 || count_resets_mid < 3 ||
-        count_drop_at_end < 1 ||
+        count_drop_at_end < 1 || directed_count != 9 ||
         cw_checked < 1000) begin
       fail("a case was not reached");
     end
