@@ -12,23 +12,225 @@ module cel_sram_1rw #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [WIDTH-1:0] rdata_r;
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+
+  // single-port macros of the platform
+  typedef enum logic [2:0] {
+    RAM_64X21,
+    RAM_64X25,
+    RAM_64X28,
+    RAM_128X64,
+    RAM_256X32,
+    RAM_256X34,
+    RAM_256X256,
+    RAM_2048X39
+  } macro_e;
+
+  localparam int unsigned NUM_MACROS = 8;
+
+  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{21, 25, 28, 64, 32, 34, 256, 39};
+
+  // outline plus the 2 um placement halo on each side, in units of 10 nm
+  localparam longint unsigned MACRO_X[NUM_MACROS] = '{
+      951,
+      1711,
+      1863,
+      2072,
+      1236,
+      1293,
+      3725,
+      2433
+  };
+  localparam longint unsigned MACRO_Y[NUM_MACROS] = '{
+      1520,
+      1000,
+      1000,
+      2560,
+      4600,
+      4600,
+      8800,
+      17060
+  };
+
+  function automatic longint unsigned tiling_cost(macro_e macro);
+    int unsigned cols;
+    int unsigned rows;
+    cols = (WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro];
+    rows = (DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro];
+    return 64'(cols) * 64'(rows) * MACRO_X[macro] * MACRO_Y[macro];
+  endfunction
+
+  function automatic macro_e cheapest_macro();
+    macro_e best;
+    best = RAM_64X21;
+    for (int unsigned index = 1; index < NUM_MACROS; index++) begin
+      if (tiling_cost(macro_e'(index)) < tiling_cost(best)) begin
+        best = macro_e'(index);
+      end
+    end
+    return best;
+  endfunction
+
   logic unused_rst_n;
 
   assign unused_rst_n = i_rst_n;
 
-  // contents and read data are not reset
-  always_ff @(posedge i_clk) begin
-    if (i_en && i_we) begin
-      mem_r[i_addr] <= i_wdata;
+  // benches that place faults in the stored words build with CEL_SRAM_BEHAVIOURAL
+`ifdef CEL_SRAM_BEHAVIOURAL
+  localparam bit BEHAVIOURAL = 1'b1;
+`else
+  localparam bit BEHAVIOURAL = 1'b0;
+`endif
+
+  if (BEHAVIOURAL || WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    // contents and read data are not reset
+    always_ff @(posedge i_clk) begin
+      if (i_en && i_we) begin
+        mem_r[i_addr] <= i_wdata;
+      end
+      if (i_en && !i_we) begin
+        rdata_r <= mem_r[i_addr];
+      end
     end
-    if (i_en && !i_we) begin
-      rdata_r <= mem_r[i_addr];
+
+    assign o_rdata = rdata_r;
+
+  end else begin : g_macros
+    localparam macro_e MACRO = cheapest_macro();
+    localparam int unsigned TILE_W = MACRO_WIDTH[MACRO];
+    localparam int unsigned TILE_D = MACRO_DEPTH[MACRO];
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_D);
+    localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
+    localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned WIDE_W = COLS * TILE_W;
+
+    logic [TILE_ADDR_W-1:0]             tile_addr;
+    logic [      ROW_W-1:0]             row;
+    logic [      ROW_W-1:0]             read_row_r;
+    logic [     WIDE_W-1:0]             wdata_wide;
+    logic [       ROWS-1:0][WIDE_W-1:0] rdata_wide;
+
+    assign tile_addr  = TILE_ADDR_W'(i_addr);
+    assign row        = ROW_W'(32'(i_addr) >> TILE_ADDR_W);
+    assign wdata_wide = WIDE_W'(i_wdata);
+
+    // the row of the last read picks the macro outputs, which hold between reads
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        read_row_r <= row;
+      end
+    end
+
+    assign o_rdata = rdata_wide[read_row_r][WIDTH-1:0];
+
+    if (WIDE_W > WIDTH) begin : g_pad
+      logic [WIDE_W-WIDTH-1:0] unused_rdata;
+
+      assign unused_rdata = rdata_wide[read_row_r][WIDE_W-1:WIDTH];
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic ce;
+
+      assign ce = i_en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic [TILE_W-1:0] wd;
+        logic [TILE_W-1:0] rd;
+
+        assign wd = wdata_wide[c*TILE_W+:TILE_W];
+        assign rdata_wide[r][c*TILE_W+:TILE_W] = rd;
+
+        case (MACRO)
+          RAM_64X21: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          RAM_64X25: begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          RAM_64X28: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          RAM_128X64: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          RAM_256X32: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          RAM_256X34: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          RAM_256X256: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          RAM_2048X39: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+        endcase
+      end
     end
   end
-
-  assign o_rdata = rdata_r;
 
   a_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> 32'(i_addr) < DEPTH);

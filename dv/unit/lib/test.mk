@@ -1,5 +1,5 @@
 LIB_UNIT_TESTS := sram fifo circ_shift crc32c secded lfsr qc_accum code_colmem
-LIB_UNIT_SRC := rtl/cel_pkg.sv $(wildcard rtl/lib/*.sv)
+LIB_UNIT_SRC := rtl/cel_pkg.sv $(wildcard rtl/lib/*.sv) $(wildcard rtl/lib/macro/*.sv)
 
 UNIT_TESTS += $(addprefix unit-lib-,$(LIB_UNIT_TESTS))
 
