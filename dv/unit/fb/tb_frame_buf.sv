@@ -260,14 +260,14 @@ module tb_frame_buf;
     bank = position % FB_BANKS;
     row = key * ROWS_PER_PLANE + position / FB_BANKS;
     case (bank)
-      0: dut.g_bank[0].u_bank.u_ram.mem_r[row][bit_index] ^= 1'b1;
-      1: dut.g_bank[1].u_bank.u_ram.mem_r[row][bit_index] ^= 1'b1;
-      2: dut.g_bank[2].u_bank.u_ram.mem_r[row][bit_index] ^= 1'b1;
-      3: dut.g_bank[3].u_bank.u_ram.mem_r[row][bit_index] ^= 1'b1;
-      4: dut.g_bank[4].u_bank.u_ram.mem_r[row][bit_index] ^= 1'b1;
-      5: dut.g_bank[5].u_bank.u_ram.mem_r[row][bit_index] ^= 1'b1;
-      6: dut.g_bank[6].u_bank.u_ram.mem_r[row][bit_index] ^= 1'b1;
-      default: dut.g_bank[7].u_bank.u_ram.mem_r[row][bit_index] ^= 1'b1;
+      0: dut.g_bank[0].u_bank.u_ram.g_flops.mem_r[row][bit_index] ^= 1'b1;
+      1: dut.g_bank[1].u_bank.u_ram.g_flops.mem_r[row][bit_index] ^= 1'b1;
+      2: dut.g_bank[2].u_bank.u_ram.g_flops.mem_r[row][bit_index] ^= 1'b1;
+      3: dut.g_bank[3].u_bank.u_ram.g_flops.mem_r[row][bit_index] ^= 1'b1;
+      4: dut.g_bank[4].u_bank.u_ram.g_flops.mem_r[row][bit_index] ^= 1'b1;
+      5: dut.g_bank[5].u_bank.u_ram.g_flops.mem_r[row][bit_index] ^= 1'b1;
+      6: dut.g_bank[6].u_bank.u_ram.g_flops.mem_r[row][bit_index] ^= 1'b1;
+      default: dut.g_bank[7].u_bank.u_ram.g_flops.mem_r[row][bit_index] ^= 1'b1;
     endcase
   endtask
 

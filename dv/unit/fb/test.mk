@@ -1,5 +1,5 @@
 FB_RTL := rtl/cel_pkg.sv rtl/lib/cel_sram_1rw.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
-  rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv \
+  rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv $(wildcard rtl/lib/macro/*.sv) \
   rtl/fb/cel_fb_rr_arb.sv rtl/fb/cel_fb_addr.sv rtl/fb/cel_fb_wr_port.sv \
   rtl/fb/cel_fb_slots.sv rtl/fb/cel_fb_bank.sv rtl/fb/cel_fb_rd_lane.sv rtl/fb/cel_fb_soft.sv \
   rtl/fb/cel_frame_buf.sv
@@ -14,7 +14,7 @@ UNIT_TESTS += unit-fb-large unit-fb-small unit-fb-arb
 # random initial state of every flop and RAM word, fixed seeds
 unit-fb-large unit-fb-small: unit-fb-%:
 	@mkdir -p $(BUILD)/unit-fb-$*
-	$(VERILATOR) $(VFLAGS_SIM) --x-assign unique --x-initial unique $(FB_DEFINE_$*) \
+	$(VERILATOR) $(VFLAGS_SIM) -DCEL_SRAM_BEHAVIOURAL $(FB_DEFINE_$*) \
 	  -Mdir $(BUILD)/unit-fb-$* --top-module tb_frame_buf -o tb $(FB_RTL) \
 	  dv/unit/fb/tb_frame_buf.sv \
 	  > $(BUILD)/unit-fb-$*/build.log 2>&1 || (tail -20 $(BUILD)/unit-fb-$*/build.log; exit 1)
