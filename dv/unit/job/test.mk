@@ -1,0 +1,19 @@
+JOB_UNIT_SRC := rtl/cel_pkg.sv rtl/lib/cel_fifo.sv rtl/lib/cel_sram_1r1w.sv $(wildcard rtl/lib/macro/*.sv) \
+  rtl/axi/cel_axi_rd.sv rtl/axi/cel_axi_wr.sv rtl/axi/cel_axi_mgr.sv \
+  rtl/job/cel_job_fetch.sv rtl/job/cel_job_check.sv rtl/job/cel_job_table.sv \
+  rtl/job/cel_job_dispatch.sv rtl/job/cel_job_cpl.sv rtl/job/cel_job_mgr.sv \
+  dv/unit/axi/tb_axi_mem.sv dv/unit/job/tb_cel_job_mgr.sv
+JOB_DEFINE_large :=
+JOB_DEFINE_small := -DCEL_SMALL
+
+UNIT_TESTS += unit-job-large unit-job-small
+
+.PHONY: unit-job-large unit-job-small
+
+# random initial state, fixed seed
+unit-job-large unit-job-small: unit-job-%:
+	@mkdir -p $(BUILD)/unit-job-$*
+	$(VERILATOR) $(VFLAGS_SIM) $(JOB_DEFINE_$*) --Mdir $(BUILD)/unit-job-$* \
+	  --top-module tb_cel_job_mgr -o tb $(JOB_UNIT_SRC) \
+	  > $(BUILD)/unit-job-$*/build.log 2>&1 || (tail -20 $(BUILD)/unit-job-$*/build.log; exit 1)
+	$(BUILD)/unit-job-$*/tb +verilator+seed+7 +verilator+rand+reset+2

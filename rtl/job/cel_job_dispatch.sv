@@ -1,0 +1,228 @@
+module cel_job_dispatch
+  import cel_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_push_valid,
+    input  logic                          i_push_read,
+    input  cel_read_job_t                 i_push_job,
+    input  logic          [JOB_SLOTS-1:0] i_killed,
+    output logic                          o_queue_drop,
+    output logic          [   SLOT_W-1:0] o_queue_drop_slot,
+    output logic                          o_enc_handed,
+    output logic                          o_enc_discard,
+    output logic          [   SLOT_W-1:0] o_enc_slot,
+    output logic                          o_rd_handed,
+    output logic                          o_rd_discard,
+    output logic          [   SLOT_W-1:0] o_rd_slot,
+    output logic                          o_enc_job_valid,
+    input  logic                          i_enc_job_ready,
+    output cel_enc_job_t                  o_enc_job,
+    output logic                          o_rd_job_valid,
+    input  logic                          i_rd_job_ready,
+    output cel_read_job_t                 o_rd_job
+);
+
+  localparam int unsigned COUNT_W = $clog2(JOB_SLOTS + 1);
+
+  // queues of slot numbers, in acceptance order
+  logic                        wq_push;
+  logic                        wq_ready;
+  logic                        wq_valid;
+  logic          [ SLOT_W-1:0] wq_slot;
+  logic                        wq_pop;
+  logic          [COUNT_W-1:0] wq_count;
+  logic                        rq_push;
+  logic                        rq_ready;
+  logic                        rq_valid;
+  logic          [ SLOT_W-1:0] rq_slot;
+  logic                        rq_pop;
+  logic          [COUNT_W-1:0] rq_count;
+
+  logic                        wq_killed;
+  logic                        rq_killed;
+  logic                        wq_act;
+  logic                        rq_act;
+  logic                        sel_read;
+  logic                        take;
+
+  // job store, one entry per slot
+  logic                        ram_re;
+  logic          [ SLOT_W-1:0] ram_raddr;
+  cel_read_job_t               ram_rdata;
+
+  // presentation stages
+  logic                        enc_pend_r;
+  logic                        enc_pend_nxt;
+  logic                        enc_valid_r;
+  logic                        enc_valid_nxt;
+  logic          [ SLOT_W-1:0] enc_slot_r;
+  cel_read_job_t               enc_job_r;
+  logic                        enc_free;
+  logic                        enc_killed;
+  logic                        rd_pend_r;
+  logic                        rd_pend_nxt;
+  logic                        rd_valid_r;
+  logic                        rd_valid_nxt;
+  logic          [ SLOT_W-1:0] rd_slot_r;
+  cel_read_job_t               rd_job_r;
+  logic                        rd_free;
+  logic                        rd_killed;
+  logic                        unused_enc_fields;
+
+  assign wq_push = i_push_valid && !i_push_read;
+  assign rq_push = i_push_valid && i_push_read;
+
+  cel_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(JOB_SLOTS)
+  ) u_write_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wq_push),
+      .o_ready(wq_ready),
+      .i_data (i_push_job.slot),
+      .o_valid(wq_valid),
+      .i_ready(wq_pop),
+      .o_data (wq_slot),
+      .o_count(wq_count)
+  );
+
+  cel_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(JOB_SLOTS)
+  ) u_read_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rq_push),
+      .o_ready(rq_ready),
+      .i_data (i_push_job.slot),
+      .o_valid(rq_valid),
+      .i_ready(rq_pop),
+      .o_data (rq_slot),
+      .o_count(rq_count)
+  );
+
+  cel_sram_1r1w #(
+      .WIDTH($bits(cel_read_job_t)),
+      .DEPTH(JOB_SLOTS)
+  ) u_jobs (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_push_valid),
+      .i_waddr(i_push_job.slot),
+      .i_wdata(i_push_job),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
+  );
+
+  // A killed head is dropped and a live one moves to its stage, one queue action a cycle.
+  assign enc_killed = i_killed[enc_slot_r];
+  assign rd_killed = i_killed[rd_slot_r];
+  assign o_enc_job_valid = enc_valid_r && !enc_killed;
+  assign o_rd_job_valid = rd_valid_r && !rd_killed;
+  assign o_enc_handed = o_enc_job_valid && i_enc_job_ready;
+  assign o_rd_handed = o_rd_job_valid && i_rd_job_ready;
+  assign o_enc_discard = enc_valid_r && enc_killed;
+  assign o_rd_discard = rd_valid_r && rd_killed;
+  assign enc_free = !enc_pend_r && (!enc_valid_r || o_enc_handed || o_enc_discard);
+  assign rd_free = !rd_pend_r && (!rd_valid_r || o_rd_handed || o_rd_discard);
+
+  assign wq_killed = i_killed[wq_slot];
+  assign rq_killed = i_killed[rq_slot];
+  assign wq_act = wq_valid && (wq_killed || enc_free);
+  assign rq_act = rq_valid && (rq_killed || rd_free);
+  // Write jobs go first. A write takes the store only every other cycle, because its stage
+  // stays busy until the job is presented, so read jobs still get their turns.
+  assign sel_read = rq_act && !wq_act;
+  assign wq_pop = wq_act && !sel_read;
+  assign rq_pop = rq_act && sel_read;
+
+  assign take = (wq_pop && !wq_killed) || (rq_pop && !rq_killed);
+  assign ram_re = take;
+  assign ram_raddr = sel_read ? rq_slot : wq_slot;
+
+  assign o_queue_drop = (wq_pop && wq_killed) || (rq_pop && rq_killed);
+  assign o_queue_drop_slot = sel_read ? rq_slot : wq_slot;
+
+  always_comb begin
+    enc_pend_nxt  = wq_pop && !wq_killed;
+    rd_pend_nxt   = rq_pop && !rq_killed;
+    enc_valid_nxt = enc_valid_r && !o_enc_handed && !o_enc_discard;
+    rd_valid_nxt  = rd_valid_r && !o_rd_handed && !o_rd_discard;
+    if (enc_pend_r) begin
+      enc_valid_nxt = 1'b1;
+    end
+    if (rd_pend_r) begin
+      rd_valid_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_pend_r  <= 1'b0;
+      enc_valid_r <= 1'b0;
+      rd_pend_r   <= 1'b0;
+      rd_valid_r  <= 1'b0;
+    end else begin
+      enc_pend_r  <= enc_pend_nxt;
+      enc_valid_r <= enc_valid_nxt;
+      rd_pend_r   <= rd_pend_nxt;
+      rd_valid_r  <= rd_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wq_pop && !wq_killed) begin
+      enc_slot_r <= wq_slot;
+    end
+    if (rq_pop && !rq_killed) begin
+      rd_slot_r <= rq_slot;
+    end
+    if (enc_pend_r) begin
+      enc_job_r <= ram_rdata;
+    end
+    if (rd_pend_r) begin
+      rd_job_r <= ram_rdata;
+    end
+  end
+
+  assign o_enc_slot          = enc_slot_r;
+  assign o_rd_slot           = rd_slot_r;
+
+  assign o_enc_job.slot      = enc_job_r.slot;
+  assign o_enc_job.code      = enc_job_r.code;
+  assign o_enc_job.channel   = enc_job_r.channel;
+  assign o_enc_job.die       = enc_job_r.die;
+  assign o_enc_job.page      = enc_job_r.page;
+  assign o_enc_job.meta_len  = enc_job_r.meta_len;
+  assign o_enc_job.data_addr = enc_job_r.data_addr;
+  assign o_enc_job.meta_addr = enc_job_r.meta_addr;
+  assign o_rd_job            = rd_job_r;
+
+  // write jobs carry neither the ring nor a soft-data address
+  assign unused_enc_fields   = ^{enc_job_r.gc, enc_job_r.soft_addr};
+
+  a_write_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_push |-> wq_ready);
+
+  a_read_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> rq_ready);
+
+  a_queue_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(wq_count) + 32'(rq_count) <= JOB_SLOTS);
+
+  a_one_pend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enc_pend_r && rd_pend_r));
+
+  a_enc_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enc_valid_r |-> enc_job_r.slot == enc_slot_r);
+
+  a_rd_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_valid_r |-> rd_job_r.slot == rd_slot_r);
+
+endmodule
