@@ -1,0 +1,642 @@
+Tier-1 engine
+=============
+
+The tier-1 engine (``cel_t1_engine``) decodes one hard read with the Relaxed Half-Stochastic (RHS)
+algorithm of the reference chapter on stochastic decoders, section 6.5. Variable nodes work in the
+LLR domain. Each edge sends a k-bit stochastic message, check nodes combine messages by XOR, and
+each edge tracks what it receives with a piecewise-linear relaxation transfer function. The
+engine visits the circulants of the code in column-major order, eight per cycle, and keeps a
+running XOR total and a running syndrome bit per check node.
+
+Every value in this chapter is an integer, and every rounding, saturation and random number is
+fixed, so a frame decodes the same way on any engine and in the model ``dv/model/t1_model.py``,
+pass by pass. The floating-point reference for the algorithm is the sum-product decoder of the
+same chapter, section 6.2.2.
+
+Number formats
+--------------
+
+All LLR-domain quantities share one scale: one LSB is 1/4 of a natural-log LLR unit. A positive
+value favours bit 0.
+
+.. list-table:: Widths
+   :header-rows: 1
+
+   * - quantity
+     - symbol
+     - format
+     - range
+   * - edge state
+     - s_e
+     - 6-bit two's complement
+     - −31 to +31 (−32 never occurs)
+   * - edge message
+     - X_e
+     - KMAX = 4 bits, bits k to 3 zero
+     -
+   * - check total
+     - T_c
+     - KMAX bits per check, bits k to 3 zero
+     -
+   * - running syndrome
+     - S_c
+     - 1 bit per check
+     -
+   * - scaled prior magnitude
+     - A
+     - 6-bit unsigned
+     - 4 to 32
+   * - variable LLR
+     - Λ_v
+     - 9-bit two's complement
+     - −187 to +187, never saturates
+   * - extrinsic LLR
+     - η_e
+     - 9-bit two's complement
+     - −218 to +218, never saturates
+   * - uniform value
+     - U
+     - W = 16 bits unsigned
+     - 0 to 65,535
+   * - threshold
+     - θ
+     - 7-bit two's complement
+     - −48 to +47
+   * - message count
+     - m̂
+     - 3 bits
+     - 0 to k
+
+Registers
+---------
+
+The engine latches its three registers when it starts pass 0 of a frame. A write during a decode
+takes effect from the next frame on.
+
+.. list-table:: Register fields used by the engine
+   :header-rows: 1
+
+   * - register
+     - field
+     - meaning
+   * - ``T1_CTRL``
+     - [2:0] k
+     - message bits k, 1 to 4; the engine uses 1 for 0 and 4 for 5 to 7
+   * - ``T1_CTRL``
+     - [5:4] beta
+     - relaxation factor β = 2^−(beta + 1), so 1/2, 1/4, 1/8 or 1/16
+   * - ``T1_CTRL``
+     - [10:8] alpha
+     - noise-dependent scale α = (alpha + 1)/8, prior magnitude A = 4·(alpha + 1)
+   * - ``T1_ITER_CAP``
+     - [7:0]
+     - highest decoding pass; 0 runs pass 0 alone
+   * - ``T1_SEED``
+     - [31:0]
+     - seed of the threshold generators
+
+The recommended setting for hard reads is k = 4, beta = 0 (β = 1/2) and alpha = 5 (A = 24, that
+is α = 3/4 of L = 32, or 6.0 in LLR units), with a pass limit of 16 (``T1_CTRL`` = 0x0000_0504).
+How these values were chosen is given under `Parameter choice`_.
+
+Frame
+-----
+
+A frame is decoded from these inputs: the code (one of the resident codes, in the engine's own
+copy of the code table), the payload length P = 8·(``FRAME_DATA_BYTES`` + M_f + 4), the hard read
+y of every codeword bit, and the die, the page (the 32-bit ``cel_page_t`` value) and the attempt
+number (the ladder rung, 8 bits) that seed the threshold generators.
+
+Payload columns are block columns 0 to K_p − 1 with K_p = ⌈P/Z⌉. Block columns K_p to kb − 1 are
+shortened and the engine skips them. In the last payload column, lanes P − (K_p − 1)·Z to Z − 1 are
+shortened. A shortened lane is a known zero: its decision is 0 and its message is 0 in every pass,
+whatever was loaded, so it never changes a check total or the syndrome. Its edge state is not
+observable. Decisions of shortened columns and lanes read as zero at the output.
+
+The prior of variable v is +A when y_v = 0 and −A when y_v = 1. A = α·L is the hard-read
+magnitude L = 32 (8.0 in LLR units) scaled by the noise-dependent factor α of section 6.4.2.3 of
+the reference chapter on stochastic decoders.
+
+Schedule
+--------
+
+The active entries are the code table's entries of the payload and parity columns, in the code
+table's order (column ascending, row ascending inside a column), numbered n = 0 to E − 1. A pass
+issues them in N = ⌈E/8⌉ cycles: entry n goes in cycle ⌊n/8⌋ of the pass, in slot n mod 8. The last
+cycle of a pass may leave slots empty. Pass p + 1 starts in the cycle after the last cycle of pass
+p. The cycles of a frame are numbered q = 0, 1, 2, ... from the first cycle of pass 0, so pass p
+occupies cycles p·N to (p + 1)·N − 1.
+
+A block column whose entries fall in two cycles is held for one cycle. Its first part reads the
+check totals in the first cycle and the rest in the second. The column is evaluated once all its
+entries have been read.
+
+Visibility. Let c be the cycle in which the last entry of a block column is issued. Its updates of
+T, S, the decisions and its edge states are visible to reads issued in cycle c + D and later, and
+to none issued before. D = 8. There is no forwarding, and no bubble between passes, so the first
+cycles of a pass read totals that still lack the last columns of the previous pass. Every legal
+frame has at least 129 payload columns of weight 3 or more, so E ≥ 404 and N ≥ 51 > D. An edge is
+therefore always read after its own update of the previous pass is visible.
+
+Pass 0 loads. T and S start at zero. Each column is evaluated as in a decoding pass, with these
+differences: the new edge states are 0, the old messages X_e and the old decisions are taken as 0,
+and no totals are read. Once pass 0 is visible, T_c is the XOR of the first messages of the
+check's edges and S = H·y.
+
+Edge update
+-----------
+
+In a decoding pass (p ≥ 1), a block column j is evaluated for every lane l at once. Edge e of the
+column lies in block row r with shift s, and connects lane l to check (l − s) mod Z of that row,
+as the codec chapter states.
+
+1. Each edge reads the check total in its issue cycle and removes its own old message:
+   Y_e = T_c ⊕ X_e, and m̂ = popcount(Y_e[k−1:0]).
+2. Each edge state is updated: s_e ← f(s_e; m̂), as given under `Transfer functions`_.
+3. Λ_v = ±A + Σ s_e over the edges of the column, with the new states. The decision x̂_v is 1
+   when Λ_v < 0, 0 when Λ_v > 0, and y_v when Λ_v = 0.
+4. η_e = Λ_v − s_e, with the edge's new state.
+5. X'_e bit i, for i < k, is 1 when η_e ≤ θ_i, where θ_i is the threshold of the edge's slot and
+   of message bit i in the edge's issue cycle (see `Thresholds`_). Bits k to 3 are 0. On a
+   shortened lane X'_e = 0 and x̂_v = 0.
+6. The commit, D cycles after the column's last issue cycle, applies T_c ⊕= X_e ⊕ X'_e and
+   S_c ⊕= x̂_v(old) ⊕ x̂_v(new) for every edge, and writes s_e, X'_e and x̂_v. Updates of several
+   edges of one check in one commit combine by XOR.
+
+S therefore always equals H·x̂ over the decisions that are visible, once pass 0 is visible.
+
+Transfer functions
+------------------
+
+The message count m̂ = j selects the transfer function f(x; j) that updates the edge state x. For
+j ≤ k/2 the function is
+
+   f(x; j) = min(c_j, max(d_j, g_j(x) + b_j)),  with g_j(x) = x when a_j = 0, and
+   g_j(x) = x − round(x·β) when a_j = 1,
+
+where the rounding is to nearest with ties away from zero, on the magnitude, so
+round(x·β) = sign(x)·((abs(x) + 2^beta) >> (beta + 1)). a_j = 1 gives the slope 1 − β of the
+relaxation filter. For j > k/2 the symmetry rule of the reference chapter on stochastic decoders,
+section 6.5.3, applies: f(x; j) = −f(−x; k − j). The middle message j = k/2 has b = 0 and d = −c,
+so it is odd by itself. Every result lies in −31 to +31, so mirrored inputs give exactly mirrored
+outputs.
+
+The parameters are a constant table indexed by beta, k and j (rows for j ≤ k/2 only). They are
+the relaxation update of section 6.5.3 of the reference chapter, written in the LLR domain and
+rounded to the LSB of 1/4:
+
+* j = 0: a = 0, b = max(1, round(−4·ln(1 − β))), c = 31, d = round(4·ln(β/(1 − β))).
+* 0 < j < k/2, with m = j/k: a = 1, b = round(4·β·ln((1 − m)/m)),
+  c = round(4·ln((1 − β·m)/(β·m))), d = round(4·ln(β·(1 − m)/(1 − β·(1 − m)))).
+* j = k/2: a = 1, b = 0, c = round(4·ln((1 − β/2)/(β/2))), d = −c.
+
+Here round() of a real is to nearest, ties away from zero. The function ``transfer_params`` in the
+model generates the table, which is:
+
+.. list-table:: Transfer-function parameters (a, b, c, d) per message count j
+   :header-rows: 1
+
+   * - beta
+     - k
+     - j = 0
+     - j = 1
+     - j = 2
+   * - 0
+     - 1
+     - 0, 3, 31, 0
+     -
+     -
+   * - 0
+     - 2
+     - 0, 3, 31, 0
+     - 1, 0, 4, −4
+     -
+   * - 0
+     - 3
+     - 0, 3, 31, 0
+     - 1, 1, 6, −3
+     -
+   * - 0
+     - 4
+     - 0, 3, 31, 0
+     - 1, 2, 8, −2
+     - 1, 0, 4, −4
+   * - 1
+     - 1
+     - 0, 1, 31, −4
+     -
+     -
+   * - 1
+     - 2
+     - 0, 1, 31, −4
+     - 1, 0, 8, −8
+     -
+   * - 1
+     - 3
+     - 0, 1, 31, −4
+     - 1, 1, 10, −6
+     -
+   * - 1
+     - 4
+     - 0, 1, 31, −4
+     - 1, 1, 11, −6
+     - 1, 0, 8, −8
+   * - 2
+     - 1
+     - 0, 1, 31, −8
+     -
+     -
+   * - 2
+     - 2
+     - 0, 1, 31, −8
+     - 1, 0, 11, −11
+     -
+   * - 2
+     - 3
+     - 0, 1, 31, −8
+     - 1, 0, 13, −10
+     -
+   * - 2
+     - 4
+     - 0, 1, 31, −8
+     - 1, 1, 14, −9
+     - 1, 0, 11, −11
+   * - 3
+     - 1
+     - 0, 1, 31, −11
+     -
+     -
+   * - 3
+     - 2
+     - 0, 1, 31, −11
+     - 1, 0, 14, −14
+     -
+   * - 3
+     - 3
+     - 0, 1, 31, −11
+     - 1, 0, 15, −13
+     -
+   * - 3
+     - 4
+     - 0, 1, 31, −11
+     - 1, 0, 17, −12
+     - 1, 0, 14, −14
+
+For example, with beta = 0 and k = 4, an edge at s = −6 that receives m̂ = 3 uses the mirrored
+row j = 1: f(6; 1) = min(8, max(−2, 6 − 3 + 2)) = 5, so the new state is −5.
+
+Thresholds
+----------
+
+Generator bank
+~~~~~~~~~~~~~~
+
+The engine has 8 × KMAX = 32 threshold generators, generator g = 4·slot + i serving message bit i
+of one slot. Each is a 31-bit Fibonacci LFSR with the recurrence of x^31 + x^3 + 1 (primitive). One
+step is s ← {s[29:0], s[30] ⊕ s[27]}. In every issue cycle each generator leaps W = 16 steps, which
+is
+
+   s'[30:16] = s[14:0],  s'[j] = s[j + 15] ⊕ s[j + 12] for j = 0 to 15,
+
+and the uniform value of that cycle is U = s'[15:0]. The state used in issue cycle q is the seed
+leapt q + 1 times. Every generator leaps in every issue cycle, whatever k is and whether its slot
+is filled, and no generator moves in a cycle that issues nothing.
+
+Seeds are derived once per frame from ``T1_SEED``, the die d, the page and the rung:
+
+   h_g = ``T1_SEED`` ⊕ page ⊕ (d·0x9E3779B9 mod 2^32) ⊕ (rung << 24) ⊕ g,
+   seed_g = mix(h_g)[30:0], or 1 if that is zero,
+
+where mix() is the 32-bit finalizer of MurmurHash3: h ⊕= h >> 16; h = h·0x85EBCA6B mod 2^32;
+h ⊕= h >> 13; h = h·0xC2B2AE35 mod 2^32; h ⊕= h >> 16. The die term is the one of the
+scrambler seed. The engine number plays no part.
+
+Priority encoder
+~~~~~~~~~~~~~~~~
+
+The threshold is the LLR-domain form ln((1 − U')/U') of the uniform value, with U' = (U + 0.5)/2^16,
+taken from a table and mirrored for U' > 1/2:
+
+1. When U[15] = 0, v = U[14:0]. When U[15] = 1, v = ~U[14:0] (this maps U' to 1 − U').
+2. The group is 0 when v = 0, and p + 1 when the leading one of v is bit p.
+3. The mantissa is the two bits below the leading one, v[p−1:p−2], with bits below bit 0 read as
+   zero (so p = 1 gives {v[0], 0} and p = 0 gives 0).
+4. mag = TH[4·group + mantissa], and θ = mag when U[15] = 0, θ = −1 − mag (the bitwise complement)
+   when U[15] = 1.
+
+The threshold θ of U and the threshold of ~U always sum to −1, so the probability that X bit i is 1
+is exactly one minus the same probability for −η: P(η ≤ θ) + P(−η ≤ θ) = 1. Entry TH[n] is
+⌊4·ln((1 − u)/u)⌋ at the mean u of U' over the values of v in that entry: u = (v + 0.5)/2^16 for
+groups 0 to 2, where v is exact (group 2 takes v = 2 + mantissa[1]), and
+u = 2^p·(1 + (mantissa + 0.5)/4)/2^16 for groups 3 to 15. The function ``threshold_table`` in the
+model generates it:
+
+.. list-table:: Threshold magnitudes TH[4·group + mantissa]
+   :header-rows: 1
+
+   * - group
+     - mantissa 0
+     - 1
+     - 2
+     - 3
+   * - 0
+     - 47
+     - 47
+     - 47
+     - 47
+   * - 1
+     - 42
+     - 42
+     - 42
+     - 42
+   * - 2
+     - 40
+     - 40
+     - 39
+     - 39
+   * - 3
+     - 38
+     - 37
+     - 36
+     - 36
+   * - 4
+     - 35
+     - 34
+     - 34
+     - 33
+   * - 5
+     - 32
+     - 31
+     - 31
+     - 30
+   * - 6
+     - 30
+     - 29
+     - 28
+     - 27
+   * - 7
+     - 27
+     - 26
+     - 25
+     - 25
+   * - 8
+     - 24
+     - 23
+     - 22
+     - 22
+   * - 9
+     - 21
+     - 20
+     - 20
+     - 19
+   * - 10
+     - 18
+     - 18
+     - 17
+     - 16
+   * - 11
+     - 16
+     - 15
+     - 14
+     - 14
+   * - 12
+     - 13
+     - 12
+     - 11
+     - 11
+   * - 13
+     - 10
+     - 9
+     - 8
+     - 8
+   * - 14
+     - 7
+     - 6
+     - 5
+     - 4
+   * - 15
+     - 3
+     - 2
+     - 1
+     - 0
+
+Edges of one check that are issued in one cycle sit in different slots and so draw on different
+generators, and the edges of one check issued in different cycles draw on different leaps, so
+every check sees k·d_c independent thresholds in a pass, as section 6.5.2 of the reference
+chapter requires. The Z lanes of a slot share its thresholds because they feed Z different
+checks.
+
+Stopping and results
+--------------------
+
+The stop check runs in every cycle t from N − 1 + D on, that is once pass 0 is fully visible. It
+sees every commit visible in cycle t. A frame ends in the first such cycle in which one of these
+holds:
+
+* every S_c is zero: the frame has converged, commits that are not yet visible are discarded, and
+  the decision memory holds exactly the x̂ that gives H·x̂ = 0;
+* t = (cap + 1)·N − 1 + D with cap = ``T1_ITER_CAP``: the last pass is fully visible and S is not
+  zero, so the frame has failed, and the decision memory holds the decisions at the end of pass
+  cap.
+
+After pass cap the engine issues nothing more and only waits for the commits of its last cycles.
+The end of pass p is cycle (p + 1)·N − 1 + D; there the visible state holds every column of
+passes 0 to p and none of pass p + 1, and its syndrome weight (the number of non-zero S_c) and
+decisions are the per-pass figures of the model.
+
+.. list-table:: Frame result
+   :header-rows: 1
+
+   * - field
+     - width
+     - value
+   * - converged
+     - 1
+     - S was zero at the end
+   * - stopped
+     - 1
+     - the frame ended on a stop request; the other fields are then not defined
+   * - passes
+     - 8
+     - ⌊(t − D)/N⌋, the last pass with a visible column; equals cap on failure
+   * - corrected 0 to 1
+     - 16
+     - active bits with y_v = 0 and x̂_v = 1
+   * - corrected 1 to 0
+     - 16
+     - active bits with y_v = 1 and x̂_v = 0
+
+Every frame is unloaded after its result, one word per active block column (payload columns in
+order, then parity columns), with shortened lanes read as zero. A failed frame holds the
+decisions at the end of pass cap, so that they can be checked, and its receiver discards them.
+
+A stop request ends the frame at once. Nothing more is committed or issued, the result says
+stopped, and the unloaded decisions are not defined. A request that meets the end of the frame in
+the same cycle may end it either way, and the result says which.
+
+Cycle budget
+------------
+
+A frame that ends in cycle t uses t + 1 issue cycles. Back to back, the next frame starts pass 0
+a fixed G = 6 cycles after the end of the previous one, and its load overlaps the previous decode,
+so a codeword costs t + 1 + G cycles, or (passes + 1)·N + D + G at most. On the 9-row test code,
+E = 440 and N = 55.
+
+Parameter choice
+----------------
+
+The parameters were chosen on the model with the 9-row test code (``code_mb9``, E = 440), hard
+reads at a raw bit error rate of 10^−3 over the transmitted bits, random payloads with 64 bytes of
+metadata, and ``T1_SEED`` = 1. The figures below are produced by ``make t1-explore``, which runs
+``python3 dv/model/t1_explore.py``.
+
+.. list-table:: Best settings on 200 frames (pass limit 16, G = 6)
+   :header-rows: 1
+
+   * - k
+     - beta
+     - alpha
+     - failed frames
+     - average passes
+     - most passes
+     - average cycles t + 1
+     - cycles per codeword
+   * - 4
+     - 0
+     - 5
+     - 0
+     - 6.73
+     - 10
+     - 415.4
+     - 421.4
+   * - 4
+     - 0
+     - 4
+     - 0
+     - 6.94
+     - 11
+     - 426.8
+     - 432.8
+   * - 4
+     - 0
+     - 6
+     - 0
+     - 7.21
+     - 12
+     - 439.0
+     - 445.0
+
+The grid covered every k, beta and alpha on 24 frames first. Its ten best settings all have
+beta = 0, k of 2 to 4 and alpha of 4 to 7, and stay below 470 cycles. With β of 1/4 or less,
+message 0 raises an edge state by one LSB per pass instead of three, and decoding is several times
+slower. The recommended setting (k = 4, β = 1/2, α = 3/4) meets the 600-cycle target with 421
+cycles per codeword, and no frame failed or converged to a wrong codeword. The run takes about
+five minutes on eight cores.
+
+Sum-product check. ``python3 dv/model/t1_check.py`` decodes the same frames with floating-point
+sum-product (flooding, 50 iterations, exact channel LLRs) and with the model at the recommended
+setting:
+
+.. list-table:: Model against sum-product, 10 frames per point
+   :header-rows: 1
+
+   * - raw BER
+     - sum-product failures
+     - sum-product iterations
+     - model failures (16 passes)
+     - model passes
+   * - 10^−3
+     - 0
+     - 2.5
+     - 0
+     - 6.1
+   * - 3·10^−3
+     - 0
+     - 8.6
+     - 7
+     - 15.5
+   * - 5·10^−3
+     - 9
+     - 23.0
+     - 10
+     - 16.0
+
+Tier 1 loses to sum-product well before sum-product itself fails, which is the poor worst case
+that the recovery ladder hands to tier 2. The same script tests the model's own invariants: the
+symmetry rule of every transfer function, the mirror rule and accuracy of the thresholds, the
+generator leap against 16 single steps, the running syndrome against H·x̂ at the end of every
+pass, the result counts, and that a lower pass limit ends on exactly the decisions of that pass.
+
+Verification
+------------
+
+The model is the reference for the engine. ``make model-t1`` runs ``python3 dv/model/t1_check.py``,
+the self-test and sum-product comparison described above. The unit testbench
+(``dv/unit/t1/tb_t1_engine.sv``, run by ``make test-t1-large`` and ``make test-t1-small``) drives
+the engine through its ports only.
+``dv/unit/t1/t1_vectors.py`` encodes random sectors as the codec chapter states, reads them with
+bit errors, runs the model and writes the frames and the expected results. The testbench loads the
+five test codes through the broadcast, then sends the frames, and compares every result and every
+unloaded decision word with the model. It also recomputes H·x̂ from the unloaded decisions and
+compares its weight with the model's.
+
+.. list-table:: Unit test frames
+   :header-rows: 1
+
+   * - group
+     - frames
+     - covers
+   * - pass by pass
+     - 17
+     - one read of ``code_mb9``, ``code_mb16`` and ``code_w5`` at raw BER 4·10^−3, decoded alone
+       with every pass limit from 0 up, so that the decisions at the end of every pass are compared;
+       the extra cycles of each extra pass must be exactly N
+   * - k and β
+     - 16
+     - every k and beta, random alpha and seed, raw BER 10^−3 to 3·10^−3, pass limit 6
+   * - α
+     - 8
+     - every alpha; alpha = 7 at raw BER 5·10^−3 with 30 passes saturates priors and edge states
+   * - shortening
+     - 5
+     - metadata of 0 to 56 bytes, so whole shortened columns and payloads that end inside a column;
+       the shortened lanes of the load carry random bits
+   * - early stop
+     - 3
+     - a clean read (stop at the end of pass 0), one bit error, and the code with a planted
+       weight-2 codeword
+   * - stop request
+     - 8
+     - a stop 30 to 251 cycles after the load of a frame that would run 20 passes, each followed by
+       a normal frame
+   * - back to back
+     - 22
+     - alternating codes, load and unload overlapping the decode, 30% random stalls on the load,
+       result and unload ports
+   * - target
+     - 200
+     - ``code_mb9`` at raw BER 10^−3, recommended setting, back to back without stalls
+
+Every frame that is decoded alone must also show the same fixed latency, per code, from its last
+load word to its result beyond the model's cycle count. The simulation starts from a random state
+(``+verilator+rand+reset+2``).
+
+.. list-table:: Unit test results
+   :header-rows: 1
+
+   * - measure
+     - large build (Z = 256)
+     - small build (Z = 128)
+   * - frames compared with the model; every result and decision word equal, every stop request
+       honoured
+     - 79 and 200
+     - 79 (the target group is not run)
+   * - cycles of one extra pass on ``code_mb9``, ``code_mb16``, ``code_w5``
+     - 55, 59 and 86, equal to N
+     - 55, 59 and 86, equal to N
+   * - last load word to result, beyond the model's t + 1
+     - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
+     - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
+   * - tier-1 target, 200 codewords back to back on ``code_mb9`` at raw BER 10^−3
+     - 431.3 cycles per codeword against 600
+     -

@@ -1,0 +1,32 @@
+# tier-1 engine unit test, both builds; every expected value comes from dv/model/t1_model.py
+T1_RTL := rtl/cel_pkg.sv $(sort $(wildcard rtl/lib/*.sv rtl/lib/macro/*.sv)) \
+  $(sort $(wildcard rtl/t1/*.sv))
+T1_TB := dv/unit/t1/tb_t1_engine.sv
+T1_SEED ?= 5
+T1_DEFINE_large :=
+T1_DEFINE_small := -DCEL_SMALL
+T1_Z_large := 256
+T1_Z_small := 128
+T1_SUITES_large := func perf
+T1_SUITES_small := func
+
+UNIT_TESTS += test-t1-large test-t1-small
+MODEL_TESTS += model-t1
+
+.PHONY: test-t1-large test-t1-small model-t1
+$(BUILD)/t1-%/obj/tb: $(T1_RTL) $(T1_TB)
+	@mkdir -p $(BUILD)/t1-$*
+	$(VERILATOR) $(VFLAGS_SIM) $(T1_DEFINE_$*) --timescale 1ns/1ps --top-module tb_t1_engine \
+	  -Mdir $(BUILD)/t1-$*/obj -o tb $(T1_RTL) $(T1_TB) > $(BUILD)/t1-$*/build.log
+
+# every suite runs even when an earlier one fails
+test-t1-large test-t1-small: test-t1-%: $(BUILD)/t1-%/obj/tb
+	@rc=0; for suite in $(T1_SUITES_$*); do \
+	  $(PYTHON) dv/unit/t1/t1_vectors.py $(BUILD)/t1-$*/$$suite.txt --suite $$suite \
+	    --z $(T1_Z_$*) || rc=1; \
+	  $(BUILD)/t1-$*/obj/tb +vectors=$(BUILD)/t1-$*/$$suite.txt +suite=$$suite \
+	    +verilator+rand+reset+2 +verilator+seed+$(T1_SEED) || rc=1; \
+	done; exit $$rc
+
+model-t1:
+	$(PYTHON) dv/model/t1_check.py

@@ -1,0 +1,44 @@
+module cel_t1_edge_mem
+  import cel_pkg::*;
+#(
+    localparam int unsigned SLOTS = 8,
+    localparam int unsigned KMAX = 4,
+    localparam int unsigned S_W = 6,
+    localparam int unsigned EDGE_W = S_W + KMAX,
+    localparam int unsigned CODE_WORDS = MAX_CIRC / SLOTS,
+    localparam int unsigned WORD_W = $clog2(CODE_WORDS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [ SLOTS-1:0]               i_we,
+    input logic [WORD_W-1:0]               i_waddr,
+    input logic [ SLOTS-1:0][Z*EDGE_W-1:0] i_wdata,
+
+    input  logic [ SLOTS-1:0]               i_re,
+    input  logic [WORD_W-1:0]               i_raddr,
+    output logic [ SLOTS-1:0][Z*EDGE_W-1:0] o_rdata
+);
+
+  // one bank per slot, one word per circulant, lanes in variable order
+  for (genvar j = 0; j < SLOTS; j++) begin : g_bank
+    cel_sram_1r1w #(
+        .WIDTH(Z * EDGE_W),
+        .DEPTH(CODE_WORDS)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (i_we[j]),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata[j]),
+        .i_re   (i_re[j]),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata[j])
+    );
+  end
+
+  a_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_we & i_re) != '0 |-> i_waddr != i_raddr);
+
+endmodule

@@ -1,0 +1,161 @@
+module cel_t1_frame_mem
+  import cel_pkg::*;
+#(
+    localparam int unsigned SLOTS = 8,
+    localparam int unsigned BUFFERS = 2,
+    localparam int unsigned BANKS = 8,
+    localparam int unsigned BANK_W = $clog2(BANKS),
+    localparam int unsigned COL_WORDS = NB_MAX / BANKS,
+    localparam int unsigned COL_ADDR_W = $clog2(COL_WORDS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // hard read of a frame being loaded
+    input logic             i_load_we,
+    input logic             i_load_buf,
+    input logic [COL_W-1:0] i_load_fc,
+    input logic [    Z-1:0] i_load_data,
+
+    // decode: priors and old decisions read in stage 3, returned in stage 5
+    input  logic                        i_cur_buf,
+    input  logic                        i_rd_valid3,
+    input  logic [SLOTS-1:0]            i_rd_live3,
+    input  logic [SLOTS-1:0][COL_W-1:0] i_rd_fc3,
+    output logic [SLOTS-1:0][    Z-1:0] o_hard5,
+    output logic [SLOTS-1:0][    Z-1:0] o_dec_old5,
+
+    // decode: new decisions
+    input logic [BANKS-1:0]                 i_dec_we,
+    input logic [BANKS-1:0][COL_ADDR_W-1:0] i_dec_waddr,
+    input logic [BANKS-1:0][         Z-1:0] i_dec_wdata,
+
+    // corrected-bit scan, eight columns a cycle
+    input  logic                         i_scan_re,
+    input  logic                         i_scan_buf,
+    input  logic [COL_ADDR_W-1:0]        i_scan_addr,
+    output logic [     BANKS-1:0][Z-1:0] o_scan_hard,
+    output logic [     BANKS-1:0][Z-1:0] o_scan_dec,
+
+    // unload, one column a cycle
+    input  logic             i_unl_re,
+    input  logic             i_unl_buf,
+    input  logic [COL_W-1:0] i_unl_fc,
+    output logic [    Z-1:0] o_unl_data
+);
+
+  logic [  BANKS-1:0]                        bank_used;
+  logic [  BANKS-1:0][COL_ADDR_W-1:0]        bank_addr;
+  logic [  SLOTS-1:0][     COL_W-1:0]        fc4_r;
+  logic                                      scan_buf_r;
+  logic                                      unl_buf_r;
+  logic [ BANK_W-1:0]                        unl_bank_r;
+
+  logic [BUFFERS-1:0][     BANKS-1:0][Z-1:0] hard_rdata;
+  logic [BUFFERS-1:0][     BANKS-1:0][Z-1:0] dec_rdata;
+  logic [  SLOTS-1:0][         Z-1:0]        hard5_r;
+  logic [  SLOTS-1:0][         Z-1:0]        dec_old5_r;
+
+  // the columns of one word sit in distinct banks
+  always_comb begin
+    bank_used = '0;
+    bank_addr = '0;
+    for (int unsigned j = 0; j < SLOTS; j++) begin
+      if (i_rd_live3[j]) begin
+        bank_used[i_rd_fc3[j][BANK_W-1:0]] = 1'b1;
+        bank_addr[i_rd_fc3[j][BANK_W-1:0]] |= COL_ADDR_W'(i_rd_fc3[j] >> BANK_W);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buf
+    for (genvar k = 0; k < BANKS; k++) begin : g_bank
+      localparam logic BUF_ID = (b == 1);
+      localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(unsigned'(k));
+
+      logic                  decode_re;
+      logic                  scan_re;
+      logic                  unl_re;
+      logic                  hard_we;
+      logic                  hard_re;
+      logic [COL_ADDR_W-1:0] hard_raddr;
+      logic                  dec_we;
+      logic                  dec_re;
+      logic [COL_ADDR_W-1:0] dec_raddr;
+
+      assign decode_re = i_rd_valid3 && (i_cur_buf == BUF_ID) && bank_used[k];
+      assign scan_re = i_scan_re && (i_scan_buf == BUF_ID);
+      assign unl_re = i_unl_re && (i_unl_buf == BUF_ID) && (i_unl_fc[BANK_W-1:0] == BANK_ID);
+
+      assign hard_we = i_load_we && (i_load_buf == BUF_ID) && (i_load_fc[BANK_W-1:0] == BANK_ID);
+      assign hard_re = decode_re || scan_re;
+      assign hard_raddr = decode_re ? bank_addr[k] : i_scan_addr;
+
+      assign dec_we = i_dec_we[k] && (i_cur_buf == BUF_ID);
+      assign dec_re = decode_re || scan_re || unl_re;
+      assign dec_raddr = decode_re ? bank_addr[k] :
+          scan_re ? i_scan_addr : COL_ADDR_W'(i_unl_fc >> BANK_W);
+
+      cel_sram_1r1w #(
+          .WIDTH(Z),
+          .DEPTH(COL_WORDS)
+      ) u_hard (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_we   (hard_we),
+          .i_waddr(COL_ADDR_W'(i_load_fc >> BANK_W)),
+          .i_wdata(i_load_data),
+          .i_re   (hard_re),
+          .i_raddr(hard_raddr),
+          .o_rdata(hard_rdata[b][k])
+      );
+
+      cel_sram_1r1w #(
+          .WIDTH(Z),
+          .DEPTH(COL_WORDS)
+      ) u_dec (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_we   (dec_we),
+          .i_waddr(i_dec_waddr[k]),
+          .i_wdata(i_dec_wdata[k]),
+          .i_re   (dec_re),
+          .i_raddr(dec_raddr),
+          .o_rdata(dec_rdata[b][k])
+      );
+
+      a_one_reader :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+          {decode_re, scan_re, unl_re}
+      ));
+
+      a_load_not_decoded :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) hard_we |-> !decode_re && !scan_re);
+    end
+  end
+
+  // stage 4: route the banks to the slots
+  always_ff @(posedge i_clk) begin
+    fc4_r      <= i_rd_fc3;
+    scan_buf_r <= i_scan_buf;
+    unl_buf_r  <= i_unl_buf;
+    unl_bank_r <= i_unl_fc[BANK_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < SLOTS; j++) begin
+      hard5_r[j]    <= hard_rdata[i_cur_buf][fc4_r[j][BANK_W-1:0]];
+      dec_old5_r[j] <= dec_rdata[i_cur_buf][fc4_r[j][BANK_W-1:0]];
+    end
+  end
+
+  assign o_hard5     = hard5_r;
+  assign o_dec_old5  = dec_old5_r;
+  assign o_scan_hard = hard_rdata[scan_buf_r];
+  assign o_scan_dec  = dec_rdata[scan_buf_r];
+  assign o_unl_data  = dec_rdata[unl_buf_r][unl_bank_r];
+
+  a_load_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_we |-> i_load_fc < COL_W'(NB_MAX));
+
+endmodule
