@@ -1,0 +1,194 @@
+module cel_out_check
+  import cel_pkg::*;
+  import cel_oc_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_word_valid,
+    output logic                            o_word_ready,
+    input  cel_oc_word_t                    i_word,
+    input  cel_oc_job_t                     i_job,
+    input  logic                            i_drop,
+    input  logic           [    SLOT_W-1:0] i_drop_slot,
+    output logic                            o_result_valid,
+    input  logic                            i_result_ready,
+    output cel_oc_result_t                  o_result,
+    input  logic                            i_bcast_valid,
+    input  cel_bcast_t                      i_bcast,
+    output logic                            o_bcast_ack,
+    output logic                            o_wr_req_valid,
+    input  logic                            i_wr_req_ready,
+    output cel_axi_req_t                    o_wr_req,
+    output logic                            o_wr_dvalid,
+    input  logic                            i_wr_dready,
+    output logic           [AXI_DATA_W-1:0] o_wr_data,
+    output logic           [AXI_STRB_W-1:0] o_wr_strb,
+    output logic                            o_wr_dlast,
+    input  logic                            i_wr_resp_valid,
+    output logic                            o_wr_resp_ready,
+    input  logic                            i_wr_resp_err
+);
+
+  cel_code_dims_t [ NUM_CODES-1:0] dims;
+
+  // port stage
+  logic                            alloc;
+  logic                            alloc_ready;
+  logic           [OC_FRAME_W-1:0] alloc_frame;
+  logic                            col_rd_valid;
+  logic           [    CODE_W-1:0] col_rd_code;
+  logic           [     COL_W-1:0] col_rd_col;
+  logic                            col_valid;
+  logic           [         Z-1:0] col_data;
+  cel_oc_tag_t                     col_tag;
+
+  // checks
+  logic                            beat_valid;
+  cel_oc_beat_t                    beat;
+  logic                            beat_pop;
+  logic                            crc_valid;
+  logic           [OC_FRAME_W-1:0] crc_frame;
+  logic                            crc_ok;
+  logic                            syndrome_valid;
+  logic           [OC_FRAME_W-1:0] syndrome_frame;
+  logic                            syndrome_zero;
+
+  // write side
+  logic           [ OC_FRAMES-1:0] req_open;
+  logic           [ OC_FRAMES-1:0] dropped;
+  cel_oc_wr_ctx_t [ OC_FRAMES-1:0] wr_ctx;
+  logic                            issue;
+  logic           [OC_FRAME_W-1:0] issue_frame;
+  logic                            req_done;
+  logic           [OC_FRAME_W-1:0] req_done_frame;
+  logic                            resp;
+  logic           [OC_FRAME_W-1:0] resp_frame;
+  logic                            resp_err;
+
+  cel_oc_input u_input (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_word_valid  (i_word_valid),
+      .o_word_ready  (o_word_ready),
+      .i_word        (i_word),
+      .i_job         (i_job),
+      .i_dims        (dims),
+      .i_alloc_ready (alloc_ready),
+      .i_alloc_frame (alloc_frame),
+      .o_alloc       (alloc),
+      .o_col_rd_valid(col_rd_valid),
+      .o_col_rd_code (col_rd_code),
+      .o_col_rd_col  (col_rd_col),
+      .o_col_valid   (col_valid),
+      .o_col_data    (col_data),
+      .o_col_tag     (col_tag),
+      .i_beat_pop    (beat_pop)
+  );
+
+  // re-check of H*x with the checker's own code copy
+  cel_oc_syndrome u_syndrome (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bcast_valid   (i_bcast_valid),
+      .i_bcast         (i_bcast),
+      .o_bcast_ack     (o_bcast_ack),
+      .o_dims          (dims),
+      .i_col_rd_valid  (col_rd_valid),
+      .i_col_rd_code   (col_rd_code),
+      .i_col_rd_col    (col_rd_col),
+      .i_col_valid     (col_valid),
+      .i_col_data      (col_data),
+      .i_col_tag       (col_tag),
+      .o_syndrome_valid(syndrome_valid),
+      .o_syndrome_frame(syndrome_frame),
+      .o_syndrome_zero (syndrome_zero)
+  );
+
+  // descramble, crc and write beats
+  cel_oc_payload u_payload (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_seed_load (alloc),
+      .i_seed_die  (i_job.die),
+      .i_seed_page (i_job.page),
+      .i_col_valid (col_valid),
+      .i_col_data  (col_data),
+      .i_col_tag   (col_tag),
+      .o_beat_valid(beat_valid),
+      .o_beat      (beat),
+      .o_crc_valid (crc_valid),
+      .o_crc_frame (crc_frame),
+      .o_crc_ok    (crc_ok)
+  );
+
+  // frames in flight and their results
+  cel_oc_frames u_frames (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_alloc         (alloc),
+      .i_job           (i_job),
+      .o_alloc_ready   (alloc_ready),
+      .o_alloc_frame   (alloc_frame),
+      .i_col_valid     (col_valid),
+      .i_col_tag       (col_tag),
+      .i_crc_valid     (crc_valid),
+      .i_crc_frame     (crc_frame),
+      .i_crc_ok        (crc_ok),
+      .i_syndrome_valid(syndrome_valid),
+      .i_syndrome_frame(syndrome_frame),
+      .i_syndrome_zero (syndrome_zero),
+      .o_req_open      (req_open),
+      .o_dropped       (dropped),
+      .o_wr_ctx        (wr_ctx),
+      .i_issue         (issue),
+      .i_issue_frame   (issue_frame),
+      .i_req_done      (req_done),
+      .i_req_done_frame(req_done_frame),
+      .i_resp          (resp),
+      .i_resp_frame    (resp_frame),
+      .i_resp_err      (resp_err),
+      .i_drop          (i_drop),
+      .i_drop_slot     (i_drop_slot),
+      .o_result_valid  (o_result_valid),
+      .i_result_ready  (i_result_ready),
+      .o_result        (o_result)
+  );
+
+  cel_oc_writer u_writer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_beat_valid    (beat_valid),
+      .i_beat          (beat),
+      .o_beat_pop      (beat_pop),
+      .i_req_open      (req_open),
+      .i_dropped       (dropped),
+      .i_wr_ctx        (wr_ctx),
+      .o_issue         (issue),
+      .o_issue_frame   (issue_frame),
+      .o_req_done      (req_done),
+      .o_req_done_frame(req_done_frame),
+      .o_resp          (resp),
+      .o_resp_frame    (resp_frame),
+      .o_resp_err      (resp_err),
+      .o_wr_req_valid  (o_wr_req_valid),
+      .i_wr_req_ready  (i_wr_req_ready),
+      .o_wr_req        (o_wr_req),
+      .o_wr_dvalid     (o_wr_dvalid),
+      .i_wr_dready     (i_wr_dready),
+      .o_wr_data       (o_wr_data),
+      .o_wr_strb       (o_wr_strb),
+      .o_wr_dlast      (o_wr_dlast),
+      .i_wr_resp_valid (i_wr_resp_valid),
+      .o_wr_resp_ready (o_wr_resp_ready),
+      .i_wr_resp_err   (i_wr_resp_err)
+  );
+
+  if (AXI_DATA_W != Z) begin : g_bad_width
+    $error("cel_out_check: one column per write beat needs AXI_DATA_W == Z");
+  end
+
+  if (FRAME_DATA_BYTES % (OC_REQ_BEATS * OC_COL_BYTES) != 0) begin : g_bad_requests
+    $error("cel_out_check: frame data must fill whole write requests");
+  end
+
+endmodule
