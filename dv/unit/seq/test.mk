@@ -1,0 +1,18 @@
+# the bench models every neighbour of the sequencer from its unit description, with random
+# latency and backpressure, and computes each job's outcome from its scenario
+SEQ_RTL := rtl/cel_pkg.sv rtl/oc/cel_oc_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
+  $(wildcard rtl/lib/macro/*.sv) rtl/seq/cel_seq_pkg.sv rtl/seq/cel_seq_step.sv \
+  rtl/seq/cel_seq_engine_port.sv rtl/seq/cel_seq_check_mux.sv rtl/seq/cel_recovery_seq.sv
+SEQ_DEFINE_large :=
+SEQ_DEFINE_small := -DCEL_SMALL
+SEQ_SEED ?= 5
+
+UNIT_TESTS += test-seq-large test-seq-small
+
+.PHONY: test-seq-large test-seq-small
+test-seq-large test-seq-small: test-seq-%: $(SEQ_RTL) dv/unit/seq/tb_recovery_seq.sv
+	@mkdir -p $(BUILD)/seq/$*
+	$(VERILATOR) $(VFLAGS_SIM) $(SEQ_DEFINE_$*) --top-module tb_recovery_seq \
+	  -Mdir $(BUILD)/seq/$*/obj -o tb $(SEQ_RTL) dv/unit/seq/tb_recovery_seq.sv \
+	  > $(BUILD)/seq/$*/build.log 2>&1 || (tail -20 $(BUILD)/seq/$*/build.log; exit 1)
+	$(BUILD)/seq/$*/obj/tb +verilator+seed+$(SEQ_SEED) +verilator+rand+reset+2
