@@ -53,11 +53,13 @@ def run(row, root):
     text = open(log, errors="replace").read()
     if "Exiting due to" in text and "PASS:" not in text and "FAIL:" not in text:
         return row, "BUILD-ERROR"
-    killed = rc != 0 and ("FAIL:" in text or "Assertion failed" in text or "watchdog" in text
-                          or "$fatal" in text or "%Error" in text)
-    if rc == 0 and "FAIL:" not in text:
+    # benches print FAIL: on a mismatch and may still exit 0; a failed assertion stops with rc != 0
+    if "FAIL:" in text or (rc != 0 and ("Assertion failed" in text or "watchdog" in text
+                                        or "$fatal" in text or "%Error" in text)):
+        return row, "KILLED"
+    if rc == 0:
         return row, "SURVIVED"
-    return row, "KILLED" if killed else "NO-VERDICT"
+    return row, "NO-VERDICT"
 
 
 def main():
