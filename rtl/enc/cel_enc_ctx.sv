@@ -22,13 +22,17 @@ module cel_enc_ctx
     input  logic            [NUM_CHANNELS-1:0]              i_grant_req,
     input  logic            [NUM_CHANNELS-1:0]              i_grant_slot,
     output logic            [NUM_CHANNELS-1:0]              o_grant,
+    input  logic            [NUM_CHANNELS-1:0]              i_present,
+    input  logic            [NUM_CHANNELS-1:0]              i_present_slot,
     input  logic            [NUM_CHANNELS-1:0]              i_finish,
     input  logic            [NUM_CHANNELS-1:0]              i_finish_slot,
+    input  logic            [NUM_CHANNELS-1:0]              i_sent,
     output cel_enc_ctx_t    [     NUM_CTX-1:0]              o_ctx,
     output logic            [     NUM_CTX-1:0]              o_dropped,
     output logic            [NUM_CHANNELS-1:0]              o_cand_valid,
     output logic            [NUM_CHANNELS-1:0]              o_cand_slot,
     output logic            [     NUM_CTX-1:0]              o_sendable,
+    output logic            [     NUM_CTX-1:0]              o_cancel,
     output logic                                            o_done_valid,
     input  logic                                            i_done_ready,
     output cel_enc_done_t                                   o_done
@@ -62,7 +66,9 @@ module cel_enc_ctx
   logic               [     NUM_CTX-1:0]               droppable;
   logic               [     NUM_CTX-1:0]               drop_match;
   logic               [     NUM_CTX-1:0]               granted;
+  logic               [     NUM_CTX-1:0]               presented;
   logic               [     NUM_CTX-1:0]               finished;
+  logic               [     NUM_CTX-1:0]               accepted;
   logic               [     NUM_CTX-1:0]               is_done;
   logic               [     NUM_CTX-1:0]               reported;
   logic                                                report;
@@ -82,10 +88,12 @@ module cel_enc_ctx
   for (genvar i = 0; i < NUM_CTX; i++) begin : g_flags
     assign unpresented[i] = (state_r[i] == CTX_QUEUED) || (state_r[i] == CTX_ENCODE) ||
                             (state_r[i] == CTX_READY);
-    assign droppable[i] = unpresented[i] || ((state_r[i] == CTX_DONE) && !presented_r[i]);
+    assign droppable[i] = unpresented[i] ||
+        (((state_r[i] == CTX_SEND) || (state_r[i] == CTX_DONE)) && !presented_r[i]);
     assign drop_match[i] = i_drop && droppable[i] && (info_r[i].job.slot == i_drop_slot);
     assign is_done[i] = (state_r[i] == CTX_DONE);
     assign o_sendable[i] = (state_r[i] == CTX_READY) && !dropped_r[i];
+    assign o_cancel[i] = drop_match[i] && (state_r[i] == CTX_SEND);
   end
 
   // allocation: a free slot of the job's channel
@@ -115,11 +123,13 @@ module cel_enc_ctx
     alloc_info.tail_lanes = LANE_W'(tail_bytes >> 2);
   end
 
-  // packer grants and finishes per channel
+  // packer grants, first and last beats taken, and last beats accepted on the channel
   always_comb begin
-    granted  = '0;
-    finished = '0;
-    o_grant  = '0;
+    granted   = '0;
+    presented = '0;
+    finished  = '0;
+    accepted  = '0;
+    o_grant   = '0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       for (int unsigned s = 0; s < BUF_SLOTS; s++) begin
         if (i_grant_req[c] && (i_grant_slot[c] == 1'(s)) && o_sendable[BUF_SLOTS*c+s] &&
@@ -127,8 +137,16 @@ module cel_enc_ctx
           granted[BUF_SLOTS*c+s] = 1'b1;
           o_grant[c] = 1'b1;
         end
+        if (i_present[c] && (i_present_slot[c] == 1'(s))) begin
+          presented[BUF_SLOTS*c+s] = 1'b1;
+        end
         if (i_finish[c] && (i_finish_slot[c] == 1'(s))) begin
           finished[BUF_SLOTS*c+s] = 1'b1;
+        end
+        // the channel port starts a packet only once it is empty, so the draining sector's
+        // packet is the only one it still holds
+        if (i_sent[c] && (state_r[BUF_SLOTS*c+s] == CTX_DRAIN)) begin
+          accepted[BUF_SLOTS*c+s] = 1'b1;
         end
       end
     end
@@ -185,7 +203,7 @@ module cel_enc_ctx
   always_comb begin
     state_nxt     = state_r;
     dropped_nxt   = dropped_r | drop_match;
-    presented_nxt = presented_r | granted;
+    presented_nxt = presented_r | presented;
     err_nxt       = err_r;
     frames_nxt    = frames_r;
     info_nxt      = info_r;
@@ -226,7 +244,14 @@ module cel_enc_ctx
           end
         end
         CTX_SEND: begin
-          if (finished[i]) begin
+          if (o_cancel[i]) begin
+            state_nxt[i] = CTX_DONE;
+          end else if (finished[i]) begin
+            state_nxt[i] = CTX_DRAIN;
+          end
+        end
+        CTX_DRAIN: begin
+          if (accepted[i]) begin
             state_nxt[i] = CTX_DONE;
           end
         end
@@ -292,14 +317,34 @@ module cel_enc_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit_valid |-> FRAMES_W'(i_commit.frame) == frames_r[i_commit.ctx]);
 
+  a_cancel_unpresented :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cancel & (presented_r | presented)) == '0);
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
+    a_present_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_present[c] |-> state_r[BUF_SLOTS*c+32'(i_present_slot[c])] == CTX_SEND);
+
     a_finish_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_finish[c] |-> state_r[BUF_SLOTS*c+32'(i_finish_slot[c])] == CTX_SEND);
+        i_finish[c] |-> state_r[BUF_SLOTS*c+32'(i_finish_slot[c])] == CTX_SEND &&
+        presented_r[BUF_SLOTS*c+32'(i_finish_slot[c])]);
 
     a_one_sending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(state_r[BUF_SLOTS*c] == CTX_SEND && state_r[BUF_SLOTS*c+1] == CTX_SEND));
+
+    a_one_draining :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(state_r[BUF_SLOTS*c] == CTX_DRAIN && state_r[BUF_SLOTS*c+1] == CTX_DRAIN));
+
+    // without a draining sector, an accepted packet is a first frame of the sector being sent
+    a_sent_packet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_sent[c] |-> accepted[BUF_SLOTS*c+:BUF_SLOTS] != '0 ||
+        (FRAMES_PER_SECTOR > 1 &&
+         (state_r[BUF_SLOTS*c] == CTX_SEND || state_r[BUF_SLOTS*c+1] == CTX_SEND)));
   end
 
 endmodule

@@ -12,9 +12,12 @@ module cel_enc_outbuf
     input  logic                            i_cand_valid,
     input  logic                            i_cand_slot,
     input  logic            [BUF_SLOTS-1:0] i_sendable,
+    input  logic            [BUF_SLOTS-1:0] i_cancel,
     output logic                            o_grant_req,
     output logic                            o_grant_slot,
     input  logic                            i_grant,
+    output logic                            o_present,
+    output logic                            o_present_slot,
     output logic                            o_finish,
     output logic                            o_finish_slot,
     output logic                            o_cw_valid,
@@ -66,6 +69,8 @@ module cel_enc_outbuf
   logic                                                        out_valid_nxt;
   cel_cw_beat_t                                                out_r;
   cel_cw_beat_t                                                out_nxt;
+  logic                                                        out_first_r;
+  logic                                                        out_first_nxt;
   logic                                                        out_job_last_r;
   logic                                                        out_job_last_nxt;
   logic                                                        out_slot_r;
@@ -74,9 +79,11 @@ module cel_enc_outbuf
   logic         [BUF_ADDR_W-1:0]                               rd_words;
   logic                                                        rd_last_word;
   logic                                                        rd_last_frame;
+  logic                                                        cancel;
   logic                                                        flush;
   logic                                                        issue;
   logic                                                        head_ungranted;
+  logic                                                        out_take;
   logic                                                        out_free;
   logic                                                        load;
   logic                                                        pop;
@@ -130,8 +137,10 @@ module cel_enc_outbuf
   assign rd_last_word = (rd_word_r == rd_words - 1'b1);
   assign rd_last_frame = (32'(rd_frame_r) == FRAMES_PER_SECTOR - 1);
 
-  // a sector dropped while it was being looked ahead leaves the queue
-  assign flush = rd_valid_r && !rd_granted_r && !i_sendable[rd_slot_r];
+  // A sector dropped while it was being looked ahead leaves the queue, and so does a granted
+  // sector whose first beat a drop withdraws before the channel port has taken it.
+  assign cancel = out_valid_r && out_first_r && i_cancel[out_slot_r];
+  assign flush = rd_valid_r && ((!rd_granted_r && !i_sendable[rd_slot_r]) || cancel);
   assign issue = rd_valid_r && !rd_issued_r && !flush &&
                  ((q_count_r + 2'(inflight_r)) < 2'(QUEUE_DEPTH));
 
@@ -183,7 +192,8 @@ module cel_enc_outbuf
 
   // beat side
   assign head_ungranted = rd_valid_r && !rd_granted_r && (q_tag_r[0].slot == rd_slot_r);
-  assign out_free = !out_valid_r || i_cw_ready;
+  assign out_take = o_cw_valid && i_cw_ready;
+  assign out_free = !out_valid_r || out_take;
   assign o_grant_req = (q_count_r != '0) && head_ungranted && q_tag_r[0].first &&
                        out_free && !flush;
   assign o_grant_slot = q_tag_r[0].slot;
@@ -202,11 +212,17 @@ module cel_enc_outbuf
   end
 
   always_comb begin
-    out_valid_nxt    = out_valid_r && !i_cw_ready;
+    out_valid_nxt    = out_valid_r && !out_take && !cancel;
     out_nxt          = out_r;
+    out_first_nxt    = out_first_r;
     out_job_last_nxt = out_job_last_r;
     out_slot_nxt     = out_slot_r;
     beat_nxt         = beat_r;
+
+    // the rest of a withdrawn first word is thrown away with the queue
+    if (cancel) begin
+      beat_nxt = '0;
+    end
 
     if (load) begin
       out_valid_nxt     = 1'b1;
@@ -218,6 +234,7 @@ module cel_enc_outbuf
       if (q_tag_r[0].last_word && word_done && i_ctx[q_tag_r[0].slot].tail_lanes[0]) begin
         out_nxt.keep = 8'h0F;
       end
+      out_first_nxt    = head_ungranted;
       out_job_last_nxt = q_tag_r[0].last_word && q_tag_r[0].last_frame && word_done;
       out_slot_nxt     = q_tag_r[0].slot;
       beat_nxt         = word_done ? '0 : beat_r + 1'b1;
@@ -263,6 +280,7 @@ module cel_enc_outbuf
       q_count_r      <= '0;
       beat_r         <= '0;
       out_valid_r    <= 1'b0;
+      out_first_r    <= 1'b0;
       out_job_last_r <= 1'b0;
     end else begin
       rd_valid_r     <= rd_valid_nxt;
@@ -272,6 +290,7 @@ module cel_enc_outbuf
       q_count_r      <= q_count_nxt;
       beat_r         <= beat_nxt;
       out_valid_r    <= out_valid_nxt;
+      out_first_r    <= out_first_nxt;
       out_job_last_r <= out_job_last_nxt;
     end
   end
@@ -287,16 +306,24 @@ module cel_enc_outbuf
     out_slot_r     <= out_slot_nxt;
   end
 
-  assign o_cw_valid = out_valid_r;
+  // a first beat is withdrawn in the cycle of its drop
+  assign o_cw_valid = out_valid_r && !cancel;
   assign o_cw = out_r;
-  assign o_finish = out_valid_r && i_cw_ready && out_job_last_r;
+  assign o_present = out_take && out_first_r;
+  assign o_present_slot = out_slot_r;
+  assign o_finish = out_take && out_job_last_r;
   assign o_finish_slot = out_slot_r;
 
   a_cw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cw_valid && !i_cw_ready |=> o_cw_valid && $stable(
+      o_cw_valid && !i_cw_ready |=> (o_cw_valid || cancel) && $stable(
       o_cw
   ));
+
+  a_cancel_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cancel |-> rd_valid_r && rd_granted_r && !rd_issued_r && (rd_slot_r == out_slot_r) &&
+      !out_job_last_r);
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -38,7 +38,8 @@ package cel_enc_pkg;
     CTX_ENCODE = 3'd2,
     CTX_READY  = 3'd3,
     CTX_SEND   = 3'd4,
-    CTX_DONE   = 3'd5
+    CTX_DRAIN  = 3'd5,
+    CTX_DONE   = 3'd6
   } cel_enc_ctx_state_e;
 
   // what every stage needs to know about a sector in flight

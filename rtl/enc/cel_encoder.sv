@@ -24,7 +24,8 @@ module cel_encoder
     output logic                             o_bcast_ack,
     output logic          [NUM_CHANNELS-1:0] o_cw_valid,
     input  logic          [NUM_CHANNELS-1:0] i_cw_ready,
-    output cel_cw_beat_t  [NUM_CHANNELS-1:0] o_cw
+    output cel_cw_beat_t  [NUM_CHANNELS-1:0] o_cw,
+    input  logic          [NUM_CHANNELS-1:0] i_cw_sent
 );
 
   cel_code_dims_t   [   NUM_CODES-1:0]              dims;
@@ -33,6 +34,7 @@ module cel_encoder
   cel_enc_ctx_t     [     NUM_CTX-1:0]              ctx;
   logic             [     NUM_CTX-1:0]              dropped;
   logic             [     NUM_CTX-1:0]              sendable;
+  logic             [     NUM_CTX-1:0]              cancel;
 
   logic                                             accept;
   logic             [       CTX_W-1:0]              accept_ctx;
@@ -64,6 +66,8 @@ module cel_encoder
   logic             [NUM_CHANNELS-1:0]              grant_req;
   logic             [NUM_CHANNELS-1:0]              grant_slot;
   logic             [NUM_CHANNELS-1:0]              grant;
+  logic             [NUM_CHANNELS-1:0]              present;
+  logic             [NUM_CHANNELS-1:0]              present_slot;
   logic             [NUM_CHANNELS-1:0]              finish;
   logic             [NUM_CHANNELS-1:0]              finish_slot;
 
@@ -114,13 +118,17 @@ module cel_encoder
       .i_grant_req   (grant_req),
       .i_grant_slot  (grant_slot),
       .o_grant       (grant),
+      .i_present     (present),
+      .i_present_slot(present_slot),
       .i_finish      (finish),
       .i_finish_slot (finish_slot),
+      .i_sent        (i_cw_sent),
       .o_ctx         (ctx),
       .o_dropped     (dropped),
       .o_cand_valid  (cand_valid),
       .o_cand_slot   (cand_slot),
       .o_sendable    (sendable),
+      .o_cancel      (cancel),
       .o_done_valid  (o_done_valid),
       .i_done_ready  (i_done_ready),
       .o_done        (o_done)
@@ -203,9 +211,12 @@ module cel_encoder
         .i_cand_valid  (cand_valid[c]),
         .i_cand_slot   (cand_slot[c]),
         .i_sendable    (sendable[BUF_SLOTS*c+:BUF_SLOTS]),
+        .i_cancel      (cancel[BUF_SLOTS*c+:BUF_SLOTS]),
         .o_grant_req   (grant_req[c]),
         .o_grant_slot  (grant_slot[c]),
         .i_grant       (grant[c]),
+        .o_present     (present[c]),
+        .o_present_slot(present_slot[c]),
         .o_finish      (finish[c]),
         .o_finish_slot (finish_slot[c]),
         .o_cw_valid    (o_cw_valid[c]),

@@ -55,6 +55,7 @@ module tb_chan_port;
   logic            [CHAN_KEEP_W-1:0] wr_tkeep;
   logic                              wr_tlast;
   logic            [  WR_USER_W-1:0] wr_tuser;
+  logic                              wr_packet_sent;
 
   always #5 i_clk = ~i_clk;
 
@@ -95,6 +96,7 @@ module tb_chan_port;
       .i_cw_valid         (cw_valid),
       .o_cw_ready         (cw_ready),
       .i_cw               (cw),
+      .o_cw_sent          (wr_packet_sent),
       .o_wr_tvalid        (wr_tvalid),
       .i_wr_tready        (wr_tready),
       .o_wr_tdata         (wr_tdata),
@@ -684,8 +686,11 @@ module tb_chan_port;
         // stray planes: an old id or one that matches nothing
         if (chance(stale_pct)) send_plane(s.id - 1 - next_rand() % 4, 0, 64, 0);
         if (chance(stale_pct)) send_plane(s.id + 64 + next_rand() % 60, 0, 64, 0);
-        // the id of the next request, sent only while no request can be issued
-        if (chance(stale_pct) && !requests_on && !pending_valid) send_plane(next_id, 0, 64, 0);
+        // the id of the next request, sent only while no request can be issued, so also not
+        // while a request is still being handed to the port
+        if (chance(stale_pct) && !requests_on && !req_valid && !pending_valid) begin
+          send_plane(next_id, 0, 64, 0);
+        end
         // a request whose planes never come
         if (chance(fault_pct / 2)) continue;
         for (int unsigned p = 0; p < s.planes; p++) begin
@@ -778,6 +783,50 @@ module tb_chan_port;
         #1;
         cw_valid = 1'b0;
       end
+    end
+  end
+
+  // A packet starts only into an empty buffer and is on the stream in the next cycle, and the
+  // sent pulse marks every accepted TLAST beat.
+  int           cw_held = 0;
+  bit           cw_in_packet = 0;
+  bit           cw_start_due = 0;
+  cel_cw_beat_t cw_start_beat;
+  int           cw_starts = 0;
+  int           cw_starts_waited = 0;
+
+  always @(posedge i_clk) begin
+    bit taken;
+    bit emitted;
+    if (!i_rst_n) begin
+      cw_held = 0;
+      cw_in_packet = 0;
+      cw_start_due = 0;
+    end else begin
+      taken   = cw_valid && cw_ready;
+      emitted = wr_tvalid && wr_tready;
+      if (wr_packet_sent !== (emitted && wr_tlast))
+        fail("sent pulse differs from the accepted TLAST");
+      if (cw_ready !== ((cw_held < 2) && (cw_in_packet || cw_held == 0))) begin
+        fail($sformatf(
+             "encoded ready %0d with %0d beats held, in packet %0d", cw_ready, cw_held, cw_in_packet
+             ));
+      end
+      if (cw_start_due) begin
+        if (!wr_tvalid || wr_tdata != cw_start_beat.data || wr_tlast != cw_start_beat.last) begin
+          fail("first beat of a packet not on the stream in the cycle after it was taken");
+        end
+        cw_start_due = 0;
+      end
+      if (cw_valid && !cw_in_packet && !cw_ready) cw_starts_waited++;
+      if (taken && !cw_in_packet) begin
+        if (cw_held != 0) fail("packet started into a buffer that holds beats");
+        cw_start_due  = 1;
+        cw_start_beat = cw;
+        cw_starts++;
+      end
+      if (taken) cw_in_packet = !cw.last;
+      cw_held += int'(taken) - int'(emitted);
     end
   end
 
@@ -1088,12 +1137,14 @@ module tb_chan_port;
              count_status[PLANE_LEN_ERR], count_status[PLANE_SKIPPED], count_release, count_orphan);
     $display("newer-id skips %0d, channel resets %0d (%0d mid-plane), drops %0d, encoded beats %0d",
              count_skip_newer, count_resets, count_resets_mid, count_drops, cw_checked);
+    $display("encoded packets %0d, %0d cycles with a packet start held back", cw_starts,
+             cw_starts_waited);
     $display("drops at the end of a plane of the job %0d", count_drop_at_end);
     foreach (meta_seen[i]) if (meta_seen[i] == 0) fail($sformatf("meta length %0d unused", 8 * i));
     foreach (count_status[i]) if (count_status[i] < 3) fail($sformatf("status %0d rare", i));
     if (count_release < 3 || count_orphan < 3 || count_skip_newer < 3 || count_resets_mid < 3 ||
         count_drop_at_end < 1 || directed_count != 9 ||
-        cw_checked < 1000) begin
+        cw_checked < 1000 || cw_starts < 100 || cw_starts_waited < 100) begin
       fail("a case was not reached");
     end
     if (errors != 0) begin

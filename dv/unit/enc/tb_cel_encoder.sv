@@ -51,9 +51,10 @@ module tb_cel_encoder;
     longint accept_at = -1;
     longint drop_at = -1;
     int drop_stage = -1;
-    longint first_valid_at = -1;
+    longint first_taken_at = -1;
     longint done_valid_at = -1;
-    longint last_beat_at = -1;
+    longint last_sent_at = -1;
+    bit withdrawn;
     longint last_ret_at = -1;
     longint first_ret_at = -1;
     longint data_done_at = -1;
@@ -98,6 +99,7 @@ module tb_cel_encoder;
   logic [NUM_CHANNELS-1:0] cw_valid;
   logic [NUM_CHANNELS-1:0] cw_ready;
   cel_cw_beat_t [NUM_CHANNELS-1:0] cw;
+  logic [NUM_CHANNELS-1:0] cw_sent;
 
   cel_encoder u_dut (
       .i_clk         (clk),
@@ -122,7 +124,8 @@ module tb_cel_encoder;
       .o_bcast_ack   (bcast_ack),
       .o_cw_valid    (cw_valid),
       .i_cw_ready    (cw_ready),
-      .o_cw          (cw)
+      .o_cw          (cw),
+      .i_cw_sent     (cw_sent)
   );
 
   always #1 clk = ~clk;
@@ -150,6 +153,13 @@ module tb_cel_encoder;
   int pkt_frame[NUM_CHANNELS];
   int pkt_beats[NUM_CHANNELS];
   cel_wr_user_t pkt_user[NUM_CHANNELS];
+  // the channel port behind the encoder: the last beat it holds and when it leaves
+  bit tail_held[NUM_CHANNELS];
+  int tail_job[NUM_CHANNELS];
+  longint tail_due[NUM_CHANNELS];
+  bit beat_shown[NUM_CHANNELS];
+  cel_cw_beat_t beat_last_shown[NUM_CHANNELS];
+  int withdrawals = 0;
   int completed = 0;
   int logged = 0;
   int status_count[3];
@@ -165,6 +175,7 @@ module tb_cel_encoder;
   int lat_min = 8;
   int lat_max = 8;
   int chan_ready_pct[NUM_CHANNELS];
+  int tail_delay_min = 0;
   int done_ready_pct = 100;
   int job_gap_pct = 0;
   int junk_drop_pct = 0;
@@ -470,7 +481,18 @@ module tb_cel_encoder;
     end
   end
 
-  // channel sinks
+  // Channel sinks, each standing in for a channel port: a beat that starts a packet is taken
+  // only once the last beat of the previous packet has left the port, which is reported on
+  // cw_sent one or more cycles after that beat was taken.
+  function automatic Job packet_job(int c, cel_cw_beat_t beat, output int f);
+    f = int'(beat.user.page.frame);
+    if (!by_page.exists(int'(beat.user.page.block))) begin
+      fail($sformatf("channel %0d: packet for unknown page %x", c, beat.user.page));
+      return null;
+    end
+    return by_page[int'(beat.user.page.block)];
+  endfunction
+
   always @(posedge clk) begin
     Job j;
     int f;
@@ -478,24 +500,43 @@ module tb_cel_encoder;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (!rst_n) begin
         cw_ready[c] <= 1'b0;
+        cw_sent[c]  <= 1'b0;
         pkt_active[c] = 0;
+        tail_held[c]  = 0;
+        beat_shown[c] = 0;
       end else begin
-        if (cw_valid[c]) begin
-          if (!pkt_active[c]) begin
-            f = int'(cw[c].user.page.frame);
-            if (!by_page.exists(int'(cw[c].user.page.block))) begin
-              fail($sformatf("channel %0d: packet for unknown page %x", c, cw[c].user.page));
-              continue;
+        // a beat shown and not taken stays, except a first beat withdrawn by its drop
+        if (beat_shown[c]) begin
+          if (!cw_valid[c]) begin
+            j = packet_job(c, beat_last_shown[c], f);
+            if (j == null || pkt_active[c] || f != 0) begin
+              fail($sformatf("channel %0d: beat withdrawn inside a packet", c));
+            end else if (j.drop_at != cycle - 1) begin
+              fail($sformatf("job %0d: first beat withdrawn without a drop in that cycle", j.id));
+            end else begin
+              j.withdrawn = 1;
+              withdrawals++;
             end
-            j = by_page[int'(cw[c].user.page.block)];
+          end else if (cw[c] != beat_last_shown[c]) begin
+            fail($sformatf("channel %0d: beat changed while waiting", c));
+          end
+        end
+        beat_shown[c] = cw_valid[c] && !cw_ready[c];
+        beat_last_shown[c] = cw[c];
+
+        if (cw_valid[c] && cw_ready[c]) begin
+          if (!pkt_active[c]) begin
+            j = packet_job(c, cw[c], f);
+            if (j == null) continue;
             if (j.chan != c) fail($sformatf("job %0d on channel %0d, not %0d", j.id, c, j.chan));
             if (f >= FRAMES) fail($sformatf("job %0d: frame %0d", j.id, f));
             if (cw[c].user.die != DIE_W'(j.die) || (cw[c].user.page & 32'h7FFF_FFFF) != j.page) begin
               fail($sformatf("job %0d: tuser %x", j.id, cw[c].user));
             end
             if (j.passed_over) fail($sformatf("job %0d sent after a younger job", j.id));
+            if (tail_held[c]) fail($sformatf("channel %0d: packet taken before the last left", c));
             if (f == 0) begin
-              j.first_valid_at = cycle - 1;
+              j.first_taken_at = cycle - 1;
               if (pkt_job[c] >= 0 && FRAMES > 1 && jobs[pkt_job[c]].frames_sent != FRAMES) begin
                 fail($sformatf("channel %0d: sector %0d cut short", c, pkt_job[c]));
               end
@@ -503,18 +544,17 @@ module tb_cel_encoder;
               while (chan_order[c].size() != 0 && chan_order[c][0] != j.id) begin
                 Job older;
                 older = jobs[chan_order[c].pop_front()];
-                if (older.first_valid_at >= 0) fail($sformatf("job %0d reordered", older.id));
+                if (older.first_taken_at >= 0) fail($sformatf("job %0d reordered", older.id));
                 older.passed_over = 1;
               end
               if (chan_order[c].size() == 0) fail($sformatf("job %0d not in channel order", j.id));
               else void'(chan_order[c].pop_front());
+              // a drop in the cycle of the first beat or before it must have been honoured
+              if (j.drop_at >= 0 && j.drop_at <= cycle - 1 && j.done_valid_at < 0) begin
+                fail($sformatf("job %0d presented after its drop at %0d", j.id, j.drop_at));
+              end
             end else if (pkt_job[c] != j.id || j.frames_sent != f) begin
               fail($sformatf("channel %0d: frame %0d of job %0d out of order", c, f, j.id));
-            end
-            if (j.drop_at >= 0 && j.drop_at < cycle - 1 && j.first_valid_at == cycle - 1 &&
-                j.done_valid_at < 0) begin
-              // presented after a drop that should have been honoured
-              fail($sformatf("job %0d presented after its drop at %0d", j.id, j.drop_at));
             end
             pkt_active[c] = 1;
             pkt_job[c] = j.id;
@@ -524,26 +564,36 @@ module tb_cel_encoder;
           end else if (cw[c].user != pkt_user[c]) begin
             fail($sformatf("channel %0d: tuser changed inside a packet", c));
           end
-          if (cw_ready[c] && pkt_active[c]) begin
-            j = jobs[pkt_job[c]];
-            f = pkt_frame[c];
-            expected = tx_beats(j.meta, j.mb);
-            pkt_beats[c]++;
-            j.tx_data[f].push_back(cw[c].data);
-            j.tx_keep[f].push_back(cw[c].keep);
-            if (cw[c].last != (pkt_beats[c] == expected)) begin
-              fail($sformatf(
-                   "job %0d frame %0d: tlast at beat %0d of %0d", j.id, f, pkt_beats[c], expected));
-            end
-            if (!cw[c].last && cw[c].keep != 8'hFF) fail("partial tkeep inside a packet");
-            if (cw[c].last || pkt_beats[c] >= expected) begin
-              pkt_active[c] = 0;
-              j.frames_sent++;
-              if (j.frames_sent == FRAMES) j.last_beat_at = cycle - 1;
-            end
+          j = jobs[pkt_job[c]];
+          f = pkt_frame[c];
+          expected = tx_beats(j.meta, j.mb);
+          pkt_beats[c]++;
+          j.tx_data[f].push_back(cw[c].data);
+          j.tx_keep[f].push_back(cw[c].keep);
+          if (cw[c].last != (pkt_beats[c] == expected)) begin
+            fail($sformatf(
+                 "job %0d frame %0d: tlast at beat %0d of %0d", j.id, f, pkt_beats[c], expected));
+          end
+          if (!cw[c].last && cw[c].keep != 8'hFF) fail("partial tkeep inside a packet");
+          if (cw[c].last || pkt_beats[c] >= expected) begin
+            pkt_active[c] = 0;
+            j.frames_sent++;
+            tail_held[c] = 1;
+            tail_job[c]  = j.id;
+            tail_due[c]  = cycle + longint'(tail_delay_min);
+            for (int k = 0; k < 1000 && !pct(chan_ready_pct[c]); k++) tail_due[c]++;
           end
         end
-        cw_ready[c] <= 1'(pct(chan_ready_pct[c]));
+
+        // the port takes a first beat only while it is empty
+        cw_ready[c] <= 1'(pct(chan_ready_pct[c]) && (pkt_active[c] || !tail_held[c]));
+        cw_sent[c]  <= 1'b0;
+        if (tail_held[c] && cycle >= tail_due[c]) begin
+          cw_sent[c] <= 1'b1;
+          tail_held[c] = 0;
+          j = jobs[tail_job[c]];
+          if (j.frames_sent == FRAMES) j.last_sent_at = cycle;
+        end
       end
     end
   end
@@ -576,7 +626,7 @@ module tb_cel_encoder;
 
   function automatic void check_done(Job j, cel_enc_done_t d);
     bit honoured;
-    honoured = (j.drop_at >= 0) && (j.first_valid_at < 0 || j.first_valid_at > j.drop_at) &&
+    honoured = (j.drop_at >= 0) && (j.first_taken_at < 0 || j.first_taken_at >= j.drop_at) &&
                (j.done_valid_at > j.drop_at);
     if (j.beats_returned != j.beats_requested || j.last_ret_at >= j.done_valid_at) begin
       fail($sformatf("job %0d done with reads outstanding", j.id));
@@ -588,7 +638,7 @@ module tb_cel_encoder;
         fail($sformatf("job %0d: dropped at %0d, done %0d/%0d", j.id, j.drop_at, d.status, d.dropped
              ));
       end
-      if (j.first_valid_at >= 0) fail($sformatf("job %0d: beats after its drop", j.id));
+      if (j.first_taken_at >= 0) fail($sformatf("job %0d: beats after its drop", j.id));
       status_count[2]++;
       return;
     end
@@ -604,15 +654,18 @@ module tb_cel_encoder;
       if (d.dropped || d.status != ST_BUS_ERROR) begin
         fail($sformatf("job %0d: read error, done %0d/%0d", j.id, d.status, d.dropped));
       end
-      if (j.first_valid_at >= 0) fail($sformatf("job %0d: beats after a read error", j.id));
+      if (j.first_taken_at >= 0) fail($sformatf("job %0d: beats after a read error", j.id));
       status_count[1]++;
       return;
     end
     if (d.dropped || d.status != ST_OK) begin
       fail($sformatf("job %0d: done %0d/%0d, expected OK", j.id, d.status, d.dropped));
     end
-    if (j.frames_sent != FRAMES || j.last_beat_at >= j.done_valid_at) begin
-      fail($sformatf("job %0d: done before its packets (%0d frames sent)", j.id, j.frames_sent));
+    if (j.withdrawn) fail($sformatf("job %0d: first beat withdrawn, done OK", j.id));
+    if (j.frames_sent != FRAMES || j.last_sent_at < 0 || j.last_sent_at >= j.done_valid_at) begin
+      fail($sformatf(
+           "job %0d: done before its packets left the port (%0d frames sent)", j.id, j.frames_sent
+           ));
     end else begin
       write_log(j);
     end
@@ -644,7 +697,7 @@ module tb_cel_encoder;
 
   // drops: planned per job, at a stage judged from the outside, and junk ones
   function automatic int drop_stage_now(Job j);
-    if (j.first_valid_at >= 0 && j.first_valid_at <= cycle) return DROP_SENT;
+    if (j.first_taken_at >= 0 && j.first_taken_at < cycle) return DROP_SENT;
     if (j.beats_requested == 0) return DROP_QUEUE;
     if (j.beats_returned < j.beats_requested) return DROP_READ;
     if (cycle - j.last_ret_at < 24) return DROP_ENCODE;
@@ -664,7 +717,7 @@ module tb_cel_encoder;
       DROP_BUFFER:
       return j.data_done_at >= 0 && j.beats_returned == j.beats_requested &&
           cycle - j.last_ret_at >= 40 + j.drop_delay;
-      DROP_SENT: return j.first_valid_at >= 0 && cycle - j.first_valid_at >= j.drop_delay;
+      DROP_SENT: return j.first_taken_at >= 0 && cycle - j.first_taken_at >= j.drop_delay;
       default: return cycle >= j.accept_at + j.drop_delay;
     endcase
   endfunction
@@ -899,7 +952,7 @@ module tb_cel_encoder;
 
   // Single jobs at full rate take the same number of cycles every time, so a drop can be put
   // in every cycle around the first beat of a packet, or around the completion of a job that
-  // had a read error.
+  // had a read error. A drop in the cycle in which the first beat would be taken still counts.
   task automatic drop_sweep(bit with_error);
     Job j;
     longint reference;
@@ -910,11 +963,12 @@ module tb_cel_encoder;
     if (with_error) j.err_addr = j.data_addr + 5 * BEAT_BYTES;
     submit(j);
     wait_idle(20000);
-    reference = with_error ? j.done_valid_at - j.accept_at : j.first_valid_at - j.accept_at;
+    reference = with_error ? j.done_valid_at - j.accept_at : j.first_taken_at - j.accept_at;
     honoured  = drops_honoured;
     ignored   = drops_ignored;
     // a completed job takes no drop, so the error sweep ends with the completion
-    for (longint d = reference - 3; d <= reference + (with_error ? 0 : 1); d++) begin
+    for (longint d = reference - 3; d <= reference + 1; d++) begin
+      if (with_error && d > reference) break;
       j = make_job(0, META_MAX_BYTES, 1 % NUM_CHANNELS);
       if (with_error) j.err_addr = j.data_addr + 5 * BEAT_BYTES;
       j.drop_plan  = DROP_AT;
@@ -922,13 +976,59 @@ module tb_cel_encoder;
       submit(j);
       wait_idle(20000);
     end
-    if (drops_honoured - honoured != 3 || drops_ignored - ignored != (with_error ? 1 : 2)) begin
+    if (drops_honoured - honoured != (with_error ? 3 : 4) || drops_ignored - ignored != 1) begin
       fail($sformatf(
            "drop sweep: %0d honoured, %0d ignored",
            drops_honoured - honoured,
            drops_ignored - ignored
            ));
     end
+  endtask
+
+  // A sector whose first beat waits on o_cw while the channel port still holds the last beat of
+  // the sector before it can be dropped until that beat has been taken, and the beat is then
+  // withdrawn. The port is held for a fixed time, so the take of the waiting beat is known.
+  task automatic drop_sweep_waiting();
+    Job first;
+    Job second;
+    longint reference;
+    int honoured;
+    int ignored;
+    int withdrawn;
+    full_rate();
+    tail_delay_min = 300;
+    first = make_job(0, META_MAX_BYTES, 0);
+    second = make_job(1, META_MAX_BYTES, 0);
+    submit(first);
+    submit(second);
+    wait_idle(20000);
+    reference = second.first_taken_at - second.accept_at;
+    if (second.first_taken_at != first.last_sent_at + 1) begin
+      fail("waiting sector: not taken in the cycle after the port emptied");
+    end
+    honoured  = drops_honoured;
+    ignored   = drops_ignored;
+    withdrawn = withdrawals;
+    for (longint d = reference - 40; d <= reference + 1; d++) begin
+      if (d > reference - 40 && d < reference - 2) continue;
+      first = make_job(0, META_MAX_BYTES, 0);
+      second = make_job(1, META_MAX_BYTES, 0);
+      second.drop_plan = DROP_AT;
+      second.drop_delay = int'(d);
+      submit(first);
+      submit(second);
+      wait_idle(20000);
+    end
+    if (drops_honoured - honoured != 4 || drops_ignored - ignored != 1 ||
+        withdrawals - withdrawn != 4) begin
+      fail($sformatf(
+           "waiting drop sweep: %0d honoured, %0d ignored, %0d withdrawn",
+           drops_honoured - honoured,
+           drops_ignored - ignored,
+           withdrawals - withdrawn
+           ));
+    end
+    tail_delay_min = 0;
   endtask
 
   // completions held back: a job that failed its reads can still be dropped while its
@@ -1016,6 +1116,7 @@ module tb_cel_encoder;
     $display("phase drops: %0d jobs done", completed);
     drop_sweep(0);
     drop_sweep(1);
+    drop_sweep_waiting();
     phase_held_done();
     $display("phase drop timing: %0d jobs done", completed);
     phase_reset();
@@ -1023,6 +1124,7 @@ module tb_cel_encoder;
 
     $display("outcomes: %0d ok, %0d bus error, %0d dropped; %0d drops ignored, %0d junk drops",
              status_count[0], status_count[1], status_count[2], drops_ignored, junk_drops);
+    $display("first beats withdrawn by their drop: %0d", withdrawals);
     $display(
         "drops by stage: queue %0d, read %0d, encode %0d, buffer %0d, sent %0d; %0d without reads",
         drop_cover[DROP_QUEUE], drop_cover[DROP_READ], drop_cover[DROP_ENCODE],
@@ -1031,6 +1133,7 @@ module tb_cel_encoder;
       if (drop_cover[s] == 0) fail($sformatf("no drop at stage %0d", s));
     end
     if (skipped_reads == 0) fail("no drop before the job's reads");
+    if (withdrawals == 0) fail("no first beat withdrawn");
     if (status_count[1] == 0 || status_count[2] == 0) fail("an outcome never happened");
     foreach (log_fd[name]) $fclose(log_fd[name]);
     if (errors != 0) begin

@@ -3,7 +3,7 @@
 ENC_RTL := rtl/cel_pkg.sv rtl/enc/cel_enc_pkg.sv \
   rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv rtl/lib/cel_circ_shift.sv \
   rtl/lib/cel_qc_accum.sv rtl/lib/cel_code_colmem.sv rtl/lib/cel_crc32c.sv \
-  rtl/lib/cel_lfsr.sv rtl/lib/cel_scrambler.sv \
+  rtl/lib/cel_lfsr.sv rtl/lib/cel_scrambler.sv $(wildcard rtl/lib/macro/*.sv) \
   rtl/enc/cel_enc_codes.sv rtl/enc/cel_enc_ctx.sv rtl/enc/cel_enc_fetch.sv \
   rtl/enc/cel_enc_assemble.sv rtl/enc/cel_enc_scramble.sv rtl/enc/cel_enc_parity.sv \
   rtl/enc/cel_enc_outbuf.sv rtl/enc/cel_encoder.sv

@@ -1437,8 +1437,12 @@ module tb_cel_job_mgr;
       end
     end
     if (first_drop != issued_at + DROP_LATENCY || last_drop != first_drop + taken.size() - 1) begin
-      fail($sformatf("drops %0d to %0d cycles after the first command, %0d jobs", first_drop -
-                     issued_at, last_drop - issued_at, taken.size()));
+      fail($sformatf(
+           "drops %0d to %0d cycles after the first command, %0d jobs",
+           first_drop - issued_at,
+           last_drop - issued_at,
+           taken.size()
+           ));
     end
     foreach (spared[i]) begin
       if (jobs[spared[i]].drop_seen) fail($sformatf("tag %0d dropped by no command", spared[i]));
@@ -1461,7 +1465,7 @@ module tb_cel_job_mgr;
     cel_abort_cmd_t by_tag;
     cel_abort_cmd_t by_chan;
     cel_abort_cmd_t all;
-    kill_status   = ST_ABORTED;
+    kill_status = ST_ABORTED;
     enc_ready_pct = 100;
     by_tag = '0;
     by_tag.abort_tag = 1'b1;
