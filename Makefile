@@ -41,7 +41,9 @@ elab-%: rtl/cel_%.f
 	  check -assert"
 
 # tests: every listed target runs; known failures are reported but do not fail the run
+# the top-level bench is built once before its tests run in parallel
 test:
+	$(MAKE) --no-print-directory tb-build
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt \
 	  $(MODEL_TESTS) $(UNIT_TESTS) $(TB_TESTS)
 

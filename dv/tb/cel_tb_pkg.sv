@@ -1,0 +1,890 @@
+package cel_tb_pkg;
+
+  import cel_pkg::*;
+
+  // register offsets
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_BUILD = 16'h004;
+  localparam logic [15:0] REG_CTRL = 16'h008;
+  localparam logic [15:0] REG_STATUS = 16'h00C;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h014;
+  localparam logic [15:0] REG_ABORT_TAG = 16'h018;
+  localparam logic [15:0] REG_ABORT_CHAN = 16'h01C;
+  localparam logic [15:0] REG_FLUSH = 16'h020;
+  localparam logic [15:0] REG_CHAN_RESET = 16'h024;
+  localparam logic [15:0] REG_TIMEOUT_PRESCALE = 16'h028;
+  localparam logic [15:0] REG_TIMEOUT_HOST = 16'h02C;
+  localparam logic [15:0] REG_TIMEOUT_GC = 16'h030;
+  localparam logic [15:0] REG_GC_GUARD = 16'h034;
+  localparam logic [15:0] REG_CHAN_CREDITS = 16'h038;
+  localparam logic [15:0] REG_HSQ_BASE = 16'h100;
+  localparam logic [15:0] REG_GSQ_BASE = 16'h120;
+  localparam logic [15:0] REG_CQ_BASE_LO = 16'h140;
+  localparam logic [15:0] REG_CQ_BASE_HI = 16'h144;
+  localparam logic [15:0] REG_CQ_SIZE = 16'h148;
+  localparam logic [15:0] REG_CQ_HEAD = 16'h14C;
+  localparam logic [15:0] REG_CQ_TAIL = 16'h150;
+  localparam logic [15:0] SQ_BASE_LO = 16'h00;
+  localparam logic [15:0] SQ_BASE_HI = 16'h04;
+  localparam logic [15:0] SQ_SIZE = 16'h08;
+  localparam logic [15:0] SQ_TAIL = 16'h0C;
+  localparam logic [15:0] SQ_HEAD = 16'h10;
+  localparam logic [15:0] REG_CODE_DIMS = 16'h1000;
+  localparam logic [15:0] REG_CODE_CTRL = 16'h1004;
+  localparam logic [15:0] REG_CODE_ENTRY = 16'h8000;
+
+  localparam logic [31:0] ID_VALUE = 32'h4345_4C31;
+
+  // register fields
+  localparam int CTRL_HOST = 0;
+  localparam int CTRL_GC = 1;
+  localparam int CTRL_CPL = 2;
+  localparam int STATUS_IDLE = 3;
+  localparam int IRQ_COMPLETION = 0;
+  localparam int IRQ_HOST_FATAL = 1;
+  localparam int IRQ_GC_FATAL = 2;
+  localparam int IRQ_CPL_FATAL = 3;
+  localparam int IRQ_CODE_REFUSED = 4;
+
+  localparam int RING_HOST = 0;
+  localparam int RING_GC = 1;
+
+  localparam int AXI_SIZE_BEAT = $clog2(AXI_BEAT_BYTES);
+  localparam longint unsigned PAGE_4K = 4096;
+
+  localparam bit [1:0] RESP_OKAY = 2'b00;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+  localparam bit [1:0] RESP_DECERR = 2'b11;
+
+  // tlc gray code, 1-2-4 split: bit p of GRAY[state] is the page-type p bit of the state
+  localparam bit [2:0] GRAY[8] = '{3'b111, 3'b011, 3'b001, 3'b101, 3'b100, 3'b000, 3'b010, 3'b110};
+
+  function automatic string status_name(int status);
+    case (status)
+      0: return "OK";
+      1: return "ERASED";
+      2: return "UNCORRECTABLE";
+      3: return "BAD_DESCRIPTOR";
+      4: return "BAD_CODE";
+      5: return "BUS_ERROR";
+      6: return "TIMEOUT";
+      7: return "ABORTED";
+      8: return "ECC_ERROR";
+      default: return $sformatf("status %0d", status);
+    endcase
+  endfunction
+
+  function automatic int mask_of(int status);
+    return 1 << status;
+  endfunction
+
+  // shared error count
+  int errors = 0;
+  longint unsigned cycle = 0;
+  int max_errors = 30;
+
+  function automatic void tb_error(string message);
+    errors++;
+    $display("ERROR: [%0d] %s", cycle, message);
+  endfunction
+
+  function automatic longint unsigned mix64(longint unsigned value);
+    longint unsigned z;
+    z = value + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  class cel_tb_rand;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = mix64(seed);
+      if (state == 0) state = 1;
+    endfunction
+
+    function longint unsigned next64();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int unsigned next32();
+      return int'(next64() >> 32);
+    endfunction
+
+    function int unsigned below(int unsigned count);
+      if (count == 0) return 0;
+      return next32() % count;
+    endfunction
+
+    function int range(int low, int high);
+      return low + int'(below(high - low + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return int'(below(100)) < percent;
+    endfunction
+  endclass
+
+  class cel_tb_code;
+    string name;
+    int mb;
+    int nb;
+    int kb;
+    int count;
+    int row[$];
+    int col[$];
+    int shift[$];
+
+    function bit load(string dir, string file);
+      int fd;
+      string line;
+      int a;
+      int b;
+      int c;
+      bit header;
+      name = file;
+      fd   = $fopen({dir, "/", file}, "r");
+      if (fd == 0) begin
+        tb_error($sformatf("cannot open code file %s/%s", dir, file));
+        return 0;
+      end
+      header = 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        if (line.len() == 0 || line[0] == "#") continue;
+        if ($sscanf(line, "%d %d %d", a, b, c) != 3) continue;
+        if (!header) begin
+          mb = a;
+          nb = b;
+          count = c;
+          header = 1;
+        end else begin
+          row.push_back(a);
+          col.push_back(b);
+          shift.push_back(c);
+        end
+      end
+      $fclose(fd);
+      kb = nb - mb;
+      if (!header || row.size() != count) begin
+        tb_error($sformatf("code file %s: %0d entries, header says %0d", file, row.size(), count));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    // same code with its last information columns removed
+    function cel_tb_code drop_columns(int columns);
+      cel_tb_code code = new;
+      code.name = $sformatf("%s less %0d columns", name, columns);
+      code.mb   = mb;
+      code.nb   = nb - columns;
+      code.kb   = kb - columns;
+      for (int e = 0; e < count; e++) begin
+        if (col[e] >= kb - columns && col[e] < kb) continue;
+        code.row.push_back(row[e]);
+        code.col.push_back(col[e] >= kb ? col[e] - columns : col[e]);
+        code.shift.push_back(shift[e]);
+      end
+      code.count = code.row.size();
+      return code;
+    endfunction
+
+    function bit [31:0] dims_word();
+      return {6'd0, 10'(count), 8'(nb), 3'd0, 5'(mb)};
+    endfunction
+
+    function bit [31:0] entry_word(int e);
+      return {12'd0, 4'(row[e]), 8'(col[e]), 8'(shift[e])};
+    endfunction
+  endclass
+
+  // sparse buffer memory, one word per beat
+  class cel_tb_memory;
+    typedef struct {
+      longint unsigned low;
+      longint unsigned high;
+      bit write;
+      bit [1:0] resp;
+    } error_range_t;
+
+    typedef struct {
+      bit write;
+      int id;
+      longint unsigned addr;
+      int beats;
+      longint unsigned cycle;
+    } access_t;
+
+    bit [AXI_DATA_W-1:0] words[longint unsigned];
+    error_range_t error_ranges[$];
+    access_t accesses[$];
+    longint unsigned next_free;
+
+    function new();
+      next_free = 64'h0000_0001_0000_0000;
+    endfunction
+
+    function bit [AXI_DATA_W-1:0] read_word(longint unsigned addr);
+      longint unsigned index = addr / AXI_BEAT_BYTES;
+      bit [AXI_DATA_W-1:0] word;
+      if (words.exists(index)) return words[index];
+      for (int i = 0; i < AXI_DATA_W / 64; i++) word[i*64+:64] = mix64(index * 8 + i);
+      return word;
+    endfunction
+
+    function void write_word(longint unsigned addr, bit [AXI_DATA_W-1:0] data,
+                             bit [AXI_STRB_W-1:0] strb);
+      longint unsigned index = addr / AXI_BEAT_BYTES;
+      bit [AXI_DATA_W-1:0] word = read_word(addr);
+      for (int b = 0; b < AXI_STRB_W; b++) if (strb[b]) word[b*8+:8] = data[b*8+:8];
+      words[index] = word;
+    endfunction
+
+    function bit [7:0] read_byte(longint unsigned addr);
+      bit [AXI_DATA_W-1:0] word = read_word(addr);
+      return word[(addr%AXI_BEAT_BYTES)*8+:8];
+    endfunction
+
+    function void write_byte(longint unsigned addr, bit [7:0] value);
+      bit [AXI_DATA_W-1:0] data = '0;
+      bit [AXI_STRB_W-1:0] strb = '0;
+      data[(addr%AXI_BEAT_BYTES)*8+:8] = value;
+      strb[addr%AXI_BEAT_BYTES] = 1'b1;
+      write_word(addr, data, strb);
+    endfunction
+
+    function longint unsigned read_le(longint unsigned addr, int bytes);
+      longint unsigned value = 0;
+      for (int b = bytes - 1; b >= 0; b--) value = (value << 8) | read_byte(addr + b);
+      return value;
+    endfunction
+
+    function void write_le(longint unsigned addr, longint unsigned value, int bytes);
+      for (int b = 0; b < bytes; b++) write_byte(addr + b, 8'(value >> (8 * b)));
+    endfunction
+
+    function void fill(longint unsigned addr, int bytes, cel_tb_rand rng);
+      for (int b = 0; b < bytes; b++) write_byte(addr + b, 8'(rng.next32()));
+    endfunction
+
+    function void clear(longint unsigned addr, int bytes);
+      for (int b = 0; b < bytes; b++) write_byte(addr + b, 8'h00);
+    endfunction
+
+    // bump allocator, never reuses a buffer within a test
+    function longint unsigned alloc(int bytes, int align, int skew = 0);
+      longint unsigned addr = (next_free + align - 1) / align * align + skew;
+      next_free = addr + bytes + 64;
+      return addr;
+    endfunction
+
+    function void add_error(longint unsigned low, longint unsigned high, bit write, bit [1:0] resp);
+      error_range_t range;
+      range.low   = low;
+      range.high  = high;
+      range.write = write;
+      range.resp  = resp;
+      error_ranges.push_back(range);
+    endfunction
+
+    function bit [1:0] beat_resp(longint unsigned addr, bit write);
+      foreach (error_ranges[i]) begin
+        if (error_ranges[i].write == write && addr + AXI_BEAT_BYTES > error_ranges[i].low &&
+            addr < error_ranges[i].high)
+          return error_ranges[i].resp;
+      end
+      return RESP_OKAY;
+    endfunction
+
+    function void log_access(bit write, int id, longint unsigned addr, int beats);
+      access_t access;
+      access.write = write;
+      access.id = id;
+      access.addr = addr;
+      access.beats = beats;
+      access.cycle = cycle;
+      accesses.push_back(access);
+    endfunction
+
+    // accesses that overlap [low, high), from cycle since on
+    function int touches(longint unsigned low, longint unsigned high, longint unsigned since = 0,
+                         int kind = 2);
+      int hits = 0;
+      foreach (accesses[i]) begin
+        if (accesses[i].cycle < since) continue;
+        if (kind != 2 && accesses[i].write != kind) continue;
+        if (accesses[i].addr < high && accesses[i].addr + accesses[i].beats * AXI_BEAT_BYTES > low)
+          hits++;
+      end
+      return hits;
+    endfunction
+
+    // cycle of the first read from cycle since on that covers addr, or -1
+    function longint first_read(longint unsigned addr, longint unsigned since = 0);
+      foreach (accesses[i]) begin
+        if (!accesses[i].write && accesses[i].cycle >= since && accesses[i].addr <= addr &&
+            accesses[i].addr + accesses[i].beats * AXI_BEAT_BYTES > addr)
+          return longint'(accesses[i].cycle);
+      end
+      return -1;
+    endfunction
+  endclass
+
+  // tlc dies of one channel, threshold voltages in millivolts
+  class cel_tb_nand;
+    int channel;
+    longint unsigned seed;
+    int fd_log;
+    int reads;
+    real state_mean[8];
+    real state_sigma[8];
+    real level[8];
+    real level_step[8];
+    real retention[DIES_PER_CHANNEL];
+    bit [2:0] cells[longint unsigned][];
+    int page_bits[longint unsigned];
+
+    function new(int chan, longint unsigned base_seed);
+      channel = chan;
+      seed = mix64(base_seed ^ (64'(chan) << 40));
+      fd_log = 0;
+      reads = 0;
+      for (int s = 0; s < 8; s++) begin
+        state_mean[s]  = 400.0 * s;
+        state_sigma[s] = (s == 0) ? 70.0 : 58.0;
+      end
+      for (int k = 1; k < 8; k++) begin
+        level[k] = 400.0 * k - 200.0;
+        level_step[k] = 10.0 + 2.0 * k;
+      end
+      foreach (retention[d]) retention[d] = 0.0;
+    endfunction
+
+    function longint unsigned wordline_key(int die, bit [31:0] page);
+      return {29'd0, 3'(die), page[31:28], page[25:0]};
+    endfunction
+
+    function longint unsigned page_key(int die, bit [31:0] page);
+      return {27'd0, page[27:26], wordline_key(die, page) [34:0]};
+    endfunction
+
+    function real gauss(longint unsigned key, int index, int salt);
+      longint unsigned h1 = mix64(seed ^ mix64(key) ^ (64'(index) << 8) ^ 64'(salt));
+      longint unsigned h2 = mix64(h1 ^ 64'h5851_F42D_4C95_7F2D);
+      real u1 = (real'(h1 >> 11) + 1.0) / 9007199254740993.0;
+      real u2 = real'(h2 >> 11) / 9007199254740992.0;
+      return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+    endfunction
+
+    // programs one page: codeword bit n goes to cell n of the wordline
+    function void write_page(int die, bit [31:0] page, bit bits[], int count);
+      longint unsigned key = wordline_key(die, page);
+      int page_type = page[27:26];
+      if (!cells.exists(key)) begin
+        bit [2:0] erased[] = new[FRAME_MAX_BITS];
+        for (int n = 0; n < FRAME_MAX_BITS; n++) erased[n] = 3'b111;
+        cells[key] = erased;
+      end
+      for (int n = 0; n < count && n < FRAME_MAX_BITS; n++) cells[key][n][page_type] = bits[n];
+      page_bits[page_key(die, page)] = count;
+    endfunction
+
+    function int programmed_bits(int die, bit [31:0] page);
+      longint unsigned key = page_key(die, page);
+      return page_bits.exists(key) ? page_bits[key] : 0;
+    endfunction
+
+    function int state_of(bit [2:0] value);
+      for (int s = 0; s < 8; s++) if (GRAY[s] == value) return s;
+      return 0;
+    endfunction
+
+    function real threshold(longint unsigned key, int index, int die, bit [2:0] value);
+      int  s = state_of(value);
+      real vth = state_mean[s] + state_sigma[s] * gauss(key, index, 0);
+      vth -= retention[die] * s / 7.0 * (1.0 + 0.25 * gauss(key, index, 1));
+      return vth;
+    endfunction
+
+    // senses one page at a read-level offset given in steps
+    function void sense(int die, bit [31:0] page, int offset, int count, ref bit bits[]);
+      longint unsigned key = wordline_key(die, page);
+      int page_type = page[27:26];
+      real edge_level[8];
+      bits = new[count];
+      for (int k = 1; k < 8; k++) edge_level[k] = level[k] + offset * level_step[k];
+      for (int n = 0; n < count; n++) begin
+        bit [2:0] value = (cells.exists(key) && n < FRAME_MAX_BITS) ? cells[key][n] : 3'b111;
+        real vth = threshold(key, n, die, value);
+        int seen = 0;
+        for (int k = 1; k < 8; k++) if (vth >= edge_level[k]) seen = k;
+        bits[n] = GRAY[seen][page_type];
+      end
+      reads++;
+    endfunction
+
+    function void log_read(int id, int die, bit [31:0] page, int offset, int plane, bit bits[]);
+      string text;
+      if (fd_log == 0) return;
+      $fwrite(fd_log, "read %0d %0d %0d %08x %0d %0d %0d ", channel, id, die, page, offset, plane,
+              bits.size());
+      for (int n = (bits.size() + 3) / 4 * 4 - 4; n >= 0; n -= 4) begin
+        bit [3:0] nibble = 0;
+        for (int i = 0; i < 4; i++) if (n + i < bits.size()) nibble[i] = bits[n+i];
+        $fwrite(fd_log, "%h", nibble);
+      end
+      $fwrite(fd_log, "\n");
+    endfunction
+  endclass
+
+  class cel_tb_job;
+    int unsigned tag;
+    int opcode;
+    int code_id;
+    string code_file;
+    int mb;
+    int channel;
+    int die;
+    int meta_len;
+    int flags;
+    bit [31:0] page;
+    longint unsigned data_addr;
+    longint unsigned meta_addr;
+    longint unsigned soft_addr;
+    longint unsigned desc_addr;
+    int ring;
+    int seq;
+    int epoch;
+    int allowed;
+    bit must_log;
+    longint unsigned place_cycle;
+    longint unsigned doorbell_cycle;
+    int completions;
+    int status;
+    longint unsigned cpl_cycle;
+    int packets;
+    bit packet_open;
+    longint unsigned packet_start;
+    longint unsigned packet_end;
+    bit abort_hit;
+    longint unsigned abort_cycle;
+    int timeout_cycles;
+    // descriptor lost to a failed fetch: the job must never complete
+    bit untaken;
+
+    function new();
+      opcode = 1;
+      allowed = mask_of(0);
+      must_log = 1;
+      completions = 0;
+      packets = 0;
+      packet_open = 0;
+      abort_hit = 0;
+      timeout_cycles = 0;
+      untaken = 0;
+      status = -1;
+    endfunction
+
+    function int tx_bits();
+      return 8 * (FRAME_DATA_BYTES + meta_len + CRC_BYTES) + mb * Z;
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "job tag %0d (ch %0d die %0d page %08x code %0d meta %0d ring %0d)",
+          tag,
+          channel,
+          die,
+          page,
+          code_id,
+          meta_len,
+          ring
+      );
+    endfunction
+
+    function longint unsigned key();
+      return {22'd0, 3'(channel), 3'(die), 4'd0, page};
+    endfunction
+  endclass
+
+  class cel_tb_packet;
+    int channel;
+    int die;
+    bit [31:0] page;
+    cel_tb_job job;
+    longint unsigned start;
+    longint unsigned finish;
+    bit [63:0] data[$];
+    bit [7:0] keep[$];
+  endclass
+
+  class cel_tb_scoreboard;
+    cel_tb_job jobs[int unsigned];
+    cel_tb_job by_key[longint unsigned];
+    cel_tb_job order[$];
+    cel_tb_packet packets[$];
+    cel_tb_job open_packet[NUM_CHANNELS];
+    int last_seq[NUM_CHANNELS][2];
+    int epoch;
+    int completions;
+    int ring_seq[2];
+    longint unsigned reset_cycle;
+    // cycles after an abort is posted in which a packet may still start
+    int abort_window;
+
+    function new();
+      epoch = 0;
+      completions = 0;
+      abort_window = 32;
+      reset_cycle = 0;
+      foreach (last_seq[c, r]) last_seq[c][r] = -1;
+      foreach (ring_seq[r]) ring_seq[r] = 0;
+    endfunction
+
+    function void add_job(cel_tb_job job);
+      if (jobs.exists(job.tag)) tb_error($sformatf("testbench reuses tag %0d", job.tag));
+      job.epoch = epoch;
+      job.seq = ring_seq[job.ring]++;
+      jobs[job.tag] = job;
+      order.push_back(job);
+      if (job.opcode == 1) by_key[job.key()] = job;
+    endfunction
+
+    function int outstanding();
+      int count = 0;
+      foreach (order[i])
+      if (order[i].epoch == epoch && order[i].completions == 0 && !order[i].untaken) count++;
+      return count;
+    endfunction
+
+    function cel_tb_job find_packet_job(int channel, int die, bit [31:0] page);
+      longint unsigned key = {22'd0, 3'(channel), 3'(die), 4'd0, page};
+      return by_key.exists(key) ? by_key[key] : null;
+    endfunction
+
+    // first beat of a packet presented on a channel
+    function void packet_presented(int channel, int die, bit [31:0] page);
+      cel_tb_job job = find_packet_job(channel, die, page);
+      if (job == null) begin
+        tb_error($sformatf("channel %0d: packet for unknown die %0d page %08x", channel, die, page
+                 ));
+        return;
+      end
+      if (job.epoch != epoch)
+        tb_error($sformatf(
+                 "channel %0d: packet of %s submitted before the reset", channel, job.describe()));
+      if (job.untaken)
+        tb_error(
+            $sformatf(
+            "channel %0d: packet of %s, its descriptor was never taken", channel, job.describe()));
+      if (job.packets != 0 || job.packet_open)
+        tb_error($sformatf("channel %0d: second packet of %s", channel, job.describe()));
+      if (job.completions != 0)
+        tb_error($sformatf(
+                 "channel %0d: packet of %s after its %s completion",
+                 channel,
+                 job.describe(),
+                 status_name(
+                     job.status
+                 )
+                 ));
+      if (job.abort_hit && cycle > job.abort_cycle + abort_window)
+        tb_error($sformatf(
+                 "channel %0d: packet of %s started %0d cycles after its abort",
+                 channel,
+                 job.describe(),
+                 cycle - job.abort_cycle
+                 ));
+      if (job.timeout_cycles != 0 && cycle > job.doorbell_cycle + job.timeout_cycles)
+        tb_error($sformatf(
+                 "channel %0d: packet of %s started after its timeout", channel, job.describe()));
+      job.packet_open  = 1;
+      job.packet_start = cycle;
+    endfunction
+
+    function void packet_done(cel_tb_packet packet);
+      cel_tb_job job = find_packet_job(packet.channel, packet.die, packet.page);
+      int bits;
+      int beats;
+      bit [7:0] last_keep;
+      if (job == null) return;
+      packet.job = job;
+      job.packet_open = 0;
+      job.packets++;
+      job.packet_end = cycle;
+      bits = job.tx_bits();
+      beats = (bits + 63) / 64;
+      last_keep = (bits % 64 == 32) ? 8'h0F : 8'hFF;
+      if (packet.data.size() != beats)
+        tb_error($sformatf(
+                 "channel %0d: %s sent %0d beats, expected %0d (n_tx %0d)",
+                 packet.channel,
+                 job.describe(),
+                 packet.data.size(),
+                 beats,
+                 bits
+                 ));
+      foreach (packet.keep[i]) begin
+        bit [7:0] expected = (i == beats - 1) ? last_keep : 8'hFF;
+        if (i < beats && packet.keep[i] != expected) begin
+          tb_error($sformatf(
+                   "channel %0d: %s beat %0d tkeep %02x, expected %02x",
+                   packet.channel,
+                   job.describe(),
+                   i,
+                   packet.keep[i],
+                   expected
+                   ));
+          break;
+        end
+      end
+      if (job.channel != packet.channel)
+        tb_error($sformatf("%s sent on channel %0d", job.describe(), packet.channel));
+      if (job.epoch == epoch) begin
+        if (last_seq[packet.channel][job.ring] > job.seq)
+          tb_error(
+              $sformatf(
+              "channel %0d: %s sent after a later job of its ring", packet.channel, job.describe()
+              ));
+        last_seq[packet.channel][job.ring] = job.seq;
+      end
+      packets.push_back(packet);
+    endfunction
+
+    // a packet cut by a reset is dropped
+    function void packet_cut(int channel, int die, bit [31:0] page);
+      cel_tb_job job = find_packet_job(channel, die, page);
+      if (job != null) job.packet_open = 0;
+    endfunction
+
+    function void completion(bit [CPL_W-1:0] entry);
+      cel_cpl_t  cpl = entry;
+      cel_tb_job job;
+      completions++;
+      if (!jobs.exists(cpl.tag)) begin
+        tb_error($sformatf(
+                 "completion for unknown tag %0d status %s", cpl.tag, status_name(cpl.status)));
+        return;
+      end
+      job = jobs[cpl.tag];
+      if (job.epoch != epoch) begin
+        tb_error($sformatf("completion of %s submitted before the reset", job.describe()));
+        return;
+      end
+      if (job.untaken) begin
+        tb_error($sformatf("%s completed, its descriptor was never taken", job.describe()));
+        return;
+      end
+      job.completions++;
+      if (job.completions > 1) begin
+        tb_error($sformatf(
+                 "%s completed twice (%s, then %s)",
+                 job.describe(),
+                 status_name(
+                     job.status
+                 ),
+                 status_name(
+                     cpl.status
+                 )
+                 ));
+        return;
+      end
+      job.status = cpl.status;
+      job.cpl_cycle = cycle;
+      if ((job.allowed & mask_of(cpl.status)) == 0)
+        tb_error($sformatf(
+                 "%s completed %s, allowed mask %03x",
+                 job.describe(),
+                 status_name(
+                     cpl.status
+                 ),
+                 job.allowed
+                 ));
+      if (cpl.gc != (job.ring == RING_GC))
+        tb_error($sformatf("%s: completion gc flag %0d", job.describe(), cpl.gc));
+      if (cpl.poison || cpl.miscorrection || cpl.refresh_hint || cpl.flags_reserved != 0)
+        tb_error($sformatf("%s: completion flags %02x", job.describe(), entry[31:24]));
+      if (job.opcode == 1 && (cpl.rung != 0 || cpl.iterations != 0))
+        tb_error($sformatf(
+                 "%s: write completion with rung %0d iterations %0d",
+                 job.describe(),
+                 cpl.rung,
+                 cpl.iterations
+                 ));
+      if (cpl.reserved != 0)
+        tb_error($sformatf("%s: completion reserved bytes %08x", job.describe(), cpl.reserved));
+      if (cpl.status == ST_OK && job.opcode == 1) begin
+        if (job.packets != 1)
+          tb_error($sformatf(
+                   "%s completed OK with %0d packets sent%s",
+                   job.describe(),
+                   job.packets,
+                   job.packet_open ? " and one still open" : ""
+                   ));
+      end else if (job.packets != 0 || job.packet_open) begin
+        tb_error(
+            $sformatf(
+            "%s completed %s but its codeword was sent", job.describe(), status_name(cpl.status)));
+      end
+    endfunction
+
+    // a reset forgets every job in flight
+    function void new_epoch();
+      epoch++;
+      reset_cycle = cycle;
+      foreach (open_packet[c]) open_packet[c] = null;
+      foreach (last_seq[c, r]) last_seq[c][r] = -1;
+      foreach (ring_seq[r]) ring_seq[r] = 0;
+    endfunction
+
+    function void final_check();
+      int count[9];
+      foreach (count[s]) count[s] = 0;
+      foreach (order[i]) begin
+        cel_tb_job job = order[i];
+        if (job.epoch != epoch || job.untaken) continue;
+        if (job.completions == 0) tb_error($sformatf("%s never completed", job.describe()));
+        else if (job.status >= 0 && job.status < 9) count[job.status]++;
+        if (job.packet_open) tb_error($sformatf("%s left its packet open", job.describe()));
+      end
+      $display(
+          "completions: OK %0d, BAD_DESCRIPTOR %0d, BAD_CODE %0d, BUS_ERROR %0d, TIMEOUT %0d, ABORTED %0d",
+          count[0], count[3], count[4], count[5], count[6], count[7]);
+    endfunction
+
+    function int count_status(int status, int which_epoch = -1);
+      int count = 0;
+      foreach (order[i])
+      if ((which_epoch < 0 || order[i].epoch == which_epoch) && order[i].completions != 0 &&
+            order[i].status == status)
+        count++;
+      return count;
+    endfunction
+
+    // encoder log read by the codec model
+    function int write_log(string path, cel_tb_memory mem);
+      int fd;
+      string files[int];
+      int logged = 0;
+      fd = $fopen(path, "w");
+      if (fd == 0) begin
+        tb_error($sformatf("cannot write %s", path));
+        return 0;
+      end
+      foreach (packets[i]) begin
+        cel_tb_job job = packets[i].job;
+        if (!job.must_log) continue;
+        if (files.exists(job.code_id) && files[job.code_id] != job.code_file)
+          tb_error(
+              $sformatf(
+              "code %0d logged with both %s and %s", job.code_id, files[job.code_id], job.code_file
+              ));
+        files[job.code_id] = job.code_file;
+      end
+      foreach (files[id]) $fwrite(fd, "codefile %0d %s\n", id, files[id]);
+      foreach (packets[i]) begin
+        cel_tb_job job = packets[i].job;
+        if (!job.must_log) continue;
+        $fwrite(fd, "job %0d code %0d die %0d page %08x meta %0d z %0d\n", job.tag, job.code_id,
+                job.die, job.page, job.meta_len, Z);
+        $fwrite(fd, "payload ");
+        for (int b = 0; b < FRAME_DATA_BYTES; b++)
+        $fwrite(fd, "%02x", mem.read_byte(job.data_addr + b));
+        for (int b = 0; b < job.meta_len; b++)
+        $fwrite(fd, "%02x", mem.read_byte(job.meta_addr + b));
+        $fwrite(fd, "\nbeats %0d\n", packets[i].data.size());
+        foreach (packets[i].data[k])
+        $fwrite(fd, "%016x %02x\n", packets[i].data[k], packets[i].keep[k]);
+        $fwrite(fd, "end\n");
+        logged++;
+      end
+      $fclose(fd);
+      return logged;
+    endfunction
+  endclass
+
+  // knobs of the bus and channel models
+  class cel_tb_config;
+    int ar_ready_pct;
+    int aw_ready_pct;
+    int w_ready_pct;
+    int r_gap_pct;
+    int b_gap_pct;
+    int rd_latency_min;
+    int rd_latency_max;
+    int wr_latency_min;
+    int wr_latency_max;
+    bit reorder;
+    int wr_ready_pct[NUM_CHANNELS];
+    int wr_stall_pct[NUM_CHANNELS];
+    int wr_stall_max[NUM_CHANNELS];
+    int rreq_ready_pct[NUM_CHANNELS];
+    int rd_gap_pct[NUM_CHANNELS];
+    int rd_error_pct[NUM_CHANNELS];
+    int rd_error_next[NUM_CHANNELS];
+    int tr_cycles[NUM_CHANNELS][DIES_PER_CHANNEL];
+    int soft_delta;
+    int erased_bits;
+
+    function new();
+      busy();
+    endfunction
+
+    function void busy();
+      ar_ready_pct = 70;
+      aw_ready_pct = 70;
+      w_ready_pct = 80;
+      r_gap_pct = 15;
+      b_gap_pct = 30;
+      rd_latency_min = 4;
+      rd_latency_max = 60;
+      wr_latency_min = 2;
+      wr_latency_max = 40;
+      reorder = 1;
+      foreach (wr_ready_pct[c]) begin
+        wr_ready_pct[c] = 60;
+        wr_stall_pct[c] = 1;
+        wr_stall_max[c] = 200;
+        rreq_ready_pct[c] = 70;
+        rd_gap_pct[c] = 10;
+        rd_error_pct[c] = 0;
+        rd_error_next[c] = 0;
+        foreach (tr_cycles[c][d]) tr_cycles[c][d] = 400 + 50 * d;
+      end
+      soft_delta  = 4;
+      erased_bits = 8 * (FRAME_DATA_BYTES + CRC_BYTES) + 9 * Z;
+    endfunction
+
+    function void full_rate();
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      r_gap_pct = 0;
+      b_gap_pct = 0;
+      rd_latency_min = 2;
+      rd_latency_max = 2;
+      wr_latency_min = 2;
+      wr_latency_max = 2;
+      reorder = 0;
+      foreach (wr_ready_pct[c]) begin
+        wr_ready_pct[c] = 100;
+        wr_stall_pct[c] = 0;
+      end
+    endfunction
+  endclass
+
+  // shared environment
+  cel_tb_config cfg;
+  cel_tb_memory mem;
+  cel_tb_scoreboard sb;
+  cel_tb_rand rng;
+  cel_tb_nand flash[NUM_CHANNELS];
+
+endpackage

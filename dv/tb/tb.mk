@@ -1,0 +1,45 @@
+# top-level testbench of the large build; include from the repository root Makefile
+
+TB_DIR ?= $(if $(BUILD),$(BUILD),build)/tb
+TB_OBJ := $(TB_DIR)/obj
+TB_BIN := $(TB_OBJ)/Vcel_tb_top
+TB_SEED ?= 1
+PYTHON ?= python3
+TB_RTL_LIST := rtl/cel_large.f
+TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_apb.sv dv/tb/cel_tb_axi_mem.sv \
+	dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_top.sv
+TB_INCLUDES := $(wildcard dv/tb/tests/*.sv)
+TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) 2>/dev/null))
+TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race abort reset \
+	enc-throughput irq gc-guard fatal
+TB_MODEL_TESTS := nand-model
+TB_WRITE_TARGETS := $(addprefix tb-,$(TB_WRITE_TESTS))
+TB_MODEL_TARGETS := $(addprefix tb-,$(TB_MODEL_TESTS))
+TB_TARGETS := $(TB_WRITE_TARGETS) $(TB_MODEL_TARGETS)
+TB_TESTS += $(TB_TARGETS)
+
+# lint belongs to its own target, so only lint and style warnings are off here
+TB_VFLAGS := --binary --timing --assert -Wno-lint -Wno-style --x-assign unique \
+	--x-initial unique --top-module cel_tb_top -Idv/tb -j 0
+
+.PHONY: tb-build $(TB_TARGETS)
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
+	@mkdir -p $(TB_DIR)
+	flock $(TB_DIR)/build.lock verilator $(TB_VFLAGS) -f $(TB_RTL_LIST) $(TB_SOURCES) \
+		--Mdir $(TB_OBJ) -o Vcel_tb_top > $(TB_DIR)/build.log 2>&1 || \
+		{ tail -40 $(TB_DIR)/build.log; exit 1; }
+
+TB_RUN = $(TB_BIN) +TEST=$* +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +SEED=$(TB_SEED) \
+	+ENC_LOG=$(TB_DIR)/tb-$*.enc.log +NAND_LOG=$(TB_DIR)/tb-$*.nand.log > $(TB_DIR)/tb-$*.log 2>&1; \
+	status=$$?; cat $(TB_DIR)/tb-$*.log; exit $$status
+
+# write tests also check every logged codeword against the codec model and H
+$(TB_WRITE_TARGETS): tb-%: $(TB_BIN)
+	$(TB_RUN)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-$*.enc.log
+
+$(TB_MODEL_TARGETS): tb-%: $(TB_BIN)
+	$(TB_RUN)
