@@ -19,46 +19,51 @@ in the design, and the test or run that covers it. A row whose test does not exi
        cycle that starts up to five columns stalls, and a pass takes about 140 cycles instead of 55.
      - high
      - Channel and decision memories are banked eight ways by block column.
-     - Not yet run: tier-1 cycles-per-pass measurement and the 600-cycle target run.
+     - ``test-t1`` measures 55 cycles per pass on the 9-row code (E = 440) and the 600-cycle
+       target run.
    * - 2
      - A single-ported code table cannot feed the precheck and checker at one column per cycle,
        and alternating codes force serial cache reloads in every engine.
      - high
      - Each reader keeps a private copy of all resident codes in its own packing, filled by a
        broadcast on enable.
-     - Encoder part: ``tb-write-all`` alternates codes job by job and ``tb-enc-throughput``
-       measures one column per cycle. Precheck and checker: not yet built.
+     - ``test-enc-*`` and ``tb-enc-throughput`` (one column per cycle with alternating codes),
+       ``unit-pc-*`` and ``test-oc-*`` (frames back to back on alternating codes, one word per
+       cycle). The top-level read throughput run is not yet written.
    * - 3
      - Holding a frame slot from request to data through a 50 µs sensing time limits the block to
        about 1.2 GB/s.
      - high
      - Hard-read slots are bound on the first beat and freed by the engine load; 256 job slots and
        per-channel credits cover the sensing time.
-     - Not yet run: read throughput run with a 50 µs sensing time.
+     - ``unit-fb-*`` (binding on the first word, ready held low while full). The top-level run at
+       a 50 µs sensing time is not yet written.
    * - 4
      - Jobs waiting for recovery kept their slots, so a weak die filled every slot and stopped
        first reads on all channels.
      - high
      - Separate recovery slots; a waiting job holds only its ladder state.
-     - Not yet written: weak-die test (recovery sequencer not built).
+     - Not yet written: weak-die test (the recovery slots come with the ladder).
    * - 5
      - A channel that stops returning data could neither time its jobs out nor keep them off
        the other channels.
      - high
      - Timeouts and aborts end jobs without the data, drop entries own reserved slots,
        per-channel credits and shares, and a channel-reset register.
-     - Write side: ``tb-abort`` (timeouts of queued jobs). Dead-channel read test: not yet written.
+     - ``tb-abort`` (write side), ``test-seq-*`` (drops with reads outstanding),
+       ``unit-chan-port-*`` (drop entries, channel reset). Dead-channel top-level test: not yet
+       written.
    * - 6
      - After a reset in mid-traffic, planes of old requests were matched by order to new ones.
      - high
      - Request ids echoed in ``TID``, mismatched planes dropped, shared reset of the sequencers.
-     - Write side: ``tb-reset``. Channel-port id rules: ``unit-chan``. Read-side reset test: not
-       yet written.
+     - ``tb-reset`` (write side), ``unit-chan-port-*`` (id rules). Read-side reset test at the top
+       level: not yet written.
    * - 7
      - A limit of 640 circulants and 80 per row refused legal weight-5 codes.
      - medium
      - 704 circulants per code, any number per row, larger codes refused at enable.
-     - ``tb-write-all`` encodes the generated weight-5 code; decode not yet run.
+     - ``test-enc-*`` and ``tb-write-all`` encode the weight-5 code, ``test-t1`` decodes it.
    * - 8
      - The relaxed tier-2 update on 6-bit values moves down but not up by small steps, biasing
        relaxed mode toward one.
@@ -76,7 +81,8 @@ in the design, and the test or run that covers it. A row whose test does not exi
        when the tracker moved mid-ladder.
      - medium
      - The die offset is latched at rung 0.
-     - Not yet written: ladder test with the tracker moving mid-ladder.
+     - ``test-seq-*`` moves the offsets every few cycles and checks that every request of a job
+       carries its latched base. The retry rungs and their test come with the ladder.
 
 .. list-table:: Second review
    :header-rows: 1
@@ -94,13 +100,14 @@ in the design, and the test or run that covers it. A row whose test does not exi
      - high
      - A job ends only when no unit holds it and all its AXI transactions have responded. A write
        job whose codeword has started on the channel completes ``OK``.
-     - Write side: ``tb-abort`` and ``unit-job``. Read side: not yet written.
+     - ``tb-abort`` and ``unit-job-*`` (write side), ``test-oc-*`` and ``test-seq-*`` (drops with
+       writes outstanding). Top-level read test: not yet written.
    * - 12
      - A job submitted right after enabling a code could be encoded while the broadcast was
        still filling the encoder's copy, giving parity for a mix of old and new shifts.
      - high
      - A code counts as enabled only after every reader has acknowledged its full broadcast.
-     - ``tb-code-enable-race`` and ``unit-regs``.
+     - ``tb-code-enable-race`` and ``unit-code-table-*``.
    * - 13
      - In the small build, two sectors whose four frames all failed rung 0 deadlocked: each
        sector's first frame held a recovery slot until the sector completed, and the second
@@ -115,7 +122,7 @@ in the design, and the test or run that covers it. A row whose test does not exi
      - high
      - Request ids are per-channel sequence numbers kept across channel reset. Older planes are
        dropped, a newer plane fails the requests it skipped.
-     - ``unit-chan``. Top-level read test: not yet written.
+     - ``unit-chan-port-*``. Top-level read test: not yet written.
    * - 15
      - Reads of erased pages, nearly all ones, moved the die's tracked offset step by step away
        from the right level.

@@ -123,7 +123,7 @@ beats, and never cross a 4 KiB boundary. ``axcache`` is 0011 (normal, bufferable
 000 and ``axlock`` is 0. Write data is issued in address order and never ahead of its address by
 more than one burst. Reads may be outstanding on several IDs at once, and read data of different
 IDs may interleave at burst granularity. A response of SLVERR or DECERR on any beat fails the
-operation that caused it (see `Errors`_). An EXOKAY response is treated as OKAY.
+operation that caused it (see `Errors, aborts and timeouts`_). An EXOKAY response is treated as OKAY.
 
 .. list-table:: Per-channel ports, each a packed array indexed by channel
    :header-rows: 1
@@ -213,10 +213,15 @@ short, because AXI4-Stream does not allow a valid beat to be withdrawn.
 Reset
 -----
 
-While ``i_rst_n`` is low the block accepts no transfer on any port. ``o_pready``, ``o_axi_awvalid``,
-``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_rready``, ``o_axi_bready``, ``o_rreq_valid``,
-``o_rd_tready``, ``o_wr_tvalid`` and ``o_irq`` are low. Every register returns to its reset value,
-every ring is disabled, every code is disabled with an in-use count of zero, and every job is
+While ``i_rst_n`` is low the block accepts no transfer on any port. The ready outputs
+(``o_pready``, ``o_axi_rready``, ``o_axi_bready`` and ``o_rd_tready``) are low in every cycle in
+which ``i_rst_n`` is low. The valid outputs (``o_axi_awvalid``, ``o_axi_wvalid``,
+``o_axi_arvalid``, ``o_rreq_valid`` and ``o_wr_tvalid``) and ``o_irq`` come from registers with a
+synchronous reset, so they are low from the first rising edge of ``i_clk`` with ``i_rst_n`` low
+and stay low until reset ends. Before that first edge their value is undefined, which is harmless
+because every partner shares the reset and takes no transfer while it is in reset.
+
+Every register returns to its reset value, every ring is disabled, every code is disabled with an in-use count of zero, and every job is
 forgotten without a completion. Contents of the code table entries, of the LLR and retry tables and
 of the frame buffer are not reset, and firmware must rewrite them before use. The channel
 sequencers and the buffer-memory interconnect share this reset, so nothing issued before the
@@ -227,9 +232,10 @@ Register map
 ------------
 
 Registers are 32 bits wide. RW registers read back what was written, masked to their fields. A
-write to a read-only register, an access to an unmapped address and the other cases named below
-end with ``o_pslverr`` asserted and change nothing. Reads of write-only registers return zero.
-Reserved bits read as zero.
+write to a read-only register, an access to an unmapped or misaligned address, a write of a value
+outside a field's stated range and the other cases named below end with ``o_pslverr`` asserted
+and change nothing. Reads of write-only registers return zero. Reserved bits read as zero. When a
+W1C clear and a new event meet on one ``IRQ_STATUS`` bit in the same cycle, the bit stays set.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -258,7 +264,7 @@ Reserved bits read as zero.
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0
+     - 0x8
      - [0] host ring halted, [1] GC ring halted, [2] completion ring halted, [3] idle,
        [24:16] jobs active
    * - 0x010
@@ -312,7 +318,7 @@ Reserved bits read as zero.
      - RW
      - 8
      - [7:0] host descriptors fetched in a row while GC work waits before one GC descriptor is
-       taken; 0 gives strict alternation
+       taken; with 0 the rings alternate, GC first
    * - 0x038
      - ``CHAN_CREDITS``
      - RW
@@ -375,10 +381,12 @@ Reserved bits read as zero.
      - 0
      - [11:0] producer index, advanced by the block as completions are written
 
-A write to a base or size register of an enabled ring, a size outside 2 to 12, or an index at or
-above the ring size ends with ``o_pslverr``. Clearing a ring's enable bit stops new fetches (or
-new completion writes) after the transactions already issued. Setting it again resumes at the
-current indices and clears the ring's halted bit.
+A write to a base or size register of an enabled ring, a size outside 2 to 12, a size that would
+leave the ring's head or tail at or above the new entry count, or an index at or above the ring
+size ends with ``o_pslverr``. Clearing a ring's enable bit stops new fetches (or
+new completion writes) after the transactions already issued. Writing 1 to a clear enable bit
+resumes the ring at its current indices and clears its halted bit. A halted ring keeps its enable
+bit set, so firmware resumes it by writing 0 and then 1.
 
 .. list-table:: Decode and recovery registers
    :header-rows: 1
@@ -391,7 +399,7 @@ current indices and clears the ring's halted bit.
    * - 0x200
      - ``T1_CTRL``
      - RW
-     - 0x0000_0214
+     - 0x0000_0504
      - [2:0] k, 1 to 4; [5:4] β select, β = 2^-(1+field); [10:8] NDS scale select
    * - 0x204
      - ``T1_ITER_CAP``
@@ -406,7 +414,7 @@ current indices and clears the ring's halted bit.
    * - 0x20C
      - ``T2_CTRL``
      - RW
-     - 0x0000_0014
+     - 0x0000_0114
      - [7:0] tier-2 iteration limit; [9:8] relaxed m, 1 to 3; [15:12] normalization
    * - 0x210
      - ``ERASED_THRESHOLD``
@@ -416,15 +424,15 @@ current indices and clears the ring's halted bit.
    * - 0x214
      - ``SKIP_THRESHOLD``
      - RW
-     - 0
-     - [15:0] syndrome weight at or above which a first read goes to tier 2, 0 disables
+     - 0x0002_0000
+     - [15:0] syndrome weight at or above which a first read goes to tier 2, 0 disables;
+       [19:16] hard-read slots that may wait for tier 2 at once, 1 to the hard-read slot count
    * - 0x218
      - ``LADDER``
      - RW
-     - 0x0002_2424
+     - 0x0000_2424, small 0x0000_2224
      - [3:0] retries R, 0 to 15; [5:4] soft-read count 1 or 2; [11:8] recovery jobs in flight,
-       1 to the recovery slot count; [15:12] per-channel share of recovery slots; [19:16] hard-read
-       slots that may wait for tier 2 at once
+       1 to the recovery slot count; [15:12] per-channel share of recovery slots
    * - 0x21C
      - ``TRACKER``
      - RW
@@ -505,7 +513,12 @@ disabled, ``refused`` is set with its reason, and ``IRQ_STATUS.code refused`` is
      - an information column with fewer than 3 or more than 5 circulants
 
 Writing 0 to ``CODE_CTRL.enable`` disables the code: later descriptors on it complete
-``BAD_CODE``, and jobs already accepted run on with their copies. The in-use count is the number
+``BAD_CODE``, and jobs already accepted run on with their copies. Writing 0 while the code is
+loading ends its broadcast without enabling it. Writing 1 to an enabled code has no effect.
+Writing 1 to a disabled code that is still in use enables it at once without a broadcast, because
+every reader still holds its entries unchanged. Any accepted write to ``CODE_CTRL`` clears
+``refused`` and its reason. When several checks fail, the reason given is that of the first
+failure in entry order. Dimension failures (reasons 1 to 3) are found before any entry is sent. The in-use count is the number
 of accepted jobs on the code that have not completed. A write to ``CODE_DIMS`` or ``CODE_ENTRY``
 while the code is enabled, loading or in use, a write of 1 to ``enable`` while loading, and an
 entry index at or above 704 end with ``o_pslverr`` and change nothing. Reads of ``CODE_ENTRY``
@@ -701,7 +714,7 @@ success, and the rung that succeeds writes the data again in full.
 The precheck judges each hard read before decoding. A ones count at or above
 ``ERASED_THRESHOLD`` completes the job ``ERASED`` with no data write. A zero syndrome sends the
 read to the output checker without decoding. A syndrome weight at or above ``SKIP_THRESHOLD``
-sends it to tier 2. At most ``LADDER[19:16]`` hard-read slots may wait for tier 2 at once; a
+sends it to tier 2. At most ``SKIP_THRESHOLD[19:16]`` hard-read slots may wait for tier 2 at once; a
 further skipped read frees its hard-read slot at once, and the job is queued for a recovery slot
 and reads the page again there, so healthy reads never wait behind tier 2.
 
@@ -735,7 +748,8 @@ never sent. Once the first beat has been presented the job can no longer be abor
 completes ``OK`` after the last beat. An abort or timeout that meets a job whose completion is
 already queued has no effect. A job completes exactly once.
 
-An AXI error on a descriptor fetch halts that ring and raises its fatal bit. An AXI error on a
+An AXI error on a descriptor fetch halts that ring and raises its fatal bit. The ring's head
+stays on the descriptor whose fetch failed, which is fetched again when the ring resumes. An AXI error on a
 completion write halts the completion ring and raises its fatal bit, and the entry is written
 again when firmware re-enables the ring.
 
@@ -761,4 +775,4 @@ Ordering
    * - ``ABORT_TAG`` and ``FLUSH`` written back to back
      - each job is aborted at most once and completes once
    * - firmware advancing ``CQ_HEAD`` while the ring is full
-     - the block resumes writing one cycle after the register write
+     - the block issues the next completion write within four cycles of the register write

@@ -7,26 +7,1921 @@ The behaviour seen at the block's ports is specified in the interface chapter.
 Top level
 ---------
 
+``cel_top`` has exactly the ports of the interface chapter and contains only instances and
+wiring. The file lists ``rtl/cel_large.f`` and ``rtl/cel_small.f`` name the package first, then
+the library, the units and ``cel_top``. The small list adds ``+define+CEL_SMALL``.
+
+.. list-table:: Instances
+   :header-rows: 1
+
+   * - instance
+     - module
+     - connected to
+   * - ``u_regs``
+     - ``cel_regs``
+     - APB ports, ``o_irq``, code table window, job manager settings and status, channel resets
+       and credits
+   * - ``u_code_table``
+     - ``cel_code_table``
+     - broadcast to the encoder (``NUM_READERS`` = 1), enables, dimensions and in-use counts to
+       the job manager
+   * - ``u_job_mgr``
+     - ``cel_job_mgr``
+     - AXI read client 0 (descriptors), write client 0 (completions), encoder jobs
+   * - ``u_axi_mgr``
+     - ``cel_axi_mgr``
+     - AXI4 manager ports, two read clients, one write client
+   * - ``u_encoder``
+     - ``cel_encoder``
+     - AXI read client 1 (payload), code broadcast, codeword beats to the channel ports and their
+       sent pulses back
+   * - ``g_chan[ch].u_chan_port``
+     - ``cel_chan_port``
+     - per-channel request, read-data and encoded-data ports
+
+``IRQ_STATUS`` bits 0 to 3 come from the job manager and bit 4 from the code table. Bits 5 to 7
+are driven by units that are not yet part of the block and stay zero.
+
+The read path is not yet part of the block, so its connections are tied off as follows. The job
+manager sees ``i_rd_job_ready`` and ``i_rd_result_valid`` low, so a read job stays in its slot
+until it times out or is aborted. The channel ports get no read requests and no drops, and their
+frame-buffer side is always ready. A plane that arrives on a read-data stream anyway has no
+outstanding request, so the channel port drains it and drops it as a request-id mismatch. The
+decode, recovery and table outputs of ``cel_regs`` are left open.
+
+``cel_top`` asserts that every valid on the AXI address and write-data channels, the read-request
+ports and the encoded-data streams stays asserted with a stable payload until it is accepted.
+
 Registers
 ---------
+
+``cel_regs`` is the APB4 completer and holds every register of the interface chapter except the
+code table, whose window it forwards to ``cel_code_table``. The request is latched in the setup
+phase and decoded in the first access cycle. A write to a local register takes effect at the end of
+that cycle, and ``o_pready`` is asserted in the second access cycle with the registered read data
+and error.
+
+.. list-table:: cel_regs ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_psel`` to ``o_pslverr``
+     - 
+     - 
+     - APB4 completer ports of the block
+   * - ``o_ct_valid``, ``o_ct_write``, ``o_ct_addr``, ``o_ct_wdata``
+     - out
+     - 1, 1, 16, 32
+     - code table request, held from the first access cycle until ``i_ct_ready``
+   * - ``i_ct_ready``, ``i_ct_rdata``, ``i_ct_err``
+     - in
+     - 1, 32, 1
+     - one-cycle answer, passed to ``o_pready``, ``o_prdata`` and ``o_pslverr``
+   * - ``o_job_cfg``, ``i_job_status``
+     - out, in
+     - ``cel_job_cfg_t``, ``cel_job_status_t``
+     - ring and timeout settings, ring indices and halted bits
+   * - ``i_axi_busy``
+     - in
+     - 1
+     - AXI transaction outstanding, for ``STATUS.idle``
+   * - ``o_abort``
+     - out
+     - ``cel_abort_cmd_t``
+     - command bits are one-cycle pulses, the tag and mask are valid in that cycle
+   * - ``o_chan_reset``
+     - out
+     - ``NUM_CHANNELS``
+     - one-cycle pulse per channel set in the write
+   * - ``o_chan_credits``
+     - out
+     - 6
+     - ``CHAN_CREDITS``
+   * - ``o_t1_k``, ``o_t1_beta``, ``o_t1_alpha``, ``o_t1_iter_cap``, ``o_t1_seed``
+     - out
+     - 3, 2, 3, 8, 32
+     - ``T1_CTRL`` fields, ``T1_ITER_CAP``, ``T1_SEED``
+   * - ``o_t2_ctrl``, ``o_erased_threshold``, ``o_skip_threshold``, ``o_ladder``, ``o_tracker``
+     - out
+     - 16, 16, 16, 16, 17
+     - register contents
+   * - ``o_llr_table``, ``o_retry_table``, ``o_rl_offset``
+     - out
+     - [ch][die] 32, [16] 8, [ch][die] 8
+     - table contents, held in flops
+   * - ``i_irq_events``
+     - in
+     - 8
+     - a pulse on bit n sets ``IRQ_STATUS`` bit n
+   * - ``o_irq``
+     - out
+     - 1
+     - ``IRQ_STATUS & IRQ_ENABLE`` non-zero
+
+The code table must answer the cycle after ``o_ct_valid`` rises, which keeps the single wait state
+on every address. A request in the window with a partial strobe or a misaligned address is refused
+here and never forwarded.
+
+The following rules are not spelled out in the interface chapter:
+
+- An address with ``i_paddr[1:0]`` non-zero is refused with ``o_pslverr``.
+- A field with a stated range refuses a write outside it with ``o_pslverr``, as the ring sizes do:
+  ``CHAN_CREDITS`` 0, ``T1_CTRL.k`` 0 or above 4, ``T1_ITER_CAP`` 0, ``T2_CTRL.m`` 0, a
+  ``LADDER`` soft-read count of 0 or 3, and a ``LADDER`` recovery count or per-channel share of 0
+  or above the recovery slot count.
+- ``T2_CTRL`` resets to 0x0000_0114 (m = 1). ``LADDER`` resets to 0x0000_2424 in the large build
+  and 0x0000_2224 in the small build, so that every field starts inside its range.
+- ``STATUS`` reads 0x0000_0008 after reset, because the idle block reports ``idle``.
+- An ``i_irq_events`` pulse and a write-one-to-clear of the same bit in one cycle leave the bit set.
+- ``ABORT_CHAN`` pulses ``o_abort.abort_chan`` on every write, with the mask as written.
+  ``FLUSH`` and ``CHAN_RESET`` pulse only for bits written as 1.
+- ``o_pready`` and ``o_irq`` are forced low while ``i_rst_n`` is low, from the first cycle of the
+  reset.
 
 Code table
 ----------
 
+``cel_code_table`` holds the dimensions and control state of the eight codes in flops and the
+entries in one ``cel_sram_1rw`` of 8,192 words of 20 bits, addressed by code and entry index
+(entries 704 to 1023 of each code are unused). It answers a register access the cycle after
+``i_ct_valid``. An entry access takes the RAM port ahead of the broadcast, which then waits one
+cycle.
+
+.. list-table:: cel_code_table ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_ct_valid`` to ``o_ct_err``
+     - 
+     - 
+     - register window, see `Registers`_
+   * - ``o_bcast_valid``, ``o_bcast``
+     - out
+     - 1, ``cel_bcast_t``
+     - broadcast beat, no backpressure
+   * - ``i_bcast_ack``
+     - in
+     - ``NUM_READERS``
+     - one pulse per reader and ``BC_COMMIT``, in the commit cycle or later
+   * - ``o_code_enabled``, ``o_code_dims``
+     - out
+     - 8, ``cel_code_dims_t`` [8]
+     - per-code enable and dimensions
+   * - ``i_inuse_inc``, ``i_inuse_inc_code``, ``i_inuse_dec``, ``i_inuse_dec_code``
+     - in
+     - 1, 3, 1, 3
+     - in-use count pulses, both may come in one cycle
+   * - ``o_refused``
+     - out
+     - 1
+     - pulse when a code is refused, raises ``IRQ_STATUS`` bit 4
+
+An enable request marks the code loading and queues it. The lowest-numbered queued code is
+broadcast next, and only one broadcast runs at a time. The broadcast checks the dimensions, sends a
+``BC_HEADER`` beat with code, mb, nb and count, then reads the entries in order and sends one
+``BC_ENTRY`` beat per entry with row, column and shift. Every beat carries the code and its
+dimensions. ``o_bcast_valid`` is low in a cycle in which no beat is ready, for example after an
+APB entry access, so a reader must take beats only when it is asserted. After the last entry comes
+``BC_COMMIT``, and the code is enabled in the cycle after the last reader has acknowledged it. Its
+version is then incremented.
+
+A failing check ends the broadcast at once with ``BC_CANCEL`` in place of the failing entry, so an
+entry that a reader receives always has row below mb, column below nb, a strictly ascending
+position and at most five entries in its column. A code whose dimensions fail (reasons 1 to 3) is
+refused without any beat. Entries are checked in order, and the reason reported is that of the
+first entry at which the list can no longer be valid:
+
+.. list-table:: Check order
+   :header-rows: 1
+
+   * - at
+     - check
+     - reason
+   * - every entry
+     - row below mb, column below nb, position after the previous entry
+     - 4
+   * - first entry of a column
+     - the previous column is complete (information column weight at least 3, first parity column
+       3 entries, other parity columns 2)
+     - 6 or 5
+   * - first entry of a column
+     - no column is skipped, the first skipped column decides between 6 (information) and 5
+       (parity)
+     - 6 or 5
+   * - every entry
+     - at most five entries in an information column, each parity entry in its place with its
+       shift taken modulo Z
+     - 6 or 5
+   * - end of the list
+     - the last column is complete and no column up to nb − 1 is missing
+     - 6 or 5
+
+Writing 0 to ``CODE_CTRL.enable`` of a queued code removes it from the queue. During its
+broadcast the write ends it with ``BC_CANCEL``, or, once ``BC_COMMIT`` has been sent, lets the
+acknowledgements complete without enabling the code. ``loading`` stays set until then, and the
+code is not marked refused. Writing 1 to a disabled code whose in-use count is not zero enables it
+at once without a broadcast, because its entries cannot have changed since the last broadcast and
+every reader still holds them. Writing 1 to an enabled code changes nothing. Any accepted write to
+``CODE_CTRL`` clears ``refused`` and the reason.
+
+The job manager must pulse ``i_inuse_inc`` only in a cycle in which ``o_code_enabled`` of that code
+is set, as an assertion checks. The code then can never be disabled, not in use and rewritable
+while a job that has just been accepted holds its copy. The count is 9 bits wide, and overflow and
+underflow are asserted against.
+
 Job manager
 -----------
+
+``cel_job_mgr`` takes descriptors from the host and GC submission rings, checks them, keeps each
+accepted job in a slot until its completion entry has been written, and writes the completion
+ring. It is built from five parts:
+
+- ``cel_job_fetch`` chooses the ring, reads descriptors and holds up to eight of them.
+- ``cel_job_check`` applies the descriptor checks in one register stage.
+- ``cel_job_table`` holds the slots, accepts jobs, applies aborts and timeouts and collects results.
+- ``cel_job_dispatch`` queues accepted jobs for the encoder and the read path.
+- ``cel_job_cpl`` queues results and writes completion entries.
+
+.. list-table:: cel_job_mgr ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_cfg``, ``o_status``
+     - in, out
+     - ``cel_job_cfg_t``, ``cel_job_status_t``
+     - ring and timeout settings, and ring indices, halted bits and jobs active
+   * - ``i_abort``
+     - in
+     - ``cel_abort_cmd_t``
+     - abort by tag, by channel mask and flush, one-cycle pulses
+   * - ``o_irq_events``
+     - out
+     - 4
+     - pulses of [0] completion posted, [1] host ring fatal, [2] GC ring fatal and [3] completion
+       ring fatal
+   * - ``i_code_enabled``, ``i_code_dims``
+     - in
+     - 8, ``cel_code_dims_t`` [8]
+     - from ``cel_code_table``
+   * - ``o_inuse_inc``, ``o_inuse_inc_code``, ``o_inuse_dec``, ``o_inuse_dec_code``
+     - out
+     - 1, 3, 1, 3
+     - in-use count pulses
+   * - ``o_rd_req_valid`` to ``i_rd_err``
+     - 
+     - 
+     - AXI manager read client 0 (descriptors)
+   * - ``o_wr_req_valid`` to ``i_wr_resp_err``
+     - 
+     - 
+     - AXI manager write client 0 (completions)
+   * - ``o_enc_job_valid``, ``i_enc_job_ready``, ``o_enc_job``
+     - out, in, out
+     - 1, 1, ``cel_enc_job_t``
+     - write jobs, in acceptance order
+   * - ``o_enc_drop``, ``o_enc_drop_slot``
+     - out
+     - 1, ``SLOT_W``
+     - drop request for a write job held by the encoder
+   * - ``i_enc_done_valid``, ``o_enc_done_ready``, ``i_enc_done``
+     - in, out, in
+     - 1, 1, ``cel_enc_done_t``
+     - encoder results
+   * - ``o_rd_job_valid``, ``i_rd_job_ready``, ``o_rd_job``
+     - out, in, out
+     - 1, 1, ``cel_read_job_t``
+     - read jobs, in acceptance order
+   * - ``o_rd_drop``, ``o_rd_drop_slot``
+     - out
+     - 1, ``SLOT_W``
+     - drop request for a read job held by the read path
+   * - ``i_rd_result_valid``, ``o_rd_result_ready``, ``i_rd_result``
+     - in, out, in
+     - 1, 1, ``cel_result_t``
+     - read-path results
+
+Descriptor fetch
+^^^^^^^^^^^^^^^^
+
+A fetch reads up to four consecutive descriptors of one ring in one request and never runs past the
+end of the ring. It is issued only when the descriptor buffer has room for all of its descriptors,
+so up to eight descriptors, in one or more fetches, can be in flight. The ring is chosen per fetch.
+Host descriptors are preferred. While the GC ring has work, host descriptors taken in a row are
+counted, and a host fetch is cut short so that the count does not exceed ``GC_GUARD``. Once it
+reaches ``GC_GUARD``, one GC descriptor is fetched, and the count restarts. The count is cleared
+whenever the GC ring has no work. With ``GC_GUARD`` = 0 host and GC descriptors alternate.
+
+The head index of a ring advances as each descriptor arrives. An error response on any beat of a
+descriptor drops it and every later descriptor of that ring still in flight, sets the ring's halted
+bit and pulses its fatal event. The head then stays on the failed descriptor, and the fetch
+pointer returns to it once the outstanding fetches of the ring have returned. Setting the ring
+enable from 0 to 1 clears the halted bit, and fetching resumes at the head.
+
+Checks and acceptance
+^^^^^^^^^^^^^^^^^^^^^
+
+``cel_job_check`` reports the first failing check in this order: the fields (opcode, ``code_id``
+below 8, channel, die, ``meta_len``, alignment of ``data_addr``, of ``meta_addr`` when ``meta_len``
+is not 0 and of ``soft_addr`` for reads) give ``BAD_DESCRIPTOR``, a code that is not enabled gives
+``BAD_CODE``, and a payload of more than kb·Z bits gives ``BAD_DESCRIPTOR``. A ``code_id`` of 8
+or more is a field error. ``flags``, the reserved bytes and ``page.frame`` are not checked.
+
+A checked descriptor takes a free slot, one every other cycle at most. The code enable is sampled
+again in the acceptance cycle, and ``o_inuse_inc`` is pulsed in that same cycle, so a code that has
+just been disabled turns the job into ``BAD_CODE``. A refused descriptor also takes a slot, which
+only carries its completion and counts in jobs active until it is posted. It is never handed to a
+unit and does not count as in use. An accepted job's tick count is stored with it for the timeout.
+Every ready output of the job manager is low while ``i_rst_n`` is low.
+
+Accepted jobs wait in two queues in acceptance order, one for write jobs and one for read jobs, so
+that a read path that takes nothing never holds back write jobs. A job is presented from a register
+and leaves the job manager on the handshake. ``o_enc_job_valid`` and ``o_rd_job_valid`` can fall
+without a handshake when the presented job is aborted or times out, so a unit must not rely on the
+job staying valid. A dispatch takes two cycles. Write jobs take precedence, and read jobs are
+dispatched in the cycles in which the write stage is busy. ``o_enc_job.meta_len`` is the
+descriptor's sector value.
+
+Aborts and timeouts
+^^^^^^^^^^^^^^^^^^^
+
+An abort command is registered and compared with every slot in the next cycle. It kills each job
+that matches, has been accepted and has no completion queued. This holds for a command that
+follows another in the next cycle and for a command word that carries several commands, and a job
+that is already killed is skipped. A job is killed at most once, and the first reason, abort or
+timeout, decides its status. Killed jobs leave in one of two ways:
+
+- A job still in the job manager is completed with ``ABORTED`` or ``TIMEOUT`` by a scanner that
+  visits one slot per cycle.
+- A job held by a unit gets exactly one drop pulse, and its completion waits for the unit's result.
+  A search over all slots finds these jobs and sends one drop per cycle, lowest slot first. A drop
+  therefore follows the command that killed its job by four cycles when no other drop is waiting.
+
+A write job then completes ``ABORTED`` or ``TIMEOUT`` when the encoder reports ``dropped`` = 1,
+and with the encoder's status otherwise. The read path reports a dropped job as a result with
+status ``ABORTED``, and the job then completes with its kill reason. A drop pulse may reach a unit
+that has already reported the job, and the unit must then ignore it.
+
+Timeouts are counted in ticks of ``TIMEOUT_PRESCALE`` + 1 cycles by a 17-bit tick counter. A job
+times out when at least its class's ``TIMEOUT_HOST`` or ``TIMEOUT_GC`` ticks have passed since its
+acceptance, and 0 disables the timeout. The registers apply to jobs already in flight. Because the
+scanner visits every slot once in ``JOB_SLOTS`` cycles, a timeout is acted on at most
+``JOB_SLOTS`` + 3 cycles after its last tick. That is within one tick whenever a tick is at least
+``JOB_SLOTS`` cycles long, as with the reset value of ``TIMEOUT_PRESCALE``.
+
+Each slot has a done bit, set when its completion is queued. Aborts and timeouts ignore a slot
+whose done bit is set, so a completion and an abort in the same cycle leave the completion
+standing, and every job completes exactly once.
+
+Completions
+^^^^^^^^^^^
+
+Results enter a four-entry queue, unit results ahead of refused descriptors and of the scanner.
+Each result is given the next completion ring position while the ring is enabled, not halted and
+not full, together with its phase bit, and up to eight entries are written at a time. An entry is
+written as a one-beat burst to the bus word that holds it, with ``wstrb`` selecting its 16 bytes.
+Entries are retired in ring order on an OKAY response: ``CQ_TAIL`` moves past it, the completion
+posted event is pulsed, the slot is released, and ``o_inuse_dec`` follows one cycle later. A slot
+becomes free again once its completion is posted and its job has left the dispatch queues.
+
+An error response halts the completion ring and pulses its fatal event. Responses to the writes
+that followed are ignored, and once they have all returned and the ring enable has gone from 0 to
+1, every unretired entry is written again from the failed one on, at its own position and with its
+own phase. After a ``CQ_HEAD`` write that frees a full ring, the next entry's address is presented
+on ``o_axi_awvalid`` four cycles after the register update.
+
+.. list-table:: Measured job manager rate (unit test, 200 write jobs from the host ring, memory
+   latency 100 to 200 cycles, encoder stand-in always ready)
+   :header-rows: 1
+
+   * - build
+     - cycles
+     - cycles per job
+   * - large
+     - 4,745
+     - 23
+   * - small
+     - 4,798
+     - 23
 
 AXI manager
 -----------
 
+``cel_axi_mgr`` connects the read and write clients of the block to the AXI4 manager port. Its
+read half (``cel_axi_rd``) and write half (``cel_axi_wr``) share nothing but ``o_busy``.
+
+.. list-table:: cel_axi_mgr ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_rd_req_valid``, ``o_rd_req_ready``, ``i_rd_req``
+     - in, out, in
+     - ``NUM_RD``, ``NUM_RD``, ``cel_axi_req_t`` [``NUM_RD``]
+     - read requests
+   * - ``o_rd_valid``, ``o_rd_data``, ``o_rd_last``, ``o_rd_err``
+     - out
+     - ``NUM_RD``, ``AXI_DATA_W``, ``NUM_RD``, 1
+     - read data, with data and error shared and valid and last per client
+   * - ``i_wr_req_valid``, ``o_wr_req_ready``, ``i_wr_req``
+     - in, out, in
+     - ``NUM_WR``, ``NUM_WR``, ``cel_axi_req_t`` [``NUM_WR``]
+     - write requests
+   * - ``i_wr_dvalid``, ``o_wr_dready``, ``i_wr_data``, ``i_wr_strb``, ``i_wr_dlast``
+     - in, out, in, in, in
+     - ``NUM_WR``, ``NUM_WR``, ``AXI_DATA_W`` [``NUM_WR``], ``AXI_STRB_W`` [``NUM_WR``],
+       ``NUM_WR``
+     - write data, ``i_wr_dlast`` on the last beat of a request
+   * - ``o_wr_resp_valid``, ``i_wr_resp_ready``, ``o_wr_resp_err``
+     - out, in, out
+     - ``NUM_WR`` each
+     - one response per write request
+   * - ``o_busy``
+     - out
+     - 1
+     - a request is being split, or a transaction or response is outstanding
+   * - ``o_axi_*``, ``i_axi_*``
+     - 
+     - 
+     - AXI4 manager port of the block
+
+Every client array is packed, indexed by client. The rules below hold at the client ports.
+
+- A request names a bus-word-aligned address and 1 to 4095 beats. A client's request is taken
+  when the previous one has been split completely.
+- Requests are split into INCR bursts of full-width beats, at most 16 beats long and never
+  crossing a 4 KiB boundary. One address is issued per cycle on each of AR and AW, round robin
+  among the clients that have bursts left. A client has at most 16 bursts outstanding on each side
+  (parameters ``RD_OUTSTANDING`` and ``WR_OUTSTANDING``).
+- ``ARID`` and ``AWID`` are the client index. Responses of one ID return in order, so read data
+  reaches each client in request order, one cycle after ``RVALID``. ``RREADY`` is always high, and
+  a client must take a beat in every cycle in which its ``o_rd_valid`` is set. Beats of different
+  clients may interleave at any beat.
+- ``o_rd_err`` marks a beat answered SLVERR or DECERR, and ``o_rd_last`` marks the last beat of the
+  client's request. An error does not end a request early.
+- Write data leaves in burst order, after the burst's address has been granted, and the address
+  channel runs at most four bursts ahead of the data. The W channel waits on the client whose burst
+  is next, so a write client must deliver every beat of a request without waiting on another
+  client.
+- A write response is given after every burst of the request has been answered, with
+  ``o_wr_resp_err`` set if any burst was answered SLVERR or DECERR, and it is held until
+  ``i_wr_resp_ready``. EXOKAY counts as OKAY on both sides.
+- ``AxSIZE`` is the bus width, ``AxCACHE`` 0011, ``AxPROT`` 000 and ``AxLOCK`` 0.
+- Every ready output, ``RREADY`` and ``BREADY`` included, is low while ``i_rst_n`` is low.
+
 Encoder
 -------
+
+``cel_encoder`` turns write jobs into codewords at one block column (Z bits) per cycle. Payload
+words arrive from AXI read client 1 and pass in order through the assembler, the CRC and scrambler
+stage and the λ accumulator (``cel_qc_accum``), so that each bus word becomes one payload column
+u_j. When a frame's last column has been folded, its λ rows are copied to a holding register and
+the back-substitution produces one parity block per cycle while the next frame streams in. Payload
+columns and parity blocks are written to the output buffer of the job's channel, and a beat packer
+per channel sends the finished codeword. The encoder keeps its own copy of every code in a
+``cel_code_colmem`` (read latency 2) and takes the shift a and the row r_mid of the first parity
+column from the ``BC_ENTRY`` beats of column kb.
+
+Each channel has two sector contexts, and each context owns ``FRAMES_PER_SECTOR`` buffer RAMs
+(``cel_sram_1r1w``, 147 words of Z bits). A context is taken when the job is accepted and freed
+when its completion is reported, so a job never waits for buffer space once accepted. The buffer
+holds the frame in transmitted order: payload columns 0 to pc − 2 as read, then mb + 1 words in
+which the parity blocks follow the last payload bit without a gap.
+
+.. list-table:: cel_encoder ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_job_valid``, ``o_job_ready``, ``i_job``
+     - in, out, in
+     - 1, 1, ``cel_enc_job_t``
+     - write job; ready depends on ``i_job.channel``
+   * - ``i_drop``, ``i_drop_slot``
+     - in
+     - 1, ``SLOT_W``
+     - one-cycle drop request for the job with this slot
+   * - ``o_done_valid``, ``i_done_ready``, ``o_done``
+     - out, in, out
+     - 1, 1, ``cel_enc_done_t``
+     - one result per accepted job
+   * - ``o_rd_req_valid``, ``i_rd_req_ready``, ``o_rd_req``
+     - out, in, out
+     - 1, 1, ``cel_axi_req_t``
+     - payload read requests, AXI manager read client 1
+   * - ``i_rd_valid``, ``i_rd_data``, ``i_rd_last``, ``i_rd_err``
+     - in
+     - 1, ``AXI_DATA_W``, 1, 1
+     - read data of client 1, taken at one word per cycle without backpressure
+   * - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``
+     - in, in, out
+     - 1, ``cel_bcast_t``, 1
+     - code broadcast; the acknowledgement follows ``BC_COMMIT`` by one cycle
+   * - ``o_cw_valid``, ``i_cw_ready``, ``o_cw``
+     - out, in, out
+     - ``NUM_CHANNELS``, ``NUM_CHANNELS``, ``cel_cw_beat_t`` [``NUM_CHANNELS``]
+     - codeword beats per channel, to the channel ports
+   * - ``i_cw_sent``
+     - in
+     - ``NUM_CHANNELS``
+     - pulse per channel, a ``TLAST`` beat has been accepted on the channel's ``o_wr_*``
+
+The following rules hold at the ports.
+
+- ``o_job_ready`` is high when one of the two contexts of ``i_job.channel`` is free. Jobs are
+  taken in order, so a job for a channel with two sectors in flight holds back the jobs behind it.
+  ``o_job_ready`` is low while ``i_rst_n`` is low.
+- The job's code must be enabled, and its broadcast must have been acknowledged, when the job is
+  presented. The dimensions, a and r_mid are copied into the context at acceptance.
+- Every frame reads its 128 data words with one request at ``data_addr`` + 2048·f (small build)
+  and its metadata words with a second request, skipped when M is 0. Frame 1 of the small build
+  reads from ``meta_addr`` + 16·⌊M/32⌋, and its metadata is realigned by (M/2) mod 16 bytes. Bytes
+  of the last metadata word past the frame's metadata are ignored.
+- A frame has mc = ⌈(M_f + 4)/B⌉ columns past the data, B being the bus word in bytes, and a
+  realigned frame needs one metadata word more than it has metadata columns. When mc, plus one for
+  a realigned frame, exceeds the number of metadata words read, a third request of one word reads
+  the frame's first data word again, and the assembler discards it. This happens when M_f is a
+  multiple of B, and for a realigned frame when (M/2) mod 16 is 4 or 8. The payload path
+  therefore never stalls, and its reads need no buffer credit.
+- ``i_rd_last`` must close each request, which an assertion checks. ``i_rd_err`` on any word
+  marks the job, and it then completes ``BUS_ERROR`` without a beat on its channel.
+- A drop in cycle t is honoured when the channel port has not taken the job's first beat
+  (``o_cw_valid`` and ``i_cw_ready``) in any cycle before t, and the job has not presented
+  ``o_done`` in any cycle up to and including t. A first beat waiting on ``o_cw_valid`` is then
+  withdrawn in cycle t, the only case in which ``o_cw_valid`` falls without a handshake. Because
+  the channel port takes the first beat of a packet only into an empty buffer, the event that
+  counts is that beat on ``o_wr_tvalid``, and a drop in cycle t is honoured exactly when
+  ``o_wr_tvalid`` has not carried the job's first beat in any cycle up to and including t. A job
+  still queued is then released without reads. Otherwise it is discarded once all its reads have returned, wherever it
+  is. The result then has ``dropped`` = 1 and status ``ABORTED``. A drop that is not honoured, or
+  that matches no job, has no effect.
+- ``o_done`` reports ``OK`` after ``i_cw_sent`` has reported the sector's last beat (that of its
+  second packet in the small build) accepted on the channel, two cycles later at the earliest, and
+  ``BUS_ERROR`` after all reads of the job have returned. Results are
+  reported as jobs finish, which need not be in acceptance order.
+- Packets leave each channel in acceptance order, frame 0 directly followed by frame 1 in the
+  small build. ``o_cw.user`` carries the die and the page with ``frame`` = f, and ``o_cw.keep`` is
+  all ones except on the last beat, where it is 0x0F when n_tx is an odd multiple of 32.
+
+.. list-table:: Measured encoder throughput (unit test, M = 64, memory latency 20 cycles, no
+   backpressure)
+   :header-rows: 1
+
+   * - build
+     - encoder, cycles per codeword
+     - payload columns
+     - all channels sending, cycles per codeword
+     - channel limit n_tx/(64·channels)
+   * - large
+     - 131.00
+     - 131
+     - 138.50
+     - 138.75
+   * - small
+     - 131.00
+     - 131
+     - 139.25
+     - 139.00
+
+The encoder rate is the time from the first to the last payload word of a burst that fills every
+context, divided by its codewords. Once every channel is busy, the channels set the rate.
 
 Channel port
 ------------
 
+``cel_chan_port`` serves one channel. It issues read requests, maps the returned planes to the
+requests that caused them and packs each plane into column words for the frame buffer. Its
+encoded-data side is a registered pass-through of the encoder's codeword beats.
+
+.. list-table:: cel_chan_port ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_chan_reset``
+     - in
+     - 1
+     - pulse, empties the read side
+   * - ``i_credits``
+     - in
+     - 6
+     - requests outstanding at most, 1 to 63
+   * - ``i_req_valid``, ``o_req_ready``, ``i_req``
+     - in, out, in
+     - ``cel_chan_req_t``
+     - read request with its job slot and geometry
+   * - ``i_req_target``
+     - in
+     - ``cel_fb_target_t``
+     - frame-buffer destination, carried to every word and plane report of the request
+   * - ``o_rreq_*``, ``i_rreq_ready``
+     - out, in
+     - 
+     - read-request port of the channel
+   * - ``i_rd_t*``, ``o_rd_tready``
+     - in, out
+     - 
+     - read-data stream of the channel
+   * - ``o_fb_valid``, ``i_fb_ready``, ``o_fb``, ``o_fb_target``
+     - out, in, out, out
+     - ``cel_plane_word_t``, ``cel_fb_target_t``
+     - one column word of a plane
+   * - ``o_plane_done_valid``, ``i_plane_done_ready``, ``o_plane_done``, ``o_plane_done_target``
+     - out, in, out, out
+     - ``cel_plane_done_t``, ``cel_fb_target_t``
+     - one report per plane of a live request, and per plane that has sent a word
+   * - ``i_drop``, ``i_drop_slot``
+     - in
+     - 1, ``SLOT_W``
+     - pulse, every outstanding request of the job slot becomes a drop entry
+   * - ``o_drop_release``, ``o_drop_release_slot``
+     - out
+     - 1, ``SLOT_W``
+     - pulse, a drop entry has retired
+   * - ``i_cw_valid``, ``o_cw_ready``, ``i_cw``
+     - in, out, in
+     - ``cel_cw_beat_t``
+     - codeword beats from the encoder
+   * - ``o_cw_sent``
+     - out
+     - 1
+     - pulse, a ``TLAST`` beat has been accepted on ``o_wr_*``
+   * - ``o_wr_t*``, ``i_wr_tready``
+     - out, in
+     - 
+     - encoded-data stream of the channel
+
+Requests
+^^^^^^^^
+
+A request is held in an output register until the sequencer takes it, and a new request is taken
+only while that register is empty and fewer than ``i_credits`` requests are outstanding. The
+request id is an 8-bit count of the requests issued on the channel. It is cleared by the block
+reset only, never by a channel reset. Every issued request has an entry in a 64-deep outstanding
+FIFO (job slot, target, plane count 1 + ``soft_count``, ``payload_bits``, ``kb``, ``mb`` and a drop
+flag), so the ids of the entries are consecutive and the head is the oldest.
+
+``payload_bits`` must be a multiple of 32, which holds for every frame of the codec chapter.
+
+Plane mapping
+^^^^^^^^^^^^^
+
+The first beat of a plane is classified by its ``TID`` before it is taken, one cycle after it
+appears. With d = (``TID`` − head id) mod 256 and n entries outstanding:
+
+.. list-table:: Plane classification
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - d = 0, live head
+     - the plane is checked and packed for the head
+   * - d = 0, drop head
+     - the plane is absorbed and counted against the head
+   * - 0 < d < n
+     - every entry before the matching one retires first (live entries report their remaining
+       planes ``PLANE_SKIPPED``, drop entries release), then the plane goes to its entry
+   * - d ≥ n (this covers every older id, d ≥ 128)
+     - the plane is absorbed to its ``TLAST`` and the entries are not touched
+
+An entry retires after its last plane. A live plane is checked on every beat. The plane index in
+``TUSER[1:0]`` must equal the index expected by the entry, ``TUSER[2]`` must be clear, and
+``TLAST`` must come on beat ⌈n_tx / 64⌉ with n_tx = P + mb·Z. The report is ``PLANE_READ_ERR`` when
+the index or the error bit fails, else ``PLANE_LEN_ERR`` when ``TLAST`` comes early or late, else
+``PLANE_OK``. A long plane is absorbed to its ``TLAST`` after the last word. The upper 32 bits of a
+last beat that carries 32 valid bits are ignored.
+
+Column words
+^^^^^^^^^^^^
+
+Payload columns 0 to ⌈P/Z⌉ − 1 are sent first, the last one zero-padded past P, then the parity
+columns ``kb`` to ``kb`` + mb − 1. Shortened columns are not sent. ``o_fb.col`` is the block column,
+and ``o_fb.last`` is set on column ``kb`` + mb − 1. A word is sent once it is complete, so a plane
+that ends early sends only its complete columns. A plane that has sent a word gets exactly one
+report, after its last word and before any release of its entry, whatever drops and channel resets
+meet it, because the frame buffer closes a plane only at its report. Words, reports and releases
+leave in the order in which they arise, one per cycle at most. The report of a plane can be held by
+``i_plane_done_ready``. A release is a pulse and is never held.
+
+Drops
+^^^^^
+
+``i_drop`` marks every outstanding entry of the slot, and the request waiting in the output
+register, as drop entries. A drop entry absorbs its planes and sends no words and no reports, and
+``o_drop_release`` pulses once when it retires. A drop takes effect at plane boundaries. A plane
+of the job already in transfer, or whose ``TLAST`` is taken in the cycle of the drop, is still
+sent and reported, and the release follows its report. A drop that finds no entry of the slot has
+no effect and gives no release. Reports for a slot can therefore arrive after its drop, until its
+release or, when no release comes, until the reports of its requests are complete. The slot must
+not carry a new read on the channel before that.
+
+Channel reset
+^^^^^^^^^^^^^
+
+``i_chan_reset`` retires every entry, the one issued in the same cycle included, in order. Live
+entries report their remaining planes ``PLANE_SKIPPED`` and drop entries release. A plane whose
+``TLAST`` has been taken is reported with its own status first. A plane cut in transfer is reported
+``PLANE_SKIPPED``, also when its entry has been dropped, and the release of a drop entry follows
+that report. The rest of a plane in transfer is absorbed to its ``TLAST``. The retirement takes one
+cycle per report. Meanwhile no request is taken and no new plane is started, and a request already
+in the output register is still issued and gets a new entry. The id count continues. The two-entry
+output queue is not flushed, and the words and reports in it are still delivered. This is safe
+because every queued word is followed by the report of its plane. The encoded-data side is not
+affected, so a packet is never cut.
+
+While ``i_rst_n`` is low, every ready and valid output of the port is low.
+
+Encoded data
+^^^^^^^^^^^^
+
+Codeword beats pass through a two-entry buffer. A beat that starts a packet is taken only while
+the buffer is empty, so the stream is idle for at least one cycle between packets. That beat
+appears on ``o_wr_tvalid`` in the cycle after its handshake on ``i_cw_valid`` and ``o_cw_ready``,
+which is the cycle in which the job counts as presented on the channel. ``o_cw_sent`` pulses in
+every cycle in which a ``TLAST`` beat is accepted on ``o_wr_*``. ``o_wr_tuser`` carries
+``cel_wr_user_t`` (page in bits [31:0], die in bits [34:32]).
+
 Library
 -------
 
+The library holds the memories, queues and datapath pieces that several units share. Every module
+has ``i_clk`` and ``i_rst_n`` first, even where it has no state, and resets only its control
+state.
+
+.. list-table:: Library modules
+   :header-rows: 1
+
+   * - module
+     - parameters
+     - ports after the clock and reset
+   * - ``cel_sram_1rw``
+     - ``WIDTH``, ``DEPTH``
+     - ``i_en``, ``i_we``, ``i_addr``, ``i_wdata``, ``o_rdata``
+   * - ``cel_sram_1r1w``
+     - ``WIDTH``, ``DEPTH``
+     - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_re``, ``i_raddr``, ``o_rdata``
+   * - ``cel_fifo``
+     - ``WIDTH``, ``DEPTH`` (2 or more), ``FLOP_MAX_BITS`` (4,096)
+     - ``i_valid``, ``o_ready``, ``i_data``, ``o_valid``, ``i_ready``, ``o_data``, ``o_count``
+   * - ``cel_circ_shift``
+     - ``LANES``, ``LANE_W``, ``STAGES`` (0 to 3), ``INVERSE``
+     - ``i_valid``, ``i_shift``, ``i_data``, ``o_valid``, ``o_data``
+   * - ``cel_qc_accum``
+     - ``Z``, ``MB_MAX``, ``WEIGHT``, ``SHIFT_STAGES`` (2)
+     - ``i_clear``, ``i_valid``, ``i_data``, ``i_col``, ``o_rows``, ``o_busy``
+   * - ``cel_code_colmem``
+     - ``RD_LATENCY`` (1 or 2)
+     - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``, ``i_rd_valid``, ``i_rd_code``,
+       ``i_rd_col``, ``o_rd_word``, ``o_dims``
+   * - ``cel_lfsr``
+     - ``WIDTH``, ``TAPS``, ``STEP``
+     - ``i_load``, ``i_seed``, ``i_advance``, ``o_bits``, ``o_state``
+   * - ``cel_scrambler``
+     - ``STEP`` (256)
+     - ``i_load``, ``i_die``, ``i_page``, ``i_valid``, ``i_data``, ``o_data``
+   * - ``cel_crc32c``
+     - ``W`` (64, 128 or 256)
+     - ``i_init``, ``i_valid``, ``i_data``, ``i_bytes``, ``o_crc``
+   * - ``cel_secded_enc``
+     - 
+     - ``i_data`` [63:0], ``o_check`` [7:0]
+   * - ``cel_secded_dec``
+     - ``OUT_REG`` (0)
+     - ``i_valid``, ``i_data``, ``i_check``, ``o_valid``, ``o_data``, ``o_single``, ``o_double``
+
+Values in parentheses are the defaults.
+
+Memories
+^^^^^^^^
+
+Both RAMs return read data in the cycle after the read and hold it until the next read. A read of
+the address written in the same cycle returns the old word. Contents are not reset. The models are
+behavioural, and the synthesis flow maps arrays above 4,096 bits to macros.
+
+FIFO
+^^^^
+
+``cel_fifo`` is first-word fall-through: ``o_data`` is valid with ``o_valid`` in the cycle after the
+push. Up to ``FLOP_MAX_BITS`` bits of storage it is built from flops. Above that it stores the
+words in a ``cel_sram_1r1w`` and keeps two output registers ahead of the RAM, so it still moves one
+word per cycle. ``o_ready`` is high while fewer than ``DEPTH`` words are held and depends only on
+state, never on ``i_ready``. ``o_count`` counts every word held. ``o_ready`` and ``o_valid`` are low
+while ``i_rst_n`` is low.
+
+Circulant shift
+^^^^^^^^^^^^^^^
+
+``cel_circ_shift`` rotates ``LANES`` lanes of ``LANE_W`` bits, lane r in bits
+[r·``LANE_W`` +: ``LANE_W``]. The forward shift gives lane r = x[(r + s) mod ``LANES``], which is
+P^s x of the codec chapter, and ``INVERSE`` = 1 gives x[(r − s) mod ``LANES``]. ``LANES`` is a
+power of two. The log2(``LANES``) mux levels are split evenly by ``STAGES`` registers, the last one
+at the output, so the latency is exactly ``STAGES`` cycles and ``o_valid`` follows ``i_valid``.
+
+Column accumulator
+^^^^^^^^^^^^^^^^^^
+
+``cel_qc_accum`` takes one block column u_j per cycle with its column word (up to ``WEIGHT``
+entries, each with valid, row and shift) and accumulates o_rows[i] ^= P^s u_j for every valid
+entry (i, s). Shifts are taken modulo Z. A column reaches the rows ``SHIFT_STAGES`` + 1 cycles after
+``i_valid``. ``o_busy`` is high while a column is in the shifters, so the rows are final in the first
+cycle after the last ``i_valid`` in which ``o_busy`` is low. ``i_clear`` zeroes every row at the end
+of its cycle, and a column that reaches the rows in that cycle is accumulated onto zero.
+
+Code column memory
+^^^^^^^^^^^^^^^^^^
+
+``cel_code_colmem`` is the column-packed code copy of a broadcast reader. It keeps one
+``cel_col_word_t`` per code and block column (8 × 160 words in a ``cel_sram_1r1w``), with the
+entries of a column in broadcast order, which is ascending row, and unused slots all zero. A read
+returns the word of ``i_rd_code``, ``i_rd_col`` after ``RD_LATENCY`` cycles, and reads may go on in
+every cycle of a broadcast. An ENTRY is written when the broadcast moves to the next column, and a
+COMMIT or CANCEL writes the last column. ``o_bcast_ack`` pulses in the cycle after COMMIT, when
+every column is stored. ``o_dims`` of the code takes the HEADER values at COMMIT. A CANCEL gives no
+acknowledge and leaves ``o_dims`` alone. The entries of a cancelled code are left partly written,
+which is harmless because the code stays disabled. Entries with a column at or above ``NB_MAX``
+and the sixth and later entries of a column are ignored, so a broadcast never writes outside its
+own code. The copy has no SECDED.
+
+LFSR and scrambler
+^^^^^^^^^^^^^^^^^^
+
+``cel_lfsr`` is a Fibonacci LFSR. A step outputs s[``WIDTH`` − 1] and shifts in the XOR of the
+state bits marked in ``TAPS``. ``o_bits`` holds the next ``STEP`` outputs of the present state
+(``o_bits[0]`` first), and ``i_advance`` moves the state ``STEP`` steps. ``i_load`` takes
+``i_seed`` and wins over ``i_advance``. The reset state is 1.
+
+``cel_scrambler`` loads the seed of the codec chapter from ``i_die`` and ``i_page`` on ``i_load``.
+``o_data`` is ``i_data`` XORed with the next ``STEP`` outputs, in the same cycle, and ``i_valid``
+advances the sequence, so the load must come one cycle before the first beat of a frame.
+
+CRC-32C
+^^^^^^^
+
+``cel_crc32c`` computes the CRC-32C of the codec chapter over beats of ``W`` bits. Byte b of a beat
+is ``i_data[8b+7:8b]``, and the first ``i_bytes`` bytes are used (0 to ``W``/8, any beat may be
+partial). ``i_init`` restarts the CRC, and when it comes with ``i_valid`` the beat is the first of
+the new message. ``o_crc`` is the final value with the final XOR and is valid in the cycle after
+the last beat.
+
+SECDED
+^^^^^^
+
+The (72, 64) Hsiao code takes as data columns the 56 weight-3 patterns of 8 bits in counting order,
+then the first 8 weight-5 patterns. ``o_check[c]`` is the parity of the data bits whose column has
+bit c set. The decoder corrects any single error in the 72 bits (``o_single``, data corrected or
+check bit in error) and flags every even error and any odd syndrome that matches no column as
+``o_double``, with the data passed as received. With ``OUT_REG`` = 1 the outputs are registered.
+
 Tier-1 engine microarchitecture
 -------------------------------
+
+``cel_t1_engine`` implements the tier-1 chapter. Eight slots are issued per cycle into a pipeline
+of fixed depth with no stall, so that a column committed in stage 7 is seen by the row read of a
+word issued eight cycles after its last entry, which is the D = 8 of that chapter. The check
+totals T and the syndrome S are flops. Edge states and messages, channel bits and decisions are
+RAMs behind ``cel_sram_1r1w``. Frame setup, the corrected-bit count, the load and the unload run
+beside the decode, so a frame that is loaded in time starts pass 0 six cycles after the previous
+frame ends (G = 6).
+
+.. list-table:: Pipeline of one issued word
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - fetch
+     - code word read and realigned to the compacted schedule, frame column of each slot
+   * - 0
+     - row read of T for the eight slots, generators leap
+   * - 1
+     - shift of T into variable order (``cel_circ_shift``, inverse), edge RAM read
+   * - 2
+     - message count, row and orientation of the transfer function, relaxation
+   * - 3
+     - offset, clamp and sign of the new edge state, priors and old decisions read
+   * - 4
+     - wait for the next word, which may hold the rest of a column
+   * - 5
+     - Λ and η over a window of four slots either side, decisions, threshold compares, edge write
+   * - 6
+     - shift of the deltas into check order (``cel_circ_shift``, forward)
+   * - 7
+     - commit to T and S; the first part of a column that goes on in the next word waits one
+       cycle and commits with it
+   * - 8
+     - decision write, one column per bank
+
+The stop check reads S in the cycle after a commit. A stop, by convergence, by the pass limit or
+by request, clears every valid bit of the pipeline in that cycle, so no later commit or decision
+write takes place.
+
+The code copy keeps the full entry list of every code, eight entries a word. The issue stage
+rebuilds the compacted schedule of a frame with one read per cycle. Words before the shortened
+columns are used as read. After them, each issued word is cut from two consecutive code words at
+a rotation equal to the number of skipped entries modulo 8. The word that holds the start of the
+shortened columns and the first word after them are read once at the start of the frame.
+
+The threshold magnitudes, the transfer-function parameters and the prior magnitudes are constant
+tables (``cel_t1_thr_rom``, ``cel_t1_xfer_rom``, ``cel_t1_prior_rom``) written from the model by
+``dv/model/t1_gen_tables.py``, whose ``--check`` option fails when a committed table is stale.
+
+Channel bits and decisions are stored by frame column, numbered in load order, and banked by
+frame column modulo 8. Within one issued word the touched columns are consecutive frame columns,
+so they always fall in different banks, also across the gap of the shortened columns.
+
+.. list-table:: Memories (Z = 256)
+   :header-rows: 1
+
+   * - memory
+     - organization
+     - use
+   * - code copy
+     - 704 words of 160 bits
+     - written by the broadcast, read once per issued word
+   * - column starts
+     - 1,280 words of 10 bits
+     - entry index of the first entry of each column of each code, read once per frame setup
+   * - edge state
+     - 8 banks of 88 words of Z·10 bits
+     - s_e and X_e in variable order, read in stage 1 and written in stage 5
+   * - channel bits
+     - 2 buffers, 8 banks of 20 words of Z bits
+     - written by the load, read in stage 3 and by the count
+   * - decisions
+     - 2 buffers, 8 banks of 20 words of Z bits
+     - written in stage 8, read in stage 3, by the count and by the unload
+
+.. list-table:: cel_t1_engine ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_k``, ``i_beta``, ``i_alpha``, ``i_iter_cap``, ``i_seed``
+     - in
+     - 3, 2, 3, 8, 32
+     - ``T1_CTRL`` fields, ``T1_ITER_CAP``, ``T1_SEED``
+   * - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``
+     - in, in, out
+     - 1, ``cel_bcast_t``, 1
+     - code broadcast; the acknowledgement follows ``BC_COMMIT`` by two cycles
+   * - ``i_load_valid``, ``o_load_ready``
+     - in, out
+     - 1, 1
+     - one block column of a hard read per beat
+   * - ``i_load_job``, ``i_load_col``, ``i_load_data``, ``i_load_last``
+     - in
+     - ``cel_t1_job_t``, 8, Z, 1
+     - frame context, held over the frame; block column; its bits, lane l in bit l; last column
+   * - ``i_stop``, ``i_stop_slot``
+     - in
+     - 1, ``SLOT_W``
+     - one-cycle stop request for the frame of this job slot
+   * - ``o_result_valid``, ``i_result_ready``, ``o_result``
+     - out, in, out
+     - 1, 1, ``cel_t1_result_t``
+     - one result per loaded frame
+   * - ``o_unload_valid``, ``i_unload_ready``
+     - out, in
+     - 1, 1
+     - one block column of decisions per beat
+   * - ``o_unload_col``, ``o_unload_data``, ``o_unload_last``, ``o_unload_slot``
+     - out
+     - 8, Z, 1, ``SLOT_W``
+     - block column, its decisions, last column, job slot of the frame
+   * - ``o_busy``
+     - out
+     - 1
+     - a frame is held anywhere in the engine
+
+The following rules hold at the ports.
+
+- A frame is loaded in the order payload columns 0 to K_p − 1, then parity columns kb to nb − 1,
+  and its code must have been acknowledged before its first beat. Lanes of column K_p − 1 past the
+  payload are cleared on load. ``o_load_ready`` is high while a channel buffer is free or being
+  loaded. The second buffer becomes free when the previous frame in it has been counted, so the
+  next frame loads while the current one decodes.
+- The registers are sampled when pass 0 starts. The setup of the next frame (column lookup and the
+  32 generator seeds, about 40 cycles) runs during the current decode with the values present
+  then. If a register has changed by the time the frame starts, the setup is repeated first.
+- Results come in load order. After the decode, the corrected bits are counted by a scan of both
+  memories at eight columns a cycle, about 25 cycles, while the next frame decodes.
+- The decisions of a frame are unloaded after its result has been accepted, in load order, one
+  column per cycle under ``i_unload_ready``. The decision buffer is then free for the frame after
+  next, which may wait for it.
+- A stop request applies to a frame of that slot that is being loaded, is waiting, or is decoding.
+  A waiting or loading frame is loaded to its end and then ends in its first cycle. A decoding
+  frame ends one cycle after the request. Its result has ``stopped`` set, ``converged`` clear and
+  zero counts, and its unloaded decisions are not defined. A request that meets convergence in the
+  same cycle gives a converged result.
+- The broadcast writes only the entries and the dimensions of the code it names, so frames on
+  other codes decode on. ``BC_CANCEL`` leaves that code's dimensions as they were and its entries
+  undefined.
+
+Frame buffer
+------------
+
+``cel_frame_buf`` holds the planes that the channel ports return until the precheck, the engines,
+the output checker and tier 2 have read them. It has ``HARD_SLOTS`` hard-read slots of one plane
+and ``RECOVERY_SLOTS`` recovery slots of three planes. A plane holds ``FB_PLANE_WORDS`` = 147 column
+words of Z bits, which is enough for the longest payload (131 columns) and 16 parity blocks. Every
+64 data bits are stored with 8 check bits of a (72,64) Hsiao code. The check bits are computed at
+the write port, and every read corrects a single error and flags a double error.
+
+The planes are numbered q = h for hard-read slot h and q = ``HARD_SLOTS`` + 3r + p for plane p of
+recovery slot r (``FB_PLANES`` = 40 in the large build, 10 in the small one). Word k of a plane is
+the k-th column word received for it, so payload columns 0 to pc − 1 take words 0 to pc − 1 and
+parity block t takes word pc + t, with pc = ⌈P/Z⌉. The ``col`` field of an incoming word is not
+used for placement. Words past the 147th are taken and dropped.
+
+The storage is ``FB_BANKS`` = 8 single-port banks (``cel_sram_1rw``). Word k of plane q is at
+position n = k + (q mod 8), in bank n mod 8 at row 20q + ⌊n/8⌋. The offset by q places word k of
+neighbouring planes in different banks, so the three planes of a recovery slot are read in the
+same cycle.
+
+.. list-table:: Frame buffer banks
+   :header-rows: 1
+
+   * - build
+     - banks
+     - rows per bank
+     - bits per row
+     - bits per bank
+   * - large
+     - 8
+     - 800
+     - 288
+     - 230,400
+   * - small
+     - 8
+     - 200
+     - 144
+     - 28,800
+
+.. list-table:: Frame buffer modules
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``cel_frame_buf``
+     - top: channel write ports, slot map, reports, read lanes, banks
+   * - ``cel_fb_wr_port``
+     - one per channel: binding, word count, check bits, plane reports
+   * - ``cel_fb_slots``
+     - free map of the hard-read slots, one binding per cycle, binding report
+   * - ``cel_fb_rd_lane``
+     - one plane stream: address sequence, credits, four-word output queue
+   * - ``cel_fb_soft``
+     - soft combiner over three lanes
+   * - ``cel_fb_bank``
+     - one bank: round-robin arbiter, RAM, registered correction
+   * - ``cel_fb_addr``
+     - word address of word k of plane q
+   * - ``cel_fb_rr_arb``
+     - round-robin arbiter
+
+.. list-table:: cel_frame_buf ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_wr_valid``, ``o_wr_ready``, ``i_wr``, ``i_wr_target``
+     - in, out, in, in
+     - ``cel_plane_word_t``, ``cel_fb_target_t``, per channel
+     - column words from each channel port
+   * - ``i_done_valid``, ``o_done_ready``, ``i_done``, ``i_done_target``
+     - in, out, in, in
+     - ``cel_plane_done_t``, ``cel_fb_target_t``, per channel
+     - plane reports from each channel port
+   * - ``o_bind_valid``, ``i_bind_ready``, ``o_bind``
+     - out, in, out
+     - ``cel_fb_bind_t``
+     - a hard-read slot has been bound to a job slot
+   * - ``o_plane_valid``, ``i_plane_ready``, ``o_plane``
+     - out, in, out
+     - ``cel_fb_done_t``
+     - a plane is complete: job slot, plane, status, buffer slot and whether it holds the plane
+   * - ``i_free_valid``, ``o_free_ready``, ``i_free_slot``
+     - in, out, in
+     - ``FB_HARD_SLOT_W``
+     - frees a hard-read slot without reading it
+   * - ``i_pc_req_valid``, ``o_pc_req_ready``, ``i_pc_req``
+     - in, out, in
+     - ``cel_fb_rd_req_t``
+     - precheck stream request
+   * - ``o_pc_valid``, ``i_pc_ready``, ``o_pc``
+     - out, in, out
+     - ``cel_fb_word_t``
+     - precheck stream words
+   * - ``i_t1_req_valid``, ``o_t1_req_ready``, ``i_t1_req``
+     - in, out, in
+     - ``cel_fb_rd_req_t``, per engine
+     - engine load requests
+   * - ``o_t1_valid``, ``i_t1_ready``, ``o_t1``
+     - out, in, out
+     - ``cel_fb_word_t``, per engine
+     - engine load words
+   * - ``i_check_req_valid``, ``o_check_req_ready``, ``i_check_req``
+     - in, out, in
+     - ``cel_fb_rd_req_t``
+     - output checker stream request (bypass)
+   * - ``o_check_valid``, ``i_check_ready``, ``o_check``
+     - out, in, out
+     - ``cel_fb_word_t``
+     - output checker stream words
+   * - ``i_soft_req_valid``, ``o_soft_req_ready``, ``i_soft_req``
+     - in, out, in
+     - ``cel_fb_soft_req_t``
+     - soft stream request, for tier 2 and the soft-data dump
+   * - ``i_llr_table``
+     - in
+     - 32 [``NUM_CHANNELS``][8]
+     - LLR tables of the register file, indexed by channel and die
+   * - ``o_soft_valid``, ``i_soft_ready``, ``o_soft``
+     - out, in, out
+     - ``cel_fb_llr_word_t``
+     - soft stream columns of Z 4-bit LLRs
+   * - ``o_ecc_corrected``, ``o_ecc_uncorrectable``
+     - out
+     - ``FB_STREAMS``
+     - pulses per read stream, indexed by ``FB_STREAM_PC``, ``FB_STREAM_CHECK``,
+       ``FB_STREAM_SOFT`` and ``FB_STREAM_T1`` + engine
+
+While ``i_rst_n`` is low, every ready and valid output is low. The reset frees every hard-read
+slot and forgets every stream. The banks are not reset, so a word that has never been written
+reads as random data with random ECC events.
+
+Writes and binding
+^^^^^^^^^^^^^^^^^^
+
+The channel port carries the ``cel_fb_target_t`` of each read request to every word and report of
+that request. A target with ``recovery`` set names the recovery slot that the sequencer reserved,
+and the words of its plane p go to plane p of that slot. A target with ``recovery`` clear is a
+rung-0 read, and its plane (index 0) is bound to a hard-read slot when its first word arrives.
+``o_wr_ready`` of that channel stays low until a slot is bound. Bindings are made one per cycle,
+channels in turn, to the lowest free slot, and only while the binding report register is empty or
+being read. A slot freed in cycle t can be bound in cycle t + 1.
+
+A word is taken in the cycle in which its bank grants the write, so ``o_wr_ready`` is the grant.
+After the word with ``last``, the port takes no word of that channel until the plane's report
+arrives, and it takes no word in a cycle in which a report is presented. The report ends the
+plane, whether or not a word with ``last`` came. It enters a two-entry queue per channel, and the
+queues feed ``o_plane`` in turn through a held output register. A hard-read plane whose status is
+not ``PLANE_OK`` gives its slot back when its report is taken, and its ``o_plane`` has ``held``
+clear. A hard-read plane that ends without a word was never bound and is reported with ``held``
+clear. A recovery plane is reported with ``held`` set when its status is ``PLANE_OK``.
+
+The channel port must present every word of a plane before its report and must present a report
+for every plane of which it has presented a word, also after a channel reset. The frame buffer
+has no channel-reset input of its own, because words of a cut plane can still arrive after the
+reset and belong to the plane that the report will end.
+
+Read streams
+^^^^^^^^^^^^
+
+A plane stream (precheck, checker, each engine) is requested with a ``cel_fb_rd_req_t``: buffer
+slot, plane, ``payload_bits``, ``kb`` and mb. The lane reads words 0 to pc + mb − 1 in order and
+labels them with their block column, 0 to pc − 1 and then ``kb`` to ``kb`` + mb − 1, with ``last``
+on the final word. A lane holds one stream being read and one request waiting, so the next stream
+starts in the cycle after the last word of the previous one is read. The first word is offered
+four cycles after the request is taken when its bank is free. Words wait in a four-entry queue,
+and a lane reads only while the queue and the two reads in flight leave room for the word, so a
+consumer can stall at any time.
+
+A request with ``free_at_end`` set on a hard-read slot frees the slot when its last word has been
+read from the bank. The slot can then be bound again, while that word still waits in the queue.
+``free_at_end`` has no effect on a recovery slot, which the sequencer owns. The sequencer frees a
+hard-read slot that will not be read (erased page, a skip beyond ``LADDER[19:16]``, an abort) on
+``i_free``. A slot must be freed exactly once after each binding, by a failed report, a stream
+with ``free_at_end`` or ``i_free``, and assertions check that no free slot is freed again and no
+two sources free one slot in the same cycle.
+
+The soft stream is requested with a ``cel_fb_soft_req_t``. It reads planes 0 to ``planes`` − 1 of
+a recovery slot (``planes`` = 1 to 3), or plane 0 of a hard-read slot (``planes`` = 1, the tier-2
+skip), on three lanes in step. ``i_llr_table[channel][die]`` is taken with the request. The LLR of
+a lane is bits [4i+3:4i] of that table, where i holds the read bit of plane 0 in bit 0, of plane
+1 in bit 1 and of plane 2 in bit 2, and a plane that was not read counts as 0. The columns leave
+through a registered output. The next soft request is taken once the last column of the previous
+one has left the combiner.
+
+A word whose bank read found a double error has ``ecc_fail`` set, and the consumer must fail the
+attempt. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` pulse once for each word read with at
+least one corrected, or one uncorrectable, 64-bit group, in the cycle in which the word enters
+the lane queue. The soft stream pulses once per cycle for its three lanes together. Corrected
+data is not written back.
+
+Bank arbitration
+^^^^^^^^^^^^^^^^
+
+The requesters of every bank are the channel writers, then the precheck, checker, three soft and
+``NUM_T1`` engine lanes: R = 13 in the large build and 8 in the small one. Each requester presents
+at most one access per cycle, to one bank, and keeps presenting it until it is granted. Each bank
+grants one access per cycle by round robin, starting after the requester granted last. A
+requester that presents an access therefore sees at most R − 1 grants go to others before its
+own, and waits at most R − 1 cycles (12 in the large build, 7 in the small one). A plane of n
+words is thus written or read within n·R cycles even when every requester meets it on every bank,
+as long as its consumer takes the words. Streams on different planes fall into different banks
+after their first conflict, so the waits seen in the unit test stay well below the bound. A
+channel waits for a hard-read slot only while every slot is bound, and slots are freed by units
+that never wait on a channel.
+
+.. list-table:: Requests that meet in the frame buffer
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two requesters on one bank in one cycle
+     - round robin; the words of each requester stay in order
+   * - a plane report and a binding of the slot that the report frees
+     - the binding can be reported first, because the slot is freed when the report is taken and
+       reports wait in their queues
+   * - a free and a binding in one cycle
+     - the freed slot can be bound from the next cycle
+   * - a read of a plane and a write to its slot
+     - not ordered; the sequencer reads a plane only after its report, and a slot is rebound only
+       after its last read
+
+Tests
+^^^^^
+
+.. list-table:: Frame buffer unit tests
+   :header-rows: 1
+
+   * - target
+     - checks
+     - last result
+   * - ``unit-fb-large``, ``unit-fb-small``
+     - four writers (two in the small build) and every read stream at once with random stalls
+       and random initial state; data read back against the data written; binding with every
+       slot bound (ready held low 214 and 209 cycles, then resumed); a plane cut by a channel
+       reset; single errors in data and check bits corrected and counted per stream, double
+       errors flagged, against faults placed in the RAM model by the bank mapping above; soft
+       columns against a model of the table lookup; no bank wait above R − 1; precheck streams
+       back to back at one word per cycle; a block reset in mid-traffic with a write in the
+       first cycle after it
+     - pass; worst bank wait 6 of 12 cycles (large), 5 of 7 (small)
+   * - ``unit-fb-arb``
+     - round-robin arbiter against a model, at 13, 8 and 4 requesters, random and saturated
+     - pass; worst wait R − 1 grants, reached under saturation
+
+Precheck
+--------
+
+``cel_precheck`` reads a hard plane from the frame buffer at one column per cycle and judges it.
+It keeps its own copy of every code in a ``cel_code_colmem`` (read latency 1). Each word is
+masked, its code column is read in the same cycle, and the next cycle feeds the word and the
+column to a ``cel_qc_accum`` (two shift stages), which forms the syndrome rows, and to a
+two-stage popcount, which adds to the ones count. When a frame's last column has been folded in,
+its rows are copied to a 16-row shift register and the accumulator is cleared in the same cycle,
+so the next frame follows without a gap. The copied rows are counted one block row per cycle
+while the next frame streams.
+
+Only transmitted bits count. Lanes of column pc − 1 at and past P mod Z (when that is not zero),
+and every payload column from pc up to ``kb`` − 1, are cleared before the ones count and the
+syndrome, whatever the frame buffer holds there.
+
+.. list-table:: Verdicts, in order of precedence
+   :header-rows: 1
+
+   * - verdict
+     - condition
+   * - ``PC_ERASED``
+     - ``ERASED_THRESHOLD`` ≠ 0 and ones count ≥ ``ERASED_THRESHOLD``
+   * - ``PC_BYPASS``
+     - syndrome weight 0
+   * - ``PC_SKIP``
+     - ``SKIP_THRESHOLD`` ≠ 0 and syndrome weight ≥ ``SKIP_THRESHOLD``
+   * - ``PC_DECODE``
+     - otherwise
+
+.. list-table:: cel_precheck ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``
+     - in, in, out
+     - 1, ``cel_bcast_t``, 1
+     - code broadcast; the acknowledgement follows ``BC_COMMIT`` by one cycle
+   * - ``i_erased_threshold``, ``i_skip_threshold``
+     - in
+     - 16, 16
+     - ``ERASED_THRESHOLD`` and ``SKIP_THRESHOLD``
+   * - ``i_job_valid``, ``o_job_ready``, ``i_job``
+     - in, out, in
+     - ``cel_pc_job_t``
+     - job slot, code, buffer slot, plane and ``payload_bits``
+   * - ``o_fb_req_valid``, ``i_fb_req_ready``, ``o_fb_req``
+     - out, in, out
+     - ``cel_fb_rd_req_t``
+     - to the frame buffer precheck stream, ``free_at_end`` clear
+   * - ``i_fb_valid``, ``o_fb_ready``, ``i_fb``
+     - in, out, in
+     - ``cel_fb_word_t``
+     - from the frame buffer precheck stream
+   * - ``o_result_valid``, ``i_result_ready``, ``o_result``
+     - out, in, out
+     - ``cel_pc_result_t``
+     - job slot, buffer slot, verdict, ``ecc_fail``, ones count and syndrome weight
+
+The following rules hold at the ports.
+
+- A job is taken together with its frame buffer request, in the cycle in which
+  ``i_fb_req_ready`` is high, so ``o_job_ready`` follows ``i_fb_req_ready``. Its ``kb`` and mb
+  come from the precheck's copy of the code, whose broadcast must have been acknowledged. The
+  thresholds are sampled when the job is taken.
+- Up to four jobs are held from acceptance to their result. Results come in job order, and a
+  result is offered 24 cycles after the last word of its frame is taken.
+- ``o_fb_ready`` is high except for the last word of a frame while the previous frame is still
+  being counted, which a frame of 24 words or more never meets. Every frame of the codec chapter has
+  at least 137 words, so the precheck takes one word per cycle across back-to-back frames on any
+  mix of codes.
+- A word with ``ecc_fail`` sets ``ecc_fail`` in the frame's result. The verdict is still formed,
+  and the sequencer must treat the attempt as failed.
+- The ones count covers payload and parity bits as transmitted, at most 37,408. The syndrome
+  weight counts unsatisfied checks, at most mb·Z.
+
+Tests
+^^^^^
+
+.. list-table:: Precheck unit tests
+   :header-rows: 1
+
+   * - target
+     - checks
+     - last result
+   * - ``unit-pc-large``, ``unit-pc-small``
+     - 50 frames over the five test codes with 0, 1 and many errors and garbage in shortened
+       lanes, ones count and syndrome weight against the codec model, every verdict and both
+       thresholds at and one above their value, once with random stalls and once back to back
+       on alternating codes; a reset in mid-traffic with a broadcast beat in the first cycle
+       after it
+     - pass; back to back 7,052 words in 7,052 cycles (large), 7,061 in 7,061 (small)
+
+Output checker
+--------------
+
+``cel_out_check`` takes the decoded codeword of one frame at one block column per cycle, checks it
+again on its own, descrambles it and writes its data and metadata through AXI write client 1
+while the frame streams in. A word taken at the port is registered once and then feeds two paths
+in parallel. On the syndrome path, the lanes of the last payload column past the CRC are cleared,
+because they are shortened and taken as zero whatever the source holds there. The column's
+entries come from the checker's own ``cel_code_colmem`` (read latency 2), read in the cycle the
+word is taken, and a ``cel_qc_accum`` (two shift stages) folds the column into the syndrome rows.
+The rows are tested for zero in the cycle after the frame's last fold, which is the cycle in
+which the next frame's first column is folded into the cleared accumulator, so frames follow each
+other without a gap. On the payload path, ``cel_scrambler`` is seeded from die and page when the
+first word is taken and descrambles the payload columns, ``cel_crc32c`` runs over the data and
+metadata bytes, and the stored CRC is read from the last payload column. Data columns become
+write beats as they are. Metadata is moved up to its byte position in the bus word, so that a
+metadata beat takes its low bytes from the previous column. Beats wait in an eight-word FIFO for
+the AXI client. The types of the ports are in ``rtl/oc/cel_oc_pkg.sv``.
+
+A frame arrives as pc = ``FRAME_DATA_BYTES``/(Z/8) + ⌊M_f/(Z/8)⌋ + 1 payload columns in column
+order, followed by the mb parity columns ``kb`` to nb − 1, pc + mb words in all. The frame ends
+after that count, taken from the checker's copy of the code. The ``last`` flag of each word is
+compared with the count, and a word whose flag disagrees fails the frame as a syndrome failure,
+because the words checked are then not known to be one codeword.
+
+The write requests of a frame are issued in this order, with f the frame index
+(``cel_page_t.frame``, always 0 in the large build) and B = Z/8 the bus word in bytes:
+
+.. list-table:: Write requests of one frame
+   :header-rows: 1
+
+   * - request
+     - address
+     - beats
+     - strobes
+   * - data r, r = 0 to 7
+     - ``data_addr`` + f·``FRAME_DATA_BYTES`` + 16·B·r
+     - 16
+     - all bytes
+   * - metadata, only when M_f > 0
+     - A rounded down to a multiple of B, with A = ``meta_addr`` + f·M_f
+     - ⌈((A mod B) + M_f)/B⌉
+     - bytes A to A + M_f − 1 only
+
+The beats of each request follow its request in order, with ``o_wr_dlast`` on its last beat. The
+CRC bytes and the shortened lanes are never written. In the small build the metadata beat of
+frame 1 can share a bus word with that of frame 0, and the strobes keep the two apart.
+
+.. list-table:: cel_out_check ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_word_valid``, ``o_word_ready``, ``i_word``
+     - in, out, in
+     - 1, 1, ``cel_oc_word_t``
+     - codeword column: ``data`` (Z bits), ``ecc_fail``, ``last``
+   * - ``i_job``
+     - in
+     - ``cel_oc_job_t``
+     - frame context, sampled with the first word of a frame only
+   * - ``i_drop``, ``i_drop_slot``
+     - in
+     - 1, ``SLOT_W``
+     - one-cycle drop request for the frames of this job slot
+   * - ``o_result_valid``, ``i_result_ready``, ``o_result``
+     - out, in, out
+     - 1, 1, ``cel_oc_result_t``
+     - one result per frame
+   * - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``
+     - in, in, out
+     - 1, ``cel_bcast_t``, 1
+     - code broadcast; the acknowledgement follows ``BC_COMMIT`` by one cycle
+   * - ``o_wr_req_valid``, ``i_wr_req_ready``, ``o_wr_req``
+     - out, in, out
+     - 1, 1, ``cel_axi_req_t``
+     - write requests, AXI manager write client 1
+   * - ``o_wr_dvalid``, ``i_wr_dready``, ``o_wr_data``, ``o_wr_strb``, ``o_wr_dlast``
+     - out, in, out
+     - 1, 1, ``AXI_DATA_W``, ``AXI_STRB_W``, 1
+     - write beats of client 1
+   * - ``i_wr_resp_valid``, ``o_wr_resp_ready``, ``i_wr_resp_err``
+     - in, out, in
+     - 1, 1, 1
+     - one response per request; ``o_wr_resp_ready`` is high out of reset
+
+.. list-table:: cel_oc_job_t
+   :header-rows: 1
+
+   * - field
+     - width
+     - description
+   * - ``slot``
+     - ``SLOT_W``
+     - job slot, echoed in the result and matched by drops
+   * - ``attempt``
+     - 8
+     - set by the sender, echoed in the result
+   * - ``converged``
+     - 1
+     - the source reports a converged decode (or a zero syndrome on bypass)
+   * - ``code``, ``die``, ``page``
+     - 3, 3, 32
+     - code, die and ``cel_page_t`` of the frame, with ``frame`` = f
+   * - ``meta_len``
+     - 7
+     - descriptor ``meta_len``
+   * - ``data_addr``, ``meta_addr``
+     - 64, 64
+     - descriptor addresses of the sector, 32-byte aligned
+
+.. list-table:: cel_oc_result_t
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``slot``, ``frame``, ``attempt``
+     - the frame's context
+   * - ``success``
+     - zero syndrome, passing CRC, no ``ecc_fail``, every response OKAY, ``last`` flags as counted,
+       not dropped
+   * - ``syndrome_fail``
+     - H·x̂ ≠ 0 with the shortened bits taken as zero, or a ``last`` flag that disagrees with the
+       count
+   * - ``crc_fail``
+     - the CRC-32C of the descrambled data and metadata differs from the stored CRC
+   * - ``miscorrection``
+     - ``converged``, no ``ecc_fail``, and ``syndrome_fail`` or ``crc_fail``
+   * - ``ecc_fail``
+     - a word of the frame carried ``ecc_fail``
+   * - ``bus_error``
+     - a write response of the frame was an error
+   * - ``dropped``
+     - the frame was dropped; every other flag is then zero
+
+The following rules hold at the ports.
+
+- Every word of a frame is taken, whatever its checks find. Data written for a frame that fails
+  is never reported as a success, and the sender rewrites the sector in full with the rung that
+  succeeds.
+- ``o_word_ready`` is low only while the beat FIFO, counting the beats still in the pipeline, is
+  full, or while four frames are in flight and the word would start a fifth. With a write client
+  that takes one beat per cycle the checker takes one word per cycle across back-to-back frames.
+- The code of a frame must have been broadcast and acknowledged before its first word is
+  offered, and the context must follow the interface chapter (addresses 32-byte aligned,
+  ``meta_len`` a multiple of 8 up to 64, ``frame`` zero in the large build). Assertions check
+  both.
+- ``o_wr_req_valid`` is asserted only in a cycle in which ``i_wr_req_ready`` is high, so a
+  request never waits at the port.
+- Results come in the order in which the frames' first words were taken. A result is offered two
+  cycles after the last write response of its frame and at least eight cycles after its last
+  word, once the results before it have been taken. It holds until ``i_result_ready``.
+- Up to four frames are in flight from the first word to the result.
+- In reset the checker takes no word and no response, presents no request, beat or result, and
+  forgets every frame. The dimensions of its code copies are cleared, so every code must be
+  broadcast again before a frame on it is offered.
+
+Drops
+^^^^^
+
+A drop in cycle t applies to every frame of slot ``i_drop_slot`` whose first word was taken in
+cycle t or earlier and whose result was not offered before cycle t + 1. A drop that applies to no
+frame has no effect, and a frame whose first word comes later is checked as usual. From cycle
+t + 1 on, a dropped frame presents no further write request. The beats of its requests that the
+client has already taken still follow, each with a zero strobe unless it was already being
+offered before t + 1, so they change no memory, and the beats of the requests never issued are
+discarded. The rest of the frame's words are still taken, and the sender must deliver them. The
+result, with ``dropped`` set, is offered after every response of the requests already issued has
+returned.
+
+Tests
+^^^^^
+
+``make test-oc-large`` and ``make test-oc-small`` run ``dv/unit/oc/gen_oc_vectors.py``, which
+encodes sectors with the codec model, corrupts some of them and writes the words with the model's
+verdicts and the bytes that must reach memory. The testbench broadcasts the five test codes,
+feeds the words with the context of each frame only on its first word, and models write client 1
+with a byte memory. It checks every request against the table above, every beat's ``dlast`` and
+strobe, every byte written against the frame's data and metadata ranges, the memory contents at
+each result, and each result against the model and the drop rule. It runs from random initial
+state with assertions on.
+
+.. list-table:: Output checker unit tests
+   :header-rows: 1
+
+   * - phase
+     - checks
+   * - clean
+     - every test code at every metadata length, success and memory equal to the original sector
+   * - errors
+     - a flipped payload bit, a flipped parity bit, ``twin`` codewords plus a planted weight-2
+       codeword (converged and not), ``ecc_fail`` on one word, a misplaced ``last``, ones in the
+       shortened lanes, an error response
+   * - drop
+     - drops after 1, 2, 40, 120 and 128 words, one word before the end, after the last word
+       and 30 cycles later, in the cycle of the first word and in the cycle the result is taken
+   * - stress
+     - words offered half of the time, requests, beats and results taken 30% of the time,
+       response latency 1 to 120 cycles, drops of slots with no frame
+   * - reset
+     - a reset with frames and writes in flight, a broadcast beat in the first cycle after it,
+       then more frames
+   * - throughput
+     - back-to-back frames with the write side always ready and a response latency of 20 cycles
+
+.. list-table:: Last results
+   :header-rows: 1
+
+   * - target
+     - frames
+     - outcome
+   * - ``test-oc-large``
+     - 115, of which 114 report (one is cut by the reset)
+     - pass; back to back 1,120 words of 8 frames with no stall cycle
+   * - ``test-oc-small``
+     - 230, of which 229 report (one is cut by the reset)
+     - pass; back to back 2,240 words of 16 frames with no stall cycle
+
+Recovery sequencer
+------------------
+
+``cel_recovery_seq`` runs the ladder of every read job. It holds the ladder state of each job slot
+in a table, takes one event per cycle from the units around it, and turns each event into a single
+update of the table and the requests that follow from it. This landing builds rung 0 in full. The
+table already carries the fields of the later rungs (rung, best syndrome weight and its rung,
+recovery slot), and every failed rung-0 attempt passes through one place in the update logic,
+where the retry, soft and relaxed rungs will branch off.
+
+.. list-table:: Recovery sequencer modules
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``cel_recovery_seq``
+     - event sources and arbitration, slot table, output queues, channel request registers
+   * - ``cel_seq_step``
+     - the update of one table entry for one event, combinational
+   * - ``cel_seq_engine_port``
+     - one per tier-1 engine: frames held, load request queue, load context, load ECC flag
+   * - ``cel_seq_check_mux``
+     - output checker input, frame by frame from the bypass stream or an engine unload
+   * - ``cel_seq_pkg``
+     - ladder state, event and queue entry types
+
+Table
+^^^^^
+
+Each job slot has a context word, written when the job is taken (channel, die, page, code, GC
+class, metadata length and the three addresses), and a state word with the latched read-level
+base and, per frame, its ladder state, outcome, rung, ECC failure count, hard-read slot, engine,
+best syndrome weight, miscorrection flag, passes and corrected-bit counts. Both words sit in
+``cel_sram_1r1w`` RAMs of ``JOB_SLOTS`` entries. The active, dropped and drop-pending bits of
+every slot are flops, so an event of a slot without a job is recognized without trusting RAM
+contents, which are not reset.
+
+An event is chosen in the first stage, which reads both words. The second stage forms the new
+state and writes it back. The state RAM does not see the write of the event just before, so a
+register holding the last write is used when two events of one slot follow each other. An event
+is chosen only when every queue it can push to has room for it and for the event in the second
+stage. No unit that drains one of these queues waits for an event that needs room in it, so the
+events cannot block each other.
+
+.. list-table:: Events, highest priority first
+   :header-rows: 1
+
+   * - event
+     - source
+     - update
+   * - drop
+     - ``i_rd_drop``, kept as a pending bit per slot, lowest slot first
+     - stops every unit that holds a frame of the job
+   * - release
+     - ``i_drop_release`` of a channel, queued per channel
+     - a read of a dropped job has retired in the channel port
+   * - binding
+     - frame buffer ``o_bind``
+     - records the hard-read slot of the oldest unbound read of the job
+   * - plane
+     - frame buffer ``o_plane``
+     - read done: precheck job, or a failed attempt
+   * - checked
+     - output checker result
+     - frame done, or a failed attempt
+   * - decoded
+     - tier-1 engine result, lowest engine first
+     - to the checker when converged, else a failed attempt
+   * - verdict
+     - precheck result
+     - erased, bypass, or wait for an engine
+   * - dispatch
+     - host and GC decode queues
+     - a frame to an engine
+   * - issue
+     - per-channel queue of jobs with a read to issue
+     - a read request to the channel port
+   * - job
+     - ``i_rd_job``
+     - a new job, its frames wait for their rung-0 read
+
+A binding report is always taken before a plane report, and the frame buffer presents the binding
+of a plane long before its report, so the binding of a plane is in the table when its report is
+handled.
+
+.. list-table:: cel_recovery_seq ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_rl_offset``
+     - in
+     - 8 [``NUM_CHANNELS``][8]
+     - ``RL_OFFSET`` of every die
+   * - ``i_gc_guard``, ``i_code_dims``
+     - in
+     - 8, ``cel_code_dims_t`` [8]
+     - ``GC_GUARD``, and mb and nb of every code
+   * - ``i_rd_job_valid``, ``o_rd_job_ready``, ``i_rd_job``
+     - in, out, in
+     - ``cel_read_job_t``
+     - read jobs from the job manager
+   * - ``i_rd_drop``, ``i_rd_drop_slot``
+     - in
+     - 1, ``SLOT_W``
+     - drop pulse from the job manager
+   * - ``o_rd_result_valid``, ``i_rd_result_ready``, ``o_rd_result``
+     - out, in, out
+     - ``cel_result_t``
+     - one result per job
+   * - ``o_req_valid``, ``i_req_ready``, ``o_req``, ``o_req_target``
+     - out, in, out, out
+     - ``cel_chan_req_t``, ``cel_fb_target_t``, per channel
+     - read requests to the channel ports
+   * - ``o_chan_drop``, ``o_chan_drop_slot``
+     - out
+     - 1, ``SLOT_W``, per channel
+     - drop pulse to the channel port of the job
+   * - ``i_drop_release``, ``i_drop_release_slot``
+     - in
+     - 1, ``SLOT_W``, per channel
+     - release pulse of a channel port
+   * - ``i_port_done_valid``, ``i_port_done_ready``
+     - in
+     - 1, per channel
+     - ``o_plane_done_valid`` of the channel port and ``o_done_ready`` of the frame buffer for it
+   * - ``i_bind_valid``, ``o_bind_ready``, ``i_bind``
+     - in, out, in
+     - ``cel_fb_bind_t``
+     - frame buffer binding reports
+   * - ``i_plane_valid``, ``o_plane_ready``, ``i_plane``
+     - in, out, in
+     - ``cel_fb_done_t``
+     - frame buffer plane reports
+   * - ``o_free_valid``, ``i_free_ready``, ``o_free_slot``
+     - out, in, out
+     - ``FB_HARD_SLOT_W``
+     - frees a hard-read slot that will not be read
+   * - ``o_fb_t1_req_valid``, ``i_fb_t1_req_ready``, ``o_fb_t1_req``
+     - out, in, out
+     - ``cel_fb_rd_req_t``, per engine
+     - engine load stream requests
+   * - ``i_fb_t1_valid``, ``o_fb_t1_ready``, ``i_fb_t1``
+     - in, out, in
+     - ``cel_fb_word_t``, per engine
+     - engine load stream words
+   * - ``o_fb_check_req_valid``, ``i_fb_check_req_ready``, ``o_fb_check_req``
+     - out, in, out
+     - ``cel_fb_rd_req_t``
+     - bypass stream request
+   * - ``i_fb_check_valid``, ``o_fb_check_ready``, ``i_fb_check``
+     - in, out, in
+     - ``cel_fb_word_t``
+     - bypass stream words
+   * - ``o_pc_job_valid``, ``i_pc_job_ready``, ``o_pc_job``
+     - out, in, out
+     - ``cel_pc_job_t``
+     - precheck jobs
+   * - ``i_pc_result_valid``, ``o_pc_result_ready``, ``i_pc_result``
+     - in, out, in
+     - ``cel_pc_result_t``
+     - precheck results
+   * - ``o_t1_load_*``, ``i_t1_load_ready``
+     - out, in
+     - per engine
+     - engine load port: the load stream words with the frame context ``cel_t1_job_t``
+   * - ``o_t1_stop``, ``o_t1_stop_slot``
+     - out
+     - 1, ``SLOT_W``, per engine
+     - engine stop pulses
+   * - ``i_t1_result_valid``, ``o_t1_result_ready``, ``i_t1_result``
+     - in, out, in
+     - ``cel_t1_result_t``, per engine
+     - engine results
+   * - ``i_t1_unload_*``, ``o_t1_unload_ready``
+     - in, out
+     - per engine
+     - engine unload streams (valid, data, last, slot)
+   * - ``o_oc_word_valid``, ``i_oc_word_ready``, ``o_oc_word``, ``o_oc_job``
+     - out, in, out, out
+     - ``cel_oc_word_t``, ``cel_oc_job_t``
+     - output checker input
+   * - ``o_oc_drop``, ``o_oc_drop_slot``
+     - out
+     - 1, ``SLOT_W``
+     - output checker drop pulse
+   * - ``i_oc_result_valid``, ``o_oc_result_ready``, ``i_oc_result``
+     - in, out, in
+     - ``cel_oc_result_t``
+     - output checker results
+
+While ``i_rst_n`` is low, every ready, valid and pulse output is low, and every job is forgotten.
+
+Rung 0
+^^^^^^
+
+A new job is queued on its channel. When the channel's request register is free, its read is
+issued there with soft-read count 0 and a hard-read target, and the first read of a job latches
+the die's ``RL_OFFSET`` as the job's base. Every later read of the job, the second frame and a
+re-read included, uses the latched base. The channel port enforces its credits.
+
+The plane report ends the read. A report with a status other than ``PLANE_OK`` fails the attempt.
+Otherwise the hard-read slot goes to the precheck, and its verdict decides:
+
+.. list-table:: Precheck verdicts
+   :header-rows: 1
+
+   * - verdict
+     - action
+   * - ``PC_ERASED``
+     - the slot is freed, and the frame ends ``ERASED`` with no data written
+   * - ``PC_BYPASS``
+     - the hard plane is read to the output checker with ``free_at_end``
+   * - ``PC_DECODE``
+     - the frame waits for a tier-1 engine
+   * - ``PC_SKIP``
+     - as ``PC_DECODE``, because tier 2 is not built yet
+
+A frame goes to an engine that holds fewer than two frames (one decoding, one loading), an idle
+engine first. The sequencer requests the engine's load stream from the frame buffer with
+``free_at_end``, so the slot is freed when the load ends, and presents the frame's context on the
+engine's load port for the length of the frame. Host frames are dispatched before GC frames, and
+while GC frames wait, at most max(``GC_GUARD``, 1) host frames are dispatched in a row before one
+GC frame. Retry frames will be dispatched ahead of both once the ladder has them.
+
+A converged result sends the engine's unload to the output checker. The decisions of every other
+result are unloaded too and drained by ``cel_seq_check_mux``, which serves frames in the order in
+which the sequencer granted them and presents each frame's ``cel_oc_job_t`` with its first word.
+A checker result with ``success`` ends the frame ``OK`` with the engine's passes and corrected-bit
+counts. ``bus_error`` ends it ``BUS_ERROR``. Any other failure, a failed decode and a failed read
+fail the attempt, which in this landing ends the frame ``UNCORRECTABLE`` with poison.
+
+An uncorrectable frame-buffer word on the frame (``ecc_fail`` in the precheck result, on a load
+word or in the checker result of a bypass) fails the attempt as well. The first such failure on
+rung 0 reads the rung again at the same base, and a second one ends the frame ``ECC_ERROR``.
+
+.. list-table:: Job result
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``status``
+     - the worst frame outcome, ``OK`` < ``ERASED`` < ``UNCORRECTABLE`` < ``ECC_ERROR`` <
+       ``BUS_ERROR``, or ``ABORTED`` for a dropped job
+   * - ``poison``
+     - set with ``UNCORRECTABLE``
+   * - ``miscorrection``
+     - any frame had a checker result with ``miscorrection``
+   * - ``rung``
+     - the highest rung used, 0 in this landing
+   * - ``iterations``
+     - the most passes of the frames' last decodes
+   * - ``corrected_0to1``, ``corrected_1to0``
+     - the sums over the frames
+
+In the small build the two frames of a sector each have their own read and their own rung 0, and
+the job completes once, after both.
+
+Drops
+^^^^^
+
+A drop pulse sets the slot's dropped bit at once, so every later event of the job ends its frame
+instead of moving it on. The drop event then stops what holds each frame. A read still in the
+sequencer's request register is withdrawn, so ``o_req_valid`` can fall without a handshake. A
+read in the channel port gets a channel drop and ends with its plane report or its release. A
+frame in an engine gets a stop, and a frame in the checker a checker drop, and each ends with
+that unit's result. A frame at the precheck or waiting for an engine ends at its next event, and
+its hard-read slot is freed then. The job is reported ``ABORTED`` once every frame has ended,
+which is after the checker's dropped result, so every write of the job has been answered. A drop
+for a slot without a job, or for a job already reported, is ignored.
+
+The reports of a channel reach the table through the frame buffer, which interleaves channels, so
+they are counted per channel as they leave the port (``i_port_done_valid`` and
+``i_port_done_ready``) and as the table takes them. A release waits until every report that left
+its port before it has been taken. The events of one channel are therefore handled in port order.
+
+The channel port sends a report and then a release for a plane that was in transfer when its job
+was dropped. The sequencer ends a dropped read at whichever comes first, so the second is left
+over and ignored. In the small build, when one frame's plane is in transfer and the other frame's
+read has not started, that release can end the other frame, and the job can then be reported
+while the other read's drop entry is still in the port. The entry only absorbs its plane and sends
+no report. Its release is ignored, unless by then the slot holds another dropped job with a read
+on that channel, whose read it then ends early. The unit test counts these entries.
+
+Tests
+^^^^^
+
+``make test-seq-large`` and ``make test-seq-small`` run ``dv/unit/seq/tb_recovery_seq.sv``, which
+models the job manager, the channel ports, the frame buffer, the precheck, the engines and the
+checker from their descriptions in this chapter, with random latency and ready on every port. It
+computes each job's result from its scenario per frame and attempt, checks every request, stream
+request, load context and checker context, the data of every load and checker word, that no unit
+holds a job when it is reported, that every hard-read slot is freed once, and that each job is
+reported once. It runs from random initial state with assertions on.
+
+.. list-table:: Recovery sequencer unit tests
+   :header-rows: 1
+
+   * - phase
+     - checks
+   * - verdicts
+     - a read error, every verdict, every checker outcome, failed and converged decodes, one and
+       two ECC failures at the precheck, on a load and on a bypass, and small-build frames with
+       different outcomes
+   * - drops
+     - six jobs each dropped at the read request, with the request held in the register, with the
+       plane in transfer, at the precheck, at the first load word and at the first checker word
+   * - priority
+     - host and GC frames queued while the engines are held, then the dispatch order against the
+       guard rule
+   * - random
+     - 400 random jobs, 12% of them dropped at a random point, offsets moving every few cycles
+   * - reset
+     - a reset with 150 jobs in flight, a job presented in the first cycle after it, 100 more jobs
+
+.. list-table:: Last results
+   :header-rows: 1
+
+   * - target
+     - results
+     - outcome
+   * - ``test-seq-large``
+     - 610 jobs, 82 aborted, 16 dispatches ordered
+     - pass; 12 withdrawn requests, 16 reports followed by a release, 48 re-reads
+   * - ``test-seq-small``
+     - 567 jobs, 88 aborted, 4 dispatches ordered
+     - pass; 18 withdrawn requests, 28 reports followed by a release, 10 drop entries left over
