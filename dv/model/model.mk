@@ -6,3 +6,9 @@ model-codec:
 
 model-gen-codes:
 	$(PYTHON) dv/model/gen_codes.py --check
+
+MODEL_TESTS += model-t1-tables
+
+.PHONY: model-t1-tables
+model-t1-tables:
+	$(PYTHON) dv/model/t1_gen_tables.py --check
