@@ -1,0 +1,218 @@
+Synthesis
+=========
+
+The design is synthesized with the stock OpenROAD flow scripts on the ASAP7 platform and timed
+at the slow corner against the 425 MHz clock (2,353 ps). The flow reads the RTL through its slang
+frontend, maps every RAM wrapper above 4,096 bits onto the platform's SRAM and register-file
+macros, and writes a flat gate-level netlist. OpenSTA then times that netlist with the block's
+constraints.
+
+Running the flow
+----------------
+
+``FLOW_HOME`` must point to the ``flow`` directory of the OpenROAD flow scripts. Both targets
+write every log, report and netlist under ``build/syn/<design>/``.
+
+.. list-table:: Make targets
+   :header-rows: 1
+
+   * - target
+     - design
+     - build
+   * - ``make synth``
+     - ``cel_top``
+     - large
+   * - ``make -C syn synth-t1``
+     - ``cel_t1_engine``
+     - small (``CEL_SMALL``)
+
+Each target runs the flow's ``synth`` step and then ``syn/sta.tcl``, which loads the netlist with
+the Liberty files of both corners (``WC`` and ``BC``) and reports the worst setup and hold paths,
+the total negative slack, the instance count and the macro count per type. The failing setup
+endpoints are listed in ``reports/.../synth_sta_endpoints.txt``. ``NUM_CORES`` defaults to 4.
+
+Before placement the reset net has no buffer tree, so ``sta.tcl`` sets a false path from
+``i_rst_n`` and times the data pins only. The constraint file itself carries no exception, and
+the layout times the reset paths.
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` is shared by synthesis and layout. Times are in picoseconds.
+
+.. list-table:: Port constraints
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``core_clock`` on ``i_clk``
+     - period 2,353
+   * - input delay, every input except ``i_clk``
+     - max 705.9, min 117.65
+   * - output delay, every output
+     - max 705.9, min 0
+   * - input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 3.9 fF
+
+RAM mapping
+-----------
+
+``cel_sram_1rw`` and ``cel_sram_1r1w`` keep an array of at most 4,096 bits in flip-flops. A larger
+array is tiled onto one macro type: tiles are placed side by side for the width, and stacked for
+the depth. The upper address bits select the row of tiles, whose chip enable (1RW) or read and
+write enables (1R1W) are the only ones asserted. The row of the last read is registered and
+selects the read data, so the read latency stays one cycle and the output holds between reads,
+as in the flip-flop version. Unused high data bits of the last column are tied to zero on write.
+
+The macro type is chosen at elaboration as the one with the smallest total footprint, counting
+each tile's outline plus the 2 µm placement halo on each side. Single-port wrappers use the
+``fakeram7`` macros, and 1R1W wrappers use the ``fakeregfile`` macros with the write mask tied
+high and both clock pins on ``i_clk``. ``fakeram7_64x256`` is never the cheapest choice and is
+left out.
+
+.. list-table:: Candidate macros (words x bits)
+   :header-rows: 1
+
+   * - wrapper
+     - macros
+   * - ``cel_sram_1rw``
+     - ``fakeram7`` 64x21, 64x25, 64x28, 128x64, 256x32, 256x34, 256x256, 2048x39
+   * - ``cel_sram_1r1w``
+     - ``fakeregfile`` 32x46, 64x64, 128x64
+
+The macros have no behavioural view in the PDK. The simulation models in ``rtl/lib/macro/`` are
+written from the pin lists of the LEF and Liberty views, and every ``.f`` file lists them. The
+synthesis file list leaves them out, and the flow reads the macros as Liberty black boxes.
+
+.. list-table:: Behaviour of the macro models
+   :header-rows: 1
+
+   * - macro
+     - behaviour
+   * - ``fakeram7``
+     - With ``ce_in`` high, a write (``we_in`` high) stores ``wd_in`` and a read updates
+       ``rd_out`` one cycle later. ``rd_out`` holds through writes and idle cycles.
+   * - ``fakeregfile``
+     - ``wen_in`` stores the bits of ``wdata_in`` enabled in ``wmask_in``, and ``ren_in``
+       updates ``rdata_out`` one cycle later. A read of the word being written in the same cycle
+       returns the old word. ``rdata_out`` holds between reads.
+
+The 1R1W wrapper relies on the old-word rule of the register file, so it has no bypass. A macro
+that returns the new word or an undefined value on that collision needs a bypass register in
+the wrapper before it is used.
+
+``dv/unit/lib/tb_sram.sv`` runs nine sizes through both wrappers against a reference model, one
+in flip-flops and the others chosen so that every candidate macro is selected at least once, with
+several rows and columns of tiles and padded widths.
+
+.. list-table:: Mapped memories of the large build (``make synth``)
+   :header-rows: 1
+
+   * - memory
+     - words x bits
+     - macro
+     - tiles
+   * - code table master (``u_code_table.u_master``)
+     - 8,192 x 20
+     - ``fakeram7_2048x39``
+     - 4 (4 rows)
+   * - encoder column memory (``u_encoder.u_colmem``)
+     - 1,280 x 65
+     - ``fakeregfile_128x64``
+     - 20 (10 rows of 2)
+   * - encoder output buffers, 8 of them (``u_outbuf``)
+     - 147 x 256
+     - ``fakeregfile_128x64``
+     - 8 each (2 rows of 4)
+   * - job dispatch (``u_job_mgr.u_dispatch.u_jobs``)
+     - 256 x 248
+     - ``fakeregfile_128x64``
+     - 8, of which 6 remain
+   * - job table stamps (``u_job_mgr.u_table.u_stamps``)
+     - 256 x 17
+     - ``fakeregfile_128x64``
+     - 2 (2 rows)
+
+Yosys removes a tile whose read data is never used, which is why two tiles of the job dispatch
+memory are missing from the netlist.
+
+Results
+-------
+
+Every figure below is from the synthesized netlist at the slow corner (``WC``), before
+placement, with ideal clocks. Hold figures before clock-tree synthesis are not meaningful and are
+not listed.
+
+``make synth`` ran once on the large-build top level, before the last fixes to the encoder's
+completion and the job manager's drops. It gave 299,547 instances, 4 ``fakeram7_2048x39`` and 92
+``fakeregfile_128x64`` macros, a worst setup slack of −246.5 ps and a total negative slack of
+−6,846.5 ps. The worst path runs from the encoder's column assembler through the CRC-32C update of
+``cel_enc_scramble``, so 425 MHz is not met there yet.
+
+The whole small-build tier-1 engine (``make -C syn synth-t1``) did not finish: its synthesis was
+stopped after an hour at 11.9 GB. The engine was then synthesized unit by unit
+(``make -C syn synth-t1-units``), each unit with the block's port constraints on its own ports.
+
+.. list-table:: Tier-1 units, small build (``make -C syn synth-t1-units``)
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - macros
+     - worst setup slack (ps)
+   * - ``cel_t1_code_copy``
+     - 4,792
+     - 28 ``fakeregfile_128x64``
+     - 1,239.0
+   * - ``cel_t1_frame_ctrl``
+     - 2,588
+     -
+     - 18.4
+   * - ``cel_t1_prep``
+     - 8,765
+     -
+     - 687.5
+   * - ``cel_t1_sched``
+     - 5,736
+     -
+     - 283.1
+   * - ``cel_t1_word_pipe``
+     - 1,611
+     -
+     - 899.9
+   * - ``cel_t1_lfsr_bank``
+     - 16,705
+     -
+     - 1,314.0
+   * - ``cel_t1_edge_mem``
+     - 161
+     - 160 ``fakeregfile_128x64``
+     - −964.3
+   * - ``cel_t1_frame_mem``
+     - 477,903
+     -
+     - 198.4
+   * - ``cel_t1_count``
+     - 17,392
+     -
+     - 982.7
+   * - ``cel_t1_unload``
+     - 3,376
+     -
+     - 1,301.0
+   * - ``cel_t1_back``
+     - 98,330
+     -
+     - 521.4
+   * - ``cel_t1_checks``
+     - 445,743
+     -
+     - 517.2
+
+The runs of ``cel_t1_front`` and ``cel_t1_vn`` had not finished when these figures were taken.
+The failing path of ``cel_t1_edge_mem`` goes from its input ports, with the 705.9 ps input delay,
+into the register-file macros, so inside the engine it depends on the registers that feed the
+edge memory. The channel and decision memories of ``cel_t1_frame_mem`` are banked into arrays of
+at most 4,096 bits and so are built from flip-flops, which gives most of that unit's instances.

@@ -1,0 +1,45 @@
+# SYN_DESIGN picks the block: top (cel_top, large build) or t1 (T1_UNIT, small build)
+SYN_DESIGN ?= top
+T1_UNIT ?= cel_t1_engine
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+CEL_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+export PLATFORM = asap7
+
+ifeq ($(SYN_DESIGN),t1)
+export DESIGN_NAME = $(T1_UNIT)
+export DESIGN_NICKNAME = $(T1_UNIT)_small
+export VERILOG_DEFINES = -D CEL_SMALL
+export VERILOG_FILES = $(CEL_ROOT)/rtl/cel_pkg.sv \
+  $(sort $(wildcard $(CEL_ROOT)/rtl/lib/*.sv)) \
+  $(sort $(wildcard $(CEL_ROOT)/rtl/t1/*.sv))
+else
+export DESIGN_NAME = cel_top
+export DESIGN_NICKNAME = cel_top_large
+export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,\
+  $(shell cat $(CEL_ROOT)/rtl/cel_large.f)))
+endif
+
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# the simulation models stay out of synthesis, and the macros come in as Liberty black boxes
+MACROS := $(basename $(notdir $(wildcard $(CEL_ROOT)/rtl/lib/macro/*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# the platform adder map is left out on purpose
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
