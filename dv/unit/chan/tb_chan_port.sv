@@ -1156,8 +1156,8 @@ module tb_chan_port;
   end
 
   initial begin
-    #50ms;
-    $display("FAIL: %s: simulation timeout", TEST_NAME);
+    #100us;
+    $display("FAIL: %s: watchdog, no end after 10 million cycles", TEST_NAME);
     $fatal(1);
   end
 

@@ -1773,8 +1773,8 @@ module tb_recovery_seq;
   endfunction
 
   initial begin
-    #200ms;
-    $display("FAIL: %s: simulation timeout", TEST_NAME);
+    #40us;
+    $display("FAIL: %s: watchdog, no end after 4 million cycles", TEST_NAME);
     $fatal(1);
   end
 
