@@ -69,10 +69,13 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
+| deliberate test bugs caught | every row of the mutant table | 30 of 30 | `make mutants` |
+| worst setup slack of the large-build top level (write path), slow corner, before placement | 0 ps or more at 2,353 ps | −246.5 ps, through the encoder's CRC-32C | `make synth` |
 
 The corrected-data rate (8.9 GB/s), the tier-2 distance to sum-product (0.25 dB at FER 1e-2) and
 the tracker target (95% within one step) have not been measured, because the units they need are
-not yet integrated or built. Synthesis results are in `doc/synthesis.rst`.
+not yet integrated or built. `make synth` ran once, before the last encoder and job-manager
+fixes. `doc/synthesis.rst` has its details and the tier-1 engine's unit-by-unit figures.
 
 ## Known issues
 
@@ -88,4 +91,5 @@ not yet integrated or built. Synthesis results are in `doc/synthesis.rst`.
 | Tier-1 register writes during a decode are not tested | the unit bench changes registers only while the engine is idle |
 | `check_encoded.py` needs about 2 GB per log | it builds a dense H for galois |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
-| Only the small-build tier-1 engine has been synthesized and timed | see `doc/synthesis.rst` |
+| 425 MHz is not met: −246.5 ps on the top level's encoder CRC path, −964.3 ps into the tier-1 edge memories | one synthesis run each, before placement; see `doc/synthesis.rst` |
+| The whole tier-1 engine has not been synthesized, and two of its units have no figure yet | the whole-engine run did not finish in an hour; `cel_t1_front` and `cel_t1_vn` were still running |
