@@ -69,7 +69,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 30 of 30 | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 30 of 30: 28 in a full run, and the 2 that hung rerun after the bench watchdogs were cut | `make mutants` |
 | worst setup slack of the large-build top level (write path), slow corner, before placement | 0 ps or more at 2,353 ps | −246.5 ps, through the encoder's CRC-32C | `make synth` |
 
 The corrected-data rate (8.9 GB/s), the tier-2 distance to sum-product (0.25 dB at FER 1e-2) and
