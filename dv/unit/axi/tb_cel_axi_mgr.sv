@@ -627,13 +627,14 @@ module tb_cel_axi_mgr;
     end else begin
       $display("FAIL: axi_mgr: %0d errors", errors);
     end
-    $finish(errors != 0);
+    if (errors != 0) $fatal(1);
+    $finish;
   end
 
   initial begin
     #4000000;
     $display("FAIL: axi_mgr: timeout");
-    $finish(1);
+    $fatal(1);
   end
 
 endmodule

@@ -2070,13 +2070,14 @@ module tb_cel_job_mgr;
     if (drops_checked < 50) fail("few drops timed against their command");
     if (errors == 0) $display("PASS: job_mgr");
     else $display("FAIL: job_mgr: %0d errors", errors);
-    $finish(errors != 0);
+    if (errors != 0) $fatal(1);
+    $finish;
   end
 
   initial begin
     #2000000;
     $display("FAIL: job_mgr: timeout in phase %s", phase);
-    $finish(1);
+    $fatal(1);
   end
 
 endmodule
