@@ -1,0 +1,419 @@
+Tier-2 engine
+=============
+
+The tier-2 engine (``cel_t2_engine``) decodes one frame of 4-bit LLRs with layered normalized
+min-sum. A layer is one block row of the code. Each layer is processed in two passes over its
+circulants, two circulants per cycle. Pass 1 reads the a-posteriori values (APP) and the stored
+check-to-variable messages of the row and finds, for every check, the two smallest magnitudes,
+the position of the smallest and the product of the signs. Pass 2 reads the same values again,
+forms the new messages and writes the new APP values and messages back. In relaxed mode each
+message moves only part of the way towards its new value, with β = 2^−m.
+
+Every value in this chapter is an integer, and every rounding and saturation is fixed, so the
+engine and the bit-exact model produce the same messages, APP values and decisions after every
+layer. Results never depend on stalls or on the timing of the ports.
+
+Number formats
+--------------
+
+All LLR-domain quantities share one scale: one LSB of a channel LLR, of a message and of an APP
+value is the same. A positive value favours bit 0.
+
+.. list-table:: Widths
+   :header-rows: 1
+
+   * - quantity
+     - symbol
+     - format
+     - range
+   * - channel LLR
+     - L_v
+     - 4-bit two's complement
+     - −7 to +7 (an input of −8 is taken as −7)
+   * - APP value
+     - A_v
+     - 8-bit two's complement
+     - −127 to +127, saturating
+   * - stored message
+     - R_e
+     - 9-bit two's complement, three fraction bits (value R_e/8)
+     - −248 to +248
+   * - message
+     - r_e
+     - 6-bit two's complement
+     - −31 to +31
+   * - variable-to-check value
+     - Q_e
+     - 9-bit two's complement, exact
+     - −158 to +158
+   * - magnitude and minima
+     - μ_e, min1, min2
+     - 8-bit unsigned
+     - 0 to 158, 255 as the start value
+
+The message of a stored value is rounded to nearest with ties away from zero:
+msg(R) = sign(R)·((abs(R) + 4) >> 3). In normal mode every stored value is a multiple of 8, so
+msg(R) = R/8 exactly.
+
+Registers
+---------
+
+The engine samples ``T2_CTRL`` when it starts the first layer of a frame. A write during a decode
+takes effect from the next frame on. Relaxed mode is chosen per frame by the ``relaxed`` bit of
+the frame context.
+
+.. list-table:: Register fields used by the engine
+   :header-rows: 1
+
+   * - register
+     - field
+     - meaning
+   * - ``T2_CTRL``
+     - [7:0] limit
+     - highest iteration I, 1 to 255; 0 is taken as 1
+   * - ``T2_CTRL``
+     - [9:8] m
+     - relaxation β = 2^−m, m = 1 to 3, used only in relaxed mode
+   * - ``T2_CTRL``
+     - [15:12] n
+     - normalization factor α = (16 − n)/16, so 0 gives plain min-sum and 4 gives 0.75
+
+Frame
+-----
+
+A frame is decoded from these inputs: the code (one of the resident codes, in the engine's own
+copy of the code table), the payload length P = ``payload_bits`` of the frame context, and the
+channel LLR of every transmitted bit. Payload columns are block columns 0 to K_p − 1 with
+K_p = ⌈P/Z⌉, and parity columns are kb to nb − 1. These are the active columns.
+
+Block columns K_p to kb − 1 are shortened. Their entries are inactive: they are never read or
+written, and they take no part in any minimum, sign product or syndrome, which is the exact
+treatment of a known zero. In column K_p − 1, lanes P − (K_p − 1)·Z to Z − 1 are shortened lanes.
+A shortened lane holds A = +127 after the load and after every write, whatever the update computes,
+so its decision is always 0.
+
+Before the first layer, A_v = L_v for every lane of an active column that is not a shortened lane,
+and every stored message is 0.
+
+Schedule
+--------
+
+Layers are the block rows 0, 1, ..., mb − 1, in this order in every iteration. Iteration i
+(i = 1, 2, ...) consists of layers (i − 1)·mb to i·mb − 1 of the frame, layer ℓ being block row
+ℓ mod mb.
+
+The entries of a block row are split by the parity of their block column into an even list and an
+odd list, each in ascending column order. Pair j of the row holds entry j of the even list in slot
+0 and entry j of the odd list in slot 1, for j = 0 to max(e_r, o_r) − 1, where e_r and o_r are the
+lengths of the two lists. A slot past the end of its list is empty, and a slot that holds a
+shortened column is inactive. The two slots of a pair always lie in different APP banks, so both
+circulants of a cycle are read and written without conflict. The position of an edge in the row
+is 2·j + slot.
+
+The values computed for a layer do not depend on the pair order, because a column appears at
+most once in a block row and the minimum rules below have no order-dependent outcome.
+
+Layer update
+------------
+
+Layer ℓ updates check c (lane c, 0 to Z − 1) of block row r from its active edges. Edge e lies in
+block column j with shift s' = shift mod Z and reads lane (c + s') mod Z of that column, as the
+codec chapter states. R_e is the edge's stored value, taken as 0 in iteration 1.
+
+Pass 1, for every active edge e of the row:
+
+1. a_e = A_j[(c + s') mod Z], the current APP value.
+2. Q_e = a_e − msg(R_e).
+3. σ_e = 1 when Q_e < 0, else 0, and μ_e = abs(Q_e).
+
+The row then yields, per check:
+
+* min1, the smallest μ_e, and idx, the lowest position whose μ_e equals min1;
+* min2, the smallest μ_e over the edges other than idx (255 when there is no other edge);
+* S = XOR of σ_e over the active edges;
+* the syndrome bit, the XOR of (a_e < 0) over the active edges.
+
+Pass 2, for every active edge e of the row, with a_e, Q_e and σ_e formed again from the same
+values:
+
+1. μ* = min2 when e is at position idx, else min1.
+2. ρ = min(31, (μ*·(16 − n) + 8) >> 4), the normalized magnitude rounded to nearest with ties
+   upward.
+3. r_new = −ρ when S ⊕ σ_e = 1, else +ρ.
+4. Normal mode: R'_e = 8·r_new, and the message is r' = r_new.
+5. Relaxed mode: d = 8·r_new − R_e, step = sign(d)·((abs(d) + 2^(m−1)) >> m), R'_e = R_e + step,
+   and the message is r' = msg(R'_e). Because abs(step) ≤ abs(d), R'_e lies between R_e and
+   8·r_new and never saturates.
+6. A'_j[(c + s') mod Z] = min(127, max(−127, Q_e + r')), or +127 on a shortened lane.
+7. R_e ← R'_e and A_j ← A'_j.
+
+Every rounding acts on a magnitude, so mirrored LLRs give exactly mirrored messages and APP
+values in both modes. For example, with m = 2, R_e = −13 (−1.625) and r_new = +4, d = 45,
+step = (45 + 2) >> 2 = 11, R'_e = −2 and r' = msg(−2) = 0. With mirrored inputs R_e = +13 and
+r_new = −4 give R'_e = +2 and r' = 0.
+
+The decision of a bit is x̂_v = 1 when A_v < 0, and 0 otherwise.
+
+Stopping and results
+--------------------
+
+Each layer ℓ yields two flags: ok, when the syndrome bit of every check of its row is zero in pass
+1, and flip, when pass 2 changes the decision of at least one lane of the row (A'_j < 0 differs
+from a_e < 0). A counter g starts at 0 with the frame and, after each layer, becomes g + 1 when ok
+is set and flip is clear, and 0 otherwise.
+
+The frame ends after the first layer in which one of these holds:
+
+* g = mb: the last mb layers checked every row against decisions that none of them changed, so
+  H·x̂ = 0 for the decisions held at the end, and the frame has converged;
+* the layer is the last one of iteration I: the frame has failed, and the decisions are those
+  after that layer.
+
+Nothing of a later layer is written. The iteration count of the frame is ⌈(ℓ + 1)/mb⌉ for the
+final layer ℓ, which equals I on failure. A frame that converges in iteration i is therefore
+reported with i, and the earliest convergence is after layer mb − 1 of iteration 1, when the
+channel decisions already satisfy every row and no layer changes them.
+
+.. list-table:: Frame result (``cel_t2_result_t``)
+   :header-rows: 1
+
+   * - field
+     - width
+     - value
+   * - ``slot``
+     - ``SLOT_W``
+     - job slot of the frame context
+   * - ``converged``
+     - 1
+     - the frame ended with g = mb and no uncorrectable memory word
+   * - ``stopped``
+     - 1
+     - the frame ended on a stop request
+   * - ``ecc_fail``
+     - 1
+     - an uncorrectable word was read from the engine's APP or message memory
+   * - ``load_ecc_fail``
+     - 1
+     - a load word carried ``ecc_fail``
+   * - ``iterations``
+     - 8
+     - iteration count of the final layer, 0 when no layer ran
+   * - ``corrected_0to1``
+     - 16
+     - active bits, shortened lanes excluded, with L_v ≥ 0 and x̂_v = 1
+   * - ``corrected_1to0``
+     - 16
+     - active bits, shortened lanes excluded, with L_v < 0 and x̂_v = 0
+
+When ``stopped``, ``ecc_fail`` or ``load_ecc_fail`` is set, ``converged`` is clear, the counts
+are zero, and ``iterations`` and the unloaded decisions are not defined. A frame whose load carried ``ecc_fail`` is
+not decoded: it ends after its load with ``iterations`` = 0.
+
+Every frame is unloaded after its result has been accepted: one word per active block column,
+payload columns 0 to K_p − 1 and then parity columns kb to nb − 1, each word holding x̂ of its Z
+lanes, lane l in bit l. Shortened lanes read as 0.
+
+Memory errors
+-------------
+
+The APP and message memories are protected by SECDED on every 64-bit group (``cel_secded_enc``
+and ``cel_secded_dec``). A single error is corrected on the read and not written back. A double
+error in a read of an active slot of layer ℓ ends the frame with ``ecc_fail`` set, at the latest
+when layer ℓ completes, and nothing of a later layer is written. A frame that ends by convergence
+or by the limit at a layer before ℓ is not affected. Message reads of iteration 1 are ignored with
+their ECC result, since the memory holds no value of the frame yet. A double error met by the
+count scan also sets ``ecc_fail``. A double error met by the unload sets ``o_unload_ecc_fail`` on that word, and the
+receiver must fail the attempt.
+
+Ports
+-----
+
+.. list-table:: cel_t2_engine ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_iter_limit``, ``i_relax_m``, ``i_norm``
+     - in
+     - 8, 2, 4
+     - ``T2_CTRL`` fields limit, m and n
+   * - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``
+     - in, in, out
+     - 1, ``cel_bcast_t``, 1
+     - code broadcast; the acknowledgement follows ``BC_COMMIT`` by two cycles
+   * - ``i_load_valid``, ``o_load_ready``
+     - in, out
+     - 1, 1
+     - one block column of LLRs per beat
+   * - ``i_load_job``, ``i_load_word``
+     - in
+     - ``cel_t2_job_t``, ``cel_fb_llr_word_t``
+     - frame context, held over the frame; column, last flag, ``ecc_fail`` and Z LLRs, lane l in
+       ``llr[l]``
+   * - ``i_stop``, ``i_stop_slot``
+     - in
+     - 1, ``SLOT_W``
+     - one-cycle stop request for the frame of this job slot
+   * - ``o_result_valid``, ``i_result_ready``, ``o_result``
+     - out, in, out
+     - 1, 1, ``cel_t2_result_t``
+     - one result per loaded frame
+   * - ``o_unload_valid``, ``i_unload_ready``
+     - out, in
+     - 1, 1
+     - one block column of decisions per beat
+   * - ``o_unload_col``, ``o_unload_data``, ``o_unload_last``, ``o_unload_slot``,
+       ``o_unload_ecc_fail``
+     - out
+     - 8, Z, 1, ``SLOT_W``, 1
+     - block column, its decisions, last column, job slot, uncorrectable APP word
+   * - ``o_busy``
+     - out
+     - 1
+     - a frame is held anywhere in the engine
+
+.. list-table:: cel_t2_job_t
+   :header-rows: 1
+
+   * - field
+     - width
+     - description
+   * - ``slot``
+     - ``SLOT_W``
+     - job slot, echoed in the result and the unload, matched by stop requests
+   * - ``code``
+     - ``CODE_W``
+     - resident code of the frame
+   * - ``payload_bits``
+     - 16
+     - P, the payload length in bits
+   * - ``relaxed``
+     - 1
+     - decode in relaxed mode
+
+The following rules hold at the ports.
+
+- The engine holds one frame at a time. ``o_load_ready`` is high while no frame is held, that is
+  out of reset and from the cycle after the last unload word of a frame has been taken. The context is
+  sampled with the first beat.
+- A frame is loaded as the soft stream of the frame buffer delivers it: payload columns 0 to
+  K_p − 1, then parity columns kb to nb − 1, ``last`` on the final word. The column label of each
+  word decides where it is written. Its code must have been acknowledged before the first beat.
+- The result is offered after the decode and the count scan, and holds until ``i_result_ready``.
+  The unload follows, one column per cycle under ``i_unload_ready``.
+- A stop request applies to the frame of its slot while it is being loaded or decoded. A frame
+  being loaded is loaded to its end and then ends at once. A decoding frame ends one cycle after
+  the request. A request that meets the end of the decode in the same cycle gives the result that
+  the decode reached. A request for any other slot, or during the count scan, the result or the
+  unload, has no effect.
+- The broadcast writes only the entries and the row lists of the code it names, so a frame on
+  another code decodes on. ``BC_CANCEL`` leaves that code's copy undefined.
+- While ``i_rst_n`` is low, every valid, ready and acknowledge output is low and the frame is
+  forgotten. The code copy is not cleared by the reset, but its dimensions are, so every code must
+  be broadcast again before a frame on it is loaded.
+
+Pipeline and hazards
+--------------------
+
+Pass 1 and pass 2 each issue at most one pair per cycle. Pairs of one pass are issued in schedule
+order, layer after layer, and pass 1 of layer ℓ + 1 may run while pass 2 of layer ℓ runs. Stage
+numbers count cycles from the issue of a pair.
+
+.. list-table:: Pipeline of one pair
+   :header-rows: 1
+
+   * - stage
+     - pass 1
+     - pass 2
+   * - 0
+     - APP and message reads issued
+     - APP and message reads issued
+   * - 1
+     - SECDED correction
+     - SECDED correction
+   * - 2, 3
+     - shift of APP into check order (``cel_circ_shift``, two stages)
+     - shift of APP into check order
+   * - 4
+     - msg(R_e) and Q_e
+     - msg(R_e) and Q_e
+   * - 5
+     - σ_e, μ_e, pair sorted, decision parity
+     - σ_e and μ_e
+   * - 6
+     - min1, min2, idx, S and syndrome bits updated
+     - μ*, normalization, sign
+   * - 7, 8
+     -
+     - relaxed update, R'_e
+   * - 9
+     -
+     - r', A', flip
+   * - 10, 11
+     -
+     - shift of A' into column order (``cel_circ_shift``, inverse), message ECC
+   * - 12
+     -
+     - shortened lanes, APP ECC
+   * - 13
+     -
+     - APP and message writes
+
+A write in cycle t is seen by every read issued in cycle t + 1 and later. The hazard rules are:
+
+1. Pending writes. A column becomes pending in the cycle after pass 1 issues its read, and stops
+   being pending in the cycle after pass 2 writes it. A pass-1 pair is not issued while one of its
+   active columns is pending, and the pairs behind it wait too. A column shared by layers ℓ and
+   ℓ + 1 is therefore read by pass 1 of layer ℓ + 1 at the earliest 14 cycles after pass 2 of
+   layer ℓ issued it, and sees its new value. Columns that the two layers do not share are read
+   without waiting.
+2. Row results. Pass 1 of layer ℓ + 1 issues its last pair only after pass 2 of layer ℓ has issued
+   its last pair, because the row results of layer ℓ are held until pass 2 has used them in stage
+   6.
+3. Pass 2 of layer ℓ issues its first pair in the cycle after pass 1 of layer ℓ issued its last
+   one, and then one pair per cycle without waiting.
+
+Pass 2 re-reads values that no write can have changed since pass 1 read them, because the only
+writes in between come from pass 2 of layer ℓ − 1 and rule 1 made pass 1 wait for those. The
+engine therefore computes exactly the layer-by-layer sequence above. A layer of p pairs that
+shares no column with the layer before it takes p cycles of pass-1 issue, and a shared column
+read early in the row costs a stall of up to 14 cycles.
+
+The stop flags of layer ℓ are complete when its last pair reaches stage 13. Then the frame either
+goes on or ends, and pairs of layer ℓ + 1 that are in flight are discarded before any of them
+writes. After the frame ends, the count scan reads the decisions and the hard decisions of the
+load at two columns per cycle and the result is offered.
+
+Microarchitecture
+-----------------
+
+.. list-table:: Memories (Z = 256)
+   :header-rows: 1
+
+   * - memory
+     - organization
+     - use
+   * - row lists
+     - even and odd list, 8 codes × 16 rows × 80 entries of column and shift
+     - written by the broadcast, read once per pair
+   * - APP
+     - 2 banks by column parity × 80 words of Z·8 bits and SECDED, held twice
+     - one copy read by pass 1, the count scan and the unload, one by pass 2, both written by
+       the load and pass 2
+   * - messages
+     - 2 banks by slot × 400 words of Z·9 bits and SECDED, held twice
+     - one copy read by pass 1, one by pass 2, both written by pass 2
+   * - hard decisions
+     - 2 banks by column parity × 80 words of Z bits
+     - written by the load, read by the count scan
+
+The APP and message memories are held twice, once per pass, so that pass 1 of one layer and
+pass 2 of the next read them in the same cycle. A message bank has 400 words because a code has
+at most 80 block columns of one parity, each of weight 5 or less. The edges of each bank are
+numbered in schedule order, rows in turn, so the words of a row follow one another.
+
+The row-list counts (e_r and o_r for every code and row) and the code dimensions are flops. The
+schedule of a frame is read one pair ahead of its issue through a short queue, so a stall on a
+pending column costs no extra cycle when it ends.
