@@ -93,8 +93,7 @@ module cel_chan_port
     RD_DROP    = 3'd2,
     RD_ORPHAN  = 3'd3,
     RD_END     = 3'd4,
-    RD_RELEASE = 3'd5,
-    RD_SKIP    = 3'd6
+    RD_SKIP    = 3'd5
   } rd_state_e;
 
   // column position of the stream while a plane is accepted
@@ -182,9 +181,6 @@ module cel_chan_port
   logic                            cut_nxt;
   logic                            end_live_r;
   logic                            end_live_nxt;
-  logic                            end_drop_r;
-  logic                            end_drop_nxt;
-  logic                            head_drop_now;
   logic          [OUT_COUNT_W-1:0] skip_left_r;
   logic          [OUT_COUNT_W-1:0] skip_left_nxt;
   pack_state_t                     pack_r;
@@ -289,7 +285,6 @@ module cel_chan_port
       };
   assign head = entry_r[head_r];
   assign head_last_plane = (head_plane_r == head.planes - 2'd1);
-  assign head_drop_now = i_drop && (i_drop_slot == head.slot);
 
   // drop marking reaches every entry, stale ones included, because a push rewrites the flag
   always_ff @(posedge i_clk) begin
@@ -375,7 +370,6 @@ module cel_chan_port
     flush_nxt       = flush_r;
     cut_nxt         = cut_r;
     end_live_nxt    = end_live_r;
-    end_drop_nxt    = end_drop_r;
     skip_left_nxt   = skip_left_r;
     pack_nxt        = pack_r;
     read_err_nxt    = read_err_r;
@@ -431,7 +425,6 @@ module cel_chan_port
           if (i_rd_tlast) begin
             rd_state_nxt = RD_END;
             end_live_nxt = 1'b1;
-            end_drop_nxt = head.drop || head_drop_now;
           end
         end
       end
@@ -440,7 +433,6 @@ module cel_chan_port
         if (beat && i_rd_tlast) begin
           rd_state_nxt = RD_END;
           end_live_nxt = 1'b0;
-          end_drop_nxt = 1'b1;
         end
       end
 
@@ -450,7 +442,9 @@ module cel_chan_port
         end
       end
 
-      // report the plane, and retire the entry after its last plane
+      // Report the plane, and retire the entry after its last plane. An entry whose last plane
+      // is reported gets no release, even when it was dropped during that plane, so that the
+      // sequencer sees exactly one end for every read.
       RD_END: begin
         if (queue_ready) begin
           rd_state_nxt = RD_IDLE;
@@ -462,25 +456,12 @@ module cel_chan_port
             queue_push    = head_last_plane;
             queue_in.kind = QK_RELEASE;
           end
-          if (head_last_plane && end_live_r && end_drop_r) begin
-            rd_state_nxt = RD_RELEASE;
-          end else if (head_last_plane) begin
+          if (head_last_plane) begin
             pop            = 1'b1;
             head_plane_nxt = '0;
           end else begin
             head_plane_nxt = head_plane_r + 1'b1;
           end
-        end
-      end
-
-      // a live plane was the last one of an entry dropped meanwhile
-      RD_RELEASE: begin
-        if (queue_ready) begin
-          rd_state_nxt   = RD_IDLE;
-          queue_push     = 1'b1;
-          queue_in.kind  = QK_RELEASE;
-          pop            = 1'b1;
-          head_plane_nxt = '0;
         end
       end
 
@@ -500,11 +481,10 @@ module cel_chan_port
             queue_in.kind   = QK_DONE;
             queue_in.status = PLANE_SKIPPED;
             cut_nxt         = 1'b0;
-            // a drop entry stays at the head for its release
-            if (!head.drop && head_last_plane) begin
+            if (head_last_plane) begin
               pop            = 1'b1;
               head_plane_nxt = '0;
-            end else if (!head.drop) begin
+            end else begin
               head_plane_nxt = head_plane_r + 1'b1;
             end
           end
@@ -528,8 +508,7 @@ module cel_chan_port
     if (flush_r && pop && (rd_state_r != RD_SKIP)) begin
       skip_left_nxt = skip_left_r - 1'b1;
     end
-    if (((rd_state_r == RD_END) || (rd_state_r == RD_RELEASE)) && flush_r &&
-        (rd_state_nxt == RD_IDLE)) begin
+    if ((rd_state_r == RD_END) && flush_r && (rd_state_nxt == RD_IDLE)) begin
       rd_state_nxt = RD_SKIP;
     end
     if ((rd_state_r == RD_SKIP) && (skip_left_r == '0)) begin
@@ -542,7 +521,7 @@ module cel_chan_port
     if (i_chan_reset) begin
       flush_nxt     = 1'b1;
       skip_left_nxt = count_nxt;
-      if ((rd_state_nxt != RD_END) && (rd_state_nxt != RD_RELEASE)) begin
+      if (rd_state_nxt != RD_END) begin
         rd_state_nxt = RD_SKIP;
       end
       if (((rd_state_r == RD_ACCEPT) || (rd_state_r == RD_DROP) || (rd_state_r == RD_ORPHAN)) &&
@@ -562,7 +541,6 @@ module cel_chan_port
       flush_r      <= 1'b0;
       cut_r        <= 1'b0;
       end_live_r   <= 1'b0;
-      end_drop_r   <= 1'b0;
       skip_left_r  <= '0;
       head_plane_r <= '0;
       read_err_r   <= 1'b0;
@@ -573,7 +551,6 @@ module cel_chan_port
       flush_r      <= flush_nxt;
       cut_r        <= cut_nxt;
       end_live_r   <= end_live_nxt;
-      end_drop_r   <= end_drop_nxt;
       skip_left_r  <= skip_left_nxt;
       head_plane_r <= head_plane_nxt;
       read_err_r   <= read_err_nxt;

@@ -293,10 +293,12 @@ module cel_seq_step
         end
       end
 
-      // drop entry of the channel port retired
+      // drop entry of the channel port retired, always the oldest read of a dropped job
       EV_RELEASE: begin
         if (i_active && found && i_dropped) begin
           current.state = FS_DONE;
+        end else begin
+          o_unexpected = 1'b1;
         end
       end
 

@@ -172,6 +172,7 @@ module tb_chan_port;
     int unsigned    kb;
     int unsigned    mb;
     bit             drop;
+    bit             last_reported;
   } entry_t;
 
   event_t      expected         [$];
@@ -251,17 +252,19 @@ module tb_chan_port;
     expected.push_back('{kind: EV_DONE, slot: e.slot, target: e.target, plane: e.next_plane,
                        status: status, col: 0, last: 0, data: '0});
     count_status[status]++;
+    if (e.next_plane + 1 == e.planes) e.last_reported = 1'b1;
     e.next_plane++;
   endtask
 
+  // an entry ends with the report of its last plane or with a release, never both
   task automatic retire_head();
     entry_t e;
     e = outstanding.pop_front();
-    if (e.drop) begin
+    if (e.drop && !e.last_reported) begin
       expected.push_back('{kind: EV_RELEASE, slot: e.slot, target: e.target, plane: 0,
                          status: PLANE_OK, col: 0, last: 0, data: '0});
       count_release++;
-    end else begin
+    end else if (!e.drop) begin
       while (e.next_plane < e.planes) report_plane(e, PLANE_SKIPPED);
     end
   endtask
@@ -478,7 +481,8 @@ module tb_chan_port;
             payload_bits: req.payload_bits,
             kb: req.kb,
             mb: req.mb,
-            drop: 0
+            drop: 0,
+            last_reported: 0
         };
         pending_valid = 1'b1;
       end
@@ -1103,14 +1107,20 @@ module tb_chan_port;
                  .hold_fb(0), .expect_ok(1), .expect_skipped(0), .expect_release(1));
     run_directed(.name("drop with the last beat"), .planes(1), .cut_plane(0), .drop_beat(LAST_BEAT),
                  .drop_with(1), .reset_beat(NO_BEAT), .reset_with(0), .hold_fb(0), .expect_ok(1),
-                 .expect_skipped(0), .expect_release(1));
+                 .expect_skipped(0), .expect_release(0));
+    run_directed(.name("drop in the last plane"), .planes(1), .cut_plane(0),
+                 .drop_beat(2 * COL_BEATS), .drop_with(0), .reset_beat(NO_BEAT), .reset_with(0),
+                 .hold_fb(0), .expect_ok(1), .expect_skipped(0), .expect_release(0));
+    run_directed(.name("drop in plane 1 of 2"), .planes(2), .cut_plane(1),
+                 .drop_beat(2 * COL_BEATS), .drop_with(1), .reset_beat(NO_BEAT), .reset_with(0),
+                 .hold_fb(0), .expect_ok(2), .expect_skipped(0), .expect_release(0));
     run_directed(.name("channel reset mid-plane"), .planes(2), .cut_plane(0), .drop_beat(NO_BEAT),
                  .drop_with(0), .reset_beat(6 * COL_BEATS - 1), .reset_with(0), .hold_fb(1),
                  .expect_ok(0), .expect_skipped(2), .expect_release(0));
     run_directed(.name("drop, then channel reset mid-plane"), .planes(1), .cut_plane(0),
                  .drop_beat(2 * COL_BEATS), .drop_with(0), .reset_beat(6 * COL_BEATS - 1),
                  .reset_with(0), .hold_fb(1), .expect_ok(0), .expect_skipped(1),
-                 .expect_release(1));
+                 .expect_release(0));
     run_directed(.name("drop, then channel reset in plane 1"), .planes(3), .cut_plane(1),
                  .drop_beat(2 * COL_BEATS), .drop_with(0), .reset_beat(6 * COL_BEATS - 1),
                  .reset_with(0), .hold_fb(1), .expect_ok(1), .expect_skipped(1),
@@ -1143,7 +1153,7 @@ module tb_chan_port;
     foreach (meta_seen[i]) if (meta_seen[i] == 0) fail($sformatf("meta length %0d unused", 8 * i));
     foreach (count_status[i]) if (count_status[i] < 3) fail($sformatf("status %0d rare", i));
     if (count_release < 3 || count_orphan < 3 || count_skip_newer < 3 || count_resets_mid < 3 ||
-        count_drop_at_end < 1 || directed_count != 9 ||
+        count_drop_at_end < 1 || directed_count != 11 ||
         cw_checked < 1000 || cw_starts < 100 || cw_starts_waited < 100) begin
       fail("a case was not reached");
     end

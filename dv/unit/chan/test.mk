@@ -1,4 +1,4 @@
-CHAN_UNIT_SRC := rtl/cel_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
+CHAN_UNIT_SRC := rtl/cel_pkg.sv $(wildcard rtl/lib/cel_macro_pkg.sv) rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
   $(wildcard rtl/chan/*.sv)
 CHAN_UNIT_TESTS := unit-chan-port-large unit-chan-port-small
 

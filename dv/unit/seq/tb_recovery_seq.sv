@@ -235,6 +235,9 @@ module tb_recovery_seq;
   int unsigned ready_pct = 80;
   int unsigned tr_min = 10;
   int unsigned tr_max = 120;
+  int unsigned xfer_min = 6;
+  int unsigned xfer_max = 30;
+  int          force_slot = -1;
   bit          engines_paused = 1'b0;
   bit          hold_requests = 1'b0;
   bit          present_at_reset_end = 1'b0;
@@ -474,12 +477,11 @@ module tb_recovery_seq;
   int count_status               [        16];
   int count_drops_aborted = 0;
   int count_withdraw = 0;
-  int count_report_release = 0;
+  int count_dropped_report = 0;
   int count_stop = 0;
   int count_oc_dropped = 0;
   int count_reread = 0;
   int count_stage_sent           [DROP_KINDS];
-  int count_leftover_release = 0;
 
   task automatic queue_drop(int j);
     if (j_accepted[j] && !j_done[j] && !j_drop_queued[j] && !j_forgotten[j]) begin
@@ -619,13 +621,17 @@ module tb_recovery_seq;
     where = "";
     for (int c = 0; c < NCH; c++) begin
       foreach (outq[c][i]) begin
-        if (outq[c][i].job == j && !outq[c][i].dropped) where = "live channel entry";
+        if (outq[c][i].job == j) begin
+          where = outq[c][i].dropped ? "drop entry in the port" : "live channel entry";
+        end
       end
       if ((xfer_state[c] == XF_BIND || xfer_state[c] == XF_LIVE) && outq[c].size() > 0 &&
           outq[c][0].job == j)
         where = "plane in transfer";
       foreach (portq[c][i]) begin
-        if (!portq[c][i].is_release && portq[c][i].job == j) where = "report in the port";
+        if (portq[c][i].job == j) begin
+          where = portq[c][i].is_release ? "release in the port" : "report in the port";
+        end
       end
       foreach (fbq[c][i]) begin
         if (fbq[c][i].job == j) where = "report in the frame buffer";
@@ -664,9 +670,6 @@ module tb_recovery_seq;
     count_status[r.status]++;
     if (held_anywhere(j, where)) begin
       fail($sformatf("job %0d reported while held: %s", j, where));
-    end
-    for (int c = 0; c < NCH; c++) begin
-      foreach (outq[c][i]) if (outq[c][i].job == j) count_leftover_release++;
     end
     worst = R_OK;
     iters = 0;
@@ -771,7 +774,9 @@ module tb_recovery_seq;
   task automatic present_next();
     int candidates[$];
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      if (slot_job[s] < 0 && slot_free_at[s] <= cycle) candidates.push_back(s);
+      if (slot_job[s] < 0 && slot_free_at[s] <= cycle && (force_slot < 0 || s == force_slot)) begin
+        candidates.push_back(s);
+      end
     end
     if (candidates.size() > 0) begin
       int j;
@@ -897,7 +902,8 @@ module tb_recovery_seq;
         trigger(slot_job[req[c].slot], DROP_AT_REGISTER);
       end
 
-      // drops mark every outstanding entry of the slot; a plane in transfer goes on
+      // Drops mark every outstanding entry of the slot. A plane in transfer goes on, and its
+      // report then ends the entry without a release.
       if (chan_drop[c]) begin
         foreach (outq[c][i]) begin
           if (j_slot[outq[c][i].job] == chan_drop_slot[c]) begin
@@ -914,7 +920,7 @@ module tb_recovery_seq;
       case (xfer_state[c])
         XF_IDLE: begin
           if (outq[c].size() > 0 && outq[c][0].ready_at <= cycle) begin
-            xfer_left[c]  = range(6, 30);
+            xfer_left[c]  = range(xfer_min, xfer_max);
             xfer_state[c] = outq[c][0].dropped ? XF_ABSORB : XF_BIND;
             if (!outq[c][0].dropped) trigger(outq[c][0].job, DROP_AT_TRANSFER);
           end
@@ -940,11 +946,7 @@ module tb_recovery_seq;
             if (xfer_state[c] == XF_LIVE) begin
               it.is_release = 0;
               portq[c].push_back(it);
-              if (e.dropped) begin
-                it.is_release = 1;
-                portq[c].push_back(it);
-                count_report_release++;
-              end
+              count_dropped_report += e.dropped;
             end else begin
               it.is_release = 1;
               portq[c].push_back(it);
@@ -1629,6 +1631,32 @@ module tb_recovery_seq;
       wait_done($sformatf("drop at stage %0d", stage), 20000);
     end
 
+    // Stale drop entry: every read of a job sits in the port, and the first plane is in transfer
+    // at the drop. A second job in the same slot is dropped at its request while the first
+    // job's last drop entry is still absorbing its plane. Neither job may be reported before
+    // its own entries have retired.
+    tr_min = 300;
+    tr_max = 300;
+    xfer_min = 200;
+    xfer_max = 200;
+    force_slot = 7;
+    for (int n = 0; n < 2; n++) begin
+      j = new_job();
+      set_all(j, 0, PC_DECODE, 0, 0, 1, OC_SUCCESS);
+      j_channel[j] = NCH - 1;
+      j_drop_stage[j] = (n == 0) ? DROP_AT_TRANSFER : DROP_AT_ISSUE;
+      submit(j);
+    end
+    wait_done("stale drop entry", 20000);
+    for (int n = num_jobs - 2; n < num_jobs; n++) begin
+      if (j_slot[n] != force_slot || !j_drop_sent[n]) fail("stale drop entry: case not set up");
+    end
+    tr_min = 10;
+    tr_max = 120;
+    xfer_min = 6;
+    xfer_max = 30;
+    force_slot = -1;
+
     // host over gc with the guard: fill the decode queues while the engines are held
     begin
       int fill;
@@ -1739,19 +1767,18 @@ module tb_recovery_seq;
     end
     wait_done("after reset", 200000);
 
-    $display("results %0d, aborted %0d, leftover drop entries %0d", results_seen,
-             count_drops_aborted, count_leftover_release);
+    $display("results %0d, aborted %0d", results_seen, count_drops_aborted);
     $display("status counts: ok %0d erased %0d uncorrectable %0d ecc %0d bus %0d aborted %0d",
              count_status[ST_OK], count_status[ST_ERASED], count_status[ST_UNCORRECTABLE],
              count_status[ST_ECC_ERROR], count_status[ST_BUS_ERROR], count_status[ST_ABORTED]);
-    $display("withdrawn requests %0d, report then release %0d, stops %0d, dropped frames %0d",
-             count_withdraw, count_report_release, count_stop, count_oc_dropped);
+    $display("withdrawn requests %0d, dropped reads reported %0d, stops %0d, dropped frames %0d",
+             count_withdraw, count_dropped_report, count_stop, count_oc_dropped);
     $display("re-reads %0d, drops sent by stage %p", count_reread, count_stage_sent);
     for (int stage = 1; stage < DROP_KINDS; stage++) begin
       if (count_stage_sent[stage] < 3)
         fail($sformatf("drop stage %0d reached %0d times", stage, count_stage_sent[stage]));
     end
-    if (count_withdraw == 0 || count_report_release == 0 || count_stop == 0 ||
+    if (count_withdraw == 0 || count_dropped_report == 0 || count_stop == 0 ||
         count_oc_dropped == 0 || count_reread < 5) begin
       fail("a drop or re-read case was not reached");
     end
