@@ -12,3 +12,9 @@ MODEL_TESTS += model-t1-tables
 .PHONY: model-t1-tables
 model-t1-tables:
 	$(PYTHON) dv/model/t1_gen_tables.py --check
+
+MODEL_TESTS += model-read
+
+.PHONY: model-read
+model-read:
+	$(PYTHON) dv/model/read_model_test.py
