@@ -70,19 +70,38 @@ def read_code(path):
     return mb, nb, numbers[1:]
 
 
-def galois_h(code, z, payload_bits):
-    """H over GF(2) restricted to the transmitted columns (shortened columns are zero)."""
+def block_rows(code, z, payload_bits):
+    """H over GF(2) one block row at a time, each as (matrix, transmitted index per column).
+
+    Only the block columns that a row touches are kept, and a shortened bit has index -1, so that
+    memory stays at one Z x (row weight * Z) matrix whatever the code and the number of jobs.
+    """
     mb, nb, entries = code
     kb = nb - mb
     position = np.full(nb * z, -1)
     position[np.r_[0:payload_bits, kb * z:nb * z]] = np.arange(payload_bits + mb * z)
-    row, col, shift = np.array(entries).T
     lanes = np.arange(z)
-    checks = (row[:, None] * z + lanes).ravel()
-    variables = position[(col[:, None] * z + (lanes + shift[:, None]) % z).ravel()]
-    h = np.zeros((mb * z, payload_bits + mb * z), np.uint8)
-    h[checks[variables >= 0], variables[variables >= 0]] = 1
-    return GF2(h)
+    for block_row in range(mb):
+        row_entries = [(col, shift) for row, col, shift in entries if row == block_row]
+        h = np.zeros((z, len(row_entries) * z), np.uint8)
+        index = np.empty(len(row_entries) * z, np.int64)
+        for k, (col, shift) in enumerate(row_entries):
+            h[lanes, k * z + (lanes + shift) % z] = 1
+            index[k * z:(k + 1) * z] = position[col * z + lanes]
+        yield GF2(h), index
+
+
+def unsatisfied_checks(code, z, payload_bits, words, batch=64):
+    """Unsatisfied checks of H.c for every transmitted word (a row of words), with the shortened
+    bits taken as zero. Words go through galois a batch at a time to bound its float copies."""
+    counts = np.zeros(len(words), np.int64)
+    for h, index in block_rows(code, z, payload_bits):
+        for first in range(0, len(words), batch):
+            chunk = words[first:first + batch]
+            padded = np.hstack([chunk, np.zeros((len(chunk), 1), np.uint8)])
+            product = h @ GF2(np.ascontiguousarray(padded[:, index].T))
+            counts[first:first + batch] += np.count_nonzero(product.view(np.ndarray), axis=0)
+    return counts
 
 
 def find_code(name, log_path):
@@ -96,7 +115,7 @@ def check(log_path):
     codefiles, jobs = parse_log(log_path)
     if not jobs:
         raise LogError("no jobs in the log")
-    models, matrices, failures = {}, {}, []
+    models, batches, failures = {}, {}, []
     for job in jobs:
         where = f"job {job['tag']} (line {job['line']})"
         z, meta = job["z"], job["meta"]
@@ -127,16 +146,18 @@ def check(log_path):
                                 f"expected {want:016x} keep {want_keep:02x}")
                 break
 
-        # independent parity check of the logged codeword
+        # independent parity check of the logged codeword, batched per code and length
         payload_bits = 8 * (len(job["payload"]) + 4)
-        key = (path, z, payload_bits)
-        if key not in matrices:
-            matrices[key] = galois_h(code, z, payload_bits)
         words = np.array([data for data, _ in job["beats"]], "<u8")
         bits = np.unpackbits(words.view(np.uint8), bitorder="little")
-        received = GF2(bits[:matrices[key].shape[1]])
-        if np.count_nonzero(matrices[key] @ received):
-            failures.append(f"{where}: logged codeword fails H*c = 0")
+        batches.setdefault((path, z, payload_bits), []).append(
+            (where, bits[:payload_bits + code[0] * z]))
+
+    for (path, z, payload_bits), batch in batches.items():
+        words = np.stack([bits for _, bits in batch])
+        counts = unsatisfied_checks(models[path][1], z, payload_bits, words)
+        failures += [f"{where}: logged codeword fails H*c = 0"
+                     for (where, _), count in zip(batch, counts) if count]
     return len(jobs), failures
 
 

@@ -2,6 +2,7 @@
 """Transaction-level model of the read path, checked against a testbench run.
 
 Usage: python3 dv/model/read_model.py --nand <nand log> --read <job log> [--rate]
+       [--ladder-rung0-only]
 """
 import argparse
 import itertools
@@ -190,7 +191,9 @@ def parse_job_log(path):
                         job.cut_by_reset = True
             elif kind == "job":
                 fields = keyword_fields(words, ("tag", "op", "ring", "code", "ch", "die", "page",
-                                                "meta", "cycle"))
+                                                "meta", "cycle", "z"))
+                if fields["z"] != run["build"]["z"]:
+                    raise ValueError(f"z {fields['z']} in a build of z {run['build']['z']}")
                 if fields["tag"] in run["jobs"]:
                     raise ValueError(f"tag {fields['tag']} used twice")
                 job = Job(fields, number, run["codefiles"].get(fields["code"]), epoch)
@@ -312,11 +315,8 @@ def run_checks(checks):
     for item in checks:
         groups.setdefault(item.batch_key(), []).append(item)
     for (path, z, payload_bits), items in groups.items():
-        words = np.stack([np.append(item.transmitted, np.uint8(0)) for item in items])
-        unsatisfied = np.zeros(len(items), np.int64)
-        for h, index in check_encoded.block_rows(GALOIS_CODES[path], z, payload_bits):
-            product = h @ check_encoded.GF2(np.ascontiguousarray(words[:, index].T))
-            unsatisfied += np.count_nonzero(product.view(np.ndarray), axis=0)
+        words = np.stack([item.transmitted for item in items])
+        unsatisfied = check_encoded.unsatisfied_checks(GALOIS_CODES[path], z, payload_bits, words)
         for item, count in zip(items, unsatisfied):
             item.syndrome_ok = count == 0
             item.descramble()
@@ -369,7 +369,7 @@ def ladder(frame, requests, settings, outcome):
 
 
 def walk(frame, pending, settings, outcome):
-    retries = settings["ladder"] & 0xF
+    retries = 0 if settings["rung0_only"] else settings["ladder"] & 0xF
     soft_count = (settings["ladder"] >> 4) & 3
     base = settings["base"]
     weights = {}
@@ -388,15 +388,16 @@ def walk(frame, pending, settings, outcome):
             outcome.problems.append(f"frame {frame.index}: RETRY_TABLE[{rung - 1}] used before "
                                     f"it was written")
             return
-        expected = {base} if rung == 0 else retry_offsets(base, settings["retry"][rung - 1])
-        if hard.offset not in expected:
+        expected = base if rung == 0 else retry_offset(base, settings["retry"][rung - 1])
+        if hard.offset != expected:
             outcome.problems.append(f"frame {frame.index}: rung {rung} read at offset "
-                                    f"{hard.offset}, expected {sorted(expected)}")
+                                    f"{hard.offset}, expected {expected}")
             return
         if len(request) != 1 or hard.soft != 0:
             outcome.problems.append(f"frame {frame.index}: rung {rung} read has soft count "
                                     f"{hard.soft} and {len(request)} planes, expected a hard read")
             return
+        outcome.passes = 0
         if hard.error or hard.length != frame.length:
             continue
 
@@ -436,6 +437,10 @@ def walk(frame, pending, settings, outcome):
             return
         outcome.miscorrection = True
 
+    if settings["rung0_only"]:
+        outcome.status = UNCORRECTABLE
+        return
+
     # soft rung, then tier 2, which is not modelled
     rung = retries + 1
     outcome.rung = rung
@@ -448,27 +453,23 @@ def walk(frame, pending, settings, outcome):
         outcome.problems.append(f"frame {frame.index}: rung {rung} read has planes {planes}, "
                                 f"expected soft count {soft_count}")
         return
-    if weights:
-        best = min(weight for weight, _ in weights.values())
-        offsets = {offset for weight, offset in weights.values() if weight == best}
-        if request[0].offset not in offsets:
-            outcome.problems.append(f"frame {frame.index}: soft read at offset {request[0].offset}, "
-                                    f"expected that of the lowest syndrome weight {sorted(offsets)}")
-            return
+    offset = weights[min(weights, key=lambda r: (weights[r][0], r))][1] if weights else base
+    if request[0].offset != offset:
+        outcome.problems.append(f"frame {frame.index}: soft read at offset {request[0].offset}, "
+                                f"expected {offset}")
+        return
     outcome.exact = False
     outcome.statuses = {OK, UNCORRECTABLE}
     outcome.rungs = {rung, rung + 1}
 
 
-def retry_offsets(base, retry):
-    """A request offset is 8 bits, so base + retry is taken either wrapped or saturated."""
-    total = base + retry
-    return {signed8(total), max(-128, min(127, total))}
+def retry_offset(base, retry):
+    return max(-128, min(127, base + retry))
 
 
 # jobs
 
-def job_settings(job, registers):
+def job_settings(job, registers, rung0_only):
     cycle = job.cycle
     value = lambda addr: registers.value(addr, cycle)  # noqa: E731
     retry = [value(REG_RETRY_TABLE + 4 * i) for i in range(16)]
@@ -480,6 +481,7 @@ def job_settings(job, registers):
         "retry": [None if r is None else signed8(r) for r in retry],
         "base": None if tracker else signed8(value(REG_RL_OFFSET + 4 * (8 * job.channel + job.die))),
         "t1": (value(REG_T1_CTRL), value(REG_T1_ITER_CAP) & 0xFF, value(REG_T1_SEED)),
+        "rung0_only": rung0_only,
     }
 
 
@@ -494,8 +496,8 @@ def requests_of(reads):
 
 
 class Checker:
-    def __init__(self, run, reads):
-        self.run, self.reads = run, reads
+    def __init__(self, run, reads, rung0_only=False):
+        self.run, self.reads, self.rung0_only = run, reads, rung0_only
         self.build = run["build"]
         self.z, self.frames = self.build["z"], self.build["frames"]
         self.failures = []
@@ -583,7 +585,7 @@ class Checker:
             if bool(cpl["flags"] & FLAG_POISON) != (cpl["status"] == UNCORRECTABLE):
                 self.fail(job, f"poison flag {cpl['flags'] >> 1 & 1} with status "
                                f"{STATUS_NAMES[cpl['status']]}")
-            if job.op == 2 and cpl["status"] == UNCORRECTABLE:
+            if job.op == 2 and cpl["status"] == UNCORRECTABLE and not self.rung0_only:
                 self.check_soft(job)
             if job.op == 2:
                 predictions.append(self.predict(job))
@@ -653,7 +655,7 @@ class Checker:
             self.check_success_data(job, None)
             return None
 
-        settings = job_settings(job, registers)
+        settings = job_settings(job, registers, self.rung0_only)
         frames = []
         for index in range(self.frames):
             frame = Frame(path, self.z, job.meta, job.die, job.page, index)
@@ -748,7 +750,7 @@ class Checker:
         c01 = sum(o.corrected[0] for o in outcomes if o.status == OK)
         c10 = sum(o.corrected[1] for o in outcomes if o.status == OK)
         expected = {"status": status, "rung": max(o.rung for o in outcomes),
-                    "iter": max(o.passes for o in outcomes), "corrected": c01 + c10, "c01": c01,
+                    "iter": max(o.passes for o in outcomes), "corrected": min(0xFFFF, c01 + c10), "c01": c01,
                     "c10": c10}
         differences = [f"{name} {cpl[name]}, expected {value}" for name, value in expected.items()
                        if cpl[name] != value and name != "status"]
@@ -793,13 +795,13 @@ def sustained_rate(run):
     return sectors, cycles, 4096 * sectors * CLOCK_MHZ / cycles / 1000
 
 
-def check_run(nand_path, job_path, rate=False):
+def check_run(nand_path, job_path, rate=False, rung0_only=False):
     reads = parse_nand(nand_path)
     run = parse_job_log(job_path)
     read_jobs = [job for job in run["order"] if job.op == 2]
     if not read_jobs:
         raise LogError("job log has no read job")
-    checker = Checker(run, reads)
+    checker = Checker(run, reads, rung0_only)
     failures = checker.check()
     summary = ", ".join(f"{name} {count}" for name, count in sorted(checker.counts.items()))
     lines = [f"jobs: {len(run['order'])} ({len(read_jobs)} reads); completions: {summary}; "
@@ -816,12 +818,17 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--nand")
     parser.add_argument("--read")
-    parser.add_argument("--rate", action="store_true")
+    parser.add_argument("--rate", action="store_true",
+                        help="print the sustained rate of OK read completions")
+    parser.add_argument("--ladder-rung0-only", action="store_true",
+                        help="expect a frame that fails rung 0 to end UNCORRECTABLE at rung 0 "
+                             "with no retry, soft read or soft data")
     args = parser.parse_args()
     if not args.nand or not args.read:
         parser.error("--nand and --read are required")
     try:
-        failures, lines, count = check_run(args.nand, args.read, args.rate)
+        failures, lines, count = check_run(args.nand, args.read, args.rate,
+                                           args.ladder_rung0_only)
     except (LogError, OSError, ValueError) as error:
         print(f"FAIL: read_model: {error}")
         sys.exit(1)

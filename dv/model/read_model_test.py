@@ -66,7 +66,7 @@ class Run:
         self.tag += 1
         self.cycle += 10
         self.jobs.append(f"job tag {self.tag} op 2 ring {ring} code {code_id} ch {channel} "
-                         f"die {die} page {page:08x} meta {meta} cycle {self.cycle}")
+                         f"die {die} page {page:08x} meta {meta} cycle {self.cycle} z {self.z}")
         if expect is not None:
             self.jobs.append(f"expect {self.tag} {expect.hex()}")
         return self.tag
@@ -83,13 +83,13 @@ class Run:
         if soft is not None:
             self.jobs.append(f"soft {tag} {soft.hex()}")
 
-    def check(self, folder, name):
+    def check(self, folder, name, rung0_only=False):
         nand = pathlib.Path(folder) / f"{name}.nand.log"
         jobs = pathlib.Path(folder) / f"{name}.job.log"
         nand.write_text("\n".join(self.nand) + "\n")
         jobs.write_text("\n".join(self.jobs) + "\n")
         try:
-            failures, _, _ = read_model.check_run(nand, jobs)
+            failures, _, _ = read_model.check_run(nand, jobs, rung0_only=rung0_only)
         except read_model.LogError as error:
             failures = [str(error)]
         return failures
@@ -170,6 +170,23 @@ def scenario_retry():
     return run
 
 
+def scenario_rung0_only():
+    """The ladder as built today: a failed rung 0 ends the frame, with the passes of its decode."""
+    run = Run()
+    run.code(0, "code_mb9.txt")
+    run.reg(read_model.REG_T1_ITER_CAP, 3)
+    sector = run.sector(8)
+    page = 0x08000100
+    bits = run.frame_bits(0, 7, page, sector, 8, 0)
+    hard, _ = noisy(bits, 2e-2, run.rng)
+    result = direct_decode(run.codefiles[0], 256, 8, 7, page, hard, cap=3)
+    assert not result.converged
+    tag = run.job(0, 3, 7, page, 8, expect=sector)
+    run.read(3, 7, page, 0, hard)
+    run.complete(tag, read_model.UNCORRECTABLE, b"\xa5" * 4104, 0, iterations=result.passes)
+    return run
+
+
 def scenario_miscorrection():
     """A planted weight-2 codeword of twin: zero syndrome, failing CRC, then the soft rung."""
     run = Run()
@@ -236,6 +253,12 @@ def run_self_test():
             failures = scenario().check(folder, "good")
             if failures:
                 errors.append(f"{name}: {failures[:3]}")
+        rung0 = scenario_rung0_only()
+        failures = rung0.check(folder, "good", rung0_only=True)
+        if failures:
+            errors.append(f"rung 0 only: {failures[:3]}")
+        if not rung0.check(folder, "broken"):
+            errors.append("full ladder: a missing retry read was not found")
 
         # every one of these must be found
         broken = {
@@ -276,7 +299,7 @@ def run_self_test():
 
     for error in errors:
         print("error:", error)
-    total = len(good) + len(broken) + 1
+    total = len(good) + len(broken) + 3
     print(f"FAIL: read_model self-test: {len(errors)} of {total} cases wrong" if errors
           else f"PASS: read_model self-test ({total} cases)")
     return not errors
