@@ -16,7 +16,8 @@ import check_encoded  # noqa: E402
 import codec  # noqa: E402
 import t1_model  # noqa: E402
 
-OK, ERASED, UNCORRECTABLE, BAD_DESCRIPTOR, BAD_CODE, BUS_ERROR, TIMEOUT, ABORTED, ECC_ERROR = range(9)
+(OK, ERASED, UNCORRECTABLE, BAD_DESCRIPTOR, BAD_CODE, BUS_ERROR, TIMEOUT, ABORTED,
+ ECC_ERROR) = range(9)
 STATUS_NAMES = ("OK", "ERASED", "UNCORRECTABLE", "BAD_DESCRIPTOR", "BAD_CODE", "BUS_ERROR",
                 "TIMEOUT", "ABORTED", "ECC_ERROR")
 SEVERITY = {OK: 0, ERASED: 1, UNCORRECTABLE: 2, ECC_ERROR: 3, BUS_ERROR: 4}
@@ -37,7 +38,7 @@ RESET_VALUES = {
 }
 LADDER_RESET = {1: 0x2424, 2: 0x2224}
 
-# settings that a job reads while it runs; a write to one of them in flight leaves the job unpredictable
+# written while a job is in flight, these leave it without a bit-exact prediction
 DECODE_REGS = (REG_T1_CTRL, REG_T1_ITER_CAP, REG_T1_SEED, REG_ERASED_THRESHOLD, REG_SKIP_THRESHOLD,
                REG_LADDER, REG_TRACKER)
 
@@ -218,7 +219,8 @@ def parse_job_log(path):
             else:
                 raise ValueError("unknown record")
         except (ValueError, IndexError) as error:
-            raise LogError(f"job log line {number}: cannot parse ({error}): {line[:80]!r}") from None
+            raise LogError(f"job log line {number}: cannot parse ({error}): "
+                           f"{line[:80]!r}") from None
     if run["build"] is None:
         raise LogError("job log has no build line")
     return run
@@ -470,16 +472,18 @@ def retry_offset(base, retry):
 # jobs
 
 def job_settings(job, registers, rung0_only):
-    cycle = job.cycle
-    value = lambda addr: registers.value(addr, cycle)  # noqa: E731
+    def value(addr):
+        return registers.value(addr, job.cycle)
+
     retry = [value(REG_RETRY_TABLE + 4 * i) for i in range(16)]
     tracker = value(REG_TRACKER) >> 16 & 1
+    offset = value(REG_RL_OFFSET + 4 * (8 * job.channel + job.die))
     return {
         "ladder": value(REG_LADDER),
         "erased": value(REG_ERASED_THRESHOLD) & 0xFFFF,
         "skip": value(REG_SKIP_THRESHOLD) & 0xFFFF,
         "retry": [None if r is None else signed8(r) for r in retry],
-        "base": None if tracker else signed8(value(REG_RL_OFFSET + 4 * (8 * job.channel + job.die))),
+        "base": None if tracker else signed8(offset),
         "t1": (value(REG_T1_CTRL), value(REG_T1_ITER_CAP) & 0xFF, value(REG_T1_SEED)),
         "rung0_only": rung0_only,
     }
@@ -532,8 +536,8 @@ class Checker:
                 if job.cycle <= read.cycle and (last is None or read.cycle <= last):
                     owners.append(job)
             if len(owners) > 1:
-                self.fail(None, f"nand log line {read.line}: read of ch {read.channel} die {read.die} "
-                                f"page {read.page:08x} matches {len(owners)} jobs")
+                self.fail(None, f"nand log line {read.line}: read of ch {read.channel} die "
+                                f"{read.die} page {read.page:08x} matches {len(owners)} jobs")
             elif owners:
                 owners[0].reads.append(read)
             elif not self.late_read(by_key.get(read.key, ()), read):
@@ -552,12 +556,15 @@ class Checker:
     def interrupted(self, job, last):
         """Whether an abort, flush, channel reset or timeout can have ended the job."""
         registers = self.run["registers"]
-        aborted = any(value & 0xFFFF == job.tag for value in registers.written(REG_ABORT_TAG, job.cycle, last))
-        aborted |= any(value >> job.channel & 1 for value in registers.written(REG_ABORT_CHAN, job.cycle, last))
-        aborted |= any(value & 1 for value in registers.written(REG_FLUSH, job.cycle, last))
-        chan_reset = any(value >> job.channel & 1
-                         for value in registers.written(REG_CHAN_RESET, job.cycle, last))
-        ticks = registers.value(REG_TIMEOUT_GC if job.ring else REG_TIMEOUT_HOST, job.cycle) & 0xFFFF
+        def written(addr):
+            return registers.written(addr, job.cycle, last)
+
+        aborted = any(value & 0xFFFF == job.tag for value in written(REG_ABORT_TAG))
+        aborted |= any(value >> job.channel & 1 for value in written(REG_ABORT_CHAN))
+        aborted |= any(value & 1 for value in written(REG_FLUSH))
+        chan_reset = any(value >> job.channel & 1 for value in written(REG_CHAN_RESET))
+        timeout = REG_TIMEOUT_GC if job.ring else REG_TIMEOUT_HOST
+        ticks = registers.value(timeout, job.cycle) & 0xFFFF
         prescale = (registers.value(REG_TIMEOUT_PRESCALE, job.cycle) & 0xFFFF) + 1
         timed_out = ticks != 0 and last - job.cycle >= (ticks - 1) * prescale
         return aborted, chan_reset, timed_out
@@ -732,7 +739,7 @@ class Checker:
         exact = all(outcome.exact for outcome in outcomes)
         if not exact:
             self.inexact += 1
-            choices = [{outcome.status} if outcome.exact else outcome.statuses for outcome in outcomes]
+            choices = [{o.status} if o.exact else o.statuses for o in outcomes]
             allowed = {max(pick, key=SEVERITY.get) for pick in itertools.product(*choices)}
             if cpl["status"] not in allowed:
                 self.fail(job, f"completed {STATUS_NAMES[cpl['status']]}, expected one of "
@@ -750,8 +757,8 @@ class Checker:
         c01 = sum(o.corrected[0] for o in outcomes if o.status == OK)
         c10 = sum(o.corrected[1] for o in outcomes if o.status == OK)
         expected = {"status": status, "rung": max(o.rung for o in outcomes),
-                    "iter": max(o.passes for o in outcomes), "corrected": min(0xFFFF, c01 + c10), "c01": c01,
-                    "c10": c10}
+                    "iter": max(o.passes for o in outcomes), "corrected": min(0xFFFF, c01 + c10),
+                    "c01": c01, "c10": c10}
         differences = [f"{name} {cpl[name]}, expected {value}" for name, value in expected.items()
                        if cpl[name] != value and name != "status"]
         if cpl["status"] != status:

@@ -131,7 +131,7 @@ def scenario_bypass_erased_decode():
     run.read(0, 3, 0x00130000, 0, np.ones(8 * 4100 + 9 * 256, np.uint8))
     run.complete(tag, read_model.ERASED, b"\xa5" * 4096, 0)
 
-    # noisy reads, decoded; expected counts come from the injected errors
+    # noisy reads, with counts from the injected errors
     for index in range(3):
         meta = 8 * index
         page = 0x00200000 + index
@@ -276,7 +276,8 @@ def run_self_test():
             "missing completion": (scenario_retry, "cpl tag 1", lambda line: "writes 1 0"),
             "read of no job": (scenario_retry, "read 1 1",
                                lambda line: line + "\n" + line.replace(" 04000777 ", " 04000778 ")),
-            "wrong retry offset": (scenario_retry, "read 1 1", lambda line: line.replace(" -2 ", " -1 ")),
+            "wrong retry offset": (scenario_retry, "read 1 1",
+                                   lambda line: line.replace(" -2 ", " -1 ")),
             "missing miscorrection flag": (scenario_miscorrection, "cpl tag 1",
                                            lambda line: replace_field(line, "flags", "03")),
             "unparsed line": (scenario_small, "delta", lambda line: "delta four"),
