@@ -605,6 +605,22 @@ Channel port
 requests that caused them and packs each plane into column words for the frame buffer. Its
 encoded-data side is a registered pass-through of the encoder's codeword beats.
 
+.. list-table:: Channel port modules
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``cel_chan_port``
+     - the three parts below, connected
+   * - ``cel_chan_req``
+     - request register, request id and the outstanding FIFO with its drop flags
+   * - ``cel_chan_rd``
+     - plane mapping, column packing, retirement of entries and the two-entry output queue
+   * - ``cel_chan_wr``
+     - encoded-data buffer
+   * - ``cel_chan_pkg``
+     - outstanding entry type and depths
+
 .. list-table:: cel_chan_port ports
    :header-rows: 1
 
@@ -651,7 +667,7 @@ encoded-data side is a registered pass-through of the encoder's codeword beats.
    * - ``o_drop_release``, ``o_drop_release_slot``
      - out
      - 1, ``SLOT_W``
-     - pulse, a drop entry has retired
+     - pulse, a drop entry has retired without a report of its last plane
    * - ``i_cw_valid``, ``o_cw_ready``, ``i_cw``
      - in, out, in
      - ``cel_cw_beat_t``
@@ -721,13 +737,16 @@ Drops
 ^^^^^
 
 ``i_drop`` marks every outstanding entry of the slot, and the request waiting in the output
-register, as drop entries. A drop entry absorbs its planes and sends no words and no reports, and
-``o_drop_release`` pulses once when it retires. A drop takes effect at plane boundaries. A plane
-of the job already in transfer, or whose ``TLAST`` is taken in the cycle of the drop, is still
-sent and reported, and the release follows its report. A drop that finds no entry of the slot has
-no effect and gives no release. Reports for a slot can therefore arrive after its drop, until its
-release or, when no release comes, until the reports of its requests are complete. The slot must
-not carry a new read on the channel before that.
+register, as drop entries. A drop entry absorbs its planes and sends no words and no reports. A
+drop takes effect at plane boundaries. A plane of the job already in transfer, or whose ``TLAST``
+is taken in the cycle of the drop, is still sent and reported. A drop that finds no entry of the
+slot has no effect.
+
+Every entry ends with exactly one signal: the report of its last plane, or a pulse on
+``o_drop_release`` when it retires without that report. A drop entry whose last plane was in
+transfer at the drop therefore ends with that plane's report and gives no release, and one whose
+remaining planes were absorbed ends with the release. The slot must not carry a new read on the
+channel before every entry of the slot has ended.
 
 Channel reset
 ^^^^^^^^^^^^^
@@ -735,13 +754,14 @@ Channel reset
 ``i_chan_reset`` retires every entry, the one issued in the same cycle included, in order. Live
 entries report their remaining planes ``PLANE_SKIPPED`` and drop entries release. A plane whose
 ``TLAST`` has been taken is reported with its own status first. A plane cut in transfer is reported
-``PLANE_SKIPPED``, also when its entry has been dropped, and the release of a drop entry follows
-that report. The rest of a plane in transfer is absorbed to its ``TLAST``. The retirement takes one
-cycle per report. Meanwhile no request is taken and no new plane is started, and a request already
-in the output register is still issued and gets a new entry. The id count continues. The two-entry
-output queue is not flushed, and the words and reports in it are still delivered. This is safe
-because every queued word is followed by the report of its plane. The encoded-data side is not
-affected, so a packet is never cut.
+``PLANE_SKIPPED``, also when its entry has been dropped. That report ends a drop entry whose last
+plane was cut, and otherwise the release of the drop entry follows it. The rest of a plane in
+transfer is absorbed to its ``TLAST``. The retirement takes one cycle per report. Meanwhile no
+request is taken and no new plane is started, and a request already in the output register is
+still issued and gets a new entry. The id count continues. The two-entry output queue is not
+flushed, and the words and reports in it are still delivered. This is safe because every queued
+word is followed by the report of its plane. The encoded-data side is not affected, so a packet is
+never cut.
 
 While ``i_rst_n`` is low, every ready and valid output of the port is low.
 
@@ -1601,10 +1621,9 @@ Recovery sequencer
 
 ``cel_recovery_seq`` runs the ladder of every read job. It holds the ladder state of each job slot
 in a table, takes one event per cycle from the units around it, and turns each event into a single
-update of the table and the requests that follow from it. This landing builds rung 0 in full. The
-table already carries the fields of the later rungs (rung, best syndrome weight and its rung,
-recovery slot), and every failed rung-0 attempt passes through one place in the update logic,
-where the retry, soft and relaxed rungs will branch off.
+update of the table and the requests that follow from it. The table carries the fields of every
+rung (rung, best syndrome weight and its rung, recovery slot), and every failed attempt passes
+through one place in the update logic, where the next rung is chosen.
 
 .. list-table:: Recovery sequencer modules
    :header-rows: 1
@@ -1612,7 +1631,14 @@ where the retry, soft and relaxed rungs will branch off.
    * - module
      - role
    * - ``cel_recovery_seq``
-     - event sources and arbitration, slot table, output queues, channel request registers
+     - slot table, output queues, drop pulses, engine ports and checker input
+   * - ``cel_seq_slots``
+     - active, dropped and drop-pending bits of every slot, and the search for the next drop
+   * - ``cel_seq_events``
+     - event sources and their queues (releases, reads to issue, frames waiting for an engine),
+       the event choice and the register between the two stages
+   * - ``cel_seq_chan_req``
+     - one read-request register per channel
    * - ``cel_seq_step``
      - the update of one table entry for one event, combinational
    * - ``cel_seq_engine_port``
@@ -1814,21 +1840,22 @@ Otherwise the hard-read slot goes to the precheck, and its verdict decides:
    * - ``PC_DECODE``
      - the frame waits for a tier-1 engine
    * - ``PC_SKIP``
-     - as ``PC_DECODE``, because tier 2 is not built yet
+     - the frame goes to tier 2, within the wait limit of ``SKIP_THRESHOLD``
 
 A frame goes to an engine that holds fewer than two frames (one decoding, one loading), an idle
 engine first. The sequencer requests the engine's load stream from the frame buffer with
 ``free_at_end``, so the slot is freed when the load ends, and presents the frame's context on the
 engine's load port for the length of the frame. Host frames are dispatched before GC frames, and
 while GC frames wait, at most max(``GC_GUARD``, 1) host frames are dispatched in a row before one
-GC frame. Retry frames will be dispatched ahead of both once the ladder has them.
+GC frame. Retry frames are dispatched ahead of both.
 
 A converged result sends the engine's unload to the output checker. The decisions of every other
 result are unloaded too and drained by ``cel_seq_check_mux``, which serves frames in the order in
 which the sequencer granted them and presents each frame's ``cel_oc_job_t`` with its first word.
 A checker result with ``success`` ends the frame ``OK`` with the engine's passes and corrected-bit
 counts. ``bus_error`` ends it ``BUS_ERROR``. Any other failure, a failed decode and a failed read
-fail the attempt, which in this landing ends the frame ``UNCORRECTABLE`` with poison.
+fail the attempt, and the frame moves to its next rung. After the last rung it ends
+``UNCORRECTABLE`` with poison.
 
 An uncorrectable frame-buffer word on the frame (``ecc_fail`` in the precheck result, on a load
 word or in the checker result of a bypass) fails the attempt as well. The first such failure on
@@ -1847,11 +1874,12 @@ rung 0 reads the rung again at the same base, and a second one ends the frame ``
    * - ``miscorrection``
      - any frame had a checker result with ``miscorrection``
    * - ``rung``
-     - the highest rung used, 0 in this landing
+     - the highest rung used
    * - ``iterations``
-     - the most passes of the frames' last decodes
+     - the larger of the frames' passes, where a frame counts the passes of the decode on its
+       last rung, or 0 when that rung was not decoded (bypass, erased, failed read)
    * - ``corrected_0to1``, ``corrected_1to0``
-     - the sums over the frames
+     - the sums over the frames that end ``OK``, every other frame counting 0
 
 In the small build the two frames of a sector each have their own read and their own rung 0, and
 the job completes once, after both.
@@ -1874,13 +1902,11 @@ they are counted per channel as they leave the port (``i_port_done_valid`` and
 ``i_port_done_ready``) and as the table takes them. A release waits until every report that left
 its port before it has been taken. The events of one channel are therefore handled in port order.
 
-The channel port sends a report and then a release for a plane that was in transfer when its job
-was dropped. The sequencer ends a dropped read at whichever comes first, so the second is left
-over and ignored. In the small build, when one frame's plane is in transfer and the other frame's
-read has not started, that release can end the other frame, and the job can then be reported
-while the other read's drop entry is still in the port. The entry only absorbs its plane and sends
-no report. Its release is ignored, unless by then the slot holds another dropped job with a read
-on that channel, whose read it then ends early. The unit test counts these entries.
+A read in a channel port ends with exactly one of the report of its plane and its release, so
+the sequencer ends a dropped read at whichever of the two it gets. A release always belongs to
+the oldest unfinished read of a dropped job on its channel, and an assertion checks this. A
+dropped job is therefore reported only after every drop entry of it has retired, and a later job
+in the same slot never receives a release of an earlier one.
 
 Tests
 ^^^^^
@@ -1890,8 +1916,8 @@ models the job manager, the channel ports, the frame buffer, the precheck, the e
 checker from their descriptions in this chapter, with random latency and ready on every port. It
 computes each job's result from its scenario per frame and attempt, checks every request, stream
 request, load context and checker context, the data of every load and checker word, that no unit
-holds a job when it is reported, that every hard-read slot is freed once, and that each job is
-reported once. It runs from random initial state with assertions on.
+holds a job when it is reported (drop entries and releases in a channel port included), that
+every hard-read slot is freed once, and that each job is reported once. It runs from random initial state with assertions on.
 
 .. list-table:: Recovery sequencer unit tests
    :header-rows: 1
@@ -1905,6 +1931,10 @@ reported once. It runs from random initial state with assertions on.
    * - drops
      - six jobs each dropped at the read request, with the request held in the register, with the
        plane in transfer, at the precheck, at the first load word and at the first checker word
+   * - stale drop entry
+     - two jobs in one slot and channel, the first dropped with its first plane in transfer and
+       every other read queued behind it, the second dropped at its request while the first job's
+       last drop entry still absorbs its plane
    * - priority
      - host and GC frames queued while the engines are held, then the dispatch order against the
        guard rule
@@ -1920,8 +1950,8 @@ reported once. It runs from random initial state with assertions on.
      - results
      - outcome
    * - ``test-seq-large``
-     - 610 jobs, 82 aborted, 16 dispatches ordered
-     - pass; 12 withdrawn requests, 16 reports followed by a release, 48 re-reads
+     - 602 jobs, 85 aborted, 16 dispatches ordered
+     - pass; 13 withdrawn requests, 14 dropped reads ended by their report, 46 re-reads
    * - ``test-seq-small``
-     - 567 jobs, 88 aborted, 4 dispatches ordered
-     - pass; 18 withdrawn requests, 28 reports followed by a release, 10 drop entries left over
+     - 570 jobs, 77 aborted, 4 dispatches ordered
+     - pass; 12 withdrawn requests, 27 dropped reads ended by their report, 82 re-reads

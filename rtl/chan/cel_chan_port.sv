@@ -1,5 +1,6 @@
 module cel_chan_port
   import cel_pkg::*;
+  import cel_chan_pkg::*;
 (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -46,751 +47,85 @@ module cel_chan_port
     output logic            [  WR_USER_W-1:0] o_wr_tuser
 );
 
-  // outstanding requests
-  localparam int unsigned OUT_DEPTH = 64;
-  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
-  localparam int unsigned OUT_COUNT_W = OUT_PTR_W + 1;
 
-  // the read stream is handled in 32-bit units, the granularity of n_tx and P
-  localparam int unsigned DWORD_W = 32;
-  localparam int unsigned BEAT_DWORDS = CHAN_DATA_W / DWORD_W;
-  localparam int unsigned COL_DWORDS = Z / DWORD_W;
-  localparam int unsigned POS_W = $clog2(COL_DWORDS);
-  localparam int unsigned DW_COUNT_W = 12;
-  localparam int unsigned QUEUE_DEPTH = 2;
-  localparam logic [DW_COUNT_W-1:0] DW_ONE = 1;
+  cel_chan_entry_t                        head;
+  logic            [        REQ_ID_W-1:0] head_id;
+  logic            [CHAN_OUT_COUNT_W-1:0] count;
+  logic            [CHAN_OUT_COUNT_W-1:0] count_nxt;
+  logic                                   pop;
+  logic                                   hold;
 
-  typedef struct packed {
-    logic [SLOT_W-1:0]     slot;
-    cel_fb_target_t        target;
-    logic [1:0]            planes;
-    logic [COL_W-1:0]      kb;
-    logic [DW_COUNT_W-1:0] payload_dwords;
-    logic [DW_COUNT_W-1:0] total_dwords;
-    logic                  drop;
-  } out_entry_t;
-
-  typedef enum logic [1:0] {
-    QK_WORD    = 2'd0,
-    QK_DONE    = 2'd1,
-    QK_RELEASE = 2'd2
-  } queue_kind_e;
-
-  typedef struct packed {
-    queue_kind_e        kind;
-    logic [SLOT_W-1:0]  slot;
-    cel_fb_target_t     target;
-    logic [PLANE_W-1:0] plane;
-    logic [COL_W-1:0]   col;
-    logic               last;
-    cel_plane_status_e  status;
-    logic [Z-1:0]       data;
-  } queue_entry_t;
-
-  typedef enum logic [2:0] {
-    RD_IDLE    = 3'd0,
-    RD_ACCEPT  = 3'd1,
-    RD_DROP    = 3'd2,
-    RD_ORPHAN  = 3'd3,
-    RD_END     = 3'd4,
-    RD_SKIP    = 3'd5
-  } rd_state_e;
-
-  // column position of the stream while a plane is accepted
-  typedef struct packed {
-    logic [Z-1:0]          word;
-    logic [COL_W-1:0]      col;
-    logic [POS_W-1:0]      pos;
-    logic                  in_payload;
-    logic [DW_COUNT_W-1:0] payload_left;
-    logic [DW_COUNT_W-1:0] left;
-    logic                  emit;
-    logic [Z-1:0]          emit_word;
-    logic [COL_W-1:0]      emit_col;
-    logic                  emit_last;
-  } pack_state_t;
-
-  // Place one dword. A column word is complete at its last lane, at the last payload dword
-  // (zero padded past P) and at the end of the plane. Parity starts at column kb.
-  function automatic pack_state_t pack_dword(pack_state_t state, logic [DWORD_W-1:0] dword,
-                                             logic [COL_W-1:0] kb);
-    pack_state_t next;
-    logic last_payload;
-    logic last_dword;
-    next = state;
-    next.word[32'(state.pos)*DWORD_W+:DWORD_W] = dword;
-    last_payload = state.in_payload && (state.payload_left == DW_ONE);
-    last_dword = (state.left == DW_ONE);
-    if ((state.pos == POS_W'(COL_DWORDS - 1)) || last_payload || last_dword) begin
-      next.emit      = 1'b1;
-      next.emit_word = next.word;
-      next.emit_col  = state.col;
-      next.emit_last = last_dword;
-      next.word      = '0;
-      next.pos       = '0;
-      next.col       = last_payload ? kb : state.col + 1'b1;
-    end else begin
-      next.pos = state.pos + 1'b1;
-    end
-    if (state.in_payload) begin
-      next.payload_left = state.payload_left - 1'b1;
-      next.in_payload   = !last_payload;
-    end
-    next.left = state.left - 1'b1;
-    return next;
-  endfunction
-
-  // request side
-  logic                            rreq_valid_r;
-  logic                            rreq_valid_nxt;
-  cel_read_req_t                   rreq_r;
-  cel_read_req_t                   rreq_nxt;
-  out_entry_t                      rreq_entry_r;
-  out_entry_t                      rreq_entry_nxt;
-  logic          [   REQ_ID_W-1:0] next_id_r;
-  logic          [   REQ_ID_W-1:0] next_id_nxt;
-  logic                            req_take;
-  logic                            rreq_issue;
-  logic                            drop_pending;
-
-  // outstanding fifo
-  out_entry_t                      entry_r            [OUT_DEPTH];
-  out_entry_t                      push_entry;
-  logic          [  OUT_PTR_W-1:0] head_r;
-  logic          [  OUT_PTR_W-1:0] head_nxt;
-  logic          [  OUT_PTR_W-1:0] tail_r;
-  logic          [  OUT_PTR_W-1:0] tail_nxt;
-  logic          [OUT_COUNT_W-1:0] count_r;
-  logic          [OUT_COUNT_W-1:0] count_nxt;
-  logic          [   REQ_ID_W-1:0] head_id_r;
-  logic          [   REQ_ID_W-1:0] head_id_nxt;
-  logic          [    PLANE_W-1:0] head_plane_r;
-  logic          [    PLANE_W-1:0] head_plane_nxt;
-  out_entry_t                      head;
-  logic                            pop;
-  logic                            head_last_plane;
-
-  // read side
-  rd_state_e                       rd_state_r;
-  rd_state_e                       rd_state_nxt;
-  logic                            absorb_r;
-  logic                            absorb_nxt;
-  logic                            flush_r;
-  logic                            flush_nxt;
-  logic                            cut_r;
-  logic                            cut_nxt;
-  logic                            end_live_r;
-  logic                            end_live_nxt;
-  logic          [OUT_COUNT_W-1:0] skip_left_r;
-  logic          [OUT_COUNT_W-1:0] skip_left_nxt;
-  pack_state_t                     pack_r;
-  pack_state_t                     pack_nxt;
-  pack_state_t                     pack_a;
-  pack_state_t                     pack_b;
-  logic                            read_err_r;
-  logic                            read_err_nxt;
-  logic                            len_err_r;
-  logic                            len_err_nxt;
-  cel_rd_user_t                    rd_user;
-  logic          [   REQ_ID_W-1:0] tid_distance;
-  logic                            beat;
-  logic          [            1:0] beat_dwords;
-  logic                            beat_short;
-  logic                            beat_long;
-
-  // output queue
-  logic                            queue_push;
-  logic                            queue_ready;
-  queue_entry_t                    queue_in;
-  logic                            queue_valid;
-  logic                            queue_pop;
-  queue_entry_t                    queue_out;
-  logic          [            1:0] unused_queue_count;
-
-  // request issue
-
-  // A new request is taken only while the output register is empty, to keep the sequencer's ready
-  // off the request path. Requests are far apart compared to a plane, so nothing is lost.
-  assign req_take = i_req_valid && o_req_ready;
-  assign rreq_issue = rreq_valid_r && i_rreq_ready;
-  assign o_req_ready = i_rst_n && !rreq_valid_r && (rd_state_r != RD_SKIP) && !flush_r &&
-      (32'(count_r) < 32'(i_credits));
-  assign drop_pending = i_drop && (i_drop_slot == rreq_entry_r.slot);
-
-  always_comb begin
-    rreq_valid_nxt = rreq_valid_r;
-    rreq_nxt       = rreq_r;
-    rreq_entry_nxt = rreq_entry_r;
-    next_id_nxt    = next_id_r;
-
-    if (rreq_issue) begin
-      rreq_valid_nxt = 1'b0;
-      next_id_nxt    = next_id_r + 1'b1;
-    end
-
-    if (drop_pending) begin
-      rreq_entry_nxt.drop = 1'b1;
-    end
-
-    if (req_take) begin
-      rreq_valid_nxt = 1'b1;
-      rreq_nxt.id = '0;
-      rreq_nxt.die = i_req.die;
-      rreq_nxt.page = i_req.page;
-      rreq_nxt.offset = i_req.offset;
-      rreq_nxt.soft_count = i_req.soft_count;
-      rreq_entry_nxt.slot = i_req.slot;
-      rreq_entry_nxt.target = i_req_target;
-      rreq_entry_nxt.planes = i_req.soft_count + 2'd1;
-      rreq_entry_nxt.kb = i_req.kb;
-      rreq_entry_nxt.payload_dwords = DW_COUNT_W'(i_req.payload_bits >> $clog2(DWORD_W));
-      rreq_entry_nxt.total_dwords = DW_COUNT_W'(i_req.payload_bits >> $clog2(DWORD_W)) +
-          (DW_COUNT_W'(i_req.mb) << $clog2(COL_DWORDS));
-      rreq_entry_nxt.drop = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rreq_valid_r <= 1'b0;
-      next_id_r    <= '0;
-    end else begin
-      rreq_valid_r <= rreq_valid_nxt;
-      next_id_r    <= next_id_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rreq_r       <= rreq_nxt;
-    rreq_entry_r <= rreq_entry_nxt;
-  end
-
-  assign o_rreq_valid = rreq_valid_r;
-  assign o_rreq_id = next_id_r;
-  assign o_rreq_die = rreq_r.die;
-  assign o_rreq_page = rreq_r.page;
-  assign o_rreq_offset = rreq_r.offset;
-  assign o_rreq_soft = rreq_r.soft_count;
-
-  // outstanding fifo
-
-  assign push_entry = '{
-          slot: rreq_entry_r.slot,
-          target: rreq_entry_r.target,
-          planes: rreq_entry_r.planes,
-          kb: rreq_entry_r.kb,
-          payload_dwords: rreq_entry_r.payload_dwords,
-          total_dwords: rreq_entry_r.total_dwords,
-          drop: rreq_entry_r.drop || drop_pending
-      };
-  assign head = entry_r[head_r];
-  assign head_last_plane = (head_plane_r == head.planes - 2'd1);
-
-  // drop marking reaches every entry, stale ones included, because a push rewrites the flag
-  always_ff @(posedge i_clk) begin
-    for (int unsigned e = 0; e < OUT_DEPTH; e++) begin
-      if (i_drop && (entry_r[e].slot == i_drop_slot)) begin
-        entry_r[e].drop <= 1'b1;
-      end
-    end
-    if (rreq_issue) begin
-      entry_r[tail_r] <= push_entry;
-    end
-  end
-
-  always_comb begin
-    tail_nxt    = tail_r;
-    head_nxt    = head_r;
-    count_nxt   = count_r;
-    head_id_nxt = head_id_r;
-    if (rreq_issue) begin
-      tail_nxt = tail_r + 1'b1;
-    end
-    if (pop) begin
-      head_nxt    = head_r + 1'b1;
-      head_id_nxt = head_id_r + 1'b1;
-    end
-    if (rreq_issue && !pop) begin
-      count_nxt = count_r + 1'b1;
-    end else if (!rreq_issue && pop) begin
-      count_nxt = count_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_r    <= '0;
-      tail_r    <= '0;
-      count_r   <= '0;
-      head_id_r <= '0;
-    end else begin
-      head_r    <= head_nxt;
-      tail_r    <= tail_nxt;
-      count_r   <= count_nxt;
-      head_id_r <= head_id_nxt;
-    end
-  end
-
-  // read stream
-
-  assign rd_user = cel_rd_user_t'(i_rd_tuser);
-  assign tid_distance = i_rd_tid - head_id_r;
-  assign beat = i_rd_tvalid && o_rd_tready;
-  assign o_rd_tready = i_rst_n && (absorb_r || (rd_state_r == RD_DROP) ||
-                                   (rd_state_r == RD_ORPHAN) ||
-                                   ((rd_state_r == RD_ACCEPT) && queue_ready));
-
-  // dwords of this beat that belong to the plane; none once the length is reached
-  assign beat_dwords = (pack_r.left >= DW_COUNT_W'(BEAT_DWORDS)) ? 2'(BEAT_DWORDS) :
-      2'(pack_r.left);
-  assign beat_short = i_rd_tlast && (pack_r.left > DW_COUNT_W'(beat_dwords));
-  assign beat_long = (beat_dwords == '0);
-
-  always_comb begin
-    pack_a = pack_r;
-    pack_a.emit = 1'b0;
-    if (beat_dwords != '0) begin
-      pack_a = pack_dword(pack_a, i_rd_tdata[0+:DWORD_W], head.kb);
-    end
-    pack_b = pack_a;
-    if (beat_dwords == 2'd2) begin
-      pack_b = pack_dword(pack_a, i_rd_tdata[DWORD_W+:DWORD_W], head.kb);
-      pack_b.emit = pack_a.emit || pack_b.emit;
-      if (pack_a.emit) begin
-        pack_b.emit_word = pack_a.emit_word;
-        pack_b.emit_col  = pack_a.emit_col;
-        pack_b.emit_last = pack_a.emit_last;
-      end
-    end
-  end
-
-  always_comb begin
-    rd_state_nxt    = rd_state_r;
-    absorb_nxt      = absorb_r;
-    flush_nxt       = flush_r;
-    cut_nxt         = cut_r;
-    end_live_nxt    = end_live_r;
-    skip_left_nxt   = skip_left_r;
-    pack_nxt        = pack_r;
-    read_err_nxt    = read_err_r;
-    len_err_nxt     = len_err_r;
-    head_plane_nxt  = head_plane_r;
-    pop             = 1'b0;
-    queue_push      = 1'b0;
-    queue_in        = '0;
-    queue_in.slot   = head.slot;
-    queue_in.target = head.target;
-    queue_in.plane  = head_plane_r;
-
-    case (rd_state_r)
-      // look at the id of a first beat, the beat is taken in the next state
-      RD_IDLE: begin
-        if (i_rd_tvalid && !absorb_r) begin
-          if (32'(tid_distance) >= 32'(count_r)) begin
-            rd_state_nxt = RD_ORPHAN;
-          end else if (tid_distance != '0) begin
-            rd_state_nxt  = RD_SKIP;
-            skip_left_nxt = OUT_COUNT_W'(tid_distance);
-          end else if (head.drop) begin
-            rd_state_nxt = RD_DROP;
-          end else begin
-            rd_state_nxt          = RD_ACCEPT;
-            pack_nxt              = '0;
-            pack_nxt.in_payload   = 1'b1;
-            pack_nxt.payload_left = head.payload_dwords;
-            pack_nxt.left         = head.total_dwords;
-            read_err_nxt          = 1'b0;
-            len_err_nxt           = 1'b0;
-          end
-        end
-      end
-
-      RD_ACCEPT: begin
-        if (beat) begin
-          pack_nxt = pack_b;
-          pack_nxt.emit = 1'b0;
-          if (rd_user.read_error || (rd_user.plane != head_plane_r)) begin
-            read_err_nxt = 1'b1;
-          end
-          if (beat_short || beat_long) begin
-            len_err_nxt = 1'b1;
-          end
-          if (pack_b.emit) begin
-            queue_push    = 1'b1;
-            queue_in.kind = QK_WORD;
-            queue_in.col  = pack_b.emit_col;
-            queue_in.last = pack_b.emit_last;
-            queue_in.data = pack_b.emit_word;
-          end
-          if (i_rd_tlast) begin
-            rd_state_nxt = RD_END;
-            end_live_nxt = 1'b1;
-          end
-        end
-      end
-
-      RD_DROP: begin
-        if (beat && i_rd_tlast) begin
-          rd_state_nxt = RD_END;
-          end_live_nxt = 1'b0;
-        end
-      end
-
-      RD_ORPHAN: begin
-        if (beat && i_rd_tlast) begin
-          rd_state_nxt = RD_IDLE;
-        end
-      end
-
-      // Report the plane, and retire the entry after its last plane. An entry whose last plane
-      // is reported gets no release, even when it was dropped during that plane, so that the
-      // sequencer sees exactly one end for every read.
-      RD_END: begin
-        if (queue_ready) begin
-          rd_state_nxt = RD_IDLE;
-          if (end_live_r) begin
-            queue_push      = 1'b1;
-            queue_in.kind   = QK_DONE;
-            queue_in.status = read_err_r ? PLANE_READ_ERR : (len_err_r ? PLANE_LEN_ERR : PLANE_OK);
-          end else begin
-            queue_push    = head_last_plane;
-            queue_in.kind = QK_RELEASE;
-          end
-          if (head_last_plane) begin
-            pop            = 1'b1;
-            head_plane_nxt = '0;
-          end else begin
-            head_plane_nxt = head_plane_r + 1'b1;
-          end
-        end
-      end
-
-      // Retire entries from the head: live planes skipped, drop entries released. A live plane
-      // cut by a channel reset is reported first, even when its entry was dropped meanwhile,
-      // because the frame buffer closes a plane only at its report.
-      RD_SKIP: begin
-        if (skip_left_r == '0) begin
-          rd_state_nxt = RD_IDLE;
-        end else if (queue_ready) begin
-          queue_push = 1'b1;
-          if (head.drop && !cut_r) begin
-            queue_in.kind  = QK_RELEASE;
-            pop            = 1'b1;
-            head_plane_nxt = '0;
-          end else begin
-            queue_in.kind   = QK_DONE;
-            queue_in.status = PLANE_SKIPPED;
-            cut_nxt         = 1'b0;
-            if (head_last_plane) begin
-              pop            = 1'b1;
-              head_plane_nxt = '0;
-            end else begin
-              head_plane_nxt = head_plane_r + 1'b1;
-            end
-          end
-          if (pop) begin
-            skip_left_nxt = skip_left_r - 1'b1;
-          end
-        end
-      end
-
-      default: begin
-        rd_state_nxt = RD_IDLE;
-      end
-    endcase
-
-    // the rest of a plane after a channel reset is taken and thrown away
-    if (absorb_r && i_rd_tvalid && i_rd_tlast) begin
-      absorb_nxt = 1'b0;
-    end
-
-    // A skip started by a channel reset counts down every pop, the end of a plane included
-    if (flush_r && pop && (rd_state_r != RD_SKIP)) begin
-      skip_left_nxt = skip_left_r - 1'b1;
-    end
-    if ((rd_state_r == RD_END) && flush_r && (rd_state_nxt == RD_IDLE)) begin
-      rd_state_nxt = RD_SKIP;
-    end
-    if ((rd_state_r == RD_SKIP) && (skip_left_r == '0)) begin
-      flush_nxt = 1'b0;
-    end
-
-    // Channel reset: every entry retires through the skip state, the one issued in this cycle
-    // included. A plane whose last beat has been taken is still reported with its own status,
-    // and the rest of a plane in transfer is absorbed.
-    if (i_chan_reset) begin
-      flush_nxt     = 1'b1;
-      skip_left_nxt = count_nxt;
-      if (rd_state_nxt != RD_END) begin
-        rd_state_nxt = RD_SKIP;
-      end
-      if (((rd_state_r == RD_ACCEPT) || (rd_state_r == RD_DROP) || (rd_state_r == RD_ORPHAN)) &&
-          !(beat && i_rd_tlast)) begin
-        absorb_nxt = 1'b1;
-      end
-      if ((rd_state_r == RD_ACCEPT) && !(beat && i_rd_tlast)) begin
-        cut_nxt = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_state_r   <= RD_IDLE;
-      absorb_r     <= 1'b0;
-      flush_r      <= 1'b0;
-      cut_r        <= 1'b0;
-      end_live_r   <= 1'b0;
-      skip_left_r  <= '0;
-      head_plane_r <= '0;
-      read_err_r   <= 1'b0;
-      len_err_r    <= 1'b0;
-    end else begin
-      rd_state_r   <= rd_state_nxt;
-      absorb_r     <= absorb_nxt;
-      flush_r      <= flush_nxt;
-      cut_r        <= cut_nxt;
-      end_live_r   <= end_live_nxt;
-      skip_left_r  <= skip_left_nxt;
-      head_plane_r <= head_plane_nxt;
-      read_err_r   <= read_err_nxt;
-      len_err_r    <= len_err_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pack_r <= pack_nxt;
-  end
-
-  // output queue
-
-  cel_fifo #(
-      .WIDTH($bits(queue_entry_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(queue_push),
-      .o_ready(queue_ready),
-      .i_data (queue_in),
-      .o_valid(queue_valid),
-      .i_ready(queue_pop),
-      .o_data (queue_out),
-      .o_count(unused_queue_count)
+  cel_chan_req u_req (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_credits    (i_credits),
+      .i_hold       (hold),
+      .i_req_valid  (i_req_valid),
+      .o_req_ready  (o_req_ready),
+      .i_req        (i_req),
+      .i_req_target (i_req_target),
+      .o_rreq_valid (o_rreq_valid),
+      .i_rreq_ready (i_rreq_ready),
+      .o_rreq_id    (o_rreq_id),
+      .o_rreq_die   (o_rreq_die),
+      .o_rreq_page  (o_rreq_page),
+      .o_rreq_offset(o_rreq_offset),
+      .o_rreq_soft  (o_rreq_soft),
+      .i_drop       (i_drop),
+      .i_drop_slot  (i_drop_slot),
+      .i_pop        (pop),
+      .o_head       (head),
+      .o_head_id    (head_id),
+      .o_count      (count),
+      .o_count_nxt  (count_nxt)
   );
 
-  assign queue_pop = queue_valid && ((queue_out.kind == QK_RELEASE) ||
-                                     ((queue_out.kind == QK_WORD) && i_fb_ready) ||
-                                     ((queue_out.kind == QK_DONE) && i_plane_done_ready));
-
-  assign o_fb_valid = queue_valid && (queue_out.kind == QK_WORD);
-  assign o_fb.slot = queue_out.slot;
-  assign o_fb.plane = queue_out.plane;
-  assign o_fb.col = queue_out.col;
-  assign o_fb.last = queue_out.last;
-  assign o_fb.data = queue_out.data;
-  assign o_fb_target = queue_out.target;
-  assign o_plane_done_valid = queue_valid && (queue_out.kind == QK_DONE);
-  assign o_plane_done.slot = queue_out.slot;
-  assign o_plane_done.plane = queue_out.plane;
-  assign o_plane_done.status = queue_out.status;
-  assign o_plane_done_target = queue_out.target;
-  assign o_drop_release = queue_valid && (queue_out.kind == QK_RELEASE);
-  assign o_drop_release_slot = queue_out.slot;
+  cel_chan_rd u_rd (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_chan_reset       (i_chan_reset),
+      .i_head             (head),
+      .i_head_id          (head_id),
+      .i_count            (count),
+      .i_count_nxt        (count_nxt),
+      .o_pop              (pop),
+      .o_hold             (hold),
+      .i_rd_tvalid        (i_rd_tvalid),
+      .o_rd_tready        (o_rd_tready),
+      .i_rd_tdata         (i_rd_tdata),
+      .i_rd_tlast         (i_rd_tlast),
+      .i_rd_tid           (i_rd_tid),
+      .i_rd_tuser         (i_rd_tuser),
+      .o_fb_valid         (o_fb_valid),
+      .i_fb_ready         (i_fb_ready),
+      .o_fb               (o_fb),
+      .o_fb_target        (o_fb_target),
+      .o_plane_done_valid (o_plane_done_valid),
+      .i_plane_done_ready (i_plane_done_ready),
+      .o_plane_done       (o_plane_done),
+      .o_plane_done_target(o_plane_done_target),
+      .o_drop_release     (o_drop_release),
+      .o_drop_release_slot(o_drop_release_slot)
+  );
 
   // encoded data, a registered pass-through that a channel reset never touches
-
-  cel_cw_beat_t       cw_out;
-  logic         [1:0] cw_count;
-  logic               cw_fifo_ready;
-  logic               cw_open;
-  logic               cw_in_packet_r;
-  logic               cw_in_packet_nxt;
-
-  // A packet starts only into an empty buffer, so its first beat is on o_wr_tvalid in the next
-  // cycle. The encoder relies on this to decide exactly when a job has been presented.
-  assign cw_open = cw_in_packet_r || (cw_count == '0);
-  assign o_cw_ready = cw_fifo_ready && cw_open;
-
-  always_comb begin
-    cw_in_packet_nxt = cw_in_packet_r;
-    if (i_cw_valid && o_cw_ready) begin
-      cw_in_packet_nxt = !i_cw.last;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cw_in_packet_r <= 1'b0;
-    end else begin
-      cw_in_packet_r <= cw_in_packet_nxt;
-    end
-  end
-
-  cel_fifo #(
-      .WIDTH($bits(cel_cw_beat_t)),
-      .DEPTH(2)
-  ) u_cw (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_cw_valid && cw_open),
-      .o_ready(cw_fifo_ready),
-      .i_data (i_cw),
-      .o_valid(o_wr_tvalid),
-      .i_ready(i_wr_tready),
-      .o_data (cw_out),
-      .o_count(cw_count)
+  cel_chan_wr u_wr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cw_valid (i_cw_valid),
+      .o_cw_ready (o_cw_ready),
+      .i_cw       (i_cw),
+      .o_cw_sent  (o_cw_sent),
+      .o_wr_tvalid(o_wr_tvalid),
+      .i_wr_tready(i_wr_tready),
+      .o_wr_tdata (o_wr_tdata),
+      .o_wr_tkeep (o_wr_tkeep),
+      .o_wr_tlast (o_wr_tlast),
+      .o_wr_tuser (o_wr_tuser)
   );
 
-  assign o_wr_tdata = cw_out.data;
-  assign o_wr_tkeep = cw_out.keep;
-  assign o_wr_tlast = cw_out.last;
-  assign o_wr_tuser = cw_out.user;
-  assign o_cw_sent  = o_wr_tvalid && i_wr_tready && o_wr_tlast;
-
-  // reports owed for words queued and words sent
-  logic               queued_owed_r;
-  logic               queued_owed_nxt;
-  logic               sent_owed_r;
-  logic               sent_owed_nxt;
-  logic [ SLOT_W-1:0] sent_slot_r;
-  logic [PLANE_W-1:0] sent_plane_r;
-
-  always_comb begin
-    queued_owed_nxt = queued_owed_r;
-    sent_owed_nxt   = sent_owed_r;
-    if (queue_push && (queue_in.kind == QK_WORD)) begin
-      queued_owed_nxt = 1'b1;
-    end
-    if (queue_push && (queue_in.kind == QK_DONE)) begin
-      queued_owed_nxt = 1'b0;
-    end
-    if (o_fb_valid && i_fb_ready) begin
-      sent_owed_nxt = 1'b1;
-    end
-    if (o_plane_done_valid && i_plane_done_ready) begin
-      sent_owed_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queued_owed_r <= 1'b0;
-      sent_owed_r   <= 1'b0;
-    end else begin
-      queued_owed_r <= queued_owed_nxt;
-      sent_owed_r   <= sent_owed_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_fb_valid && i_fb_ready) begin
-      sent_slot_r  <= o_fb.slot;
-      sent_plane_r <= o_fb.plane;
-    end
-  end
-
-  // handshakes
-  a_rreq_hold :
+  a_credits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rreq_valid && !i_rreq_ready |=> o_rreq_valid && $stable(
-      o_rreq_id
-  ) && $stable(
-      o_rreq_page
-  ) && $stable(
-      o_rreq_die
-  ));
-
-  a_fb_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fb_valid && !i_fb_ready |=> o_fb_valid && $stable(
-      o_fb
-  ));
-
-  a_done_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_plane_done_valid && !i_plane_done_ready |=> o_plane_done_valid && $stable(
-      o_plane_done
-  ));
-
-  a_wr_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_tvalid && !i_wr_tready |=> o_wr_tvalid && $stable(
-      o_wr_tdata
-  ) && $stable(
-      o_wr_tkeep
-  ) && $stable(
-      o_wr_tlast
-  ) && $stable(
-      o_wr_tuser
-  ));
-
-  a_wr_start_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cw_valid && o_cw_ready && !cw_in_packet_r |-> cw_count == '0);
-
-  // invariants
-  a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) < OUT_DEPTH);
-
-  a_head_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_id_r == next_id_r - REQ_ID_W'(count_r));
-
-  a_skip_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_left_r <= count_r);
-
-  a_pop_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0);
-
-  a_head_plane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r != '0 |-> head_plane_r < head.planes);
-
-  a_one_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_fb_valid, o_plane_done_valid, o_drop_release}
-  ));
-
-  // A plane with words queued keeps a state that reports it, and its entry is not released
-  // before the report. At the ports, words of a plane are followed by its report before any
-  // other word, report or release.
-  a_report_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queued_owed_r |->
-      (rd_state_r == RD_ACCEPT) || ((rd_state_r == RD_END) && end_live_r) || cut_r);
-
-  a_release_after_report :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_push && (queue_in.kind == QK_RELEASE) |-> !queued_owed_r);
-
-  a_report_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sent_owed_r |-> queued_owed_r || queue_valid);
-
-  a_word_same_plane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fb_valid && sent_owed_r |-> (o_fb.slot == sent_slot_r) && (o_fb.plane == sent_plane_r));
-
-  a_done_same_plane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_plane_done_valid && sent_owed_r |->
-      (o_plane_done.slot == sent_slot_r) && (o_plane_done.plane == sent_plane_r));
-
-  a_release_after_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop_release |-> !sent_owed_r);
-
-  a_cut_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cut_r |-> (rd_state_r == RD_SKIP) && (skip_left_r != '0));
-
-  a_soft_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.soft_count != '1);
-
-  a_payload_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_valid |-> i_req.payload_bits[$clog2(
-      DWORD_W
-  )-1:0] == '0);
+      o_req_ready |-> 32'(count) < 32'(i_credits));
 
 endmodule

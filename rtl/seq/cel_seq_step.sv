@@ -62,6 +62,7 @@ module cel_seq_step
   logic             [FRAMES-1:0] queued_mask;
   logic             [FRAMES-1:0] precheck_mask;
   logic             [FRAMES-1:0] done_mask;
+  logic             [FRAMES-1:0] ok_frame;
   logic             [      15:0] payload_bits;
   logic             [ COL_W-1:0] kb;
   cel_page_t                     page;
@@ -472,8 +473,10 @@ module cel_seq_step
       end
       any_miscorrection = any_miscorrection || o_state.frame[i].miscorrection;
       o_result.passes[i] = i_dropped ? 8'd0 : o_state.frame[i].passes;
-      o_result.corrected_0to1[i] = i_dropped ? 16'd0 : o_state.frame[i].corrected_0to1;
-      o_result.corrected_1to0[i] = i_dropped ? 16'd0 : o_state.frame[i].corrected_1to0;
+      // corrected bits count only for a frame that ends OK
+      ok_frame[i] = !i_dropped && (o_state.frame[i].outcome == OUT_OK);
+      o_result.corrected_0to1[i] = ok_frame[i] ? o_state.frame[i].corrected_0to1 : 16'd0;
+      o_result.corrected_1to0[i] = ok_frame[i] ? o_state.frame[i].corrected_1to0 : 16'd0;
     end
     o_complete = i_active && (i_event.kind != EV_JOB) && (i_event.kind != EV_NONE) && (&done_mask);
     o_result.slot = i_event.slot;

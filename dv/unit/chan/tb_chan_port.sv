@@ -528,7 +528,7 @@ module tb_chan_port;
              observed[0].slot,
              observed[0].plane,
              observed[0].status,
-             dut.rd_state_r
+             dut.u_rd.rd_state_r
              ));
         observed.delete();
       end

@@ -703,8 +703,9 @@ module tb_recovery_seq;
     if (r.poison != (worst == R_UNCORR)) fail($sformatf("job %0d poison %0d", j, r.poison));
     if (r.miscorrection != misc) fail($sformatf("job %0d miscorrection %0d", j, r.miscorrection));
     if (r.rung != 0 || r.refresh_hint) fail($sformatf("job %0d rung or refresh hint", j));
-    if (worst == R_OK && (r.iterations != iters || r.corrected_0to1 != sum01 ||
-                          r.corrected_1to0 != sum10)) begin
+    // counts of every outcome: corrected bits only from frames that end OK, passes of the
+    // last decode of each frame
+    if (r.iterations != iters || r.corrected_0to1 != sum01 || r.corrected_1to0 != sum10) begin
       fail($sformatf(
            "job %0d counts %0d %0d %0d, expected %0d %0d %0d",
            j,
@@ -1430,7 +1431,7 @@ module tb_recovery_seq;
     if (trace_job >= 0 && j_accepted[trace_job] && dut.event_r.kind != 0 &&
         dut.event_r.slot == j_slot[trace_job]) begin
       $display("%0d: dut event %0d slot %0d active %0d dropped %0d", cycle, dut.event_r.kind,
-               dut.event_r.slot, dut.active_r[dut.event_r.slot], dut.dropped_r[dut.event_r.slot]);
+               dut.event_r.slot, dut.active[dut.event_r.slot], dut.dropped[dut.event_r.slot]);
     end
     cycle++;
     if (errors > 40) begin
@@ -1695,7 +1696,8 @@ module tb_recovery_seq;
         submit(j);
       end
       // every test frame waits for an engine before the engines resume
-      while (32'(dut.host_count) + 32'(dut.gc_count) < (host_jobs + gc_jobs) * FR) begin
+      while (32'(dut.u_events.host_count) + 32'(dut.u_events.gc_count) <
+             (host_jobs + gc_jobs) * FR) begin
         @(posedge clk);
       end
       repeat (20) @(posedge clk);

@@ -1,0 +1,210 @@
+module cel_chan_req
+  import cel_pkg::*;
+  import cel_chan_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [5:0] i_credits,
+    input logic       i_hold,
+
+    input  logic           i_req_valid,
+    output logic           o_req_ready,
+    input  cel_chan_req_t  i_req,
+    input  cel_fb_target_t i_req_target,
+
+    output logic                o_rreq_valid,
+    input  logic                i_rreq_ready,
+    output logic [REQ_ID_W-1:0] o_rreq_id,
+    output logic [   DIE_W-1:0] o_rreq_die,
+    output logic [        31:0] o_rreq_page,
+    output logic [OFFSET_W-1:0] o_rreq_offset,
+    output logic [  SOFT_W-1:0] o_rreq_soft,
+
+    input logic              i_drop,
+    input logic [SLOT_W-1:0] i_drop_slot,
+
+    input  logic                                   i_pop,
+    output cel_chan_entry_t                        o_head,
+    output logic            [        REQ_ID_W-1:0] o_head_id,
+    output logic            [CHAN_OUT_COUNT_W-1:0] o_count,
+    output logic            [CHAN_OUT_COUNT_W-1:0] o_count_nxt
+);
+
+  // request register
+  logic                                   rreq_valid_r;
+  logic                                   rreq_valid_nxt;
+  cel_read_req_t                          rreq_r;
+  cel_read_req_t                          rreq_nxt;
+  cel_chan_entry_t                        rreq_entry_r;
+  cel_chan_entry_t                        rreq_entry_nxt;
+  logic            [        REQ_ID_W-1:0] next_id_r;
+  logic            [        REQ_ID_W-1:0] next_id_nxt;
+  logic                                   req_take;
+  logic                                   rreq_issue;
+  logic                                   drop_pending;
+
+  // outstanding fifo
+  cel_chan_entry_t                        entry_r        [CHAN_OUT_DEPTH];
+  cel_chan_entry_t                        push_entry;
+  logic            [  CHAN_OUT_PTR_W-1:0] head_r;
+  logic            [  CHAN_OUT_PTR_W-1:0] head_nxt;
+  logic            [  CHAN_OUT_PTR_W-1:0] tail_r;
+  logic            [  CHAN_OUT_PTR_W-1:0] tail_nxt;
+  logic            [CHAN_OUT_COUNT_W-1:0] count_r;
+  logic            [CHAN_OUT_COUNT_W-1:0] count_nxt;
+  logic            [        REQ_ID_W-1:0] head_id_r;
+  logic            [        REQ_ID_W-1:0] head_id_nxt;
+
+  // A new request is taken only while the output register is empty, to keep the sequencer's ready
+  // off the request path. Requests are far apart compared to a plane, so nothing is lost.
+  assign req_take = i_req_valid && o_req_ready;
+  assign rreq_issue = rreq_valid_r && i_rreq_ready;
+  assign o_req_ready = i_rst_n && !rreq_valid_r && !i_hold && (32'(count_r) < 32'(i_credits));
+  assign drop_pending = i_drop && (i_drop_slot == rreq_entry_r.slot);
+
+  always_comb begin
+    rreq_valid_nxt = rreq_valid_r;
+    rreq_nxt       = rreq_r;
+    rreq_entry_nxt = rreq_entry_r;
+    next_id_nxt    = next_id_r;
+
+    if (rreq_issue) begin
+      rreq_valid_nxt = 1'b0;
+      next_id_nxt    = next_id_r + 1'b1;
+    end
+
+    if (drop_pending) begin
+      rreq_entry_nxt.drop = 1'b1;
+    end
+
+    if (req_take) begin
+      rreq_valid_nxt = 1'b1;
+      rreq_nxt.id = '0;
+      rreq_nxt.die = i_req.die;
+      rreq_nxt.page = i_req.page;
+      rreq_nxt.offset = i_req.offset;
+      rreq_nxt.soft_count = i_req.soft_count;
+      rreq_entry_nxt.slot = i_req.slot;
+      rreq_entry_nxt.target = i_req_target;
+      rreq_entry_nxt.planes = i_req.soft_count + 2'd1;
+      rreq_entry_nxt.kb = i_req.kb;
+      rreq_entry_nxt.payload_dwords = CHAN_DW_COUNT_W'(i_req.payload_bits >> $clog2(CHAN_DWORD_W));
+      rreq_entry_nxt.total_dwords = CHAN_DW_COUNT_W'(i_req.payload_bits >> $clog2(CHAN_DWORD_W)) +
+          (CHAN_DW_COUNT_W'(i_req.mb) << $clog2(CHAN_COL_DWORDS));
+      rreq_entry_nxt.drop = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rreq_valid_r <= 1'b0;
+      next_id_r    <= '0;
+    end else begin
+      rreq_valid_r <= rreq_valid_nxt;
+      next_id_r    <= next_id_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rreq_r       <= rreq_nxt;
+    rreq_entry_r <= rreq_entry_nxt;
+  end
+
+  assign o_rreq_valid = rreq_valid_r;
+  assign o_rreq_id = next_id_r;
+  assign o_rreq_die = rreq_r.die;
+  assign o_rreq_page = rreq_r.page;
+  assign o_rreq_offset = rreq_r.offset;
+  assign o_rreq_soft = rreq_r.soft_count;
+
+  // outstanding fifo
+  assign push_entry = '{
+          slot: rreq_entry_r.slot,
+          target: rreq_entry_r.target,
+          planes: rreq_entry_r.planes,
+          kb: rreq_entry_r.kb,
+          payload_dwords: rreq_entry_r.payload_dwords,
+          total_dwords: rreq_entry_r.total_dwords,
+          drop: rreq_entry_r.drop || drop_pending
+      };
+
+  // drop marking reaches every entry, stale ones included, because a push rewrites the flag
+  always_ff @(posedge i_clk) begin
+    for (int unsigned e = 0; e < CHAN_OUT_DEPTH; e++) begin
+      if (i_drop && (entry_r[e].slot == i_drop_slot)) begin
+        entry_r[e].drop <= 1'b1;
+      end
+    end
+    if (rreq_issue) begin
+      entry_r[tail_r] <= push_entry;
+    end
+  end
+
+  always_comb begin
+    tail_nxt    = tail_r;
+    head_nxt    = head_r;
+    count_nxt   = count_r;
+    head_id_nxt = head_id_r;
+    if (rreq_issue) begin
+      tail_nxt = tail_r + 1'b1;
+    end
+    if (i_pop) begin
+      head_nxt    = head_r + 1'b1;
+      head_id_nxt = head_id_r + 1'b1;
+    end
+    if (rreq_issue && !i_pop) begin
+      count_nxt = count_r + 1'b1;
+    end else if (!rreq_issue && i_pop) begin
+      count_nxt = count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r    <= '0;
+      tail_r    <= '0;
+      count_r   <= '0;
+      head_id_r <= '0;
+    end else begin
+      head_r    <= head_nxt;
+      tail_r    <= tail_nxt;
+      count_r   <= count_nxt;
+      head_id_r <= head_id_nxt;
+    end
+  end
+
+  assign o_head = entry_r[head_r];
+  assign o_head_id = head_id_r;
+  assign o_count = count_r;
+  assign o_count_nxt = count_nxt;
+
+  a_rreq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rreq_valid && !i_rreq_ready |=> o_rreq_valid && $stable(
+      o_rreq_id
+  ) && $stable(
+      o_rreq_page
+  ) && $stable(
+      o_rreq_die
+  ));
+
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) < CHAN_OUT_DEPTH);
+
+  a_head_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_id_r == next_id_r - REQ_ID_W'(count_r));
+
+  a_pop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> count_r != '0);
+
+  a_soft_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.soft_count != '1);
+
+  a_payload_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid |-> i_req.payload_bits[$clog2(
+      CHAN_DWORD_W
+  )-1:0] == '0);
+
+endmodule
