@@ -7,3 +7,9 @@ model-tlc-channel:
 
 model-t2-reference:
 	$(PYTHON) dv/model/t2_reference.py
+
+MODEL_TESTS += model-t2
+
+.PHONY: model-t2
+model-t2:
+	$(PYTHON) dv/model/t2_model.py
