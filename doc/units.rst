@@ -775,6 +775,33 @@ which is the cycle in which the job counts as presented on the channel. ``o_cw_s
 every cycle in which a ``TLAST`` beat is accepted on ``o_wr_*``. ``o_wr_tuser`` carries
 ``cel_wr_user_t`` (page in bits [31:0], die in bits [34:32]).
 
+Tests
+^^^^^
+
+``make unit-chan-port-large`` and ``make unit-chan-port-small`` run
+``dv/unit/chan/tb_chan_port.sv``. A model of the port predicts every word, report and release in
+order from the requests, the planes and the drops and channel resets that the testbench applies,
+and a separate checker enforces the report rule of the column words. Random requests with 0 to 2
+soft reads run through phases with backpressure on every side, read errors, wrong plane indices,
+short and long planes, planes of old and of newer ids, drops, channel resets and credits of 63,
+then a block reset under traffic with a request in the first cycle after it. Eleven directed
+cases follow. Each places a drop, a channel reset or both at a chosen beat of a plane that has
+sent words, and the reports of each status and the releases are counted against the expected
+numbers.
+
+.. list-table:: Last results (fixed seed 1)
+   :header-rows: 1
+
+   * - target
+     - results
+     - outcome
+   * - ``unit-chan-port-large``
+     - 75,409 words, 1,501 reports, 165 releases, 328 drops, 64 channel resets, 91,030 packets
+     - pass
+   * - ``unit-chan-port-small``
+     - 108,637 words, 1,779 reports, 229 releases, 353 drops, 67 channel resets, 74,334 packets
+     - pass
+
 Library
 -------
 
@@ -1933,8 +1960,8 @@ every hard-read slot is freed once, and that each job is reported once. It runs 
        plane in transfer, at the precheck, at the first load word and at the first checker word
    * - stale drop entry
      - two jobs in one slot and channel, the first dropped with its first plane in transfer and
-       every other read queued behind it, the second dropped at its request while the first job's
-       last drop entry still absorbs its plane
+       every other read queued behind it, the second dropped at its request, with planes long
+       enough that a release of the first job arriving late would reach the second
    * - priority
      - host and GC frames queued while the engines are held, then the dispatch order against the
        guard rule

@@ -1633,9 +1633,10 @@ module tb_recovery_seq;
     end
 
     // Stale drop entry: every read of a job sits in the port, and the first plane is in transfer
-    // at the drop. A second job in the same slot is dropped at its request while the first
-    // job's last drop entry is still absorbing its plane. Neither job may be reported before
-    // its own entries have retired.
+    // at the drop. A second job takes the same slot and is dropped at its request. The planes
+    // are long, so a first job reported before its last drop entry retires would let that
+    // entry's release reach the second job. Neither job may be reported before its own entries
+    // have retired.
     tr_min = 300;
     tr_max = 300;
     xfer_min = 200;
