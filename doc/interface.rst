@@ -253,9 +253,10 @@ W1C clear and a new event meet on one ``IRQ_STATUS`` bit in the same cycle, the 
    * - 0x004
      - ``BUILD``
      - RO
-     - build
+     - 0x3481_5448, small 0x1252_4217
      - [3:0] log2 Z, [7:4] tier-1 engines, [11:8] channels, [15:12] log2 AXI bytes,
-       [19:16] frames per sector, [23:20] log2 job slots
+       [19:16] frames per sector, [23:20] log2 job slots, [27:24] log2 hard-read slots,
+       [31:28] log2 recovery slots
    * - 0x008
      - ``CTRL``
      - RW
@@ -426,7 +427,7 @@ bit set, so firmware resumes it by writing 0 and then 1.
      - RW
      - 0x0002_0000
      - [15:0] syndrome weight at or above which a first read goes to tier 2, 0 disables;
-       [19:16] hard-read slots that may wait for tier 2 at once, 1 to the hard-read slot count
+       [20:16] hard-read slots that may wait for tier 2 at once, 1 to the hard-read slot count
    * - 0x218
      - ``LADDER``
      - RW
@@ -714,7 +715,7 @@ success, and the rung that succeeds writes the data again in full.
 The precheck judges each hard read before decoding. A ones count at or above
 ``ERASED_THRESHOLD`` completes the job ``ERASED`` with no data write. A zero syndrome sends the
 read to the output checker without decoding. A syndrome weight at or above ``SKIP_THRESHOLD``
-sends it to tier 2. At most ``SKIP_THRESHOLD[19:16]`` hard-read slots may wait for tier 2 at once; a
+sends it to tier 2. At most ``SKIP_THRESHOLD[20:16]`` hard-read slots may wait for tier 2 at once; a
 further skipped read frees its hard-read slot at once, and the job is queued for a recovery slot
 and reads the page again there, so healthy reads never wait behind tier 2.
 

@@ -42,6 +42,10 @@
 #define CEL_BUILD_FRAMES_MASK     0x000F0000u
 #define CEL_BUILD_LOG2_JOBS_SHIFT 20
 #define CEL_BUILD_LOG2_JOBS_MASK  0x00F00000u
+#define CEL_BUILD_LOG2_HARD_SHIFT 24
+#define CEL_BUILD_LOG2_HARD_MASK  0x0F000000u
+#define CEL_BUILD_LOG2_RECOVERY_SHIFT 28
+#define CEL_BUILD_LOG2_RECOVERY_MASK 0xF0000000u
 
 /* CTRL */
 #define CEL_CTRL_HOST_EN          (1u << 0)
@@ -129,7 +133,7 @@
 #define CEL_THRESHOLD_MASK        0x0000FFFFu
 /* tier-2 wait limit, 1 to the hard-read slot count of the build */
 #define CEL_SKIP_T2_WAIT_SHIFT    16
-#define CEL_SKIP_T2_WAIT_MASK     0x000F0000u
+#define CEL_SKIP_T2_WAIT_MASK     0x001F0000u
 #define CEL_SKIP_T2_WAIT_MIN      1u
 
 #define CEL_LADDER_RETRIES_SHIFT  0

@@ -38,7 +38,7 @@ module cel_regs
     output logic [15:0] o_t2_ctrl,
     output logic [15:0] o_erased_threshold,
     output logic [15:0] o_skip_threshold,
-    output logic [ 3:0] o_t2_wait_limit,
+    output logic [ 4:0] o_t2_wait_limit,
     output logic [15:0] o_ladder,
     output logic [16:0] o_tracker,
     output logic [31:0] o_llr_table       [NUM_CHANNELS][8],
@@ -58,7 +58,8 @@ module cel_regs
 
   localparam logic [31:0] ID_VALUE = 32'h4345_4C31;
   localparam logic [31:0] BUILD_VALUE = {
-    8'd0,
+    4'($clog2(RECOVERY_SLOTS)),
+    4'($clog2(HARD_SLOTS)),
     4'($clog2(JOB_SLOTS)),
     4'(FRAMES_PER_SECTOR),
     4'($clog2(AXI_BEAT_BYTES)),
@@ -76,7 +77,7 @@ module cel_regs
   localparam logic [7:0] T1_ITER_CAP_RESET = 8'd16;
   localparam logic [31:0] T1_SEED_RESET = 32'h1;
   localparam logic [15:0] T2_CTRL_RESET = 16'h0114;
-  localparam logic [3:0] T2_WAIT_RESET = 4'd2;
+  localparam logic [4:0] T2_WAIT_RESET = 5'd2;
   localparam logic [3:0] RECOVERY_FLIGHT_RESET = 4'((RECOVERY_SLOTS < 4) ? RECOVERY_SLOTS : 4);
   localparam logic [15:0] LADDER_RESET = {4'd2, RECOVERY_FLIGHT_RESET, 2'd0, 2'd2, 4'd4};
   localparam logic [16:0] TRACKER_RESET = 17'h0_0100;
@@ -203,8 +204,8 @@ module cel_regs
   logic           [            15:0] erased_nxt;
   logic           [            15:0] skip_r;
   logic           [            15:0] skip_nxt;
-  logic           [             3:0] t2_wait_r;
-  logic           [             3:0] t2_wait_nxt;
+  logic           [             4:0] t2_wait_r;
+  logic           [             4:0] t2_wait_nxt;
   logic           [            15:0] ladder_r;
   logic           [            15:0] ladder_nxt;
   logic           [            16:0] tracker_r;
@@ -372,8 +373,8 @@ module cel_regs
           end
           A_ERASED_THRESHOLD: rdata = 32'(erased_r);
           A_SKIP_THRESHOLD: begin
-            rdata = {12'h000, t2_wait_r, skip_r};
-            field_bad = (wdata_r[19:16] == 4'd0) || (32'(wdata_r[19:16]) > HARD_SLOTS);
+            rdata = {11'h000, t2_wait_r, skip_r};
+            field_bad = (wdata_r[20:16] == 5'd0) || (32'(wdata_r[20:16]) > HARD_SLOTS);
           end
           A_LADDER: begin
             rdata = 32'(ladder_r);
@@ -484,7 +485,7 @@ module cel_regs
           A_ERASED_THRESHOLD: erased_nxt = wdata_r[15:0];
           A_SKIP_THRESHOLD: begin
             skip_nxt = wdata_r[15:0];
-            t2_wait_nxt = wdata_r[19:16];
+            t2_wait_nxt = wdata_r[20:16];
           end
           A_LADDER: ladder_nxt = wdata_r[15:0] & LADDER_MASK;
           A_TRACKER: tracker_nxt = wdata_r[16:0];
@@ -643,6 +644,12 @@ module cel_regs
   a_t2_wait_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (t2_wait_r != '0) && (32'(t2_wait_r) <= HARD_SLOTS));
+
+  // BUILD reports the slot counts as log2
+  if ((1 << $clog2(HARD_SLOTS)) != HARD_SLOTS || (1 << $clog2(RECOVERY_SLOTS)) != RECOVERY_SLOTS)
+  begin : g_slot_count_check
+    $error("HARD_SLOTS and RECOVERY_SLOTS must be powers of two");
+  end
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_checks
     a_index_in_ring :

@@ -56,7 +56,7 @@ module tb_cel_code_table;
   logic [15:0] t2_ctrl;
   logic [15:0] erased_threshold;
   logic [15:0] skip_threshold;
-  logic [3:0] t2_wait_limit;
+  logic [4:0] t2_wait_limit;
   logic [15:0] ladder;
   logic [16:0] tracker;
   logic [31:0] llr_table[NUM_CHANNELS][8];

@@ -1,14 +1,16 @@
 module tb_cel_regs;
   import cel_pkg::*;
 
+  // build values from the interface specification
 `ifdef CEL_SMALL
   localparam string TEST_NAME = "unit-regs-small";
+  localparam logic [31:0] BUILD_EXPECTED = 32'h1252_4217;
+  localparam int unsigned WAIT_MAX = 4;
 `else
   localparam string TEST_NAME = "unit-regs-large";
+  localparam logic [31:0] BUILD_EXPECTED = 32'h3481_5448;
+  localparam int unsigned WAIT_MAX = 16;
 `endif
-
-  // the wait-limit field is four bits wide
-  localparam int unsigned WAIT_MAX = (HARD_SLOTS < 15) ? HARD_SLOTS : 15;
 
   typedef enum int {
     RW,
@@ -62,7 +64,7 @@ module tb_cel_regs;
   logic [15:0] t2_ctrl;
   logic [15:0] erased_threshold;
   logic [15:0] skip_threshold;
-  logic [3:0] t2_wait_limit;
+  logic [4:0] t2_wait_limit;
   logic [15:0] ladder;
   logic [16:0] tracker;
   logic [31:0] llr_table[NUM_CHANNELS][8];
@@ -208,18 +210,6 @@ module tb_cel_regs;
     regs.push_back(r);
   endfunction
 
-  function automatic logic [31:0] build_value();
-    return {
-      8'd0,
-      4'($clog2(JOB_SLOTS)),
-      4'(FRAMES_PER_SECTOR),
-      4'($clog2(AXI_DATA_W / 8)),
-      4'(NUM_CHANNELS),
-      4'(NUM_T1),
-      4'($clog2(Z))
-    };
-  endfunction
-
   function automatic logic [31:0] ladder_reset();
     int flight = (RECOVERY_SLOTS < 4) ? RECOVERY_SLOTS : 4;
     return 32'h2004 | (32'(flight) << 8) | (32'h2 << 4);
@@ -228,7 +218,7 @@ module tb_cel_regs;
   // register map from the interface specification
   function automatic void build_map();
     add("ID", 16'h000, RO, 1, 32'h4345_4C31, '0);
-    add("BUILD", 16'h004, RO, 1, build_value(), '0);
+    add("BUILD", 16'h004, RO, 1, BUILD_EXPECTED, '0);
     add("CTRL", 16'h008, RW, 1, 0, 32'h7);
     add("STATUS", 16'h00C, RO, 1, 32'h8, '0);
     add("IRQ_STATUS", 16'h010, W1C, 1, 0, 32'hFF);
@@ -260,7 +250,7 @@ module tb_cel_regs;
     add("T1_SEED", 16'h208, RW, 1, 1, 32'hFFFF_FFFF);
     add("T2_CTRL", 16'h20C, RW, 1, 32'h114, 32'hF3FF);
     add("ERASED_THRESHOLD", 16'h210, RW, 1, 0, 32'hFFFF);
-    add("SKIP_THRESHOLD", 16'h214, RW, 1, 32'h2_0000, 32'hF_FFFF);
+    add("SKIP_THRESHOLD", 16'h214, RW, 1, 32'h2_0000, 32'h1F_FFFF);
     add("LADDER", 16'h218, RW, 1, ladder_reset(), 32'hFF3F);
     add("TRACKER", 16'h21C, RW, 1, 32'h100, 32'h1_FFFF);
     for (int i = 0; i < NUM_CHANNELS * 8; i++) begin
@@ -280,7 +270,7 @@ module tb_cel_regs;
       "T1_CTRL": v[2:0] = 3'($urandom_range(1, 4));
       "T1_ITER_CAP": v[7:0] = 8'($urandom_range(1, 255));
       "T2_CTRL": v[9:8] = 2'($urandom_range(1, 3));
-      "SKIP_THRESHOLD": v[19:16] = 4'($urandom_range(1, WAIT_MAX));
+      "SKIP_THRESHOLD": v[20:16] = 5'($urandom_range(1, WAIT_MAX));
       "LADDER": begin
         v[5:4]   = 2'($urandom_range(1, 2));
         v[11:8]  = 4'($urandom_range(1, RECOVERY_SLOTS));
@@ -315,7 +305,7 @@ module tb_cel_regs;
   task automatic test_reset_outputs();
     check(t1_k == 3'd4 && t1_beta == 2'd0 && t1_alpha == 3'd5, $sformatf(
           "t1 k %0d beta %0d alpha %0d after reset, expected 4 0 5", t1_k, t1_beta, t1_alpha));
-    check(skip_threshold == 16'h0 && t2_wait_limit == 4'd2, $sformatf(
+    check(skip_threshold == 16'h0 && t2_wait_limit == 5'd2, $sformatf(
           "skip threshold %h wait limit %0d after reset", skip_threshold, t2_wait_limit));
   endtask
 
@@ -458,21 +448,21 @@ module tb_cel_regs;
   task automatic test_wait_limit();
     logic [31:0] expected = 32'h2_0000;
     rd_check(16'h214, expected);
-    for (int v = 0; v < 16; v++) begin
-      bit bad = (v == 0) || (v > int'(HARD_SLOTS));
+    for (int v = 0; v < 32; v++) begin
+      bit bad = (v == 0) || (v > int'(WAIT_MAX));
       logic [31:0] value = 32'hA000_0000 | (32'(v) << 16) | 32'(16'h1357 + 16'(v));
       wr(16'h214, value, bad);
       if (!bad) begin
-        expected = value & 32'hF_FFFF;
+        expected = value & 32'h1F_FFFF;
       end
       rd_check(16'h214, expected);
       check(
-          t2_wait_limit == expected[19:16] && skip_threshold == expected[15:0], $sformatf(
+          t2_wait_limit == expected[20:16] && skip_threshold == expected[15:0], $sformatf(
           "wait limit %0d, skip threshold %h after writing %h", t2_wait_limit, skip_threshold, value
           ));
     end
     wr(16'h214, 32'h0001_0000, 1'b0);
-    check(t2_wait_limit == 4'd1 && skip_threshold == 16'h0, "wait limit 1, threshold 0");
+    check(t2_wait_limit == 5'd1 && skip_threshold == 16'h0, "wait limit 1, threshold 0");
     wr(16'h214, 32'(WAIT_MAX) << 16, 1'b0);
     check(32'(t2_wait_limit) == WAIT_MAX, "wait limit at the slot count");
     wr(16'h214, 32'h0000_FFFF, 1'b1);

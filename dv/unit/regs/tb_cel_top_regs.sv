@@ -3,8 +3,10 @@ module tb_cel_top_regs;
 
 `ifdef CEL_SMALL
   localparam string TEST_NAME = "unit-top-regs-small";
+  localparam logic [31:0] BUILD_EXPECTED = 32'h1252_4217;
 `else
   localparam string TEST_NAME = "unit-top-regs-large";
+  localparam logic [31:0] BUILD_EXPECTED = 32'h3481_5448;
 `endif
 
   logic clk = 1'b0;
@@ -243,7 +245,7 @@ module tb_cel_top_regs;
 
     // identity and reset values through the top
     rd_check(16'h000, 32'hFFFF_FFFF, 32'h4345_4C31);
-    rd_check(16'h004, 32'h0000_000F, 32'($clog2(Z)));
+    rd_check(16'h004, 32'hFFFF_FFFF, BUILD_EXPECTED);
     rd_check(16'h00C, 32'hFFFF_FFFF, 32'h0000_0008);
     rd_check(16'h038, 32'hFFFF_FFFF, 32'd32);
     rd_check(16'h200, 32'hFFFF_FFFF, 32'h0000_0504);
