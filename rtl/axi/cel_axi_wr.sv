@@ -38,8 +38,6 @@ module cel_axi_wr
 
   localparam int unsigned BEAT_LOG2 = $clog2(AXI_BEAT_BYTES);
   localparam int unsigned PAGE_LOG2 = 12;
-  localparam int unsigned PAGE_BEATS = (1 << PAGE_LOG2) / AXI_BEAT_BYTES;
-  localparam int unsigned BURST_MAX = 16;
   localparam logic [PAGE_LOG2:0] PAGE_BYTES = 1 << PAGE_LOG2;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
@@ -53,32 +51,21 @@ module cel_axi_wr
     logic                req_last;
   } order_t;
 
-  // per-client splitter
-  logic   [       NUM_WR-1:0]                   active_r;
-  logic   [       NUM_WR-1:0]                   active_nxt;
-  logic   [       NUM_WR-1:0][  AXI_ADDR_W-1:0] addr_r;
-  logic   [       NUM_WR-1:0][  AXI_ADDR_W-1:0] addr_nxt;
-  logic   [       NUM_WR-1:0][   AXI_LEN_W-1:0] remain_r;
-  logic   [       NUM_WR-1:0][   AXI_LEN_W-1:0] remain_nxt;
-  logic   [       NUM_WR-1:0][   AXI_LEN_W-1:0] burst;
-  logic   [       NUM_WR-1:0][   AXI_LEN_W-1:0] page_left;
-  logic   [       NUM_WR-1:0]                   burst_last;
-  logic   [       NUM_WR-1:0]                   eligible;
-
-  // burst arbitration and address register
-  logic   [     CLIENT_W-1:0]                   rr_r;
-  logic   [     CLIENT_W-1:0]                   rr_nxt;
-  logic                                         grant_any;
-  logic   [     CLIENT_W-1:0]                   grant;
+  // burst splitter and address register
+  logic   [       NUM_WR-1:0]                   active;
+  logic   [       NUM_WR-1:0]                   room;
+  logic                                         burst_valid;
+  logic   [     CLIENT_W-1:0]                   burst_client;
+  logic   [   AXI_ADDR_W-1:0]                   burst_addr;
+  logic   [    AXI_LEN_W-1:0]                   burst_beats;
+  logic                                         burst_last;
+  logic                                         aw_free;
   logic                                         aw_load;
   logic                                         awvalid_r;
   logic                                         awvalid_nxt;
   logic   [     CLIENT_W-1:0]                   awid_r;
-  logic   [     CLIENT_W-1:0]                   awid_nxt;
   logic   [   AXI_ADDR_W-1:0]                   awaddr_r;
-  logic   [   AXI_ADDR_W-1:0]                   awaddr_nxt;
   logic   [              7:0]                   awlen_r;
-  logic   [              7:0]                   awlen_nxt;
 
   // write data order, one entry per granted burst
   order_t                                       order_in;
@@ -119,98 +106,45 @@ module cel_axi_wr
   logic   [       NUM_WR-1:0]                   resp_err_r;
   logic   [       NUM_WR-1:0]                   resp_err_nxt;
 
-  // burst sizes
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_WR; c++) begin
-      page_left[c] = AXI_LEN_W'(PAGE_BEATS) - AXI_LEN_W'(addr_r[c][PAGE_LOG2-1:BEAT_LOG2]);
-      burst[c] = remain_r[c];
-      if (burst[c] > AXI_LEN_W'(BURST_MAX)) begin
-        burst[c] = AXI_LEN_W'(BURST_MAX);
-      end
-      if (burst[c] > page_left[c]) begin
-        burst[c] = page_left[c];
-      end
-      burst_last[c] = (burst[c] == remain_r[c]);
-      eligible[c]   = active_r[c] && pend_ready[c] && order_ready;
-    end
-  end
+  // a burst needs a response entry and a place in the data order
+  assign room = pend_ready & {NUM_WR{order_ready}};
 
-  // round robin at burst boundaries
-  always_comb begin
-    grant_any = 1'b0;
-    grant = '0;
-    for (int unsigned k = 0; k < NUM_WR; k++) begin
-      logic [CLIENT_W:0] idx;
-      idx = {1'b0, rr_r} + (CLIENT_W + 1)'(k);
-      if (idx >= (CLIENT_W + 1)'(NUM_WR)) begin
-        idx = idx - (CLIENT_W + 1)'(NUM_WR);
-      end
-      if (!grant_any && eligible[idx[CLIENT_W-1:0]]) begin
-        grant_any = 1'b1;
-        grant = idx[CLIENT_W-1:0];
-      end
-    end
-  end
+  cel_axi_split #(
+      .NUM_CLIENTS(NUM_WR)
+  ) u_split (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_req_valid),
+      .o_req_ready   (o_req_ready),
+      .i_req         (i_req),
+      .i_room        (room),
+      .o_active      (active),
+      .o_burst_valid (burst_valid),
+      .i_burst_ready (aw_free),
+      .o_burst_client(burst_client),
+      .o_burst_addr  (burst_addr),
+      .o_burst_beats (burst_beats),
+      .o_burst_last  (burst_last)
+  );
 
-  assign aw_load = grant_any && (!awvalid_r || i_awready);
-
-  always_comb begin
-    active_nxt  = active_r;
-    addr_nxt    = addr_r;
-    remain_nxt  = remain_r;
-    rr_nxt      = rr_r;
-    awvalid_nxt = awvalid_r && !i_awready;
-    awid_nxt    = awid_r;
-    awaddr_nxt  = awaddr_r;
-    awlen_nxt   = awlen_r;
-    pend_push   = '0;
-
-    if (aw_load) begin
-      awvalid_nxt = 1'b1;
-      awid_nxt = grant;
-      awaddr_nxt = addr_r[grant];
-      awlen_nxt = 8'(burst[grant] - 1'b1);
-      addr_nxt[grant] = addr_r[grant] + (AXI_ADDR_W'(burst[grant]) << BEAT_LOG2);
-      remain_nxt[grant] = remain_r[grant] - burst[grant];
-      active_nxt[grant] = !burst_last[grant];
-      pend_push[grant] = 1'b1;
-      rr_nxt = (grant == CLIENT_W'(NUM_WR - 1)) ? '0 : grant + 1'b1;
-    end
-
-    // new requests
-    for (int unsigned c = 0; c < NUM_WR; c++) begin
-      if (i_req_valid[c] && o_req_ready[c]) begin
-        active_nxt[c] = 1'b1;
-        addr_nxt[c]   = i_req[c].addr;
-        remain_nxt[c] = i_req[c].beats;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_WR; c++) begin
-      o_req_ready[c] = i_rst_n && !active_r[c];
-    end
-  end
+  assign aw_free = !awvalid_r || i_awready;
+  assign aw_load = burst_valid && aw_free;
+  assign awvalid_nxt = aw_load || (awvalid_r && !i_awready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r  <= '0;
-      rr_r      <= '0;
       awvalid_r <= 1'b0;
     end else begin
-      active_r  <= active_nxt;
-      rr_r      <= rr_nxt;
       awvalid_r <= awvalid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    addr_r   <= addr_nxt;
-    remain_r <= remain_nxt;
-    awid_r   <= awid_nxt;
-    awaddr_r <= awaddr_nxt;
-    awlen_r  <= awlen_nxt;
+    if (aw_load) begin
+      awid_r   <= burst_client;
+      awaddr_r <= burst_addr;
+      awlen_r  <= 8'(burst_beats - 1'b1);
+    end
   end
 
   assign o_awvalid = awvalid_r;
@@ -219,9 +153,9 @@ module cel_axi_wr
   assign o_awlen = awlen_r;
 
   // write data in burst order
-  assign order_in.client = grant;
-  assign order_in.len = LEN_W'(burst[grant] - 1'b1);
-  assign order_in.req_last = burst_last[grant];
+  assign order_in.client = burst_client;
+  assign order_in.len = LEN_W'(burst_beats - 1'b1);
+  assign order_in.req_last = burst_last;
 
   cel_fifo #(
       .WIDTH($bits(order_t)),
@@ -292,13 +226,14 @@ module cel_axi_wr
         .i_rst_n(i_rst_n),
         .i_valid(pend_push[c]),
         .o_ready(pend_ready[c]),
-        .i_data (burst_last[c]),
+        .i_data (burst_last),
         .o_valid(pend_valid[c]),
         .i_ready(pend_pop[c]),
         .o_data (pend_last[c]),
         .o_count(pend_count[c])
     );
 
+    assign pend_push[c] = aw_load && (burst_client == CLIENT_W'(IDX));
     assign pend_pop[c] = b_consume && (bhold_client_r == CLIENT_W'(IDX));
   end
 
@@ -358,25 +293,11 @@ module cel_axi_wr
   always_comb begin
     o_busy = awvalid_r || wvalid_r || bhold_valid_r || (order_count != '0) || (resp_valid_r != '0);
     for (int unsigned c = 0; c < NUM_WR; c++) begin
-      o_busy = o_busy || active_r[c] || (pend_count[c] != '0);
+      o_busy = o_busy || active[c] || (pend_count[c] != '0);
     end
   end
 
   for (genvar c = 0; c < NUM_WR; c++) begin : g_assert
-    a_req_beats :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[c] |-> i_req[c].beats != '0);
-
-    a_req_align :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[c] |-> i_req[c].addr[BEAT_LOG2-1:0] == '0);
-
-    a_req_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[c] && !o_req_ready[c] |=> i_req_valid[c] && $stable(
-        i_req[c]
-    ));
-
     a_data_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_dvalid[c] && !o_dready[c] |=> i_dvalid[c] && $stable(

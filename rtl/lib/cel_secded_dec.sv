@@ -1,4 +1,6 @@
-module cel_secded_dec #(
+module cel_secded_dec
+  import cel_hsiao_pkg::*;
+#(
     parameter bit OUT_REG = 1'b0
 ) (
     input  logic        i_clk,
@@ -12,28 +14,8 @@ module cel_secded_dec #(
     output logic        o_double
 );
 
-  localparam int unsigned DATA_W = 64;
-  localparam int unsigned CHECK_W = 8;
-
-  typedef logic [DATA_W-1:0][CHECK_W-1:0] columns_t;
-
-  // same columns as cel_secded_enc
-  function automatic columns_t hsiao_columns();
-    columns_t columns;
-    int unsigned next;
-    next = 0;
-    for (int weight = 3; weight <= 5; weight += 2) begin
-      for (int unsigned value = 0; value < (1 << CHECK_W); value++) begin
-        if ($countones(value) == weight && next < DATA_W) begin
-          columns[next] = CHECK_W'(value);
-          next++;
-        end
-      end
-    end
-    return columns;
-  endfunction
-
-  localparam columns_t COLUMNS = hsiao_columns();
+  localparam int unsigned DATA_W = SECDED_DATA_W;
+  localparam int unsigned CHECK_W = SECDED_CHECK_W;
 
   logic [CHECK_W-1:0] check_calc;
   logic [CHECK_W-1:0] syndrome;
@@ -55,7 +37,7 @@ module cel_secded_dec #(
   assign syndrome_odd = ^syndrome;
 
   for (genvar d = 0; d < DATA_W; d++) begin : g_flip
-    assign flip[d] = (syndrome == COLUMNS[d]);
+    assign flip[d] = (syndrome == HSIAO_COLUMNS[d]);
   end
 
   assign any_flip = |flip;

@@ -1,4 +1,6 @@
-module cel_sram_1r1w #(
+module cel_sram_1r1w
+  import cel_macro_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,41 +16,6 @@ module cel_sram_1r1w #(
 );
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
-
-  // register files of the platform, one read and one write port
-  typedef enum logic [1:0] {
-    REGFILE_32X46,
-    REGFILE_64X64,
-    REGFILE_128X64
-  } macro_e;
-
-  localparam int unsigned NUM_MACROS = 3;
-
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{32, 64, 128};
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{46, 64, 64};
-
-  // outline plus the 2 um placement halo on each side, in units of 10 nm
-  localparam longint unsigned MACRO_X[NUM_MACROS] = '{1008, 1236, 1236};
-  localparam longint unsigned MACRO_Y[NUM_MACROS] = '{2080, 3200, 3760};
-
-  function automatic longint unsigned tiling_cost(macro_e macro);
-    int unsigned cols;
-    int unsigned rows;
-    cols = (WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro];
-    rows = (DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro];
-    return 64'(cols) * 64'(rows) * MACRO_X[macro] * MACRO_Y[macro];
-  endfunction
-
-  function automatic macro_e cheapest_macro();
-    macro_e best;
-    best = REGFILE_32X46;
-    for (int unsigned index = 1; index < NUM_MACROS; index++) begin
-      if (tiling_cost(macro_e'(index)) < tiling_cost(best)) begin
-        best = macro_e'(index);
-      end
-    end
-    return best;
-  endfunction
 
   logic unused_rst_n;
 
@@ -78,12 +45,12 @@ module cel_sram_1r1w #(
     assign o_rdata = rdata_r;
 
   end else begin : g_macros
-    localparam macro_e MACRO = cheapest_macro();
+    localparam macro_e MACRO = cheapest_macro(1'b1, WIDTH, DEPTH);
     localparam int unsigned TILE_W = MACRO_WIDTH[MACRO];
     localparam int unsigned TILE_D = MACRO_DEPTH[MACRO];
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_D);
-    localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
-    localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+    localparam int unsigned COLS = tile_cols(MACRO, WIDTH);
+    localparam int unsigned ROWS = tile_rows(MACRO, DEPTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE_W = COLS * TILE_W;
 

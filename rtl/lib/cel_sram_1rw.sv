@@ -1,4 +1,6 @@
-module cel_sram_1rw #(
+module cel_sram_1rw
+  import cel_macro_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 1024,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -13,64 +15,6 @@ module cel_sram_1rw #(
 );
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
-
-  // single-port macros of the platform
-  typedef enum logic [2:0] {
-    RAM_64X21,
-    RAM_64X25,
-    RAM_64X28,
-    RAM_128X64,
-    RAM_256X32,
-    RAM_256X34,
-    RAM_256X256,
-    RAM_2048X39
-  } macro_e;
-
-  localparam int unsigned NUM_MACROS = 8;
-
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{64, 64, 64, 128, 256, 256, 256, 2048};
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{21, 25, 28, 64, 32, 34, 256, 39};
-
-  // outline plus the 2 um placement halo on each side, in units of 10 nm
-  localparam longint unsigned MACRO_X[NUM_MACROS] = '{
-      951,
-      1711,
-      1863,
-      2072,
-      1236,
-      1293,
-      3725,
-      2433
-  };
-  localparam longint unsigned MACRO_Y[NUM_MACROS] = '{
-      1520,
-      1000,
-      1000,
-      2560,
-      4600,
-      4600,
-      8800,
-      17060
-  };
-
-  function automatic longint unsigned tiling_cost(macro_e macro);
-    int unsigned cols;
-    int unsigned rows;
-    cols = (WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro];
-    rows = (DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro];
-    return 64'(cols) * 64'(rows) * MACRO_X[macro] * MACRO_Y[macro];
-  endfunction
-
-  function automatic macro_e cheapest_macro();
-    macro_e best;
-    best = RAM_64X21;
-    for (int unsigned index = 1; index < NUM_MACROS; index++) begin
-      if (tiling_cost(macro_e'(index)) < tiling_cost(best)) begin
-        best = macro_e'(index);
-      end
-    end
-    return best;
-  endfunction
 
   logic unused_rst_n;
 
@@ -100,12 +44,12 @@ module cel_sram_1rw #(
     assign o_rdata = rdata_r;
 
   end else begin : g_macros
-    localparam macro_e MACRO = cheapest_macro();
+    localparam macro_e MACRO = cheapest_macro(1'b0, WIDTH, DEPTH);
     localparam int unsigned TILE_W = MACRO_WIDTH[MACRO];
     localparam int unsigned TILE_D = MACRO_DEPTH[MACRO];
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_D);
-    localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
-    localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+    localparam int unsigned COLS = tile_cols(MACRO, WIDTH);
+    localparam int unsigned ROWS = tile_rows(MACRO, DEPTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE_W = COLS * TILE_W;
 
