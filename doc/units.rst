@@ -39,15 +39,9 @@ the library, the units and ``cel_top``. The small list adds ``+define+CEL_SMALL`
      - ``cel_chan_port``
      - per-channel request, read-data and encoded-data ports
 
-``IRQ_STATUS`` bits 0 to 3 come from the job manager and bit 4 from the code table. Bits 5 to 7
-are driven by units that are not yet part of the block and stay zero.
-
-The read path is not yet part of the block, so its connections are tied off as follows. The job
-manager sees ``i_rd_job_ready`` and ``i_rd_result_valid`` low, so a read job stays in its slot
-until it times out or is aborted. The channel ports get no read requests and no drops, and their
-frame-buffer side is always ready. A plane that arrives on a read-data stream anyway has no
-outstanding request, so the channel port drains it and drops it as a request-id mismatch. The
-decode, recovery and table outputs of ``cel_regs`` are left open.
+``IRQ_STATUS`` bits 0 to 3 come from the job manager and bit 4 from the code table. Bits 5 and 6
+pulse when any frame-buffer read stream reports a corrected or an uncorrectable word, and bit 7
+pulses when the output checker hands over a result with ``miscorrection`` set.
 
 ``cel_top`` asserts that every valid on the AXI address and write-data channels, the read-request
 ports and the encoded-data streams stays asserted with a stable payload until it is accepted.
@@ -108,6 +102,10 @@ and error.
      - out
      - 16, 16, 16, 16, 17
      - register contents
+   * - ``o_t2_wait_limit``
+     - out
+     - 5
+     - ``SKIP_THRESHOLD[20:16]``, 1 to ``HARD_SLOTS``
    * - ``o_llr_table``, ``o_retry_table``, ``o_rl_offset``
      - out
      - [ch][die] 32, [16] 8, [ch][die] 8
@@ -416,7 +414,11 @@ AXI manager
 -----------
 
 ``cel_axi_mgr`` connects the read and write clients of the block to the AXI4 manager port. Its
-read half (``cel_axi_rd``) and write half (``cel_axi_wr``) share nothing but ``o_busy``.
+read half (``cel_axi_rd``) and write half (``cel_axi_wr``) share nothing but ``o_busy``. Each half
+splits its requests with its own ``cel_axi_split``, which holds every client's request, sizes the
+next burst, arbitrates among the clients and offers one burst at a time to the half's address
+register. A client takes part in the arbitration only while its half has room to track one more
+burst of it.
 
 .. list-table:: cel_axi_mgr ports
    :header-rows: 1
@@ -856,8 +858,11 @@ Memories
 ^^^^^^^^
 
 Both RAMs return read data in the cycle after the read and hold it until the next read. A read of
-the address written in the same cycle returns the old word. Contents are not reset. The models are
-behavioural, and the synthesis flow maps arrays above 4,096 bits to macros.
+the address written in the same cycle returns the old word. Contents are not reset. Arrays up to
+4,096 bits are built from flops. A larger array is tiled from the platform macros of its port kind
+(single-port RAMs for ``cel_sram_1rw``, register files for ``cel_sram_1r1w``), and
+``cel_macro_pkg`` picks the macro whose tiling has the smallest area, halo included. Benches that
+place faults in stored words build with ``CEL_SRAM_BEHAVIOURAL``, which keeps every array in flops.
 
 FIFO
 ^^^^
@@ -928,7 +933,8 @@ SECDED
 ^^^^^^
 
 The (72, 64) Hsiao code takes as data columns the 56 weight-3 patterns of 8 bits in counting order,
-then the first 8 weight-5 patterns. ``o_check[c]`` is the parity of the data bits whose column has
+then the first 8 weight-5 patterns, kept in ``cel_hsiao_pkg`` for both the encoder and the decoder.
+``o_check[c]`` is the parity of the data bits whose column has
 bit c set. The decoder corrects any single error in the 72 bits (``o_single``, data corrected or
 check bit in error) and flags every even error and any odd syndrome that matches no column as
 ``o_double``, with the data passed as received. With ``OUT_REG`` = 1 the outputs are registered.
