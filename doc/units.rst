@@ -789,9 +789,10 @@ short and long planes, planes of old and of newer ids, drops, channel resets and
 then a block reset under traffic with a request in the first cycle after it. Eleven directed
 cases follow. Each places a drop, a channel reset or both at a chosen beat of a plane that has
 sent words, and the reports of each status and the releases are counted against the expected
-numbers.
+numbers. Each target runs the testbench twice, from the random initial states of seeds 1 and 3
+with the same stimulus.
 
-.. list-table:: Last results (fixed seed 1)
+.. list-table:: Last results (seed 1)
    :header-rows: 1
 
    * - target
@@ -1950,7 +1951,9 @@ checker from their descriptions in this chapter, with random latency and ready o
 computes each job's result from its scenario per frame and attempt, checks every request, stream
 request, load context and checker context, the data of every load and checker word, that no unit
 holds a job when it is reported (drop entries and releases in a channel port included), that
-every hard-read slot is freed once, and that each job is reported once. It runs from random initial state with assertions on.
+every hard-read slot is freed once, that each job is reported once and that no ready, valid or
+pulse output is asserted in reset. Each target runs the testbench twice with assertions on, from
+the random initial state and with the stimulus of seed 5 and of seed 11.
 
 .. list-table:: Recovery sequencer unit tests
    :header-rows: 1
@@ -1982,9 +1985,15 @@ every hard-read slot is freed once, and that each job is reported once. It runs 
    * - target
      - results
      - outcome
-   * - ``test-seq-large``
+   * - ``test-seq-large``, seed 5
      - 602 jobs, 85 aborted, 16 dispatches ordered
      - pass; 13 withdrawn requests, 14 dropped reads ended by their report, 46 re-reads
-   * - ``test-seq-small``
+   * - ``test-seq-large``, seed 11
+     - 606 jobs, 93 aborted, 16 dispatches ordered
+     - pass; 12 withdrawn requests, 19 dropped reads ended by their report, 43 re-reads
+   * - ``test-seq-small``, seed 5
      - 570 jobs, 77 aborted, 4 dispatches ordered
      - pass; 12 withdrawn requests, 27 dropped reads ended by their report, 82 re-reads
+   * - ``test-seq-small``, seed 11
+     - 573 jobs, 75 aborted, 4 dispatches ordered
+     - pass; 17 withdrawn requests, 25 dropped reads ended by their report, 101 re-reads

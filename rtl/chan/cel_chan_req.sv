@@ -110,7 +110,7 @@ module cel_chan_req
     rreq_entry_r <= rreq_entry_nxt;
   end
 
-  assign o_rreq_valid = rreq_valid_r;
+  assign o_rreq_valid = i_rst_n && rreq_valid_r;
   assign o_rreq_id = next_id_r;
   assign o_rreq_die = rreq_r.die;
   assign o_rreq_page = rreq_r.page;

@@ -7,10 +7,11 @@ UNIT_TESTS += $(CHAN_UNIT_TESTS)
 
 .PHONY: $(CHAN_UNIT_TESTS)
 
-# random initial state, fixed seed
+# random initial state on two fixed seeds
 unit-chan-port-large unit-chan-port-small: unit-chan-port-%:
 	@mkdir -p $(BUILD)/unit-chan-port-$*
 	$(VERILATOR) $(VFLAGS_SIM) $(if $(filter small,$*),-DCEL_SMALL) \
 	  --Mdir $(BUILD)/unit-chan-port-$* --top-module tb_chan_port -o tb \
 	  $(CHAN_UNIT_SRC) dv/unit/chan/tb_chan_port.sv
 	$(BUILD)/unit-chan-port-$*/tb +verilator+seed+1 +verilator+rand+reset+2
+	$(BUILD)/unit-chan-port-$*/tb +verilator+seed+3 +verilator+rand+reset+2

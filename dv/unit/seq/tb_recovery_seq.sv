@@ -231,6 +231,22 @@ module tb_recovery_seq;
     errors++;
   endfunction
 
+  // nothing is offered or taken while the block is in reset, the first clock included
+  int reset_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_checks++;
+      if (rd_job_ready || rd_result_valid || (|req_valid) || (|chan_drop) || bind_ready ||
+          plane_ready || free_valid || (|t1_req_valid) || (|t1_ready) || check_req_valid ||
+          check_ready || pc_job_valid || pc_result_ready || (|load_valid) || (|stop) ||
+          (|t1_result_ready) || (|unload_ready) || oc_word_valid || oc_drop ||
+          oc_result_ready) begin
+        fail("output active in reset");
+      end
+    end
+  end
+
   // knobs
   int unsigned ready_pct = 80;
   int unsigned tr_min = 10;
@@ -1781,6 +1797,7 @@ module tb_recovery_seq;
       if (count_stage_sent[stage] < 3)
         fail($sformatf("drop stage %0d reached %0d times", stage, count_stage_sent[stage]));
     end
+    if (reset_checks < 5) fail("outputs in reset were not checked");
     if (count_withdraw == 0 || count_dropped_report == 0 || count_stop == 0 ||
         count_oc_dropped == 0 || count_reread < 5) begin
       fail("a drop or re-read case was not reached");

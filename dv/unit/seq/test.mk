@@ -7,6 +7,7 @@ SEQ_RTL := rtl/cel_pkg.sv rtl/oc/cel_oc_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/
 SEQ_DEFINE_large :=
 SEQ_DEFINE_small := -DCEL_SMALL
 SEQ_SEED ?= 5
+SEQ_SEED_2 ?= 11
 
 UNIT_TESTS += test-seq-large test-seq-small
 
@@ -17,3 +18,4 @@ test-seq-large test-seq-small: test-seq-%: $(SEQ_RTL) dv/unit/seq/tb_recovery_se
 	  -Mdir $(BUILD)/seq/$*/obj -o tb $(SEQ_RTL) dv/unit/seq/tb_recovery_seq.sv \
 	  > $(BUILD)/seq/$*/build.log 2>&1 || (tail -20 $(BUILD)/seq/$*/build.log; exit 1)
 	$(BUILD)/seq/$*/obj/tb +verilator+seed+$(SEQ_SEED) +verilator+rand+reset+2
+	$(BUILD)/seq/$*/obj/tb +verilator+seed+$(SEQ_SEED_2) +seed=$(SEQ_SEED_2) +verilator+rand+reset+2
