@@ -3,9 +3,15 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 VERILATOR ?= verilator
-VFLAGS_SIM := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 -CFLAGS "-O1"
+VFLAGS_SIM := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
+  -CFLAGS "-O1" --output-split 5000 --output-split-cfuncs 1000
 
 export TMPDIR := /tmp
+
+# Verilator compiles through ccache when it is installed. A rebuild after a one-line change, as
+# every mutant makes, then compiles only the C++ files that changed.
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all ci lint elab test mutants mutants-draw synth t1-explore clean
 all: lint elab test

@@ -24,19 +24,23 @@ def read_known(path):
     return known
 
 
+def judge(rc, lines):
+    """Return (passed, reason) for a target's exit code and log lines; the mutant runner uses it too."""
+    fails = [l for l in lines if l.startswith("FAIL:")]
+    if rc == 0 and not fails and any(l.startswith("PASS:") for l in lines):
+        return True, ""
+    if fails:
+        return False, fails[0]
+    return False, "exit 0, no PASS line" if rc == 0 else "exit %d" % rc
+
+
 def run(target, log_dir):
     log = os.path.join(log_dir, target + ".log")
     start = time.time()
     with open(log, "w") as out:
         rc = subprocess.call(["make", "--no-print-directory", target], stdout=out,
                              stderr=subprocess.STDOUT)
-    text = open(log, errors="replace").read().splitlines()
-    passed = rc == 0 and any(l.startswith("PASS:") for l in text) and \
-        not any(l.startswith("FAIL:") for l in text)
-    reason = ""
-    if not passed:
-        fails = [l for l in text if l.startswith("FAIL:")]
-        reason = fails[0] if fails else "exit %d, no PASS line" % rc if rc == 0 else "exit %d" % rc
+    passed, reason = judge(rc, open(log, errors="replace").read().splitlines())
     return target, passed, reason, time.time() - start, log
 
 

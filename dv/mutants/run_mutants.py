@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Apply each row of the mutant table to a copy of the tree and run the test named for it.
 
-A row is killed when its test fails at run time: a FAIL line, a failed assertion or the
-testbench's cycle watchdog. A build error, a wall-clock time-out or a line that no longer matches
-is reported as such and is never a kill.
+A row is killed when its test fails at run time with a non-zero exit: a FAIL line, a failed
+assertion or the testbench's cycle watchdog. A build error, a wall-clock time-out or a line that
+no longer matches is reported as such and is never a kill. A mutant survives when the test runner
+would pass its test. Only the named test is built, in the copy's own build folder.
 """
 import argparse
 import concurrent.futures
@@ -12,7 +13,11 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from run_tests import judge  # noqa: E402
+
 WALL_LIMIT = 900
+RUNTIME_FAILURE = ("FAIL:", "Assertion failed", "watchdog", "$fatal")
 
 
 def load(table):
@@ -24,16 +29,26 @@ def load(table):
     return rows
 
 
-def run(row, root):
+def verdict(rc, text):
+    passed, _ = judge(rc, text.splitlines())
+    if passed:
+        return "SURVIVED"
+    if "Exiting due to" in text and "PASS:" not in text and "FAIL:" not in text:
+        return "BUILD-ERROR"
+    if rc != 0 and any(mark in text for mark in RUNTIME_FAILURE):
+        return "KILLED"
+    return "NO-VERDICT"
+
+
+def run(row, root, jobs):
     work = os.path.join(root, "m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ["rtl", "dv", "Makefile"]:
-        src = item
-        if os.path.isdir(src):
-            shutil.copytree(src, os.path.join(work, item))
-        else:
-            shutil.copy(src, os.path.join(work, item))
+    skip = shutil.ignore_patterns("build", "__pycache__")
+    for item in ["rtl", "dv"]:
+        shutil.copytree(item, os.path.join(work, item), ignore=skip)
+    shutil.copy("Makefile", os.path.join(work, "Makefile"))
+
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
     number = int(row["line"]) - 1
@@ -42,24 +57,21 @@ def run(row, root):
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
+
     log = os.path.join(work, "mutant.log")
     try:
         with open(log, "w") as out:
-            rc = subprocess.call(["make", "--no-print-directory", "BUILD=build", row["test"]],
+            rc = subprocess.call(["make", "--no-print-directory", "BUILD=build",
+                                  "JOBS=%d" % jobs, row["test"]],
                                  cwd=work, stdout=out, stderr=subprocess.STDOUT,
                                  timeout=WALL_LIMIT)
     except subprocess.TimeoutExpired:
         return row, "TIMEOUT"
-    text = open(log, errors="replace").read()
-    if "Exiting due to" in text and "PASS:" not in text and "FAIL:" not in text:
-        return row, "BUILD-ERROR"
-    # benches print FAIL: on a mismatch and may still exit 0; a failed assertion stops with rc != 0
-    if "FAIL:" in text or (rc != 0 and ("Assertion failed" in text or "watchdog" in text
-                                        or "$fatal" in text or "%Error" in text)):
-        return row, "KILLED"
-    if rc == 0:
-        return row, "SURVIVED"
-    return row, "NO-VERDICT"
+    result = verdict(rc, open(log, errors="replace").read())
+
+    # the log stays for reading, the objects go
+    shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
+    return row, result
 
 
 def main():
@@ -77,13 +89,16 @@ def main():
     if os.path.exists(waiver_file):
         waived = {l.split()[0] for l in open(waiver_file) if l.strip() and not l.startswith("#")}
     os.makedirs(args.root, exist_ok=True)
+
+    # each mutant's build runs two compile jobs
+    workers = max(1, args.j // 2)
     bad = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j // 2)) as pool:
-        for row, verdict in pool.map(lambda r: run(r, args.root), rows):
-            ok = verdict == "KILLED" or (verdict == "SURVIVED" and row["id"] in waived)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, result in pool.map(lambda r: run(r, args.root, 2), rows):
+            ok = result == "KILLED" or (result == "SURVIVED" and row["id"] in waived)
             bad += 0 if ok else 1
             print("%s: mutant %s %s:%s %s (%s)" % ("PASS" if ok else "FAIL", row["id"],
-                  row["file"], row["line"], verdict, row["test"]), flush=True)
+                  row["file"], row["line"], result, row["test"]), flush=True)
     print("mutants: %d passed, %d failed" % (len(rows) - bad, bad))
     return 1 if bad else 0
 

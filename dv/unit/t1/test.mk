@@ -17,7 +17,8 @@ MODEL_TESTS += model-t1
 $(BUILD)/t1-%/obj/tb: $(T1_RTL) $(T1_TB)
 	@mkdir -p $(BUILD)/t1-$*
 	$(VERILATOR) $(VFLAGS_SIM) $(T1_DEFINE_$*) --timescale 1ns/1ps --top-module tb_t1_engine \
-	  -Mdir $(BUILD)/t1-$*/obj -o tb $(T1_RTL) $(T1_TB) > $(BUILD)/t1-$*/build.log
+	  -Mdir $(BUILD)/t1-$*/obj -o tb $(T1_RTL) $(T1_TB) > $(BUILD)/t1-$*/build.log 2>&1 || \
+	  (tail -20 $(BUILD)/t1-$*/build.log; exit 1)
 
 # every suite runs even when an earlier one fails
 test-t1-large test-t1-small: test-t1-%: $(BUILD)/t1-%/obj/tb
