@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed twice before RTL, by reviewers who saw only the requirements and the plan
 and worked concrete cases through it. Each row gives the failing case, its severity, the fix now
-in the design, and the test or run that covers it. A row whose test does not exist yet says so.
+in the design, and the test or run that covers it. A row without one says none.
 
 .. list-table:: First review
    :header-rows: 1
@@ -29,21 +29,22 @@ in the design, and the test or run that covers it. A row whose test does not exi
        broadcast on enable.
      - ``test-enc-*`` and ``tb-enc-throughput`` (one column per cycle with alternating codes),
        ``unit-pc-*`` and ``test-oc-*`` (frames back to back on alternating codes, one word per
-       cycle). The top-level read throughput run is not yet written.
+       cycle), ``tb-read-codes`` (reads alternating between two codes on every channel) and
+       ``tb-read-throughput`` (the top-level rate at a 50 µs sensing time).
    * - 3
      - Holding a frame slot from request to data through a 50 µs sensing time limits the block to
        about 1.2 GB/s.
      - high
      - Hard-read slots are bound on the first beat and freed by the engine load; 256 job slots and
        per-channel credits cover the sensing time.
-     - ``unit-fb-*`` (binding on the first word, ready held low while full). The top-level run at
-       a 50 µs sensing time is not yet written.
+     - ``unit-fb-*`` (binding on the first word, ready held low while full) and
+       ``tb-read-throughput`` (400 reads at a 50 µs sensing time against 8.9 GB/s).
    * - 4
      - Jobs waiting for recovery kept their slots, so a weak die filled every slot and stopped
        first reads on all channels.
      - high
      - Separate recovery slots; a waiting job holds only its ladder state.
-     - Not yet written: weak-die test (the recovery slots come with the ladder).
+     - None.
    * - 5
      - A channel that stops returning data could neither time its jobs out nor keep them off
        the other channels.
@@ -51,14 +52,14 @@ in the design, and the test or run that covers it. A row whose test does not exi
      - Timeouts and aborts end jobs without the data, drop entries own reserved slots,
        per-channel credits and shares, and a channel-reset register.
      - ``tb-abort`` (write side), ``test-seq-*`` (drops with reads outstanding),
-       ``unit-chan-port-*`` (drop entries, channel reset). Dead-channel top-level test: not yet
-       written.
+       ``unit-chan-port-*`` (drop entries, channel reset) and ``tb-read-dead`` (the dead channel's
+       reads time out once each while the others finish, and a channel reset restores it).
    * - 6
      - After a reset in mid-traffic, planes of old requests were matched by order to new ones.
      - high
      - Request ids echoed in ``TID``, mismatched planes dropped, shared reset of the sequencers.
-     - ``tb-reset`` (write side), ``unit-chan-port-*`` (id rules). Read-side reset test at the top
-       level: not yet written.
+     - ``tb-reset`` (write side), ``unit-chan-port-*`` (id rules) and ``tb-read-reset`` (reset with
+       reads outstanding, then every page read again and checked against its data).
    * - 7
      - A limit of 640 circulants and 80 per row refused legal weight-5 codes.
      - medium
@@ -69,13 +70,13 @@ in the design, and the test or run that covers it. A row whose test does not exi
        relaxed mode toward one.
      - medium
      - R is kept with three fraction bits and rounded to nearest, ties away from zero.
-     - Not yet written: tier-2 mirrored-input test.
+     - None.
    * - 9
      - On pages read at an even number of levels, uniform drift moves the disparities in opposite
        directions, so a per-page-type tracker never moves.
      - medium
      - One offset per die, updated only from odd-level page types with their polarity.
-     - Not yet run: tracker target run.
+     - None.
    * - 10
      - Retry offsets taken from the live tracker value could repeat one level and skip another
        when the tracker moved mid-ladder.
@@ -101,7 +102,8 @@ in the design, and the test or run that covers it. A row whose test does not exi
      - A job ends only when no unit holds it and all its AXI transactions have responded. A write
        job whose codeword has started on the channel completes ``OK``.
      - ``tb-abort`` and ``unit-job-*`` (write side), ``test-oc-*`` and ``test-seq-*`` (drops with
-       writes outstanding). Top-level read test: not yet written.
+       writes outstanding), ``tb-read-abort`` (no write reaches the buffers of an aborted or timed-out
+       read, whose buffers then carry the data of new write jobs).
    * - 12
      - A job submitted right after enabling a code could be encoded while the broadcast was
        still filling the encoder's copy, giving parity for a mix of old and new shifts.
@@ -115,24 +117,25 @@ in the design, and the test or run that covers it. A row whose test does not exi
      - high
      - A frame's recovery slot is freed when its own ladder has ended and its writes are
        answered.
-     - Not yet written: small-build recovery test (recovery sequencer not built).
+     - None.
    * - 14
      - After a channel reset, stale planes of the old requests each failed one new request, so the
        channel stayed out of step; keeping the head instead let one lost plane block it.
      - high
      - Request ids are per-channel sequence numbers kept across channel reset. Older planes are
        dropped, a newer plane fails the requests it skipped.
-     - ``unit-chan-port-*``. Top-level read test: not yet written.
+     - ``unit-chan-port-*`` and ``tb-read-dead`` (stale planes returned after a channel reset,
+       ahead of new reads on the channel).
    * - 15
      - Reads of erased pages, nearly all ones, moved the die's tracked offset step by step away
        from the right level.
      - medium
      - The tracker is updated after the precheck verdict and ignores erased reads and read errors.
-     - Not yet written (tracker not built).
+     - None.
    * - 16
      - First reads skipped to tier 2 kept their hard-read slots while tier 2 fell behind, filling
        every slot and stalling all channels.
      - high
      - A register bounds the hard-read slots waiting for tier 2; past it, the slot is freed and the
        job re-reads the page into a recovery slot.
-     - Not yet written (precheck and tier 2 not built).
+     - None.

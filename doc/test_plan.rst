@@ -23,6 +23,8 @@ Models
    * - ``model-t1``
      - tier-1 model invariants (symmetry rule, threshold mirror, generator leap, running syndrome)
        and a comparison with floating-point sum-product
+   * - ``model-read``
+     - the read-path model on hand-built logs, see `Read-path model`_
 
 Unit tests
 ----------
@@ -103,34 +105,172 @@ Top-level tests
        every job completes once after the ring resumes
    * - ``tb-nand-model``
      - the NAND die model alone: programming, drift and quantization at read offsets
+   * - ``tb-read-all``
+     - pages written on every channel and die with every code and metadata length, read back in a
+       shuffled order from both rings at four drift levels (0, 50, 100 and 160 mV of retention
+       loss), with backpressure on every interface; reads at the two lower levels must complete
+       ``OK``
+   * - ``tb-read-special``
+     - a clean page (zero-syndrome bypass, no passes and no corrections), an unprogrammed page
+       above ``ERASED_THRESHOLD`` (``ERASED``, no data write), three pages of the ``twin`` code
+       with planted errors in columns 5 and 69 (never ``OK`` with wrong data, and the two-bit
+       twin codeword completes ``UNCORRECTABLE`` with the miscorrection flag), and heavily
+       drifted pages read with saturated LLR tables on one channel and ordinary ones on another
+   * - ``tb-read-abort``
+     - aborts by tag, by channel mask and by flush, a tag abort and a flush back to back, and host
+       timeouts on a slow channel, all with reads outstanding at a sensing time of 2,500 cycles
+       and more; the buffers of ended reads are then reused by write jobs
+   * - ``tb-read-dead``
+     - one sequencer stops returning data with ``CHAN_CREDITS`` at 6: its reads complete
+       ``TIMEOUT``, the other channels finish first, the dead channel holds exactly its credits;
+       after ``CHAN_RESET`` the sequencer returns the stale planes first, then new reads of the
+       same pages complete ``OK``
+   * - ``tb-read-reset``
+     - reset with reads outstanding on every channel, an APB read of ``ID`` in the first cycle
+       after it, then every page read again; no old job completes and nothing is written to
+       their buffers after the reset
+   * - ``tb-read-codes``
+     - reads alternating between two codes back to back on every channel, then a rewrite of a
+       third code while reads on the first are in flight, then reads of pages on the new code
+   * - ``tb-read-throughput``
+     - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits and
+       full-rate models; the sustained rate of corrected data must reach 8.9 GB/s. It is kept out
+       of ``make test`` because of its length.
 
-Planned read-path tests
------------------------
+Read-path checks
+----------------
 
-These tests need the read path at the top level, which is not yet integrated. Each row names the
-review case it covers.
+The read tests first program pages through write jobs, so every page holds a codeword that
+``check_encoded.py`` has checked against H. The NAND model senses each plane from per-cell
+threshold voltages at the requested offset, with planes 1 and 2 of a soft read at offset − δ and
+offset + δ (offset + δ alone for a soft count of 1), δ = 4 steps. A die can be made noiseless,
+and errors can be planted at fixed bit positions of a page, where they appear at every read
+level. The channel sequencer model accepts requests with random backpressure, holds each for the
+sensing time of its die (per die in turn, or overlapped in the throughput test), returns its
+planes in request order with random gaps and the request id in ``TID``, sets the read-error bit on
+request, and can stop returning data altogether.
 
-.. list-table::
+Every read completion is checked in the bench against the interface chapter, and then by
+``dv/model/read_model.py``, which predicts each read job from the logs below and fails the target
+on any mismatch. The make variable ``TB_LADDER`` tells both which ladder to expect. With
+``rung0``, the default, a frame that fails rung 0 ends ``UNCORRECTABLE`` at rung 0 with no retry,
+soft read or soft data. With ``full`` the ladder of the interface chapter is expected.
+
+.. list-table:: Bench checks on read jobs
    :header-rows: 1
 
-   * - case
-     - planned test
-   * - 3, 4
-     - read throughput at 50 µs sensing time, and a weak die whose reads fail rung 0 while other
-       dies keep completing within a bound
-   * - 5, 6, 14
-     - a dead channel, then a channel reset with stale planes still to arrive: the channel's jobs
-       complete ``TIMEOUT`` once, later reads on it succeed, other channels keep running
-   * - 11
-     - abort and timeout of a read job while the checker has writes outstanding, then firmware
-       reuses the buffer for a write job: the codeword carries only the new data
-   * - 13
-     - small build, two sectors whose four frames fail rung 0, two recovery slots: both sectors
-       complete once their frames recover
-   * - 15
-     - erased-page reads on a tracked page type leave the die's offset unchanged
-   * - 16
-     - a degraded die whose first reads are skipped to tier 2 while healthy dies keep their rate
-   * - 8, 9, 10
-     - tier-2 mirrored inputs, the tracker target run, and a ladder with the tracker moving
-       mid-ladder
+   * - check
+     - rule
+   * - exactly once
+     - every job completes once with its own tag, and no job from before a reset completes after it
+   * - success
+     - ``OK`` only on a programmed page, with data and metadata equal to what was written, so the
+       codeword has a zero syndrome and a passing CRC
+   * - corrections
+     - ``corrected`` is the sum of the two directions; on rung 0 they equal the bits in which the
+       hard read differs from the programmed page, and a clean read takes no pass
+   * - flags
+     - ``poison`` exactly with ``UNCORRECTABLE``, the miscorrection flag only on pages with planted
+       twin errors
+   * - erased
+     - no write to the data or metadata buffer
+   * - uncorrectable
+     - soft data written at ``soft_addr``
+   * - late writes
+     - after an abort, a timeout or a reset, no write reaches the job's buffers
+   * - credits
+     - read requests outstanding on a channel never exceed ``CHAN_CREDITS``; a channel reset
+       retires every request taken before it
+
+.. list-table:: Logs of a read test, in the bench folder
+   :header-rows: 1
+
+   * - file
+     - line
+     - content
+   * - ``tb-<test>.nand.log``
+     - ``read <ch> <tid> <die> <page> <offset> <plane> <nbits> <bits> <soft> <error> <cycle>``
+     - one plane as sent; ``bits`` is hexadecimal with plane bit n in bit n
+   * - ``tb-<test>.job.log``
+     - ``seed``, ``build``, ``delta``
+     - run settings
+   * -
+     - ``codefile <id> <file>``, ``reg <cycle> <addr> <data>``, ``reset <cycle>``
+     - code loads, every register write accepted, reset releases
+   * -
+     - ``job tag .. op .. ring .. code .. ch .. die .. page .. meta .. cycle .. z ..``
+     - every job at its doorbell
+   * -
+     - ``expect <tag> <hex>``
+     - data and metadata written to the page of a read job
+   * -
+     - ``cpl tag .. status .. flags .. rung .. iter .. corrected .. c01 .. c10 .. cycle ..``
+     - every completion entry
+   * -
+     - ``got <tag> <hex>``, ``writes <tag> <n>``, ``soft <tag> <hex>``
+     - a read job's buffers at its completion, the writes that reached them, and the soft data of
+       an uncorrectable read
+
+Read-path model
+~~~~~~~~~~~~~~~
+
+``dv/model/read_model.py`` predicts every read job of a run from the planes its reads returned.
+The reads of a job are the NAND lines with its channel, die and page (frame bit aside) between its
+doorbell and its completion, grouped into requests at each plane 0. Register values are the reset
+values of the interface chapter with the logged writes applied, as they stood at the doorbell.
+
+Each frame is taken through the ladder over its requests. The offset of every rung is checked
+against ``RL_OFFSET`` and ``RETRY_TABLE``. The hard plane is judged as the precheck does, with the
+ones count and the syndrome weight from ``codec.py``, and decoded with ``t1_model.py``, seeded
+with the die, the page with its frame bit and the rung. A converged or bypassed word is then
+checked again on its own: H·x̂ with galois over a separate parse of the code file, descrambling
+and CRC-32C. The expected completion follows from the frames by the rules of the interface
+chapter.
+
+.. list-table:: Model checks on read jobs
+   :header-rows: 1
+
+   * - item
+     - expected
+   * - status, rung, iterations, corrected counts
+     - equal to the prediction
+   * - poison, miscorrection and GC flags
+     - poison exactly with ``UNCORRECTABLE``, miscorrection when a converged word failed its
+       re-check, GC flag on GC ring jobs
+   * - data and metadata on ``OK``
+     - equal to the decoded data and to the ``expect`` line
+   * - writes
+     - none for ``ERASED``, ``BAD_DESCRIPTOR`` and ``BAD_CODE``
+   * - soft data on ``UNCORRECTABLE``
+     - n_tx/2 bytes per frame
+   * - reads
+     - each NAND line belongs to a read job, and no frame reads past the rung that ends it
+   * - ``BAD_CODE``, ``BAD_DESCRIPTOR``
+     - only on a code without an enable write, or on a descriptor field out of range
+   * - ``ABORTED``, ``TIMEOUT``
+     - only after an abort, channel abort or flush in the job's window, or once its timeout can
+       have expired
+   * - completions
+     - exactly one per job, except for jobs cut by a reset
+
+Frames that reach tier 2, on a skip verdict or on the soft rung, cannot be predicted bit for bit
+because tier 2 has no model. For them the status and rung must be among those the remaining
+rungs can give, the miscorrection flag must be set after a failed re-check, and the data of an
+``OK`` completion must equal the ``expect`` line. The same check applies to a job whose decode
+registers (``T1_*``, the thresholds, ``LADDER``, ``TRACKER``) are written in flight or whose
+channel is reset. An unparsed line, a log without a read job, or a job without a completion fails
+the target.
+
+With ``--ladder-rung0-only``, a frame that fails rung 0 must end ``UNCORRECTABLE`` at rung 0,
+with the passes of its rung-0 decode, no further read and no soft data. With ``--rate`` the model
+prints the sustained rate of corrected user data, 4,096 bytes per ``OK`` read completion over the
+window from the completion at one tenth of the count to the last, at 425 MHz.
+
+``make model-read`` runs ``dv/model/read_model_test.py``. It writes logs by hand for a clean read,
+an erased page, three noisy reads, a failed rung 0 followed by a clean retry read, a planted
+``twin`` codeword, a small-build sector of two frames and a rung-0-only failure. The expected
+corrected counts are the injected errors, and the expected passes come from the tier-1 model
+called directly. Each of these logs must pass, and each of thirteen damaged copies (a wrong
+status, pass count, corrected count, data byte, flag or retry offset, a write on an erased read,
+a second or a missing completion, a read of no job, a job on a disabled code, short soft data and
+an unparsed line) must fail, as must the rung-0-only log checked against the full ladder.

@@ -78,6 +78,7 @@ module cel_tb_apb
     bit cut;
     access (1'b1, addr, data, 4'hF, unused, slverr, cut);
     if (cut) slverr = 1;
+    if (!slverr) register_written(addr, data);
   endtask
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output bit slverr);

@@ -33,6 +33,7 @@ module cel_tb_chan_seq
     bit [31:0] page;
     int offset;
     int soft_count;
+    longint unsigned accepted;
     longint unsigned ready_at;
   } request_t;
 
@@ -54,6 +55,7 @@ module cel_tb_chan_seq
   bit plane_bits[];
   int requests_seen;
   int planes_sent;
+  int outstanding;
 
   initial begin
     o_rreq_ready = 0;
@@ -71,6 +73,8 @@ module cel_tb_chan_seq
     plane_index = 0;
     requests_seen = 0;
     planes_sent = 0;
+    outstanding = 0;
+    outstanding_max[CHANNEL] = 0;
     foreach (die_free[d]) die_free[d] = 0;
   end
 
@@ -86,7 +90,6 @@ module cel_tb_chan_seq
     int count = flash[CHANNEL].programmed_bits(request.die, request.page);
     if (count == 0) count = cfg.erased_bits;
     flash[CHANNEL].sense(request.die, request.page, offset, count, plane_bits);
-    flash[CHANNEL].log_read(request.id, request.die, request.page, offset, plane_index, plane_bits);
     plane_beats = (count + CHAN_DATA_W - 1) / CHAN_DATA_W;
     plane_beat  = 0;
     plane_error = rng.chance(cfg.rd_error_pct[CHANNEL]);
@@ -94,6 +97,8 @@ module cel_tb_chan_seq
       cfg.rd_error_next[CHANNEL]--;
       plane_error = 1;
     end
+    flash[CHANNEL].log_read(request.id, request.die, request.page, offset, request.soft_count,
+                            plane_index, plane_error, plane_bits);
     plane_active = 1;
   endfunction
 
@@ -167,6 +172,22 @@ module cel_tb_chan_seq
     end
   end
 
+  // requests the block still counts against its credits
+  // a channel reset retires every request taken before it; requests taken in the few cycles
+  // while the register write reaches the port are left out of the count
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      automatic int count = 0;
+      foreach (requests[i])
+        if (requests[i].accepted > chan_reset_cycle[CHANNEL] + CHAN_RESET_SLACK) count++;
+      outstanding = count;
+      if (count > outstanding_max[CHANNEL]) outstanding_max[CHANNEL] = count;
+      if (count > chan_credits)
+        tb_error($sformatf("channel %0d: %0d read requests outstanding, CHAN_CREDITS %0d", CHANNEL,
+                           count, chan_credits));
+    end
+  end
+
   // read requests, sensed after tR of the die, returned in request order
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,8 +206,10 @@ module cel_tb_chan_seq
         request.page = i_rreq_page;
         request.offset = int'($signed(i_rreq_offset));
         request.soft_count = int'(i_rreq_soft);
+        request.accepted = cycle;
         if (request.soft_count > 2) tb_error($sformatf("channel %0d: soft-read count 3", CHANNEL));
-        start = (die_free[request.die] > cycle) ? die_free[request.die] : cycle;
+        start = (cfg.die_serial[CHANNEL] && die_free[request.die] > cycle) ?
+            die_free[request.die] : cycle;
         request.ready_at = start + cfg.tr_cycles[CHANNEL][request.die] * (1 + request.soft_count);
         die_free[request.die] = request.ready_at;
         requests.push_back(request);
@@ -206,8 +229,11 @@ module cel_tb_chan_seq
           end
         end
       end
+      // a dead channel keeps taking requests and returns nothing
       if (!o_rd_tvalid || i_rd_tready) begin
-        if (!plane_active && requests.size() != 0 && requests[0].ready_at <= cycle) start_plane();
+        if (!plane_active && !cfg.dead[CHANNEL] && requests.size() != 0 &&
+            requests[0].ready_at <= cycle)
+          start_plane();
         if (plane_active && !rng.chance(cfg.rd_gap_pct[CHANNEL])) begin
           o_rd_tvalid <= 1'b1;
           o_rd_tdata <= plane_word(plane_beat);

@@ -84,6 +84,21 @@ package cel_tb_pkg;
   longint unsigned cycle = 0;
   int max_errors = 30;
 
+  // settings and results read by the read-path model
+  int job_fd = 0;
+
+  // set when the block runs rung 0 of the ladder only: a failed rung 0 ends the read uncorrectable,
+  // with no retry, soft read or soft data
+  bit ladder_rung0 = 0;
+
+  // observed register state that the channel models depend on
+  int chan_credits = 32;
+  longint unsigned chan_reset_cycle[NUM_CHANNELS];
+  int outstanding_max[NUM_CHANNELS];
+
+  localparam int CHAN_RESET_SLACK = 4;
+  localparam bit [7:0] UNTOUCHED = 8'hA5;
+
   function automatic void tb_error(string message);
     errors++;
     $display("ERROR: [%0d] %s", cycle, message);
@@ -274,6 +289,10 @@ package cel_tb_pkg;
       for (int b = 0; b < bytes; b++) write_byte(addr + b, 8'(rng.next32()));
     endfunction
 
+    function void set(longint unsigned addr, int bytes, bit [7:0] value);
+      for (int b = 0; b < bytes; b++) write_byte(addr + b, value);
+    endfunction
+
     function void clear(longint unsigned addr, int bytes);
       for (int b = 0; b < bytes; b++) write_byte(addr + b, 8'h00);
     endfunction
@@ -348,8 +367,12 @@ package cel_tb_pkg;
     real level[8];
     real level_step[8];
     real retention[DIES_PER_CHANNEL];
+    bit noiseless[DIES_PER_CHANNEL];
     bit [2:0] cells[longint unsigned][];
     int page_bits[longint unsigned];
+    int flips[longint unsigned][$];
+    int blank_bits[longint unsigned];
+    bit last_hard[longint unsigned][];
 
     function new(int chan, longint unsigned base_seed);
       channel = chan;
@@ -365,6 +388,7 @@ package cel_tb_pkg;
         level_step[k] = 10.0 + 2.0 * k;
       end
       foreach (retention[d]) retention[d] = 0.0;
+      foreach (noiseless[d]) noiseless[d] = 0;
     endfunction
 
     function longint unsigned wordline_key(int die, bit [31:0] page);
@@ -398,7 +422,8 @@ package cel_tb_pkg;
 
     function int programmed_bits(int die, bit [31:0] page);
       longint unsigned key = page_key(die, page);
-      return page_bits.exists(key) ? page_bits[key] : 0;
+      if (page_bits.exists(key)) return page_bits[key];
+      return blank_bits.exists(key) ? blank_bits[key] : 0;
     endfunction
 
     function int state_of(bit [2:0] value);
@@ -408,7 +433,9 @@ package cel_tb_pkg;
 
     function real threshold(longint unsigned key, int index, int die, bit [2:0] value);
       int  s = state_of(value);
-      real vth = state_mean[s] + state_sigma[s] * gauss(key, index, 0);
+      real vth;
+      if (noiseless[die]) return state_mean[s] - retention[die] * s / 7.0;
+      vth = state_mean[s] + state_sigma[s] * gauss(key, index, 0);
       vth -= retention[die] * s / 7.0 * (1.0 + 0.25 * gauss(key, index, 1));
       return vth;
     endfunction
@@ -427,11 +454,36 @@ package cel_tb_pkg;
         for (int k = 1; k < 8; k++) if (vth >= edge_level[k]) seen = k;
         bits[n] = GRAY[seen][page_type];
       end
+
+      // planted errors are inverted at every read level
+      if (flips.exists(page_key(die, page)))
+        foreach (flips[page_key(die, page)][i])
+          if (flips[page_key(die, page)][i] < count)
+            bits[flips[page_key(die, page)][i]] ^= 1'b1;
       reads++;
     endfunction
 
-    function void log_read(int id, int die, bit [31:0] page, int offset, int plane, bit bits[]);
-      string text;
+    function void plant_flip(int die, bit [31:0] page, int bit_index);
+      flips[page_key(die, page)].push_back(bit_index);
+    endfunction
+
+    // bits of a hard read that differ from the programmed page, split by direction
+    function void raw_errors(int die, bit [31:0] page, bit seen[], output int zero_to_one,
+                             output int one_to_zero);
+      longint unsigned key = wordline_key(die, page);
+      int page_type = page[27:26];
+      zero_to_one = 0;
+      one_to_zero = 0;
+      foreach (seen[n]) begin
+        bit written = cells.exists(key) && n < FRAME_MAX_BITS ? cells[key][n][page_type] : 1'b1;
+        if (seen[n] == 1'b0 && written == 1'b1) zero_to_one++;
+        if (seen[n] == 1'b1 && written == 1'b0) one_to_zero++;
+      end
+    endfunction
+
+    function void log_read(int id, int die, bit [31:0] page, int offset, int soft_count, int plane,
+                           bit error, bit bits[]);
+      if (plane == 0) last_hard[page_key(die, page)] = bits;
       if (fd_log == 0) return;
       $fwrite(fd_log, "read %0d %0d %0d %08x %0d %0d %0d ", channel, id, die, page, offset, plane,
               bits.size());
@@ -440,7 +492,7 @@ package cel_tb_pkg;
         for (int i = 0; i < 4; i++) if (n + i < bits.size()) nibble[i] = bits[n+i];
         $fwrite(fd_log, "%h", nibble);
       end
-      $fwrite(fd_log, "\n");
+      $fwrite(fd_log, " %0d %0d %0d\n", soft_count, error, cycle);
     endfunction
   endclass
 
@@ -478,6 +530,15 @@ package cel_tb_pkg;
     int timeout_cycles;
     // descriptor lost to a failed fetch: the job must never complete
     bit untaken;
+    // reads: bytes a correct read returns, from the write job of the page
+    bit [7:0] expect_bytes[$];
+    bit has_expect;
+    bit may_miscorrect;
+    bit check_counts;
+    bit [7:0] cpl_flags;
+    int cpl_rung;
+    int cpl_iterations;
+    int cpl_corrected;
 
     function new();
       opcode = 1;
@@ -490,6 +551,23 @@ package cel_tb_pkg;
       timeout_cycles = 0;
       untaken = 0;
       status = -1;
+      has_expect = 0;
+      may_miscorrect = 0;
+      check_counts = 1;
+    endfunction
+
+    function int frame_tx_bits();
+      return 8 * (FRAME_DATA_BYTES + meta_len / FRAMES_PER_SECTOR + CRC_BYTES) + mb * Z;
+    endfunction
+
+    function int soft_bytes();
+      return FRAMES_PER_SECTOR * frame_tx_bits() / 2;
+    endfunction
+
+    function bit [31:0] frame_page(int frame);
+      bit [31:0] value = page;
+      value[31] = 1'(frame);
+      return value;
     endfunction
 
     function int tx_bits();
@@ -498,7 +576,8 @@ package cel_tb_pkg;
 
     function string describe();
       return $sformatf(
-          "job tag %0d (ch %0d die %0d page %08x code %0d meta %0d ring %0d)",
+          "%s job tag %0d (ch %0d die %0d page %08x code %0d meta %0d ring %0d)",
+          opcode == 2 ? "read" : "write",
           tag,
           channel,
           die,
@@ -538,6 +617,8 @@ package cel_tb_pkg;
     longint unsigned reset_cycle;
     // cycles after an abort is posted in which a packet may still start
     int abort_window;
+    cel_tb_memory memory;
+    cel_tb_nand nands[NUM_CHANNELS];
 
     function new();
       epoch = 0;
@@ -707,9 +788,20 @@ package cel_tb_pkg;
                  ),
                  job.allowed
                  ));
+      job.cpl_flags = entry[31:24];
+      job.cpl_rung = cpl.rung;
+      job.cpl_iterations = cpl.iterations;
+      job.cpl_corrected = cpl.corrected_total;
+      log_completion(job, cpl);
       if (cpl.gc != (job.ring == RING_GC))
         tb_error($sformatf("%s: completion gc flag %0d", job.describe(), cpl.gc));
-      if (cpl.poison || cpl.miscorrection || cpl.refresh_hint || cpl.flags_reserved != 0)
+      if (cpl.flags_reserved != 0)
+        tb_error($sformatf("%s: completion flags %02x", job.describe(), entry[31:24]));
+      if (job.opcode == 2) begin
+        read_completion(job, cpl);
+        return;
+      end
+      if (cpl.poison || cpl.miscorrection || cpl.refresh_hint)
         tb_error($sformatf("%s: completion flags %02x", job.describe(), entry[31:24]));
       if (job.opcode == 1 && (cpl.rung != 0 || cpl.iterations != 0))
         tb_error($sformatf(
@@ -735,6 +827,105 @@ package cel_tb_pkg;
       end
     endfunction
 
+    function void log_bytes(string kind, cel_tb_job job, longint unsigned addr, int count);
+      $fwrite(job_fd, "%s %0d ", kind, job.tag);
+      for (int b = 0; b < count; b++) $fwrite(job_fd, "%02x", memory.read_byte(addr + b));
+      $fwrite(job_fd, "\n");
+    endfunction
+
+    function void log_completion(cel_tb_job job, cel_cpl_t cpl);
+      if (job_fd == 0) return;
+      $fwrite(job_fd,
+              "cpl tag %0d status %0d flags %02x rung %0d iter %0d corrected %0d c01 %0d c10 %0d cycle %0d\n",
+              cpl.tag, cpl.status, job.cpl_flags, cpl.rung, cpl.iterations, cpl.corrected_total,
+              cpl.corrected_0to1, cpl.corrected_1to0, cycle);
+      if (job.opcode != 2) return;
+      $fwrite(job_fd, "got %0d ", job.tag);
+      for (int b = 0; b < SECTOR_BYTES; b++)
+        $fwrite(job_fd, "%02x", memory.read_byte(job.data_addr + b));
+      for (int b = 0; b < job.meta_len; b++)
+        $fwrite(job_fd, "%02x", memory.read_byte(job.meta_addr + b));
+      $fwrite(job_fd, "\nwrites %0d %0d\n", job.tag,
+              memory.touches(job.data_addr, job.data_addr + SECTOR_BYTES, job.doorbell_cycle, 1) +
+              memory.touches(job.meta_addr, job.meta_addr + job.meta_len, job.doorbell_cycle, 1));
+      if (cpl.status == ST_UNCORRECTABLE)
+        log_bytes("soft", job, job.soft_addr, job.soft_bytes());
+    endfunction
+
+    // checks of a read completion that follow from the interface chapter alone
+    function void read_completion(cel_tb_job job, cel_cpl_t cpl);
+      int wrong;
+      int first_wrong;
+      if (cpl.poison != (cpl.status == ST_UNCORRECTABLE))
+        tb_error($sformatf("%s: %s with poison %0d", job.describe(), status_name(cpl.status),
+                           cpl.poison));
+      if (cpl.miscorrection && !job.may_miscorrect)
+        tb_error($sformatf("%s: miscorrection flag on a page with no planted twin error",
+                           job.describe()));
+      if (cpl.corrected_total != cpl.corrected_0to1 + cpl.corrected_1to0)
+        tb_error($sformatf("%s: corrected %0d, split %0d + %0d", job.describe(),
+                           cpl.corrected_total, cpl.corrected_0to1, cpl.corrected_1to0));
+
+      // a success returns exactly what was written
+      if (cpl.status == ST_OK) begin
+        if (!job.has_expect) tb_error($sformatf("%s completed OK on an unwritten page", job.describe()));
+        wrong = 0;
+        first_wrong = -1;
+        for (int b = 0; b < job.expect_bytes.size() && job.has_expect; b++) begin
+          longint unsigned addr = b < SECTOR_BYTES ? job.data_addr + b :
+              job.meta_addr + b - SECTOR_BYTES;
+          if (memory.read_byte(addr) != job.expect_bytes[b]) begin
+            if (first_wrong < 0) first_wrong = b;
+            wrong++;
+          end
+        end
+        if (wrong != 0)
+          tb_error($sformatf("%s completed OK with %0d wrong bytes, first at byte %0d",
+                             job.describe(), wrong, first_wrong));
+        if (cpl.rung == 0 && job.check_counts) read_counts(job, cpl);
+      end
+
+      // erased: nothing written
+      if (cpl.status == ST_ERASED) begin
+        wrong = memory.touches(job.data_addr, job.data_addr + SECTOR_BYTES, job.doorbell_cycle, 1) +
+            memory.touches(job.meta_addr, job.meta_addr + job.meta_len, job.doorbell_cycle, 1);
+        if (wrong != 0) tb_error($sformatf("%s completed ERASED after %0d data writes",
+                                           job.describe(), wrong));
+      end
+
+      if (cpl.status == ST_UNCORRECTABLE && !ladder_rung0 &&
+          memory.touches(job.soft_addr, job.soft_addr + job.soft_bytes(), job.doorbell_cycle, 1) == 0)
+        tb_error($sformatf("%s completed UNCORRECTABLE with no soft data written", job.describe()));
+      if (ladder_rung0 && cpl.rung != 0)
+        tb_error($sformatf("%s completed at rung %0d on the rung-0 ladder", job.describe(), cpl.rung));
+    endfunction
+
+    // rung-0 decode: the corrections are the raw errors of the hard reads
+    function void read_counts(cel_tb_job job, cel_cpl_t cpl);
+      int zero_to_one = 0;
+      int one_to_zero = 0;
+      for (int f = 0; f < FRAMES_PER_SECTOR; f++) begin
+        bit [31:0] page = job.frame_page(f);
+        longint unsigned key = nands[job.channel].page_key(job.die, page);
+        int up;
+        int down;
+        if (!nands[job.channel].last_hard.exists(key)) begin
+          tb_error($sformatf("%s completed OK, frame %0d was never read", job.describe(), f));
+          return;
+        end
+        nands[job.channel].raw_errors(job.die, page, nands[job.channel].last_hard[key], up, down);
+        zero_to_one += up;
+        one_to_zero += down;
+      end
+      if (cpl.corrected_0to1 != zero_to_one || cpl.corrected_1to0 != one_to_zero)
+        tb_error($sformatf("%s: corrected 0to1 %0d 1to0 %0d, the hard read had %0d and %0d",
+                           job.describe(), cpl.corrected_0to1, cpl.corrected_1to0, zero_to_one,
+                           one_to_zero));
+      if (zero_to_one + one_to_zero == 0 && cpl.iterations != 0)
+        tb_error($sformatf("%s: clean read decoded for %0d passes, expected the bypass",
+                           job.describe(), cpl.iterations));
+    endfunction
+
     // a reset forgets every job in flight
     function void new_epoch();
       epoch++;
@@ -755,8 +946,8 @@ package cel_tb_pkg;
         if (job.packet_open) tb_error($sformatf("%s left its packet open", job.describe()));
       end
       $display(
-          "completions: OK %0d, BAD_DESCRIPTOR %0d, BAD_CODE %0d, BUS_ERROR %0d, TIMEOUT %0d, ABORTED %0d",
-          count[0], count[3], count[4], count[5], count[6], count[7]);
+          "completions: OK %0d, ERASED %0d, UNCORRECTABLE %0d, BAD_DESCRIPTOR %0d, BAD_CODE %0d, BUS_ERROR %0d, TIMEOUT %0d, ABORTED %0d, ECC_ERROR %0d",
+          count[0], count[1], count[2], count[3], count[4], count[5], count[6], count[7], count[8]);
     endfunction
 
     function int count_status(int status, int which_epoch = -1);
@@ -830,6 +1021,8 @@ package cel_tb_pkg;
     int rd_error_pct[NUM_CHANNELS];
     int rd_error_next[NUM_CHANNELS];
     int tr_cycles[NUM_CHANNELS][DIES_PER_CHANNEL];
+    bit die_serial[NUM_CHANNELS];
+    bit dead[NUM_CHANNELS];
     int soft_delta;
     int erased_bits;
 
@@ -856,6 +1049,8 @@ package cel_tb_pkg;
         rd_gap_pct[c] = 10;
         rd_error_pct[c] = 0;
         rd_error_next[c] = 0;
+        die_serial[c] = 1;
+        dead[c] = 0;
         foreach (tr_cycles[c][d]) tr_cycles[c][d] = 400 + 50 * d;
       end
       soft_delta  = 4;
@@ -886,5 +1081,13 @@ package cel_tb_pkg;
   cel_tb_scoreboard sb;
   cel_tb_rand rng;
   cel_tb_nand flash[NUM_CHANNELS];
+
+  // every accepted register write, for the channel models and the read-path model
+  function automatic void register_written(logic [15:0] addr, logic [31:0] data);
+    if (job_fd != 0) $fwrite(job_fd, "reg %0d %04x %08x\n", cycle, addr, data);
+    if (addr == REG_CHAN_CREDITS) chan_credits = int'(data[5:0]);
+    if (addr == REG_CHAN_RESET)
+      for (int c = 0; c < NUM_CHANNELS; c++) if (data[c]) chan_reset_cycle[c] = cycle;
+  endfunction
 
 endpackage

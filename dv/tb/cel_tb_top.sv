@@ -233,6 +233,7 @@ module cel_tb_top;
   string cases_dir;
   string enc_log;
   string nand_log;
+  string job_log;
   int seed;
   bit test_done = 0;
 
@@ -240,14 +241,23 @@ module cel_tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     if (!$value$plusargs("ENC_LOG=%s", enc_log)) enc_log = "";
+    ladder_rung0 = $test$plusargs("LADDER=rung0");
     cfg = new;
     mem = new;
     sb  = new;
     rng = new(longint'(seed));
     for (int c = 0; c < NUM_CHANNELS; c++) flash[c] = new(c, longint'(seed));
+    sb.memory = mem;
+    for (int c = 0; c < NUM_CHANNELS; c++) sb.nands[c] = flash[c];
+    foreach (chan_reset_cycle[c]) chan_reset_cycle[c] = 0;
     if ($value$plusargs("NAND_LOG=%s", nand_log)) begin
       automatic int fd = $fopen(nand_log, "w");
       for (int c = 0; c < NUM_CHANNELS; c++) flash[c].fd_log = fd;
+    end
+    if ($value$plusargs("JOB_LOG=%s", job_log)) begin
+      job_fd = $fopen(job_log, "w");
+      $fwrite(job_fd, "seed %0d\nbuild z %0d channels %0d frames %0d t1 %0d\ndelta %0d\n", seed, Z,
+              NUM_CHANNELS, FRAMES_PER_SECTOR, NUM_T1, cfg.soft_delta);
     end
   end
 
@@ -391,7 +401,9 @@ module cel_tb_top;
     cq_dirty  = 0;
     repeat (count) @(posedge clk);
     if (sb.outstanding() != 0 || sb.order.size() != 0) sb.new_epoch();
+    chan_credits = 32;
     rst_n <= 1'b1;
+    if (job_fd != 0) $fwrite(job_fd, "reset %0d\n", cycle);
   endtask
 
   task automatic fw_check_identity();
@@ -463,6 +475,7 @@ module cel_tb_top;
     fw_write_code(id, code);
     u_apb.write_ok(code_ctrl_reg(id), 1);
     slot_code[id] = code;
+    if (job_fd != 0) $fwrite(job_fd, "codefile %0d %s\n", id, code.name);
     fw_wait_code(id, ctrl);
     if (!ctrl[0])
       tb_error($sformatf("code %0d (%s) not enabled, CODE_CTRL %08x", id, code.name, ctrl));
@@ -491,6 +504,103 @@ module cel_tb_top;
     job.soft_addr = 0;
     return job;
   endfunction
+
+  function automatic cel_tb_job new_read_page(int ring, int code_id, int channel, int die,
+                                              int meta_len, bit [31:0] page);
+    cel_tb_job job = new;
+    job.tag = next_tag++;
+    job.opcode = OP_READ;
+    job.ring = ring;
+    job.code_id = code_id;
+    job.channel = channel;
+    job.die = die;
+    job.meta_len = meta_len;
+    job.page = page;
+    if (slot_code[code_id] != null) begin
+      job.code_file = slot_code[code_id].name;
+      job.mb = slot_code[code_id].mb;
+    end
+    job.data_addr = mem.alloc(SECTOR_BYTES, 4096, 32 * rng.range(0, 127));
+    mem.set(job.data_addr, SECTOR_BYTES, UNTOUCHED);
+    job.meta_addr = mem.alloc(META_MAX_BYTES, 32, 32 * rng.range(0, 3));
+    mem.set(job.meta_addr, META_MAX_BYTES, UNTOUCHED);
+    job.soft_addr = mem.alloc(job.soft_bytes(), 4096, 32 * rng.range(0, 7));
+
+    // an unprogrammed page is sensed at the length its reader expects
+    for (int f = 0; f < FRAMES_PER_SECTOR; f++)
+      flash[channel].blank_bits[flash[channel].page_key(die, job.frame_page(f))] =
+          job.frame_tx_bits();
+    return job;
+  endfunction
+
+  // read of a page written by an earlier write job, expected to return its data
+  function automatic cel_tb_job new_read(int ring, cel_tb_job source);
+    cel_tb_job job = new_read_page(
+        ring, source.code_id, source.channel, source.die, source.meta_len, source.page
+    );
+    for (int b = 0; b < SECTOR_BYTES; b++) job.expect_bytes.push_back(mem.read_byte(source.data_addr + b));
+    for (int b = 0; b < source.meta_len; b++)
+      job.expect_bytes.push_back(mem.read_byte(source.meta_addr + b));
+    job.has_expect = 1;
+    return job;
+  endfunction
+
+  // llr of a plane pattern: unanimous reads are firm, split reads follow plane 0 weakly
+  function automatic logic [31:0] llr_word(bit saturated);
+    logic [31:0] word;
+    for (int i = 0; i < 8; i++) begin
+      bit firm = (i == 0 || i == 1 || i == 7);
+      logic [3:0] value;
+      if (saturated) value = i[0] ? 4'h8 : 4'h7;
+      else if (i[0]) value = firm ? 4'hA : 4'hE;
+      else value = firm ? 4'h6 : 4'h2;
+      word[4*i+:4] = value;
+    end
+    return word;
+  endfunction
+
+  // llr tables, retry offsets and ladder for reads
+  task automatic fw_read_tables(int saturated_channels = 0);
+    int retry[8] = '{-2, -4, -6, -8, 2, 4, -10, 6};
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      for (int d = 0; d < DIES_PER_CHANNEL; d++)
+        u_apb.write_ok(16'h400 + 16'(4 * (8 * c + d)), llr_word(saturated_channels[c]));
+    for (int i = 0; i < 16; i++) u_apb.write_ok(16'h500 + 16'(4 * i), 32'(8'(retry[i%8])));
+  endtask
+
+  // writes pages and waits for them to be programmed
+  task automatic fw_write_pages(int count, int code_ids[$], int die_low, int die_high,
+                                ref cel_tb_job written[$]);
+    for (int i = 0; i < count; i++) begin
+      int code_id = code_ids[i%code_ids.size()];
+      cel_tb_job job = new_write(
+          rng.chance(25) ? RING_GC : RING_HOST,
+          code_id,
+          i % NUM_CHANNELS,
+          rng.range(die_low, die_high),
+          8 * rng.range(0, 8)
+      );
+      written.push_back(job);
+      fw_place(job);
+      if (i % 8 == 7 || i == count - 1) begin
+        if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
+        if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
+      end
+    end
+    fw_drain(400_000);
+  endtask
+
+  // places reads and rings both doorbells every few descriptors
+  task automatic fw_submit_reads(cel_tb_job reads[$], int batch = 6);
+    foreach (reads[i]) begin
+      fw_place(reads[i]);
+      if (i % batch == batch - 1 || i == reads.size() - 1) begin
+        if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
+        if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
+        wait_cycles(rng.range(0, 200));
+      end
+    end
+  endtask
 
   function automatic void write_descriptor(longint unsigned addr, cel_tb_job job);
     mem.clear(addr, DESC_BYTES);
@@ -529,9 +639,23 @@ module cel_tb_top;
     u_apb.write_ok(sq_reg(ring, SQ_TAIL), 32'(sq_tail[ring]));
     doorbells++;
     foreach (sb.order[i])
-      if (sb.order[i].ring == ring && sb.order[i].doorbell_cycle == 0)
+      if (sb.order[i].ring == ring && sb.order[i].doorbell_cycle == 0) begin
         sb.order[i].doorbell_cycle = cycle;
+        log_job(sb.order[i]);
+      end
   endtask
+
+  function automatic void log_job(cel_tb_job job);
+    if (job_fd == 0) return;
+    $fwrite(job_fd,
+            "job tag %0d op %0d ring %0d code %0d ch %0d die %0d page %08x meta %0d cycle %0d z %0d\n",
+            job.tag, job.opcode, job.ring, job.code_id, job.channel, job.die, job.page, job.meta_len,
+            cycle, Z);
+    if (job.opcode != 2 || !job.has_expect) return;
+    $fwrite(job_fd, "expect %0d ", job.tag);
+    foreach (job.expect_bytes[b]) $fwrite(job_fd, "%02x", job.expect_bytes[b]);
+    $fwrite(job_fd, "\n");
+  endfunction
 
   // cycle at which the descriptor of a job was first requested, or -1
   function automatic longint fetched_at(cel_tb_job job);
@@ -598,6 +722,13 @@ module cel_tb_top;
   `include "tests/tb_nand_model.sv"
   `include "tests/tb_gc_guard.sv"
   `include "tests/tb_fatal.sv"
+  `include "tests/tb_read_all.sv"
+  `include "tests/tb_read_special.sv"
+  `include "tests/tb_read_abort.sv"
+  `include "tests/tb_read_dead.sv"
+  `include "tests/tb_read_reset.sv"
+  `include "tests/tb_read_codes.sv"
+  `include "tests/tb_read_throughput.sv"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
@@ -615,6 +746,13 @@ module cel_tb_top;
       "nand-model": test_nand_model();
       "gc-guard": test_gc_guard();
       "fatal": test_fatal();
+      "read-all": test_read_all();
+      "read-special": test_read_special();
+      "read-abort": test_read_abort();
+      "read-dead": test_read_dead();
+      "read-reset": test_read_reset();
+      "read-codes": test_read_codes();
+      "read-throughput": test_read_throughput();
       default: begin
         $display("FAIL: tb-%s: unknown test", test_name);
         $fatal(1);
