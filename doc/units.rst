@@ -1940,7 +1940,10 @@ A read in a channel port ends with exactly one of the report of its plane and it
 the sequencer ends a dropped read at whichever of the two it gets. A release always belongs to
 the oldest unfinished read of a dropped job on its channel, and an assertion checks this. A
 dropped job is therefore reported only after every drop entry of it has retired, and a later job
-in the same slot never receives a release of an earlier one.
+in the same slot never receives a release of an earlier one. Assertions count the reads that the
+channel ports hold for each slot, from the request handshake to the report or release, and check
+that every report and release ends one of them and that a job is reported only when none is
+left.
 
 Tests
 ^^^^^

@@ -191,6 +191,13 @@ module cel_chan_req
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) < CHAN_OUT_DEPTH);
 
+  // requests outstanding and waiting to issue stay within the largest credit count
+  a_outstanding_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(count_r) + 32'(rreq_valid_r) <= 32'((1 << $bits(
+      i_credits
+  )) - 1));
+
   a_head_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_id_r == next_id_r - REQ_ID_W'(count_r));

@@ -578,13 +578,36 @@ module cel_recovery_seq
     end
   end
 
+  // reads of each slot held by the channel ports: taken by a port, ended by a report or release
+  localparam int unsigned PORT_READS_W = $clog2(FRAMES_PER_SECTOR + 1);
+
+  logic [JOB_SLOTS-1:0][PORT_READS_W-1:0] port_reads_r;
+  logic [JOB_SLOTS-1:0][PORT_READS_W-1:0] port_reads_nxt;
+  logic                                   port_read_end;
+
+  assign port_read_end = (event_r.kind == EV_PLANE) || (event_r.kind == EV_RELEASE);
+
+  always_comb begin
+    port_reads_nxt = port_reads_r;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (out_taken[c]) begin
+        port_reads_nxt[out_req_r[c].slot] = port_reads_nxt[out_req_r[c].slot] + 1'b1;
+      end
+    end
+    if (port_read_end) begin
+      port_reads_nxt[event_r.slot] = port_reads_nxt[event_r.slot] - 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_count_r <= '{default: '0};
       hard_owned_r  <= '0;
+      port_reads_r  <= '0;
     end else begin
       state_count_r <= state_count_nxt;
       hard_owned_r  <= (hard_owned_r | hard_take) & ~hard_give;
+      port_reads_r  <= port_reads_nxt;
     end
   end
 
@@ -625,5 +648,25 @@ module cel_recovery_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!step_pc_push || pc_in_ready) && (!step_free_push || free_in_ready) &&
       (!step_check_req_push || check_req_in_ready) && (!step_complete || result_in_ready));
+
+  // every report and release ends a read that a port holds, at most one read per frame is held,
+  // and a job is reported only once no port holds any of its reads
+  a_port_read_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_read_end |-> port_reads_r[event_r.slot] != '0);
+
+  a_result_no_port_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_complete |-> port_reads_nxt[event_r.slot] == '0);
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_port_reads
+    a_port_read_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_taken[c] |-> 32'(port_reads_r[out_req_r[c].slot]) < FRAMES_PER_SECTOR);
+
+    a_port_read_of_job :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_taken[c] |-> active[out_req_r[c].slot]);
+  end
 
 endmodule

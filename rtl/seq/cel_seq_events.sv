@@ -412,6 +412,26 @@ module cel_seq_events
     event_data_r <= event_nxt;
   end
 
+  // one event a cycle, with the handshake of its source only
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        o_take_drop,
+        |release_take,
+        o_bind_ready,
+        o_plane_ready,
+        o_oc_result_ready,
+        |o_t1_result_ready,
+        o_pc_result_ready,
+        host_pop || gc_pop,
+        o_rd_job_ready
+      }
+  ) && $onehot0(
+      release_take
+  ) && $onehot0(
+      o_t1_result_ready
+  ) && !(host_pop && gc_pop));
+
   a_job_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_job_ready |-> i_rd_job_valid);
 
