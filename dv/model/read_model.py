@@ -804,6 +804,8 @@ def sustained_rate(run):
 
 def check_run(nand_path, job_path, rate=False, rung0_only=False):
     reads = parse_nand(nand_path)
+    if not reads:
+        raise LogError("NAND log holds no plane")
     run = parse_job_log(job_path)
     read_jobs = [job for job in run["order"] if job.op == 2]
     if not read_jobs:

@@ -290,6 +290,10 @@ def run_self_test():
             run.nand = "\n".join(run.nand).split("\n")
             if not run.check(folder, "broken"):
                 errors.append(f"{name}: not found")
+        empty = scenario_small()
+        empty.nand = []
+        if not empty.check(folder, "broken"):
+            errors.append("empty NAND log: not found")
 
     # rate after the first tenth, one sector per 1,000 cycles
     jobs = [types.SimpleNamespace(op=2, completions=[{"cycle": 1000 * (n + 1), "status": 0}])
@@ -300,7 +304,7 @@ def run_self_test():
 
     for error in errors:
         print("error:", error)
-    total = len(good) + len(broken) + 3
+    total = len(good) + len(broken) + 4
     print(f"FAIL: read_model self-test: {len(errors)} of {total} cases wrong" if errors
           else f"PASS: read_model self-test ({total} cases)")
     return not errors
