@@ -544,14 +544,11 @@ class Checker:
                 self.fail(None, f"nand log line {read.line}: read of ch {read.channel} die "
                                 f"{read.die} page {read.page:08x} belongs to no read job")
 
-    def late_read(self, jobs, read):
-        """A plane of an aborted, timed-out or reset job can still be sensed after its end."""
-        for job in jobs:
-            ended = job.cut_by_reset or (job.completions and job.completions[0]["status"] in
-                                         (ABORTED, TIMEOUT))
-            if ended and read.cycle >= job.cycle:
-                return True
-        return False
+    @staticmethod
+    def late_read(jobs, read):
+        """A plane of an aborted or timed-out job can still be sensed after its completion."""
+        return any(job.completions and job.completions[0]["status"] in (ABORTED, TIMEOUT)
+                   and read.cycle >= job.cycle for job in jobs)
 
     def interrupted(self, job, last):
         """Whether an abort, flush, channel reset or timeout can have ended the job."""
