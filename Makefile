@@ -3,13 +3,15 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 VERILATOR ?= verilator
+# a unit bench spends minutes in the C++ compile and seconds in simulation, so its generated code
+# is compiled at -O0, one file per compile job
 VFLAGS_SIM := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
-  -CFLAGS "-O1" --output-split 5000 --output-split-cfuncs 1000
+  -CFLAGS -O0 --output-split 5000 --output-split-cfuncs 1000 --output-groups 0
 
 export TMPDIR := /tmp
 
-# Verilator compiles through ccache when it is installed. A rebuild after a one-line change, as
-# every mutant makes, then compiles only the C++ files that changed.
+# with ccache installed, a rebuild after a one-line change (every mutant) compiles only the C++
+# files that changed
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
