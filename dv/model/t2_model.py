@@ -200,6 +200,44 @@ def _finish(schedule, res, app, channel, converged, layer):
     res.corrected_1to0 = int(np.count_nonzero(ok & (channel < 0) & ~decided))
 
 
+def layer_starts(schedule, layers, write_stage=13):
+    """Issue cycle of the first pass-1 pair of each layer under the chapter's hazard rules:
+    pending columns, the last pass-1 pair after the previous layer's last pass-2 pair, and pass 2
+    right after pass 1. Cycle 0 is the issue of the first pair of the frame."""
+    code = schedule.code
+    rows = []
+    for r in range(code.mb):
+        entries = np.flatnonzero(code.rows == r)
+        even = [int(code.cols[e]) for e in entries if code.cols[e] % 2 == 0]
+        odd = [int(code.cols[e]) for e in entries if code.cols[e] % 2 == 1]
+        pairs = []
+        for j in range(max(len(even), len(odd))):
+            pairs.append([c for c in (even[j:j + 1] + odd[j:j + 1]) if schedule.active[c]])
+        rows.append(pairs)
+    pending = {}
+    cycle = -1
+    previous_last = None
+    starts = []
+    for layer in range(layers):
+        pairs = rows[layer % code.mb]
+        issues = []
+        for j, cols in enumerate(pairs):
+            cycle += 1
+            while any(pending.get(c, -1) >= cycle for c in cols):
+                cycle += 1
+            if j == len(pairs) - 1 and previous_last is not None:
+                cycle = max(cycle, previous_last + 1)
+            issues.append(cycle)
+            for c in cols:
+                pending[c] = 1 << 40
+        starts.append(issues[0])
+        for j, cols in enumerate(pairs):
+            for c in cols:
+                pending[c] = issues[-1] + 1 + j + write_stage
+        previous_last = issues[-1] + len(pairs)
+    return starts
+
+
 def decode_scalar(schedule, llr, limit, relaxed=False, m=1, norm=4):
     """One frame, check by check with plain integers, written apart from the array model."""
     code, z = schedule.code, schedule.z
