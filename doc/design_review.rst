@@ -70,7 +70,10 @@ in the design, and the test or run that covers it. A row without one says none.
        relaxed mode toward one.
      - medium
      - R is kept with three fraction bits and rounded to nearest, ties away from zero.
-     - None.
+     - ``model-t2`` compares messages and APP values of mirrored inputs after every iteration,
+       normal and relaxed with m = 1 to 3. ``test-t2-large`` and ``test-t2-small`` decode mirrored
+       frame pairs in relaxed mode with each m and check the decisions of each pair against each
+       other and against the model.
    * - 9
      - On pages read at an even number of levels, uniform drift moves the disparities in opposite
        directions, so a per-page-type tracker never moves.
