@@ -1,4 +1,5 @@
 rtl/cel_pkg.sv
+rtl/lib/cel_macro_pkg.sv
 rtl/lib/cel_sram_1rw.sv
 rtl/lib/cel_sram_1r1w.sv
 rtl/lib/macro/fakeram7_128x64.sv
@@ -13,6 +14,7 @@ rtl/lib/macro/fakeregfile_128x64.sv
 rtl/lib/macro/fakeregfile_32x46.sv
 rtl/lib/macro/fakeregfile_64x64.sv
 rtl/lib/cel_fifo.sv
+rtl/lib/cel_hsiao_pkg.sv
 rtl/lib/cel_secded_enc.sv
 rtl/lib/cel_secded_dec.sv
 rtl/lib/cel_crc32c.sv
@@ -31,6 +33,7 @@ rtl/job/cel_job_fetch.sv
 rtl/job/cel_job_mgr.sv
 rtl/job/cel_job_table.sv
 rtl/axi/cel_axi_mgr.sv
+rtl/axi/cel_axi_split.sv
 rtl/axi/cel_axi_rd.sv
 rtl/axi/cel_axi_wr.sv
 rtl/enc/cel_enc_pkg.sv
@@ -42,5 +45,55 @@ rtl/enc/cel_enc_outbuf.sv
 rtl/enc/cel_enc_parity.sv
 rtl/enc/cel_enc_scramble.sv
 rtl/enc/cel_encoder.sv
+rtl/fb/cel_fb_addr.sv
+rtl/fb/cel_fb_bank.sv
+rtl/fb/cel_fb_rd_lane.sv
+rtl/fb/cel_fb_rr_arb.sv
+rtl/fb/cel_fb_slots.sv
+rtl/fb/cel_fb_soft.sv
+rtl/fb/cel_fb_wr_port.sv
+rtl/fb/cel_frame_buf.sv
+rtl/pc/cel_pc_popcount.sv
+rtl/pc/cel_pc_weight.sv
+rtl/pc/cel_precheck.sv
+rtl/t1/cel_t1_back.sv
+rtl/t1/cel_t1_checks.sv
+rtl/t1/cel_t1_code_copy.sv
+rtl/t1/cel_t1_count.sv
+rtl/t1/cel_t1_edge_mem.sv
+rtl/t1/cel_t1_engine.sv
+rtl/t1/cel_t1_frame_ctrl.sv
+rtl/t1/cel_t1_frame_mem.sv
+rtl/t1/cel_t1_front.sv
+rtl/t1/cel_t1_lfsr_bank.sv
+rtl/t1/cel_t1_popcount.sv
+rtl/t1/cel_t1_prep.sv
+rtl/t1/cel_t1_prior_rom.sv
+rtl/t1/cel_t1_sched.sv
+rtl/t1/cel_t1_seed_gen.sv
+rtl/t1/cel_t1_thr_rom.sv
+rtl/t1/cel_t1_unload.sv
+rtl/t1/cel_t1_vn.sv
+rtl/t1/cel_t1_word_pipe.sv
+rtl/t1/cel_t1_xfer_rom.sv
+rtl/oc/cel_oc_pkg.sv
+rtl/oc/cel_oc_frames.sv
+rtl/oc/cel_oc_input.sv
+rtl/oc/cel_oc_payload.sv
+rtl/oc/cel_oc_syndrome.sv
+rtl/oc/cel_oc_writer.sv
+rtl/oc/cel_out_check.sv
+rtl/seq/cel_seq_pkg.sv
+rtl/seq/cel_seq_slots.sv
+rtl/seq/cel_seq_events.sv
+rtl/seq/cel_seq_chan_req.sv
+rtl/seq/cel_seq_step.sv
+rtl/seq/cel_seq_engine_port.sv
+rtl/seq/cel_seq_check_mux.sv
+rtl/seq/cel_recovery_seq.sv
+rtl/chan/cel_chan_pkg.sv
+rtl/chan/cel_chan_req.sv
+rtl/chan/cel_chan_rd.sv
+rtl/chan/cel_chan_wr.sv
 rtl/chan/cel_chan_port.sv
 rtl/cel_top.sv

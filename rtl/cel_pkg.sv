@@ -261,7 +261,7 @@ package cel_pkg;
   } cel_wr_client_e;
 
   localparam int unsigned NUM_RD_CLIENTS = 2;
-  localparam int unsigned NUM_WR_CLIENTS = 1;
+  localparam int unsigned NUM_WR_CLIENTS = 2;
 
   // register file outputs used across units
   typedef struct packed {

@@ -1,5 +1,6 @@
 module cel_top
   import cel_pkg::*;
+  import cel_oc_pkg::*;
 (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -73,14 +74,18 @@ module cel_top
     output logic [NUM_CHANNELS-1:0][  WR_USER_W-1:0] o_wr_tuser
 );
 
-  // code-copy owners, the encoder only so far
-  localparam int unsigned NUM_READERS = 1;
+  // code-copy readers
   localparam int unsigned READER_ENC = 0;
+  localparam int unsigned READER_PC = 1;
+  localparam int unsigned READER_OC = 2;
+  localparam int unsigned READER_T1 = 3;
+  localparam int unsigned NUM_READERS = READER_T1 + NUM_T1;
 
   // axi client indices
   localparam int unsigned RD_DESC = 32'(RD_CLIENT_DESC);
   localparam int unsigned RD_ENC = 32'(RD_CLIENT_ENC);
   localparam int unsigned WR_CPL = 32'(WR_CLIENT_CPL);
+  localparam int unsigned WR_DATA = 32'(WR_CLIENT_DATA);
 
   // register file
   logic                                                      ct_valid;
@@ -97,6 +102,17 @@ module cel_top
   logic            [                    5:0]                 chan_credits;
   logic            [                    7:0]                 irq_events;
   logic            [                    3:0]                 job_irq_events;
+
+  // decode settings
+  logic            [                    2:0]                 t1_k;
+  logic            [                    1:0]                 t1_beta;
+  logic            [                    2:0]                 t1_alpha;
+  logic            [                    7:0]                 t1_iter_cap;
+  logic            [                   31:0]                 t1_seed;
+  logic            [                   15:0]                 erased_threshold;
+  logic            [                   15:0]                 skip_threshold;
+  logic            [                   31:0]                 llr_table      [NUM_CHANNELS][8];
+  logic            [                    7:0]                 rl_offset      [NUM_CHANNELS][8];
 
   // code table
   logic                                                      bcast_valid;
@@ -145,6 +161,103 @@ module cel_top
   cel_cw_beat_t    [       NUM_CHANNELS-1:0]                 cw;
   logic            [       NUM_CHANNELS-1:0]                 cw_sent;
 
+  // read jobs
+  logic                                                      rd_job_valid;
+  logic                                                      rd_job_ready;
+  cel_read_job_t                                             rd_job;
+  logic                                                      rd_drop;
+  logic            [             SLOT_W-1:0]                 rd_drop_slot;
+  logic                                                      rd_result_valid;
+  logic                                                      rd_result_ready;
+  cel_result_t                                               rd_result;
+
+  // read requests and planes
+  logic            [       NUM_CHANNELS-1:0]                 chan_req_valid;
+  logic            [       NUM_CHANNELS-1:0]                 chan_req_ready;
+  cel_chan_req_t   [       NUM_CHANNELS-1:0]                 chan_req;
+  cel_fb_target_t  [       NUM_CHANNELS-1:0]                 chan_req_target;
+  logic            [       NUM_CHANNELS-1:0]                 chan_drop;
+  logic            [       NUM_CHANNELS-1:0][    SLOT_W-1:0] chan_drop_slot;
+  logic            [       NUM_CHANNELS-1:0]                 drop_release;
+  logic            [       NUM_CHANNELS-1:0][    SLOT_W-1:0] drop_release_slot;
+  logic            [       NUM_CHANNELS-1:0]                 plane_word_valid;
+  logic            [       NUM_CHANNELS-1:0]                 plane_word_ready;
+  cel_plane_word_t [       NUM_CHANNELS-1:0]                 plane_word;
+  cel_fb_target_t  [       NUM_CHANNELS-1:0]                 plane_word_target;
+  logic            [       NUM_CHANNELS-1:0]                 port_done_valid;
+  logic            [       NUM_CHANNELS-1:0]                 port_done_ready;
+  cel_plane_done_t [       NUM_CHANNELS-1:0]                 port_done;
+  cel_fb_target_t  [       NUM_CHANNELS-1:0]                 port_done_target;
+
+  // frame buffer reports and streams
+  logic                                                      binding_valid;
+  logic                                                      binding_ready;
+  cel_fb_bind_t                                              binding;
+  logic                                                      plane_valid;
+  logic                                                      plane_ready;
+  cel_fb_done_t                                              plane;
+  logic                                                      free_valid;
+  logic                                                      free_ready;
+  logic            [     FB_HARD_SLOT_W-1:0]                 free_slot;
+  logic                                                      fb_pc_req_valid;
+  logic                                                      fb_pc_req_ready;
+  cel_fb_rd_req_t                                            fb_pc_req;
+  logic                                                      fb_pc_valid;
+  logic                                                      fb_pc_ready;
+  cel_fb_word_t                                              fb_pc;
+  logic            [             NUM_T1-1:0]                 fb_t1_req_valid;
+  logic            [             NUM_T1-1:0]                 fb_t1_req_ready;
+  cel_fb_rd_req_t  [             NUM_T1-1:0]                 fb_t1_req;
+  logic            [             NUM_T1-1:0]                 fb_t1_valid;
+  logic            [             NUM_T1-1:0]                 fb_t1_ready;
+  cel_fb_word_t    [             NUM_T1-1:0]                 fb_t1;
+  logic                                                      fb_check_req_valid;
+  logic                                                      fb_check_req_ready;
+  cel_fb_rd_req_t                                            fb_check_req;
+  logic                                                      fb_check_valid;
+  logic                                                      fb_check_ready;
+  cel_fb_word_t                                              fb_check;
+  logic            [         FB_STREAMS-1:0]                 ecc_corrected;
+  logic            [         FB_STREAMS-1:0]                 ecc_uncorrectable;
+
+  // precheck
+  logic                                                      pc_job_valid;
+  logic                                                      pc_job_ready;
+  cel_pc_job_t                                               pc_job;
+  logic                                                      pc_result_valid;
+  logic                                                      pc_result_ready;
+  cel_pc_result_t                                            pc_result;
+
+  // tier-1 engines
+  logic            [             NUM_T1-1:0]                 t1_load_valid;
+  logic            [             NUM_T1-1:0]                 t1_load_ready;
+  cel_t1_job_t     [             NUM_T1-1:0]                 t1_load_job;
+  logic            [             NUM_T1-1:0][           7:0] t1_load_col;
+  logic            [             NUM_T1-1:0][         Z-1:0] t1_load_data;
+  logic            [             NUM_T1-1:0]                 t1_load_last;
+  logic            [             NUM_T1-1:0]                 t1_stop;
+  logic            [             NUM_T1-1:0][    SLOT_W-1:0] t1_stop_slot;
+  logic            [             NUM_T1-1:0]                 t1_result_valid;
+  logic            [             NUM_T1-1:0]                 t1_result_ready;
+  cel_t1_result_t  [             NUM_T1-1:0]                 t1_result;
+  logic            [             NUM_T1-1:0]                 t1_unload_valid;
+  logic            [             NUM_T1-1:0]                 t1_unload_ready;
+  logic            [             NUM_T1-1:0][         Z-1:0] t1_unload_data;
+  logic            [             NUM_T1-1:0]                 t1_unload_last;
+  logic            [             NUM_T1-1:0][    SLOT_W-1:0] t1_unload_slot;
+
+  // output checker
+  logic                                                      oc_word_valid;
+  logic                                                      oc_word_ready;
+  cel_oc_word_t                                              oc_word;
+  cel_oc_job_t                                               oc_job;
+  logic                                                      oc_drop;
+  logic            [             SLOT_W-1:0]                 oc_drop_slot;
+  logic                                                      oc_result_valid;
+  logic                                                      oc_result_ready;
+  cel_oc_result_t                                            oc_result;
+  logic                                                      miscorrection;
+
   // external handshakes, checked for stability
   logic            [AXI_ID_W+AXI_ADDR_W+7:0]                 aw_payload;
   logic            [AXI_DATA_W+AXI_STRB_W:0]                 w_payload;
@@ -154,8 +267,11 @@ module cel_top
   assign w_payload  = {o_axi_wdata, o_axi_wstrb, o_axi_wlast};
   assign ar_payload = {o_axi_arid, o_axi_araddr, o_axi_arlen};
 
-  // ecc and miscorrection events come with the read path
-  assign irq_events = {3'b000, code_refused, job_irq_events};
+  // interrupt causes
+  assign miscorrection = oc_result_valid && oc_result_ready && oc_result.miscorrection;
+  assign irq_events = {
+    miscorrection, |ecc_uncorrectable, |ecc_corrected, code_refused, job_irq_events
+  };
 
   cel_regs u_regs (
       .i_clk             (i_clk),
@@ -183,22 +299,23 @@ module cel_top
       .o_abort           (abort),
       .o_chan_reset      (chan_reset),
       .o_chan_credits    (chan_credits),
-      // read-path settings, no consumer yet
+      .o_t1_k            (t1_k),
+      .o_t1_beta         (t1_beta),
+      .o_t1_alpha        (t1_alpha),
+      .o_t1_iter_cap     (t1_iter_cap),
+      .o_t1_seed         (t1_seed),
+      .o_erased_threshold(erased_threshold),
+      .o_skip_threshold  (skip_threshold),
+      .o_llr_table       (llr_table),
+      .o_rl_offset       (rl_offset),
+      // The sequencer runs rung 0 only and there is no tier 2 or tracker, so these settings
+      // have no reader. They are kept in the register file to hold the documented map.
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_t1_k            (),
-      .o_t1_beta         (),
-      .o_t1_alpha        (),
-      .o_t1_iter_cap     (),
-      .o_t1_seed         (),
       .o_t2_ctrl         (),
-      .o_erased_threshold(),
-      .o_skip_threshold  (),
       .o_t2_wait_limit   (),
       .o_ladder          (),
       .o_tracker         (),
-      .o_llr_table       (),
       .o_retry_table     (),
-      .o_rl_offset       (),
       /* verilator lint_on PINCONNECTEMPTY */
       .i_irq_events      (irq_events),
       .o_irq             (o_irq)
@@ -267,17 +384,14 @@ module cel_top
       .i_enc_done_valid (enc_done_valid),
       .o_enc_done_ready (enc_done_ready),
       .i_enc_done       (enc_done),
-      // read jobs wait in the job manager until the read path is connected
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_rd_job_valid   (),
-      .i_rd_job_ready   (1'b0),
-      .o_rd_job         (),
-      .o_rd_drop        (),
-      .o_rd_drop_slot   (),
-      .i_rd_result_valid(1'b0),
-      .o_rd_result_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .i_rd_result      ('0)
+      .o_rd_job_valid   (rd_job_valid),
+      .i_rd_job_ready   (rd_job_ready),
+      .o_rd_job         (rd_job),
+      .o_rd_drop        (rd_drop),
+      .o_rd_drop_slot   (rd_drop_slot),
+      .i_rd_result_valid(rd_result_valid),
+      .o_rd_result_ready(rd_result_ready),
+      .i_rd_result      (rd_result)
   );
 
   cel_axi_mgr #(
@@ -369,17 +483,233 @@ module cel_top
       .i_cw_sent     (cw_sent)
   );
 
-  // channel ports: the read side gets no requests yet, and its frame-buffer side is always
-  // ready, so a plane that arrives anyway is drained and dropped by the request-id check
+  cel_recovery_seq u_recovery_seq (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_rl_offset         (rl_offset),
+      .i_gc_guard          (job_cfg.gc_guard),
+      .i_code_dims         (code_dims),
+      .i_rd_job_valid      (rd_job_valid),
+      .o_rd_job_ready      (rd_job_ready),
+      .i_rd_job            (rd_job),
+      .i_rd_drop           (rd_drop),
+      .i_rd_drop_slot      (rd_drop_slot),
+      .o_rd_result_valid   (rd_result_valid),
+      .i_rd_result_ready   (rd_result_ready),
+      .o_rd_result         (rd_result),
+      .o_req_valid         (chan_req_valid),
+      .i_req_ready         (chan_req_ready),
+      .o_req               (chan_req),
+      .o_req_target        (chan_req_target),
+      .o_chan_drop         (chan_drop),
+      .o_chan_drop_slot    (chan_drop_slot),
+      .i_drop_release      (drop_release),
+      .i_drop_release_slot (drop_release_slot),
+      .i_port_done_valid   (port_done_valid),
+      .i_port_done_ready   (port_done_ready),
+      .i_bind_valid        (binding_valid),
+      .o_bind_ready        (binding_ready),
+      .i_bind              (binding),
+      .i_plane_valid       (plane_valid),
+      .o_plane_ready       (plane_ready),
+      .i_plane             (plane),
+      .o_free_valid        (free_valid),
+      .i_free_ready        (free_ready),
+      .o_free_slot         (free_slot),
+      .o_fb_t1_req_valid   (fb_t1_req_valid),
+      .i_fb_t1_req_ready   (fb_t1_req_ready),
+      .o_fb_t1_req         (fb_t1_req),
+      .i_fb_t1_valid       (fb_t1_valid),
+      .o_fb_t1_ready       (fb_t1_ready),
+      .i_fb_t1             (fb_t1),
+      .o_fb_check_req_valid(fb_check_req_valid),
+      .i_fb_check_req_ready(fb_check_req_ready),
+      .o_fb_check_req      (fb_check_req),
+      .i_fb_check_valid    (fb_check_valid),
+      .o_fb_check_ready    (fb_check_ready),
+      .i_fb_check          (fb_check),
+      .o_pc_job_valid      (pc_job_valid),
+      .i_pc_job_ready      (pc_job_ready),
+      .o_pc_job            (pc_job),
+      .i_pc_result_valid   (pc_result_valid),
+      .o_pc_result_ready   (pc_result_ready),
+      .i_pc_result         (pc_result),
+      .o_t1_load_valid     (t1_load_valid),
+      .i_t1_load_ready     (t1_load_ready),
+      .o_t1_load_job       (t1_load_job),
+      .o_t1_load_col       (t1_load_col),
+      .o_t1_load_data      (t1_load_data),
+      .o_t1_load_last      (t1_load_last),
+      .o_t1_stop           (t1_stop),
+      .o_t1_stop_slot      (t1_stop_slot),
+      .i_t1_result_valid   (t1_result_valid),
+      .o_t1_result_ready   (t1_result_ready),
+      .i_t1_result         (t1_result),
+      .i_t1_unload_valid   (t1_unload_valid),
+      .o_t1_unload_ready   (t1_unload_ready),
+      .i_t1_unload_data    (t1_unload_data),
+      .i_t1_unload_last    (t1_unload_last),
+      .i_t1_unload_slot    (t1_unload_slot),
+      .o_oc_word_valid     (oc_word_valid),
+      .i_oc_word_ready     (oc_word_ready),
+      .o_oc_word           (oc_word),
+      .o_oc_job            (oc_job),
+      .o_oc_drop           (oc_drop),
+      .o_oc_drop_slot      (oc_drop_slot),
+      .i_oc_result_valid   (oc_result_valid),
+      .o_oc_result_ready   (oc_result_ready),
+      .i_oc_result         (oc_result)
+  );
+
+  cel_frame_buf u_frame_buf (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_valid         (plane_word_valid),
+      .o_wr_ready         (plane_word_ready),
+      .i_wr               (plane_word),
+      .i_wr_target        (plane_word_target),
+      .i_done_valid       (port_done_valid),
+      .o_done_ready       (port_done_ready),
+      .i_done             (port_done),
+      .i_done_target      (port_done_target),
+      .o_bind_valid       (binding_valid),
+      .i_bind_ready       (binding_ready),
+      .o_bind             (binding),
+      .o_plane_valid      (plane_valid),
+      .i_plane_ready      (plane_ready),
+      .o_plane            (plane),
+      .i_free_valid       (free_valid),
+      .o_free_ready       (free_ready),
+      .i_free_slot        (free_slot),
+      .i_pc_req_valid     (fb_pc_req_valid),
+      .o_pc_req_ready     (fb_pc_req_ready),
+      .i_pc_req           (fb_pc_req),
+      .o_pc_valid         (fb_pc_valid),
+      .i_pc_ready         (fb_pc_ready),
+      .o_pc               (fb_pc),
+      .i_t1_req_valid     (fb_t1_req_valid),
+      .o_t1_req_ready     (fb_t1_req_ready),
+      .i_t1_req           (fb_t1_req),
+      .o_t1_valid         (fb_t1_valid),
+      .i_t1_ready         (fb_t1_ready),
+      .o_t1               (fb_t1),
+      .i_check_req_valid  (fb_check_req_valid),
+      .o_check_req_ready  (fb_check_req_ready),
+      .i_check_req        (fb_check_req),
+      .o_check_valid      (fb_check_valid),
+      .i_check_ready      (fb_check_ready),
+      .o_check            (fb_check),
+      // the soft stream serves tier 2 and the soft-data dump, neither of which is in the block
+      .i_soft_req_valid   (1'b0),
+      .i_soft_req         ('0),
+      .i_llr_table        (llr_table),
+      .i_soft_ready       (1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_soft_req_ready   (),
+      .o_soft_valid       (),
+      .o_soft             (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_ecc_corrected    (ecc_corrected),
+      .o_ecc_uncorrectable(ecc_uncorrectable)
+  );
+
+  cel_precheck u_precheck (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_bcast_valid     (bcast_valid),
+      .i_bcast           (bcast),
+      .o_bcast_ack       (bcast_ack[READER_PC]),
+      .i_erased_threshold(erased_threshold),
+      .i_skip_threshold  (skip_threshold),
+      .i_job_valid       (pc_job_valid),
+      .o_job_ready       (pc_job_ready),
+      .i_job             (pc_job),
+      .o_fb_req_valid    (fb_pc_req_valid),
+      .i_fb_req_ready    (fb_pc_req_ready),
+      .o_fb_req          (fb_pc_req),
+      .i_fb_valid        (fb_pc_valid),
+      .o_fb_ready        (fb_pc_ready),
+      .i_fb              (fb_pc),
+      .o_result_valid    (pc_result_valid),
+      .i_result_ready    (pc_result_ready),
+      .o_result          (pc_result)
+  );
+
+  for (genvar engine = 0; engine < NUM_T1; engine++) begin : g_t1
+    cel_t1_engine u_t1_engine (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_k           (t1_k),
+        .i_beta        (t1_beta),
+        .i_alpha       (t1_alpha),
+        .i_iter_cap    (t1_iter_cap),
+        .i_seed        (t1_seed),
+        .i_bcast_valid (bcast_valid),
+        .i_bcast       (bcast),
+        .o_bcast_ack   (bcast_ack[READER_T1+engine]),
+        .i_load_valid  (t1_load_valid[engine]),
+        .o_load_ready  (t1_load_ready[engine]),
+        .i_load_job    (t1_load_job[engine]),
+        .i_load_col    (t1_load_col[engine]),
+        .i_load_data   (t1_load_data[engine]),
+        .i_load_last   (t1_load_last[engine]),
+        .i_stop        (t1_stop[engine]),
+        .i_stop_slot   (t1_stop_slot[engine]),
+        .o_result_valid(t1_result_valid[engine]),
+        .i_result_ready(t1_result_ready[engine]),
+        .o_result      (t1_result[engine]),
+        .o_unload_valid(t1_unload_valid[engine]),
+        .i_unload_ready(t1_unload_ready[engine]),
+        .o_unload_data (t1_unload_data[engine]),
+        .o_unload_last (t1_unload_last[engine]),
+        .o_unload_slot (t1_unload_slot[engine]),
+        // the sequencer keeps its own count of the frames in each engine, and the checker
+        // counts the columns of a frame itself, so these outputs have no reader
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_unload_col  (),
+        .o_busy        ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  cel_out_check u_out_check (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_word_valid   (oc_word_valid),
+      .o_word_ready   (oc_word_ready),
+      .i_word         (oc_word),
+      .i_job          (oc_job),
+      .i_drop         (oc_drop),
+      .i_drop_slot    (oc_drop_slot),
+      .o_result_valid (oc_result_valid),
+      .i_result_ready (oc_result_ready),
+      .o_result       (oc_result),
+      .i_bcast_valid  (bcast_valid),
+      .i_bcast        (bcast),
+      .o_bcast_ack    (bcast_ack[READER_OC]),
+      .o_wr_req_valid (wr_req_valid[WR_DATA]),
+      .i_wr_req_ready (wr_req_ready[WR_DATA]),
+      .o_wr_req       (wr_req[WR_DATA]),
+      .o_wr_dvalid    (wr_dvalid[WR_DATA]),
+      .i_wr_dready    (wr_dready[WR_DATA]),
+      .o_wr_data      (wr_data[WR_DATA]),
+      .o_wr_strb      (wr_strb[WR_DATA]),
+      .o_wr_dlast     (wr_dlast[WR_DATA]),
+      .i_wr_resp_valid(wr_resp_valid[WR_DATA]),
+      .o_wr_resp_ready(wr_resp_ready[WR_DATA]),
+      .i_wr_resp_err  (wr_resp_err[WR_DATA])
+  );
+
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_chan
     cel_chan_port u_chan_port (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
         .i_chan_reset       (chan_reset[ch]),
         .i_credits          (chan_credits),
-        .i_req_valid        (1'b0),
-        .i_req              ('0),
-        .i_req_target       ('0),
+        .i_req_valid        (chan_req_valid[ch]),
+        .o_req_ready        (chan_req_ready[ch]),
+        .i_req              (chan_req[ch]),
+        .i_req_target       (chan_req_target[ch]),
         .o_rreq_valid       (o_rreq_valid[ch]),
         .i_rreq_ready       (i_rreq_ready[ch]),
         .o_rreq_id          (o_rreq_id[ch]),
@@ -393,21 +723,18 @@ module cel_top
         .i_rd_tlast         (i_rd_tlast[ch]),
         .i_rd_tid           (i_rd_tid[ch]),
         .i_rd_tuser         (i_rd_tuser[ch]),
-        .i_fb_ready         (1'b1),
-        .i_plane_done_ready (1'b1),
-        .i_drop             (1'b0),
-        .i_drop_slot        ('0),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .o_req_ready        (),
-        .o_fb_valid         (),
-        .o_fb               (),
-        .o_fb_target        (),
-        .o_plane_done_valid (),
-        .o_plane_done       (),
-        .o_plane_done_target(),
-        .o_drop_release     (),
-        .o_drop_release_slot(),
-        /* verilator lint_on PINCONNECTEMPTY */
+        .o_fb_valid         (plane_word_valid[ch]),
+        .i_fb_ready         (plane_word_ready[ch]),
+        .o_fb               (plane_word[ch]),
+        .o_fb_target        (plane_word_target[ch]),
+        .o_plane_done_valid (port_done_valid[ch]),
+        .i_plane_done_ready (port_done_ready[ch]),
+        .o_plane_done       (port_done[ch]),
+        .o_plane_done_target(port_done_target[ch]),
+        .i_drop             (chan_drop[ch]),
+        .i_drop_slot        (chan_drop_slot[ch]),
+        .o_drop_release     (drop_release[ch]),
+        .o_drop_release_slot(drop_release_slot[ch]),
         .i_cw_valid         (cw_valid[ch]),
         .o_cw_ready         (cw_ready[ch]),
         .i_cw               (cw[ch]),

@@ -1,5 +1,5 @@
 # expected ones counts, syndrome weights and verdicts come from the codec model
-PC_RTL := rtl/cel_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
+PC_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
   rtl/lib/cel_circ_shift.sv rtl/lib/cel_qc_accum.sv rtl/lib/cel_code_colmem.sv \
   rtl/pc/cel_pc_popcount.sv rtl/pc/cel_pc_weight.sv rtl/pc/cel_precheck.sv \
   $(wildcard rtl/lib/macro/*.sv)
