@@ -706,6 +706,12 @@ the ladder on its own, and the sector completes once, after both frames, with th
      - none
      - 4-bit LLRs written to ``soft_addr``, ``UNCORRECTABLE`` with poison
 
+Offsets are signed steps. The base plus a retry entry, and every soft offset, saturate to the
+range −128 to 127. The soft rung reads at the offset of the hard rung with the lowest syndrome
+weight, the earliest one on a tie. Hard rungs whose read failed (read error, wrong length or an
+uncorrectable frame-buffer word) take no part, and when every hard read failed the soft rung reads
+at the base.
+
 A rung succeeds only when the output checker finds a zero syndrome over the whole codeword and a
 passing CRC, no uncorrectable buffer error touched the frame and every data write was answered
 OKAY. A decode that converges but fails the re-check or the CRC sets the completion's
@@ -733,6 +739,28 @@ A frame that fails rung 0 takes a recovery slot, or waits for one in the recover
 buffer, and keeps it through its later rungs. The slot is freed when that frame's own ladder has
 ended and its writes have been answered, without waiting for the other frame of a small-build
 sector, so the frames of two sectors can never hold each other's slots.
+
+.. list-table:: Completion of a read job
+   :header-rows: 1
+
+   * - field
+     - value of a frame
+     - value of a small-build sector
+   * - ``status``
+     - the frame's outcome
+     - the worse outcome of the two frames
+   * - ``rung``
+     - the last rung the frame used, R + 2 for an ``UNCORRECTABLE`` frame
+     - the larger
+   * - ``iterations``
+     - passes of the decode on the frame's last rung, 0 when that rung did not decode
+       (zero-syndrome bypass, erased page, failed read)
+     - the larger
+   * - ``corrected_0to1``, ``corrected_1to0``
+     - the counts of the decode when the frame ends ``OK``, else 0
+     - the sums
+
+``corrected`` is ``corrected_0to1`` + ``corrected_1to0``, saturated at 0xFFFF.
 
 The read-level tracker is updated from hard reads after their precheck verdict. Reads judged
 erased and reads with a read error never update it.

@@ -9,7 +9,8 @@ Top level
 
 ``cel_top`` has exactly the ports of the interface chapter and contains only instances and
 wiring. The file lists ``rtl/cel_large.f`` and ``rtl/cel_small.f`` name the package first, then
-the library, the units and ``cel_top``. The small list adds ``+define+CEL_SMALL``.
+the library, the units and ``cel_top``. A unit's own package is placed just before its modules.
+The small list adds ``+define+CEL_SMALL``.
 
 .. list-table:: Instances
    :header-rows: 1
@@ -20,28 +21,104 @@ the library, the units and ``cel_top``. The small list adds ``+define+CEL_SMALL`
    * - ``u_regs``
      - ``cel_regs``
      - APB ports, ``o_irq``, code table window, job manager settings and status, channel resets
-       and credits
+       and credits, tier-1 settings, precheck thresholds, LLR tables and ``RL_OFFSET``
    * - ``u_code_table``
      - ``cel_code_table``
-     - broadcast to the encoder (``NUM_READERS`` = 1), enables, dimensions and in-use counts to
-       the job manager
+     - broadcast to every reader, enables, dimensions and in-use counts to the job manager,
+       dimensions to the sequencer
    * - ``u_job_mgr``
      - ``cel_job_mgr``
-     - AXI read client 0 (descriptors), write client 0 (completions), encoder jobs
+     - AXI read client 0 and write client 0, encoder jobs, read jobs, drops and results of the
+       sequencer
    * - ``u_axi_mgr``
      - ``cel_axi_mgr``
-     - AXI4 manager ports, two read clients, one write client
+     - AXI4 manager ports, two read clients, two write clients
    * - ``u_encoder``
      - ``cel_encoder``
-     - AXI read client 1 (payload), code broadcast, codeword beats to the channel ports and their
-       sent pulses back
+     - AXI read client 1, code broadcast, codeword beats to the channel ports and their sent
+       pulses back
+   * - ``u_recovery_seq``
+     - ``cel_recovery_seq``
+     - read jobs, read requests and drops of the channel ports, frame buffer reports, frees and
+       engine and checker streams, precheck jobs, engine loads, stops, results and unloads,
+       checker input, drops and results
+   * - ``u_frame_buf``
+     - ``cel_frame_buf``
+     - column words and plane reports of the channel ports, precheck stream, LLR tables
+   * - ``u_precheck``
+     - ``cel_precheck``
+     - code broadcast, thresholds, frame buffer precheck stream
+   * - ``g_t1[e].u_t1_engine``
+     - ``cel_t1_engine``
+     - code broadcast, tier-1 settings
+   * - ``u_out_check``
+     - ``cel_out_check``
+     - code broadcast, AXI write client 1
    * - ``g_chan[ch].u_chan_port``
      - ``cel_chan_port``
      - per-channel request, read-data and encoded-data ports
 
+Every unit that keeps its own copy of the codes acknowledges the broadcast on its own bit of
+``i_bcast_ack``, and a code is enabled only after every bit has acknowledged its commit.
+
+.. list-table:: Code broadcast readers
+   :header-rows: 1
+
+   * - bit
+     - name
+     - reader
+   * - 0
+     - ``READER_ENC``
+     - encoder
+   * - 1
+     - ``READER_PC``
+     - precheck
+   * - 2
+     - ``READER_OC``
+     - output checker
+   * - 3 + e
+     - ``READER_T1`` + e
+     - tier-1 engine e
+
+``NUM_READERS`` is 3 + ``NUM_T1``, which is 7 in the large build and 4 in the small one.
+
+.. list-table:: AXI manager clients
+   :header-rows: 1
+
+   * - side
+     - index
+     - client
+     - transfers
+   * - read
+     - 0 (``RD_CLIENT_DESC``)
+     - job manager
+     - descriptor fetches
+   * - read
+     - 1 (``RD_CLIENT_ENC``)
+     - encoder
+     - sector data and metadata of write jobs
+   * - write
+     - 0 (``WR_CLIENT_CPL``)
+     - job manager
+     - completion entries
+   * - write
+     - 1 (``WR_CLIENT_DATA``)
+     - output checker
+     - corrected data and metadata of read jobs
+
+The client index is the AXI ID, so completions (``AWID`` 0) and data writes (``AWID`` 1) are
+answered in order within each class only.
+
 ``IRQ_STATUS`` bits 0 to 3 come from the job manager and bit 4 from the code table. Bits 5 and 6
-pulse when any frame-buffer read stream reports a corrected or an uncorrectable word, and bit 7
-pulses when the output checker hands over a result with ``miscorrection`` set.
+are set in every cycle in which any frame-buffer read stream reports a word with a corrected, or
+an uncorrectable, 64-bit group. Bit 7 is set when the sequencer takes a checker result with
+``miscorrection``.
+
+The soft stream of the frame buffer is never requested, and its outputs are left open. The
+``T2_CTRL``, ``LADDER``, ``TRACKER`` and ``RETRY_TABLE`` outputs of ``cel_regs``, and the
+wait-limit field of ``SKIP_THRESHOLD``, have no reader in ``cel_top``. The ``o_unload_col`` and
+``o_busy`` outputs of the engines are open too, because the sequencer counts each engine's frames
+and the checker counts the columns of a frame itself.
 
 ``cel_top`` asserts that every valid on the AXI address and write-data channels, the read-request
 ports and the encoded-data streams stays asserted with a stable payload until it is accepted.
