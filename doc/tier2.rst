@@ -350,16 +350,19 @@ numbers count cycles from the issue of a pair.
      - relaxed update, R'_e
    * - 9
      -
-     - r', A', flip
-   * - 10, 11
+     - r' and A'
+   * - 10
      -
-     - shift of A' into column order (``cel_circ_shift``, inverse), message ECC
+     - shift of A' into column order starts (``cel_circ_shift``, inverse, two stages)
+   * - 11
+     -
+     - flip of the pair, layer flags and the stop decision
    * - 12
      -
-     - shortened lanes, APP ECC
+     - shortened lanes
    * - 13
      -
-     - APP and message writes
+     - ECC encoding, APP and message writes
 
 A write in cycle t is seen by every read issued in cycle t + 1 and later. The hazard rules are:
 
@@ -381,9 +384,9 @@ engine therefore computes exactly the layer-by-layer sequence above. A layer of 
 shares no column with the layer before it takes p cycles of pass-1 issue, and a shared column
 read early in the row costs a stall of up to 14 cycles.
 
-The stop flags of layer ℓ are complete when its last pair reaches stage 13. Then the frame either
-goes on or ends, and pairs of layer ℓ + 1 that are in flight are discarded before any of them
-writes. After the frame ends, the count scan reads the decisions and the hard decisions of the
+The stop flags of layer ℓ are complete when its last pair reaches stage 11. Then the frame either
+goes on or ends. When it ends, the pairs of later layers that are in flight are discarded, none of
+them having reached stage 13, and the last writes of layer ℓ complete. After the frame ends, the count scan reads the decisions and the hard decisions of the
 load at two columns per cycle and the result is offered.
 
 Microarchitecture

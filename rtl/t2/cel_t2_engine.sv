@@ -1,0 +1,417 @@
+module cel_t2_engine
+  import cel_pkg::*;
+  import cel_t2_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [ ITER_W-1:0] i_iter_limit,
+    input logic [RELAX_W-1:0] i_relax_m,
+    input logic [ NORM_W-1:0] i_norm,
+
+    input  logic       i_bcast_valid,
+    input  cel_bcast_t i_bcast,
+    output logic       o_bcast_ack,
+
+    input  logic             i_load_valid,
+    output logic             o_load_ready,
+    input  cel_t2_job_t      i_load_job,
+    input  cel_fb_llr_word_t i_load_word,
+
+    input logic              i_stop,
+    input logic [SLOT_W-1:0] i_stop_slot,
+
+    output logic           o_result_valid,
+    input  logic           i_result_ready,
+    output cel_t2_result_t o_result,
+
+    output logic              o_unload_valid,
+    input  logic              i_unload_ready,
+    output logic [ COL_W-1:0] o_unload_col,
+    output logic [     Z-1:0] o_unload_data,
+    output logic              o_unload_last,
+    output logic [SLOT_W-1:0] o_unload_slot,
+    output logic              o_unload_ecc_fail,
+
+    output logic o_busy
+);
+
+  localparam int unsigned APP_WORD_W = Z * APP_W;
+  localparam int unsigned STORE_WORD_W = Z * STORE_W;
+
+  // code copy
+  cel_code_dims_t [NUM_CODES-1:0]                        dims;
+  logic                                                  list_re;
+  logic           [   ROWS_W-1:0]                        list_row;
+  logic           [   PAIR_W-1:0]                        list_pair;
+  logic           [    SLOTS-1:0][       COL_W-1:0]      list_col;
+  logic           [    SLOTS-1:0][         Z_W-1:0]      list_shift;
+  logic           [   ROWS_W-1:0]                        count_row;
+  logic           [    SLOTS-1:0][LIST_COUNT_W-1:0]      count;
+
+  // frame control
+  logic                                                  frame_busy;
+  logic                                                  decoding;
+  logic                                                  start;
+  logic           [     MB_W-1:0]                        mb;
+  logic           [    COL_W-1:0]                        kb;
+  logic           [    COL_W-1:0]                        pc;
+  logic                                                  tail;
+  logic           [   ITER_W-1:0]                        limit;
+  logic                                                  stop_decode;
+  logic           [   CODE_W-1:0]                        code;
+  logic                                                  relaxed;
+  logic           [  RELAX_W-1:0]                        relax_m;
+  logic           [   NORM_W-1:0]                        norm;
+  logic           [        Z-1:0]                        tail_mask;
+  logic                                                  load_we;
+  logic           [BANK_ADDR_W-1:0]                      load_addr;
+  logic                                                  load_bank;
+  logic           [ APP_WORD_W-1:0]                      load_app;
+  logic           [        Z-1:0]                        load_hard;
+  logic           [    SLOTS-1:0]                        frame_app_re;
+  logic           [BANK_ADDR_W-1:0]                      frame_app_raddr;
+  logic                                                  hard_re;
+  logic           [    SLOTS-1:0][           Z-1:0]      hard_rdata;
+
+  // decode control
+  logic                                                  done;
+  logic                                                  converged;
+  logic                                                  stopped;
+  logic                                                  ecc_fail;
+  logic           [   ITER_W-1:0]                        iterations;
+  logic                                                  sched_busy;
+  logic                                                  p1_issue;
+  cel_t2_pair_t                                          p1_pair;
+  logic                                                  p1_kill;
+  logic                                                  p2_issue;
+  cel_t2_pair_t                                          p2_pair;
+  logic                                                  p2_kill_all;
+  logic                                                  p2_kill_young;
+  logic                                                  p1_ecc_valid;
+  logic           [  LAYER_W-1:0]                        p1_ecc_layer;
+  logic                                                  p2_ecc_valid;
+  logic           [  LAYER_W-1:0]                        p2_ecc_layer;
+  logic                                                  layer_valid;
+  logic           [  LAYER_W-1:0]                        layer;
+  logic                                                  layer_ok;
+  logic                                                  layer_flip;
+  logic                                                  write;
+  cel_t2_pair_t                                          write_pair;
+  logic           [    SLOTS-1:0][  APP_WORD_W-1:0]      write_app;
+  logic           [    SLOTS-1:0][STORE_WORD_W-1:0]      write_store;
+  logic                                                  row_valid;
+  logic           [  LAYER_W-1:0]                        row_layer;
+  cel_t2_row_t    [        Z-1:0]                        row;
+  logic                                                  row_ok;
+
+  // memories
+  logic           [    SLOTS-1:0]                        app_we;
+  logic           [    SLOTS-1:0][ BANK_ADDR_W-1:0]      app_waddr;
+  logic           [    SLOTS-1:0][  APP_WORD_W-1:0]      app_wdata;
+  logic           [    SLOTS-1:0]                        app1_re;
+  logic           [    SLOTS-1:0][ BANK_ADDR_W-1:0]      app1_raddr;
+  logic           [    SLOTS-1:0][  APP_WORD_W-1:0]      app1_rdata;
+  logic           [    SLOTS-1:0]                        app1_double;
+  logic           [    SLOTS-1:0]                        app2_re;
+  logic           [    SLOTS-1:0][ BANK_ADDR_W-1:0]      app2_raddr;
+  logic           [    SLOTS-1:0][  APP_WORD_W-1:0]      app2_rdata;
+  logic           [    SLOTS-1:0]                        app2_double;
+  logic           [    SLOTS-1:0]                        store_we;
+  logic           [    SLOTS-1:0]                        store1_re;
+  logic           [    SLOTS-1:0][STORE_WORD_W-1:0]      store1_rdata;
+  logic           [    SLOTS-1:0]                        store1_double;
+  logic           [    SLOTS-1:0]                        store2_re;
+  logic           [    SLOTS-1:0][STORE_WORD_W-1:0]      store2_rdata;
+  logic           [    SLOTS-1:0]                        store2_double;
+  logic           [    SLOTS-1:0][             3:0]      unused_ram_flags;
+  logic           [    SLOTS-1:0][             3:0]      unused_store_flags;
+  logic                                                  unused_row;
+  logic                                                  unused_write_pair;
+
+  cel_t2_code_copy u_code_copy (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bcast_valid(i_bcast_valid),
+      .i_bcast      (i_bcast),
+      .o_bcast_ack  (o_bcast_ack),
+      .i_list_re    (list_re),
+      .i_list_code  (code),
+      .i_list_row   (list_row),
+      .i_list_pair  (list_pair),
+      .o_list_col   (list_col),
+      .o_list_shift (list_shift),
+      .i_count_code (code),
+      .i_count_row  (count_row),
+      .o_count      (count),
+      .o_dims       (dims)
+  );
+
+  cel_t2_frame u_frame (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_iter_limit     (i_iter_limit),
+      .i_relax_m        (i_relax_m),
+      .i_norm           (i_norm),
+      .i_dims           (dims),
+      .i_load_valid     (i_load_valid),
+      .o_load_ready     (o_load_ready),
+      .i_load_job       (i_load_job),
+      .i_load_word      (i_load_word),
+      .i_stop           (i_stop),
+      .i_stop_slot      (i_stop_slot),
+      .o_result_valid   (o_result_valid),
+      .i_result_ready   (i_result_ready),
+      .o_result         (o_result),
+      .o_unload_valid   (o_unload_valid),
+      .i_unload_ready   (i_unload_ready),
+      .o_unload_col     (o_unload_col),
+      .o_unload_data    (o_unload_data),
+      .o_unload_last    (o_unload_last),
+      .o_unload_slot    (o_unload_slot),
+      .o_unload_ecc_fail(o_unload_ecc_fail),
+      .o_busy           (frame_busy),
+      .o_decoding       (decoding),
+      .o_start          (start),
+      .o_mb             (mb),
+      .o_kb             (kb),
+      .o_pc             (pc),
+      .o_tail           (tail),
+      .o_limit          (limit),
+      .o_stop_decode    (stop_decode),
+      .i_done           (done),
+      .i_converged      (converged),
+      .i_stopped        (stopped),
+      .i_ecc_fail       (ecc_fail),
+      .i_iterations     (iterations),
+      .o_code           (code),
+      .o_relaxed        (relaxed),
+      .o_relax_m        (relax_m),
+      .o_norm           (norm),
+      .o_tail_mask      (tail_mask),
+      .o_load_we        (load_we),
+      .o_load_addr      (load_addr),
+      .o_load_bank      (load_bank),
+      .o_load_app       (load_app),
+      .o_load_hard      (load_hard),
+      .o_app_re         (frame_app_re),
+      .o_app_raddr      (frame_app_raddr),
+      .i_app_rdata      (app1_rdata),
+      .i_app_double     (app1_double),
+      .o_hard_re        (hard_re),
+      .i_hard_rdata     (hard_rdata)
+  );
+
+  cel_t2_sched u_sched (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (start),
+      .i_mb           (mb),
+      .i_kb           (kb),
+      .i_pc           (pc),
+      .i_tail         (tail),
+      .i_limit        (limit),
+      .i_stop         (stop_decode),
+      .o_list_re      (list_re),
+      .o_list_row     (list_row),
+      .o_list_pair    (list_pair),
+      .i_list_col     (list_col),
+      .i_list_shift   (list_shift),
+      .o_count_row    (count_row),
+      .i_count        (count),
+      .o_p1_issue     (p1_issue),
+      .o_p1_pair      (p1_pair),
+      .o_p1_kill      (p1_kill),
+      .o_p2_issue     (p2_issue),
+      .o_p2_pair      (p2_pair),
+      .o_p2_kill_all  (p2_kill_all),
+      .o_p2_kill_young(p2_kill_young),
+      .i_p1_ecc_valid (p1_ecc_valid),
+      .i_p1_ecc_layer (p1_ecc_layer),
+      .i_p2_ecc_valid (p2_ecc_valid),
+      .i_p2_ecc_layer (p2_ecc_layer),
+      .i_layer_valid  (layer_valid),
+      .i_layer        (layer),
+      .i_layer_ok     (layer_ok),
+      .i_layer_flip   (layer_flip),
+      .i_write        (write),
+      .i_write_active (write_pair.active),
+      .i_write_col    (write_pair.col),
+      .o_done         (done),
+      .o_converged    (converged),
+      .o_stopped      (stopped),
+      .o_ecc_fail     (ecc_fail),
+      .o_iterations   (iterations),
+      .o_busy         (sched_busy)
+  );
+
+  cel_t2_pass1 u_pass1 (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_issue       (p1_issue),
+      .i_pair        (p1_pair),
+      .i_kill        (p1_kill),
+      .i_app         (app1_rdata),
+      .i_app_double  (app1_double),
+      .i_store       (store1_rdata),
+      .i_store_double(store1_double),
+      .o_ecc_valid   (p1_ecc_valid),
+      .o_ecc_layer   (p1_ecc_layer),
+      .o_row_valid   (row_valid),
+      .o_row_layer   (row_layer),
+      .o_row         (row),
+      .o_row_ok      (row_ok)
+  );
+
+  cel_t2_pass2 u_pass2 (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_issue       (p2_issue),
+      .i_pair        (p2_pair),
+      .i_kill_all    (p2_kill_all),
+      .i_kill_young  (p2_kill_young),
+      .i_relaxed     (relaxed),
+      .i_relax_m     (relax_m),
+      .i_norm        (norm),
+      .i_tail_mask   (tail_mask),
+      .i_app         (app2_rdata),
+      .i_app_double  (app2_double),
+      .i_store       (store2_rdata),
+      .i_store_double(store2_double),
+      .i_row         (row),
+      .i_row_ok      (row_ok),
+      .o_ecc_valid   (p2_ecc_valid),
+      .o_ecc_layer   (p2_ecc_layer),
+      .o_layer_valid (layer_valid),
+      .o_layer       (layer),
+      .o_layer_ok    (layer_ok),
+      .o_layer_flip  (layer_flip),
+      .o_write       (write),
+      .o_write_pair  (write_pair),
+      .o_write_app   (write_app),
+      .o_write_store (write_store)
+  );
+
+  assign unused_row = row_valid ^ (^row_layer);
+  assign unused_write_pair = ^write_pair;
+
+  // app writes come from the load or from pass 2, slot s always on bank s
+  for (genvar s = 0; s < SLOTS; s++) begin : g_bank
+    assign app_we[s] = decoding ? (write && write_pair.active[s]) : (load_we && (load_bank == 1'(s)));
+    assign app_waddr[s] = decoding ? BANK_ADDR_W'(write_pair.col[s] >> 1) : load_addr;
+    assign app_wdata[s] = decoding ? write_app[s] : load_app;
+
+    assign app1_re[s]    = decoding ? (p1_issue && p1_pair.active[s]) : frame_app_re[s];
+    assign app1_raddr[s] = decoding ? BANK_ADDR_W'(p1_pair.col[s] >> 1) : frame_app_raddr;
+    assign app2_re[s]    = p2_issue && p2_pair.active[s];
+    assign app2_raddr[s] = BANK_ADDR_W'(p2_pair.col[s] >> 1);
+
+    assign store_we[s]  = write && write_pair.active[s];
+    assign store1_re[s] = p1_issue && p1_pair.active[s] && !p1_pair.first_iter;
+    assign store2_re[s] = p2_issue && p2_pair.active[s] && !p2_pair.first_iter;
+
+    cel_t2_ecc_ram #(
+        .WIDTH(APP_WORD_W),
+        .DEPTH(BANK_WORDS)
+    ) u_app1 (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_we    (app_we[s]),
+        .i_waddr (app_waddr[s]),
+        .i_wdata (app_wdata[s]),
+        .i_re    (app1_re[s]),
+        .i_raddr (app1_raddr[s]),
+        .o_valid (unused_ram_flags[s][0]),
+        .o_rdata (app1_rdata[s]),
+        .o_single(unused_ram_flags[s][1]),
+        .o_double(app1_double[s])
+    );
+
+    cel_t2_ecc_ram #(
+        .WIDTH(APP_WORD_W),
+        .DEPTH(BANK_WORDS)
+    ) u_app2 (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_we    (app_we[s]),
+        .i_waddr (app_waddr[s]),
+        .i_wdata (app_wdata[s]),
+        .i_re    (app2_re[s]),
+        .i_raddr (app2_raddr[s]),
+        .o_valid (unused_ram_flags[s][2]),
+        .o_rdata (app2_rdata[s]),
+        .o_single(unused_ram_flags[s][3]),
+        .o_double(app2_double[s])
+    );
+
+    cel_t2_ecc_ram #(
+        .WIDTH(STORE_WORD_W),
+        .DEPTH(MSG_WORDS)
+    ) u_store1 (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_we    (store_we[s]),
+        .i_waddr (write_pair.maddr[s]),
+        .i_wdata (write_store[s]),
+        .i_re    (store1_re[s]),
+        .i_raddr (p1_pair.maddr[s]),
+        .o_valid (unused_store_flags[s][0]),
+        .o_rdata (store1_rdata[s]),
+        .o_single(unused_store_flags[s][1]),
+        .o_double(store1_double[s])
+    );
+
+    cel_t2_ecc_ram #(
+        .WIDTH(STORE_WORD_W),
+        .DEPTH(MSG_WORDS)
+    ) u_store2 (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_we    (store_we[s]),
+        .i_waddr (write_pair.maddr[s]),
+        .i_wdata (write_store[s]),
+        .i_re    (store2_re[s]),
+        .i_raddr (p2_pair.maddr[s]),
+        .o_valid (unused_store_flags[s][2]),
+        .o_rdata (store2_rdata[s]),
+        .o_single(unused_store_flags[s][3]),
+        .o_double(store2_double[s])
+    );
+
+    cel_sram_1r1w #(
+        .WIDTH(Z),
+        .DEPTH(BANK_WORDS)
+    ) u_hard (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (load_we && (load_bank == 1'(s))),
+        .i_waddr(load_addr),
+        .i_wdata(load_hard),
+        .i_re   (hard_re),
+        .i_raddr(frame_app_raddr),
+        .o_rdata(hard_rdata[s])
+    );
+  end
+
+  assign o_busy = frame_busy || sched_busy;
+
+  // assertions
+  a_load_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_we |-> !decoding);
+
+  a_pass_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p1_issue |-> (!p1_pair.active[0] || !p1_pair.col[0][0]) &&
+                   (!p1_pair.active[1] || p1_pair.col[1][0]));
+
+  a_frame_read_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|frame_app_re) |-> !decoding);
+
+  a_result_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_result_valid && !i_result_ready) |=> o_result_valid);
+
+  a_no_load_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sched_busy |-> !o_load_ready);
+
+endmodule
