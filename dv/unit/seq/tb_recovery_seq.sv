@@ -484,20 +484,20 @@ module tb_recovery_seq;
   // ---------------------------------------------------------------------------------------------
   // job manager model
 
-  int slot_job                   [ JOB_SLOTS];
-  int slot_free_at               [ JOB_SLOTS];
-  int submit_q                   [         $];
-  int drop_q                     [         $];
+  int slot_job                 [ JOB_SLOTS];
+  int slot_free_at             [ JOB_SLOTS];
+  int submit_q                 [         $];
+  int drop_q                   [         $];
   int presented = -1;
   int results_seen = 0;
-  int count_status               [        16];
+  int count_status             [        16];
   int count_drops_aborted = 0;
   int count_withdraw = 0;
   int count_dropped_report = 0;
   int count_stop = 0;
   int count_oc_dropped = 0;
   int count_reread = 0;
-  int count_stage_sent           [DROP_KINDS];
+  int count_stage_sent         [DROP_KINDS];
 
   task automatic queue_drop(int j);
     if (j_accepted[j] && !j_done[j] && !j_drop_queued[j] && !j_forgotten[j]) begin
