@@ -9,18 +9,18 @@ module cel_t2_code_copy
     input  cel_bcast_t i_bcast,
     output logic       o_bcast_ack,
 
-    input  logic                                      i_list_re,
-    input  logic           [      CODE_W-1:0]         i_list_code,
-    input  logic           [      ROWS_W-1:0]         i_list_row,
-    input  logic           [      PAIR_W-1:0]         i_list_pair,
-    output logic           [       SLOTS-1:0][COL_W-1:0] o_list_col,
-    output logic           [       SLOTS-1:0][Z_W-1:0]   o_list_shift,
+    input  logic                         i_list_re,
+    input  logic [CODE_W-1:0]            i_list_code,
+    input  logic [ROWS_W-1:0]            i_list_row,
+    input  logic [PAIR_W-1:0]            i_list_pair,
+    output logic [ SLOTS-1:0][COL_W-1:0] o_list_col,
+    output logic [ SLOTS-1:0][  Z_W-1:0] o_list_shift,
 
-    input  logic           [      CODE_W-1:0]         i_count_code,
-    input  logic           [      ROWS_W-1:0]         i_count_row,
-    output logic           [       SLOTS-1:0][LIST_COUNT_W-1:0] o_count,
+    input  logic [CODE_W-1:0]                   i_count_code,
+    input  logic [ROWS_W-1:0]                   i_count_row,
+    output logic [ SLOTS-1:0][LIST_COUNT_W-1:0] o_count,
 
-    output cel_code_dims_t [   NUM_CODES-1:0]         o_dims
+    output cel_code_dims_t [NUM_CODES-1:0] o_dims
 );
 
   typedef enum logic [0:0] {
@@ -28,39 +28,38 @@ module cel_t2_code_copy
     ST_ENTRIES
   } state_e;
 
-  state_e                                                   state_r;
-  state_e                                                   state_nxt;
-  logic           [     CODE_W-1:0]                         code_r;
-  logic           [     CODE_W-1:0]                         code_nxt;
-  cel_code_dims_t                                           hdr_r;
-  cel_code_dims_t                                           hdr_nxt;
-  logic           [  NUM_CODES-1:0][MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] count_r;
-  logic           [  NUM_CODES-1:0][MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] count_nxt;
-  cel_code_dims_t [  NUM_CODES-1:0]                         dims_r;
-  cel_code_dims_t [  NUM_CODES-1:0]                         dims_nxt;
-  logic                                                     commit_r;
-  logic                                                     ack_r;
+  state_e                                                                           state_r;
+  state_e                                                                           state_nxt;
+  logic           [      CODE_W-1:0]                                                code_r;
+  logic           [      CODE_W-1:0]                                                code_nxt;
+  cel_code_dims_t                                                                   hdr_r;
+  cel_code_dims_t                                                                   hdr_nxt;
+  logic           [   NUM_CODES-1:0][      MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] count_r;
+  logic           [   NUM_CODES-1:0][      MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] count_nxt;
+  cel_code_dims_t [   NUM_CODES-1:0]                                                dims_r;
+  cel_code_dims_t [   NUM_CODES-1:0]                                                dims_nxt;
+  logic                                                                             commit_r;
+  logic                                                                             ack_r;
 
-  logic           [      SLOTS-1:0]                         list_we_r;
-  logic           [      SLOTS-1:0]                         list_we_nxt;
-  logic           [LIST_ADDR_W-1:0]                         list_waddr_r;
-  logic           [LIST_ADDR_W-1:0]                         list_waddr_nxt;
-  logic           [LIST_ENTRY_W-1:0]                        list_wdata_r;
-  logic           [LIST_ENTRY_W-1:0]                        list_wdata_nxt;
+  logic           [       SLOTS-1:0]                                                list_we_r;
+  logic           [       SLOTS-1:0]                                                list_we_nxt;
+  logic           [ LIST_ADDR_W-1:0]                                                list_waddr_r;
+  logic           [ LIST_ADDR_W-1:0]                                                list_waddr_nxt;
+  logic           [LIST_ENTRY_W-1:0]                                                list_wdata_r;
+  logic           [LIST_ENTRY_W-1:0]                                                list_wdata_nxt;
 
-  logic                                                     is_header;
-  logic                                                     is_entry;
-  logic                                                     is_commit;
-  logic                                                     is_cancel;
-  logic                                                     parity;
-  logic           [LIST_COUNT_W-1:0]                        entry_index;
-  logic           [LIST_ADDR_W-1:0]                         read_addr;
-  logic           [      SLOTS-1:0][LIST_ENTRY_W-1:0]       list_rdata;
+  logic                                                                             is_header;
+  logic                                                                             is_entry;
+  logic                                                                             is_commit;
+  logic                                                                             is_cancel;
+  logic                                                                             parity;
+  logic           [LIST_COUNT_W-1:0]                                                entry_index;
+  logic           [ LIST_ADDR_W-1:0]                                                read_addr;
+  logic           [       SLOTS-1:0][LIST_ENTRY_W-1:0]                              list_rdata;
 
   // rows of every code are laid out LIST_LEN entries apart
-  function automatic logic [LIST_ADDR_W-1:0] list_addr(logic [CODE_W-1:0] code,
-                                                       logic [ROWS_W-1:0] row,
-                                                       logic [LIST_COUNT_W-1:0] index);
+  function automatic logic [LIST_ADDR_W-1:0] list_addr(
+      logic [CODE_W-1:0] code, logic [ROWS_W-1:0] row, logic [LIST_COUNT_W-1:0] index);
     logic [LIST_ADDR_W-1:0] base;
     base = LIST_ADDR_W'({code, row}) * LIST_ADDR_W'(LIST_LEN);
     return base + LIST_ADDR_W'(index);
@@ -85,11 +84,11 @@ module cel_t2_code_copy
     list_wdata_nxt = list_wdata_r;
 
     if (is_header) begin
-      state_nxt           = ST_ENTRIES;
-      code_nxt            = i_bcast.code;
-      hdr_nxt.mb          = i_bcast.mb;
-      hdr_nxt.nb          = i_bcast.nb;
-      hdr_nxt.count       = i_bcast.count;
+      state_nxt               = ST_ENTRIES;
+      code_nxt                = i_bcast.code;
+      hdr_nxt.mb              = i_bcast.mb;
+      hdr_nxt.nb              = i_bcast.nb;
+      hdr_nxt.count           = i_bcast.count;
       count_nxt[i_bcast.code] = '0;
     end else if (is_cancel) begin
       state_nxt = ST_IDLE;
@@ -133,7 +132,7 @@ module cel_t2_code_copy
   assign o_count     = count_r[i_count_code][i_count_row];
 
   // row lists, one RAM per column parity
-  assign read_addr = list_addr(i_list_code, i_list_row, LIST_COUNT_W'(i_list_pair));
+  assign read_addr   = list_addr(i_list_code, i_list_row, LIST_COUNT_W'(i_list_pair));
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_list
     cel_sram_1r1w #(
@@ -164,7 +163,6 @@ module cel_t2_code_copy
       is_entry |-> entry_index < LIST_COUNT_W'(LIST_LEN));
 
   a_row_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      is_entry |-> 32'(i_bcast.row) < MB_MAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_entry |-> 32'(i_bcast.row) < MB_MAX);
 
 endmodule

@@ -23,12 +23,12 @@ module cel_t2_ecc_ram #(
   localparam int unsigned GROUPS = WIDTH / GROUP_W;
   localparam int unsigned STORED_W = WIDTH + GROUPS * CHECK_W;
 
-  logic [   STORED_W-1:0] stored_wdata;
-  logic [   STORED_W-1:0] stored_rdata;
-  logic                   read_r;
-  logic [     GROUPS-1:0] group_valid;
-  logic [     GROUPS-1:0] group_single;
-  logic [     GROUPS-1:0] group_double;
+  logic [STORED_W-1:0] stored_wdata;
+  logic [STORED_W-1:0] stored_rdata;
+  logic                read_r;
+  logic [  GROUPS-1:0] group_valid;
+  logic [  GROUPS-1:0] group_single;
+  logic [  GROUPS-1:0] group_double;
 
   // check bits are placed after the data of every group
   for (genvar g = 0; g < GROUPS; g++) begin : g_encode

@@ -5,9 +5,9 @@ module cel_t2_frame
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic           [ ITER_W-1:0] i_iter_limit,
-    input logic           [RELAX_W-1:0] i_relax_m,
-    input logic           [ NORM_W-1:0] i_norm,
+    input logic           [   ITER_W-1:0] i_iter_limit,
+    input logic           [  RELAX_W-1:0] i_relax_m,
+    input logic           [   NORM_W-1:0] i_norm,
     input cel_code_dims_t [NUM_CODES-1:0] i_dims,
 
     input  logic             i_load_valid,
@@ -58,12 +58,12 @@ module cel_t2_frame
     output logic [    Z*APP_W-1:0] o_load_app,
     output logic [          Z-1:0] o_load_hard,
 
-    output logic [      SLOTS-1:0]                 o_app_re,
-    output logic [BANK_ADDR_W-1:0]                 o_app_raddr,
-    input  logic [      SLOTS-1:0][Z*APP_W-1:0]    i_app_rdata,
-    input  logic [      SLOTS-1:0]                 i_app_double,
-    output logic                                   o_hard_re,
-    input  logic [      SLOTS-1:0][      Z-1:0]    i_hard_rdata
+    output logic [      SLOTS-1:0]              o_app_re,
+    output logic [BANK_ADDR_W-1:0]              o_app_raddr,
+    input  logic [      SLOTS-1:0][Z*APP_W-1:0] i_app_rdata,
+    input  logic [      SLOTS-1:0]              i_app_double,
+    output logic                                o_hard_re,
+    input  logic [      SLOTS-1:0][      Z-1:0] i_hard_rdata
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -86,80 +86,80 @@ module cel_t2_frame
     ST_UNLOAD
   } state_e;
 
-  state_e                                   state_r;
-  state_e                                   state_nxt;
-  cel_t2_job_t                              job_r;
-  logic                                     load_ecc_r;
-  logic                                     load_ecc_nxt;
-  logic                                     stop_r;
-  logic                                     stop_nxt;
-  logic                                     decoded_r;
-  logic                                     decoded_nxt;
-  logic           [      RELAX_W-1:0]       relax_m_r;
-  logic           [       NORM_W-1:0]       norm_r;
+  state_e                                                             state_r;
+  state_e                                                             state_nxt;
+  cel_t2_job_t                                                        job_r;
+  logic                                                               load_ecc_r;
+  logic                                                               load_ecc_nxt;
+  logic                                                               stop_r;
+  logic                                                               stop_nxt;
+  logic                                                               decoded_r;
+  logic                                                               decoded_nxt;
+  logic           [       RELAX_W-1:0]                                relax_m_r;
+  logic           [        NORM_W-1:0]                                norm_r;
 
   // frame geometry
-  logic           [        COL_W-1:0]       pc;
-  logic           [          Z_W-1:0]       tail_lanes;
-  logic           [          Z-1:0]         tail_mask;
-  logic           [         MB_W-1:0]       mb;
-  logic           [        COL_W-1:0]       nb;
-  logic           [        COL_W-1:0]       kb;
+  logic           [         COL_W-1:0]                                pc;
+  logic           [           Z_W-1:0]                                tail_lanes;
+  logic           [             Z-1:0]                                tail_mask;
+  logic           [          MB_W-1:0]                                mb;
+  logic           [         COL_W-1:0]                                nb;
+  logic           [         COL_W-1:0]                                kb;
 
   // load
-  logic                                     take;
-  logic                                     word_valid_r;
-  logic           [        COL_W-1:0]       word_col_r;
-  logic           [          Z-1:0][LLR_W-1:0] word_llr_r;
+  logic                                                               take;
+  logic                                                               word_valid_r;
+  logic           [         COL_W-1:0]                                word_col_r;
+  logic           [             Z-1:0][ LLR_W-1:0]                    word_llr_r;
 
   // scan
-  logic           [  BANK_ADDR_W-1:0]       scan_addr_r;
-  logic           [  BANK_ADDR_W-1:0]       scan_addr_nxt;
-  logic                                     scan_issue;
-  logic           [    SCAN_TAIL-1:0]       scan_valid_r;
-  logic           [  BANK_ADDR_W-1:0]       scan_addr_d1_r;
-  logic           [  BANK_ADDR_W-1:0]       scan_addr_d2_r;
-  logic           [        SLOTS-1:0][Z-1:0] hard_d_r;
-  logic           [        SLOTS-1:0]       scan_active;
-  logic           [        SLOTS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] up_chunk_r;
-  logic           [        SLOTS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] down_chunk_r;
-  logic           [      COUNT_W-1:0]       up_sum;
-  logic           [      COUNT_W-1:0]       down_sum;
-  logic           [      COUNT_W-1:0]       count_up_r;
-  logic           [      COUNT_W-1:0]       count_down_r;
-  logic                                     scan_ecc_r;
-  logic                                     scan_ecc_nxt;
-  logic                                     scan_issued_r;
-  logic                                     scan_issued_nxt;
+  logic           [   BANK_ADDR_W-1:0]                                scan_addr_r;
+  logic           [   BANK_ADDR_W-1:0]                                scan_addr_nxt;
+  logic                                                               scan_issue;
+  logic           [     SCAN_TAIL-1:0]                                scan_valid_r;
+  logic           [   BANK_ADDR_W-1:0]                                scan_addr_d1_r;
+  logic           [   BANK_ADDR_W-1:0]                                scan_addr_d2_r;
+  logic           [         SLOTS-1:0][     Z-1:0]                    hard_d_r;
+  logic           [         SLOTS-1:0]                                scan_active;
+  logic           [         SLOTS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] up_chunk_r;
+  logic           [         SLOTS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] down_chunk_r;
+  logic           [       COUNT_W-1:0]                                up_sum;
+  logic           [       COUNT_W-1:0]                                down_sum;
+  logic           [       COUNT_W-1:0]                                count_up_r;
+  logic           [       COUNT_W-1:0]                                count_down_r;
+  logic                                                               scan_ecc_r;
+  logic                                                               scan_ecc_nxt;
+  logic                                                               scan_issued_r;
+  logic                                                               scan_issued_nxt;
 
   // unload
-  logic           [        COL_W-1:0]       unload_col_r;
-  logic           [        COL_W-1:0]       unload_col_nxt;
-  logic                                     unload_issued_r;
-  logic                                     unload_issued_nxt;
-  logic                                     unload_issue;
-  logic                                     unload_last;
-  logic           [UNLOAD_LATENCY-1:0]      unload_valid_r;
-  logic           [UNLOAD_LATENCY-1:0][COL_W-1:0] unload_col_d_r;
-  logic           [UNLOAD_LATENCY-1:0]      unload_last_d_r;
-  logic                                     fifo_ready;
-  logic           [     UNLOAD_W-1:0]       fifo_in;
-  logic           [     UNLOAD_W-1:0]       fifo_out;
-  logic           [UNLOAD_COUNT_W-1:0]      fifo_count;
-  logic                                     unload_take;
+  logic           [         COL_W-1:0]                                unload_col_r;
+  logic           [         COL_W-1:0]                                unload_col_nxt;
+  logic                                                               unload_issued_r;
+  logic                                                               unload_issued_nxt;
+  logic                                                               unload_issue;
+  logic                                                               unload_last;
+  logic           [UNLOAD_LATENCY-1:0]                                unload_valid_r;
+  logic           [UNLOAD_LATENCY-1:0][ COL_W-1:0]                    unload_col_d_r;
+  logic           [UNLOAD_LATENCY-1:0]                                unload_last_d_r;
+  logic                                                               fifo_ready;
+  logic           [      UNLOAD_W-1:0]                                fifo_in;
+  logic           [      UNLOAD_W-1:0]                                fifo_out;
+  logic           [UNLOAD_COUNT_W-1:0]                                fifo_count;
+  logic                                                               unload_take;
 
-  cel_t2_result_t                           result_r;
-  cel_t2_result_t                           result_nxt;
+  cel_t2_result_t                                                     result_r;
+  cel_t2_result_t                                                     result_nxt;
 
   // frame geometry from the context and the code
-  assign pc         = COL_W'((32'(job_r.payload_bits) + Z - 1) >> Z_W);
-  assign tail_lanes = job_r.payload_bits[Z_W-1:0];
-  assign mb         = i_dims[job_r.code].mb;
-  assign nb         = i_dims[job_r.code].nb;
-  assign kb         = nb - COL_W'(mb);
+  assign pc           = COL_W'((32'(job_r.payload_bits) + Z - 1) >> Z_W);
+  assign tail_lanes   = job_r.payload_bits[Z_W-1:0];
+  assign mb           = i_dims[job_r.code].mb;
+  assign nb           = i_dims[job_r.code].nb;
+  assign kb           = nb - COL_W'(mb);
 
   // lanes at and above the payload end of the last payload column
-  assign tail_mask = (tail_lanes == '0) ? '0 : ~((Z'(1) << tail_lanes) - Z'(1));
+  assign tail_mask    = (tail_lanes == '0) ? '0 : ~((Z'(1) << tail_lanes) - Z'(1));
 
   // load, one column a cycle, written the cycle after it is taken
   assign o_load_ready = i_rst_n && (state_r == ST_IDLE || state_r == ST_LOAD);
@@ -191,7 +191,7 @@ module cel_t2_frame
     logic [LLR_W-1:0] llr;
     logic             shortened;
 
-    assign llr       = word_llr_r[l];
+    assign llr = word_llr_r[l];
     assign shortened = (word_col_r + 1'b1 == pc) && tail_mask[l];
 
     assign o_load_app[l*APP_W+:APP_W] = shortened ? APP_MAX
@@ -271,13 +271,13 @@ module cel_t2_frame
     endcase
 
     // result fields
-    result_nxt.slot           = job_r.slot;
-    result_nxt.load_ecc_fail  = load_ecc_r;
-    result_nxt.stopped        = stop_nxt || (decoded_r && i_stopped);
-    result_nxt.ecc_fail       = decoded_r && (i_ecc_fail || scan_ecc_r);
+    result_nxt.slot = job_r.slot;
+    result_nxt.load_ecc_fail = load_ecc_r;
+    result_nxt.stopped = stop_nxt || (decoded_r && i_stopped);
+    result_nxt.ecc_fail = decoded_r && (i_ecc_fail || scan_ecc_r);
     result_nxt.converged      = !result_nxt.stopped && !result_nxt.ecc_fail && !load_ecc_r &&
                                 decoded_r && i_converged;
-    result_nxt.iterations     = decoded_r ? i_iterations : '0;
+    result_nxt.iterations = decoded_r ? i_iterations : '0;
     result_nxt.corrected_0to1 = '0;
     result_nxt.corrected_1to0 = '0;
     if (!result_nxt.stopped && !result_nxt.ecc_fail && !load_ecc_r) begin
@@ -331,7 +331,7 @@ module cel_t2_frame
   assign o_busy        = (state_r != ST_IDLE);
 
   // count scan, two columns a cycle
-  assign scan_issue = (state_r == ST_SCAN) && !scan_issued_r;
+  assign scan_issue    = (state_r == ST_SCAN) && !scan_issued_r;
 
   always_comb begin
     scan_addr_nxt   = scan_addr_r;
@@ -369,7 +369,7 @@ module cel_t2_frame
   // stage 2: active columns, ones counted per chunk
   for (genvar s = 0; s < SLOTS; s++) begin : g_scan
     logic [COL_W-1:0] col;
-    logic [Z-1:0]     decision;
+    logic [    Z-1:0] decision;
 
     assign col            = {scan_addr_d2_r, 1'(s)};
     assign scan_active[s] = scan_valid_r[1] && ((col < pc) || ((col >= kb) && (col < nb)));
@@ -380,12 +380,12 @@ module cel_t2_frame
 
     for (genvar c = 0; c < CHUNKS; c++) begin : g_chunk
       always_ff @(posedge i_clk) begin
-        up_chunk_r[s][c]   <= scan_active[s] ?
-            CHUNK_COUNT_W'($countones(decision[c*CHUNK_W+:CHUNK_W] & ~hard_d_r[s][c*CHUNK_W+:CHUNK_W]))
-            : '0;
-        down_chunk_r[s][c] <= scan_active[s] ?
-            CHUNK_COUNT_W'($countones(~decision[c*CHUNK_W+:CHUNK_W] & hard_d_r[s][c*CHUNK_W+:CHUNK_W]))
-            : '0;
+        up_chunk_r[s][c] <= scan_active[s] ? CHUNK_COUNT_W'($countones(
+            decision[c*CHUNK_W+:CHUNK_W] & ~hard_d_r[s][c*CHUNK_W+:CHUNK_W]
+        )) : '0;
+        down_chunk_r[s][c] <= scan_active[s] ? CHUNK_COUNT_W'($countones(
+            ~decision[c*CHUNK_W+:CHUNK_W] & hard_d_r[s][c*CHUNK_W+:CHUNK_W]
+        )) : '0;
       end
     end
   end
@@ -426,7 +426,9 @@ module cel_t2_frame
 
   // unload, payload columns and then parity columns
   assign unload_issue = (state_r == ST_UNLOAD) && !unload_issued_r &&
-      (32'(fifo_count) + 32'($countones(unload_valid_r)) < UNLOAD_DEPTH);
+      (32'(fifo_count) + 32'($countones(
+      unload_valid_r
+  )) < UNLOAD_DEPTH);
   assign unload_last = (unload_col_r + 1'b1 == nb);
 
   always_comb begin
@@ -475,7 +477,7 @@ module cel_t2_frame
 
   always_comb begin
     logic [COL_W-1:0] col;
-    logic [Z-1:0]     decision;
+    logic [    Z-1:0] decision;
     col = unload_col_d_r[UNLOAD_LATENCY-1];
     for (int unsigned l = 0; l < Z; l++) begin
       decision[l] = i_app_rdata[col[0]][l*APP_W+APP_W-1];
@@ -503,7 +505,7 @@ module cel_t2_frame
   assign o_unload_slot = job_r.slot;
 
   assign o_result_valid = (state_r == ST_RESULT);
-  assign o_result       = result_r;
+  assign o_result = result_r;
 
   // assertions
   a_unload_room :
@@ -520,10 +522,14 @@ module cel_t2_frame
 
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_result_valid && !i_result_ready) |=> $stable(o_result));
+      (o_result_valid && !i_result_ready) |=> $stable(
+      o_result
+  ));
 
   a_unload_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_unload_valid && !i_unload_ready) |=> o_unload_valid && $stable(o_unload_data));
+      (o_unload_valid && !i_unload_ready) |=> o_unload_valid && $stable(
+      o_unload_data
+  ));
 
 endmodule

@@ -9,7 +9,7 @@ module cel_t2_pass1
     input cel_t2_pair_t i_pair,
     input logic         i_kill,
 
-    input logic [SLOTS-1:0][Z*APP_W-1:0]   i_app,
+    input logic [SLOTS-1:0][  Z*APP_W-1:0] i_app,
     input logic [SLOTS-1:0]                i_app_double,
     input logic [SLOTS-1:0][Z*STORE_W-1:0] i_store,
     input logic [SLOTS-1:0]                i_store_double,
@@ -17,37 +17,37 @@ module cel_t2_pass1
     output logic               o_ecc_valid,
     output logic [LAYER_W-1:0] o_ecc_layer,
 
-    output logic                        o_row_valid,
-    output logic         [LAYER_W-1:0]  o_row_layer,
-    output cel_t2_row_t  [      Z-1:0]  o_row,
-    output logic                        o_row_ok
+    output logic                      o_row_valid,
+    output logic        [LAYER_W-1:0] o_row_layer,
+    output cel_t2_row_t [      Z-1:0] o_row,
+    output logic                      o_row_ok
 );
 
-  logic         [P1_STAGES-1:1]                           valid_r;
-  cel_t2_pair_t [P1_STAGES-1:1]                           pair_r;
+  logic         [P1_STAGES-1:1]                         valid_r;
+  cel_t2_pair_t [P1_STAGES-1:1]                         pair_r;
 
-  logic         [    SLOTS-1:0][Z*APP_W-1:0]              app_check;
-  logic         [    SLOTS-1:0]                           unused_shift_valid;
-  logic         [    SLOTS-1:0][      Z-1:0][  MSG_W-1:0] old_msg_r;
-  logic         [    SLOTS-1:0][      Z-1:0][  MSG_W-1:0] old_msg_d_r;
-  logic         [    SLOTS-1:0][      Z-1:0][    Q_W-1:0] q_r;
-  logic         [    SLOTS-1:0][      Z-1:0]              negative_r;
+  logic         [    SLOTS-1:0][Z*APP_W-1:0]            app_check;
+  logic         [    SLOTS-1:0]                         unused_shift_valid;
+  logic         [    SLOTS-1:0][      Z-1:0][MSG_W-1:0] old_msg_r;
+  logic         [    SLOTS-1:0][      Z-1:0][MSG_W-1:0] old_msg_d_r;
+  logic         [    SLOTS-1:0][      Z-1:0][  Q_W-1:0] q_r;
+  logic         [    SLOTS-1:0][      Z-1:0]            negative_r;
 
-  logic         [        Z-1:0][  MAG_W-1:0]              low_r;
-  logic         [        Z-1:0][  MAG_W-1:0]              high_r;
-  logic         [        Z-1:0]                           low_slot_r;
-  logic         [        Z-1:0]                           sign_r;
-  logic         [        Z-1:0]                           parity_r;
+  logic         [        Z-1:0][  MAG_W-1:0]            low_r;
+  logic         [        Z-1:0][  MAG_W-1:0]            high_r;
+  logic         [        Z-1:0]                         low_slot_r;
+  logic         [        Z-1:0]                         sign_r;
+  logic         [        Z-1:0]                         parity_r;
 
-  cel_t2_row_t  [        Z-1:0]                           acc_r;
-  logic         [        Z-1:0]                           acc_parity_r;
-  cel_t2_row_t  [        Z-1:0]                           merged;
-  logic         [        Z-1:0]                           merged_parity;
-  cel_t2_row_t  [        Z-1:0]                           row_r;
-  logic                                                   row_ok_r;
-  logic                                                   row_valid_r;
-  logic         [  LAYER_W-1:0]                           acc_layer_r;
-  logic         [  LAYER_W-1:0]                           row_layer_r;
+  cel_t2_row_t  [        Z-1:0]                         acc_r;
+  logic         [        Z-1:0]                         acc_parity_r;
+  cel_t2_row_t  [        Z-1:0]                         merged;
+  logic         [        Z-1:0]                         merged_parity;
+  cel_t2_row_t  [        Z-1:0]                         row_r;
+  logic                                                 row_ok_r;
+  logic                                                 row_valid_r;
+  logic         [  LAYER_W-1:0]                         acc_layer_r;
+  logic         [  LAYER_W-1:0]                         row_layer_r;
 
   // pair pipeline
   always_ff @(posedge i_clk) begin
@@ -119,8 +119,7 @@ module cel_t2_pass1
       logic [Q_W-1:0] q;
 
       assign q            = q_r[s][l];
-      assign magnitude[s] = !pair_r[5].active[s] ? MAG_START
-                          : q[Q_W-1] ? MAG_W'(-q) : MAG_W'(q);
+      assign magnitude[s] = !pair_r[5].active[s] ? MAG_START : q[Q_W-1] ? MAG_W'(-q) : MAG_W'(q);
       assign sign[s]      = pair_r[5].active[s] && q[Q_W-1];
       assign decision[s]  = pair_r[5].active[s] && negative_r[s][l];
     end

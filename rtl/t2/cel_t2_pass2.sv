@@ -15,7 +15,7 @@ module cel_t2_pass2
     input logic [ NORM_W-1:0] i_norm,
     input logic [      Z-1:0] i_tail_mask,
 
-    input logic [SLOTS-1:0][Z*APP_W-1:0]   i_app,
+    input logic [SLOTS-1:0][  Z*APP_W-1:0] i_app,
     input logic [SLOTS-1:0]                i_app_double,
     input logic [SLOTS-1:0][Z*STORE_W-1:0] i_store,
     input logic [SLOTS-1:0]                i_store_double,
@@ -31,36 +31,36 @@ module cel_t2_pass2
     output logic               o_layer_ok,
     output logic               o_layer_flip,
 
-    output logic                                o_write,
-    output cel_t2_pair_t                        o_write_pair,
-    output logic         [SLOTS-1:0][Z*APP_W-1:0]   o_write_app,
+    output logic                                    o_write,
+    output cel_t2_pair_t                            o_write_pair,
+    output logic         [SLOTS-1:0][  Z*APP_W-1:0] o_write_app,
     output logic         [SLOTS-1:0][Z*STORE_W-1:0] o_write_store
 );
 
   localparam int unsigned DIFF_W = STORE_W + 1;
   localparam int unsigned PRODUCT_W = MAG_W + NORM_W + 1;
 
-  logic         [P2_STAGES-1:1]                                valid_r;
-  logic         [P2_STAGES-1:1]                                valid_nxt;
-  cel_t2_pair_t [P2_STAGES-1:1]                                pair_r;
-  logic         [P2_STAGES-1:1]                                ok_r;
+  logic         [P2_STAGES-1:1]                valid_r;
+  logic         [P2_STAGES-1:1]                valid_nxt;
+  cel_t2_pair_t [P2_STAGES-1:1]                pair_r;
+  logic         [P2_STAGES-1:1]                ok_r;
 
-  logic         [    SLOTS-1:0][Z*APP_W-1:0]                   app_check;
-  logic         [    SLOTS-1:0][Z*APP_W-1:0]                   app_column;
-  logic         [    SLOTS-1:0]                                unused_forward_valid;
-  logic         [    SLOTS-1:0]                                unused_inverse_valid;
-  logic         [    SLOTS-1:0][Z*APP_W-1:0]                   new_app_r;
-  logic         [    SLOTS-1:0][Z*APP_W-1:0]                   write_app_r;
-  logic         [    SLOTS-1:0][Z*STORE_W-1:0]                 new_store_d1_r;
-  logic         [    SLOTS-1:0][Z*STORE_W-1:0]                 new_store_d2_r;
-  logic         [    SLOTS-1:0][Z*STORE_W-1:0]                 new_store_d3_r;
-  logic         [    SLOTS-1:0][Z*STORE_W-1:0]                 write_store_r;
-  logic         [    SLOTS-1:0][      Z-1:0]                   flip;
-  logic                                                        pair_flip_r;
-  logic                                                        layer_flip_r;
+  logic         [    SLOTS-1:0][  Z*APP_W-1:0] app_check;
+  logic         [    SLOTS-1:0][  Z*APP_W-1:0] app_column;
+  logic         [    SLOTS-1:0]                unused_forward_valid;
+  logic         [    SLOTS-1:0]                unused_inverse_valid;
+  logic         [    SLOTS-1:0][  Z*APP_W-1:0] new_app_r;
+  logic         [    SLOTS-1:0][  Z*APP_W-1:0] write_app_r;
+  logic         [    SLOTS-1:0][Z*STORE_W-1:0] new_store_d1_r;
+  logic         [    SLOTS-1:0][Z*STORE_W-1:0] new_store_d2_r;
+  logic         [    SLOTS-1:0][Z*STORE_W-1:0] new_store_d3_r;
+  logic         [    SLOTS-1:0][Z*STORE_W-1:0] write_store_r;
+  logic         [    SLOTS-1:0][        Z-1:0] flip;
+  logic                                        pair_flip_r;
+  logic                                        layer_flip_r;
 
-  logic         [  NORM_W:0]                                   factor;
-  logic         [RELAX_W-1:0]                                  relax_shift;
+  logic         [     NORM_W:0]                factor;
+  logic         [  RELAX_W-1:0]                relax_shift;
 
   assign factor      = (NORM_W + 1)'(16) - (NORM_W + 1)'(i_norm);
   assign relax_shift = (i_relax_m == '0) ? RELAX_W'(1) : i_relax_m;
@@ -85,7 +85,7 @@ module cel_t2_pass2
 
   always_ff @(posedge i_clk) begin
     pair_r <= {pair_r[P2_STAGES-2:1], i_pair};
-    ok_r   <= {ok_r[P2_STAGES-2:1], 1'b0};
+    ok_r <= {ok_r[P2_STAGES-2:1], 1'b0};
     ok_r[7] <= i_row_ok;
   end
 
@@ -147,7 +147,7 @@ module cel_t2_pass2
     for (genvar l = 0; l < Z; l++) begin : g_lane
       logic [  STORE_W-1:0] stored;
       logic [    APP_W-1:0] app;
-      logic [    Q_W-1:0]   q;
+      logic [      Q_W-1:0] q;
       logic [    MAG_W-1:0] chosen;
       logic [PRODUCT_W-1:0] product;
       logic [PRODUCT_W-1:0] rounded;
@@ -164,20 +164,20 @@ module cel_t2_pass2
 
       // stage 4
       assign app = app_check[s][l*APP_W+:APP_W];
-      assign q   = Q_W'(signed'(app)) - Q_W'(signed'(old_msg_d_r[l]));
+      assign q = Q_W'(signed'(app)) - Q_W'(signed'(old_msg_d_r[l]));
 
       // stage 6
-      assign chosen  = (i_row[l].idx == {pair_r[6].pair, 1'(s)}) ? i_row[l].min2 : i_row[l].min1;
+      assign chosen = (i_row[l].idx == {pair_r[6].pair, 1'(s)}) ? i_row[l].min2 : i_row[l].min1;
       assign product = PRODUCT_W'(chosen) * PRODUCT_W'(factor);
       assign rounded = (product + PRODUCT_W'(8)) >> 4;
-      assign rho     = (rounded > PRODUCT_W'(31)) ? MSG_W'(31) : MSG_W'(rounded);
+      assign rho = (rounded > PRODUCT_W'(31)) ? MSG_W'(31) : MSG_W'(rounded);
 
       // stage 7
       assign target = STORE_W'(signed'(message_r[l])) <<< 3;
-      assign diff   = DIFF_W'(signed'(target)) - DIFF_W'(signed'(store_s7_r[l]));
+      assign diff = DIFF_W'(signed'(target)) - DIFF_W'(signed'(store_s7_r[l]));
 
       // stage 8
-      assign step          = STORE_W'(diff_mag_r[l] >> relax_shift);
+      assign step = STORE_W'(diff_mag_r[l] >> relax_shift);
       assign relaxed_store = diff_neg_r[l] ? store_s8_r[l] - step : store_s8_r[l] + step;
 
       // stage 9
@@ -185,35 +185,35 @@ module cel_t2_pass2
       assign new_app = app_of((Q_W + 1)'(signed'(q_s9_r[l])) + (Q_W + 1)'(signed'(new_message)));
 
       always_ff @(posedge i_clk) begin
-        old_store_r[l]   <= stored;
-        old_msg_r[l]     <= message_of(stored);
+        old_store_r[l] <= stored;
+        old_msg_r[l] <= message_of(stored);
         old_store_d_r[l] <= old_store_r[l];
-        old_msg_d_r[l]   <= old_msg_r[l];
+        old_msg_d_r[l] <= old_msg_r[l];
 
-        q_r[l]        <= q;
+        q_r[l] <= q;
         negative_r[l] <= app[APP_W-1];
         store_s5_r[l] <= old_store_d_r[l];
 
-        q_s6_r[l]        <= q_r[l];
+        q_s6_r[l] <= q_r[l];
         negative_s6_r[l] <= negative_r[l];
-        store_s6_r[l]    <= store_s5_r[l];
-        sign_r[l]        <= q_r[l][Q_W-1];
+        store_s6_r[l] <= store_s5_r[l];
+        sign_r[l] <= q_r[l][Q_W-1];
 
-        message_r[l]     <= (i_row[l].sign ^ sign_r[l]) ? -rho : rho;
-        q_s7_r[l]        <= q_s6_r[l];
+        message_r[l] <= (i_row[l].sign ^ sign_r[l]) ? -rho : rho;
+        q_s7_r[l] <= q_s6_r[l];
         negative_s7_r[l] <= negative_s6_r[l];
-        store_s7_r[l]    <= store_s6_r[l];
+        store_s7_r[l] <= store_s6_r[l];
 
-        diff_neg_r[l]    <= diff[DIFF_W-1];
+        diff_neg_r[l] <= diff[DIFF_W-1];
         diff_mag_r[l]    <= (diff[DIFF_W-1] ? -diff : diff) +
                             (DIFF_W'(1) << (relax_shift - RELAX_W'(1)));
-        message_s8_r[l]  <= message_r[l];
-        q_s8_r[l]        <= q_s7_r[l];
+        message_s8_r[l] <= message_r[l];
+        q_s8_r[l] <= q_s7_r[l];
         negative_s8_r[l] <= negative_s7_r[l];
-        store_s8_r[l]    <= store_s7_r[l];
+        store_s8_r[l] <= store_s7_r[l];
 
-        new_store_r[l]   <= i_relaxed ? relaxed_store : STORE_W'(signed'(message_s8_r[l])) <<< 3;
-        q_s9_r[l]        <= q_s8_r[l];
+        new_store_r[l] <= i_relaxed ? relaxed_store : STORE_W'(signed'(message_s8_r[l])) <<< 3;
+        q_s9_r[l] <= q_s8_r[l];
         negative_s9_r[l] <= negative_s8_r[l];
 
         new_app_r[s][l*APP_W+:APP_W] <= new_app;

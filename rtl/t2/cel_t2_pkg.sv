@@ -63,16 +63,16 @@ package cel_t2_pkg;
 
   // one issued pair, slot 0 on an even column and slot 1 on an odd one
   typedef struct packed {
-    logic [LAYER_W-1:0]                layer;
-    logic                              first_iter;
-    logic                              first;
-    logic                              last;
-    logic [PAIR_W-1:0]                 pair;
-    logic [SLOTS-1:0]                  active;
-    logic [SLOTS-1:0]                  tail;
-    logic [SLOTS-1:0][COL_W-1:0]       col;
-    logic [SLOTS-1:0][Z_W-1:0]         shift;
-    logic [SLOTS-1:0][MSG_ADDR_W-1:0]  maddr;
+    logic [LAYER_W-1:0]               layer;
+    logic                             first_iter;
+    logic                             first;
+    logic                             last;
+    logic [PAIR_W-1:0]                pair;
+    logic [SLOTS-1:0]                 active;
+    logic [SLOTS-1:0]                 tail;
+    logic [SLOTS-1:0][COL_W-1:0]      col;
+    logic [SLOTS-1:0][Z_W-1:0]        shift;
+    logic [SLOTS-1:0][MSG_ADDR_W-1:0] maddr;
   } cel_t2_pair_t;
 
   // row result of pass 1, per check
@@ -86,7 +86,7 @@ package cel_t2_pkg;
   // message of a stored value, rounded to nearest with ties away from zero
   function automatic logic [MSG_W-1:0] message_of(logic [STORE_W-1:0] stored);
     logic [STORE_W-1:0] magnitude;
-    logic [MSG_W-1:0]   rounded;
+    logic [  MSG_W-1:0] rounded;
     magnitude = stored[STORE_W-1] ? -stored : stored;
     rounded   = MSG_W'((magnitude + STORE_W'(4)) >> 3);
     return stored[STORE_W-1] ? -rounded : rounded;

@@ -13,13 +13,13 @@ module cel_t2_sched
     input logic [ITER_W-1:0] i_limit,
     input logic              i_stop,
 
-    output logic                                     o_list_re,
-    output logic [ ROWS_W-1:0]                       o_list_row,
-    output logic [ PAIR_W-1:0]                       o_list_pair,
-    input  logic [  SLOTS-1:0][       COL_W-1:0]     i_list_col,
-    input  logic [  SLOTS-1:0][         Z_W-1:0]     i_list_shift,
-    output logic [ ROWS_W-1:0]                       o_count_row,
-    input  logic [  SLOTS-1:0][LIST_COUNT_W-1:0]     i_count,
+    output logic                                o_list_re,
+    output logic [ROWS_W-1:0]                   o_list_row,
+    output logic [PAIR_W-1:0]                   o_list_pair,
+    input  logic [ SLOTS-1:0][       COL_W-1:0] i_list_col,
+    input  logic [ SLOTS-1:0][         Z_W-1:0] i_list_shift,
+    output logic [ROWS_W-1:0]                   o_count_row,
+    input  logic [ SLOTS-1:0][LIST_COUNT_W-1:0] i_count,
 
     output logic         o_p1_issue,
     output cel_t2_pair_t o_p1_pair,
@@ -63,84 +63,84 @@ module cel_t2_sched
     ST_DRAIN
   } state_e;
 
-  state_e                                   state_r;
-  state_e                                   state_nxt;
+  state_e                                              state_r;
+  state_e                                              state_nxt;
 
   // fetch walker
-  logic             [      ROWS_W-1:0]      fetch_row_r;
-  logic             [      ROWS_W-1:0]      fetch_row_nxt;
-  logic             [      PAIR_W-1:0]      fetch_pair_r;
-  logic             [      PAIR_W-1:0]      fetch_pair_nxt;
-  logic             [      ITER_W-1:0]      fetch_iter_r;
-  logic             [      ITER_W-1:0]      fetch_iter_nxt;
-  logic             [     LAYER_W-1:0]      fetch_layer_r;
-  logic             [     LAYER_W-1:0]      fetch_layer_nxt;
-  logic             [       SLOTS-1:0][MSG_ADDR_W-1:0] fetch_base_r;
-  logic             [       SLOTS-1:0][MSG_ADDR_W-1:0] fetch_base_nxt;
-  logic                                     fetch_done_r;
-  logic                                     fetch_done_nxt;
-  logic                                     fetch;
-  logic             [LIST_COUNT_W-1:0]      row_pairs;
-  logic                                     row_last;
+  logic         [          ROWS_W-1:0]                 fetch_row_r;
+  logic         [          ROWS_W-1:0]                 fetch_row_nxt;
+  logic         [          PAIR_W-1:0]                 fetch_pair_r;
+  logic         [          PAIR_W-1:0]                 fetch_pair_nxt;
+  logic         [          ITER_W-1:0]                 fetch_iter_r;
+  logic         [          ITER_W-1:0]                 fetch_iter_nxt;
+  logic         [         LAYER_W-1:0]                 fetch_layer_r;
+  logic         [         LAYER_W-1:0]                 fetch_layer_nxt;
+  logic         [           SLOTS-1:0][MSG_ADDR_W-1:0] fetch_base_r;
+  logic         [           SLOTS-1:0][MSG_ADDR_W-1:0] fetch_base_nxt;
+  logic                                                fetch_done_r;
+  logic                                                fetch_done_nxt;
+  logic                                                fetch;
+  logic         [    LIST_COUNT_W-1:0]                 row_pairs;
+  logic                                                row_last;
 
   // fetched pair, one cycle behind the list read
-  logic                                     meta_valid_r;
-  cel_t2_pair_t                             meta_r;
-  logic             [       SLOTS-1:0]      meta_present_r;
-  cel_t2_pair_t                             fetched;
+  logic                                                meta_valid_r;
+  cel_t2_pair_t                                        meta_r;
+  logic         [           SLOTS-1:0]                 meta_present_r;
+  cel_t2_pair_t                                        fetched;
 
   // queues
-  logic                                     prefetch_ready;
-  logic                                     prefetch_valid;
-  cel_t2_pair_t                             prefetch_data;
-  logic             [PREFETCH_COUNT_W-1:0]  prefetch_count;
-  logic                                     prefetch_pop;
-  cel_t2_pair_t                             head;
-  logic                                     replay_ready;
-  logic                                     replay_valid;
-  cel_t2_pair_t                             replay_data;
-  logic             [REPLAY_COUNT_W-1:0]    unused_replay_count;
-  logic                                     replay_pop;
+  logic                                                prefetch_ready;
+  logic                                                prefetch_valid;
+  cel_t2_pair_t                                        prefetch_data;
+  logic         [PREFETCH_COUNT_W-1:0]                 prefetch_count;
+  logic                                                prefetch_pop;
+  cel_t2_pair_t                                        head;
+  logic                                                replay_ready;
+  logic                                                replay_valid;
+  cel_t2_pair_t                                        replay_data;
+  logic         [  REPLAY_COUNT_W-1:0]                 unused_replay_count;
+  logic                                                replay_pop;
 
   // issue
-  logic             [      NB_MAX-1:0]      pending_r;
-  logic             [      NB_MAX-1:0]      pending_nxt;
-  logic             [      OPEN_W-1:0]      open_r;
-  logic             [      OPEN_W-1:0]      open_nxt;
-  logic                                     blocked;
-  logic                                     issue1;
-  logic                                     issue2;
+  logic         [          NB_MAX-1:0]                 pending_r;
+  logic         [          NB_MAX-1:0]                 pending_nxt;
+  logic         [          OPEN_W-1:0]                 open_r;
+  logic         [          OPEN_W-1:0]                 open_nxt;
+  logic                                                blocked;
+  logic                                                issue1;
+  logic                                                issue2;
 
   // layer decisions
-  logic             [      ROWS_W-1:0]      decide_row_r;
-  logic             [      ROWS_W-1:0]      decide_row_nxt;
-  logic             [      ITER_W-1:0]      decide_iter_r;
-  logic             [      ITER_W-1:0]      decide_iter_nxt;
-  logic             [        MB_W-1:0]      good_r;
-  logic             [        MB_W-1:0]      good_nxt;
-  logic                                     ecc_r;
-  logic                                     ecc_nxt;
-  logic             [     LAYER_W-1:0]      ecc_layer_r;
-  logic             [     LAYER_W-1:0]      ecc_layer_nxt;
-  logic                                     end_young;
-  logic                                     end_all;
-  logic                                     converged_r;
-  logic                                     converged_nxt;
-  logic                                     stopped_r;
-  logic                                     stopped_nxt;
-  logic                                     ecc_fail_r;
-  logic                                     ecc_fail_nxt;
-  logic             [     DRAIN_W-1:0]      drain_r;
-  logic             [     DRAIN_W-1:0]      drain_nxt;
-  logic                                     done_r;
-  logic                                     done_nxt;
+  logic         [          ROWS_W-1:0]                 decide_row_r;
+  logic         [          ROWS_W-1:0]                 decide_row_nxt;
+  logic         [          ITER_W-1:0]                 decide_iter_r;
+  logic         [          ITER_W-1:0]                 decide_iter_nxt;
+  logic         [            MB_W-1:0]                 good_r;
+  logic         [            MB_W-1:0]                 good_nxt;
+  logic                                                ecc_r;
+  logic                                                ecc_nxt;
+  logic         [         LAYER_W-1:0]                 ecc_layer_r;
+  logic         [         LAYER_W-1:0]                 ecc_layer_nxt;
+  logic                                                end_young;
+  logic                                                end_all;
+  logic                                                converged_r;
+  logic                                                converged_nxt;
+  logic                                                stopped_r;
+  logic                                                stopped_nxt;
+  logic                                                ecc_fail_r;
+  logic                                                ecc_fail_nxt;
+  logic         [         DRAIN_W-1:0]                 drain_r;
+  logic         [         DRAIN_W-1:0]                 drain_nxt;
+  logic                                                done_r;
+  logic                                                done_nxt;
 
   // frame settings
-  logic             [        MB_W-1:0]      mb_r;
-  logic             [       COL_W-1:0]      kb_r;
-  logic             [       COL_W-1:0]      pc_r;
-  logic                                     tail_r;
-  logic             [      ITER_W-1:0]      limit_r;
+  logic         [            MB_W-1:0]                 mb_r;
+  logic         [           COL_W-1:0]                 kb_r;
+  logic         [           COL_W-1:0]                 pc_r;
+  logic                                                tail_r;
+  logic         [          ITER_W-1:0]                 limit_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -154,13 +154,13 @@ module cel_t2_sched
 
   // row lists, one pair a cycle while the prefetch queue has room
   assign o_count_row = fetch_row_r;
-  assign row_pairs   = (i_count[0] > i_count[1]) ? i_count[0] : i_count[1];
-  assign row_last    = (LIST_COUNT_W'(fetch_pair_r) + 1'b1 >= row_pairs);
+  assign row_pairs = (i_count[0] > i_count[1]) ? i_count[0] : i_count[1];
+  assign row_last = (LIST_COUNT_W'(fetch_pair_r) + 1'b1 >= row_pairs);
   assign fetch = (state_r == ST_RUN) && !end_all && !end_young && !fetch_done_r &&
       (32'(prefetch_count) + 32'(meta_valid_r) + 1 < PREFETCH_DEPTH);
 
-  assign o_list_re   = fetch;
-  assign o_list_row  = fetch_row_r;
+  assign o_list_re = fetch;
+  assign o_list_row = fetch_row_r;
   assign o_list_pair = fetch_pair_r;
 
   always_comb begin
@@ -287,9 +287,9 @@ module cel_t2_sched
   assign replay_pop = issue2 || ((state_r == ST_DRAIN) && replay_valid);
 
   assign o_p1_issue = issue1;
-  assign o_p1_pair  = head;
+  assign o_p1_pair = head;
   assign o_p2_issue = issue2;
-  assign o_p2_pair  = replay_data;
+  assign o_p2_pair = replay_data;
 
   // pending columns and open layers
   always_comb begin
