@@ -1,6 +1,8 @@
-# SYN_DESIGN picks the block: top (cel_top, large build) or t1 (T1_UNIT, small build)
+# SYN_DESIGN picks the block: top (cel_top, large build), t1 (T1_UNIT, small build) or t2
+# (cel_t2_engine, T2_BUILD large or small)
 SYN_DESIGN ?= top
 T1_UNIT ?= cel_t1_engine
+T2_BUILD ?= large
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 CEL_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
@@ -13,12 +15,24 @@ export VERILOG_DEFINES = -D CEL_SMALL
 export VERILOG_FILES = $(CEL_ROOT)/rtl/cel_pkg.sv \
   $(sort $(wildcard $(CEL_ROOT)/rtl/lib/*.sv)) \
   $(sort $(wildcard $(CEL_ROOT)/rtl/t1/*.sv))
+else ifeq ($(SYN_DESIGN),t2)
+export DESIGN_NAME = cel_t2_engine
+export DESIGN_NICKNAME = cel_t2_engine_$(T2_BUILD)
+export VERILOG_DEFINES = $(if $(filter small,$(T2_BUILD)),-D CEL_SMALL)
+export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,\
+  $(shell cat $(CEL_ROOT)/rtl/t2/cel_t2.f)))
 else
 export DESIGN_NAME = cel_top
 export DESIGN_NICKNAME = cel_top_large
 export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,\
   $(shell cat $(CEL_ROOT)/rtl/cel_large.f)))
 endif
+
+# Every module above SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents stays a module of its own, so a
+# tier-1 engine is synthesized once however many are instanced, and one flat run of the large
+# top level would not fit in the memory of the build machine.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
