@@ -1520,9 +1520,11 @@ word is taken, and a ``cel_qc_accum`` (two shift stages) folds the column into t
 The rows are tested for zero in the cycle after the frame's last fold, which is the cycle in
 which the next frame's first column is folded into the cleared accumulator, so frames follow each
 other without a gap. On the payload path, ``cel_scrambler`` is seeded from die and page when the
-first word is taken and descrambles the payload columns, ``cel_crc32c`` runs over the data and
-metadata bytes, and the stored CRC is read from the last payload column. Data columns become
-write beats as they are. Metadata is moved up to its byte position in the bus word, so that a
+first word is taken and descrambles the payload columns, a running CRC-32C is kept over the data
+and metadata bytes, and the stored CRC is read from the last payload column. Only the last CRC
+column of a frame can be short. The running sum takes it padded with zero bytes, and the padding
+is taken back out in the next stage, so the fix-up matrices stay off the column-to-column loop.
+Data columns become write beats as they are. Metadata is moved up to its byte position in the bus word, so that a
 metadata beat takes its low bytes from the previous column. Beats wait in an eight-word FIFO for
 the AXI client. The types of the ports are in ``rtl/oc/cel_oc_pkg.sv``.
 
