@@ -39,14 +39,21 @@ lint-%: rtl/cel_%.f
 	slang --quiet -Werror -f $< --top cel_top
 
 # elaboration: no latch, loop, undriven or multiply driven net
+# The hierarchy is kept so that each module is elaborated once, which keeps the large build near
+# 3 GB instead of over 8 GB flat. Latches and drivers are checked module by module. Loops across
+# module boundaries are then searched with scc on the flattened design after every flip-flop is
+# deleted, so only combinational logic is left. Paths through the combinational read port of a
+# memory held in flops are not part of that search.
 elab: $(addprefix elab-,$(LINT_BUILDS))
 
 elab-%: rtl/cel_%.f
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --ignore-assertions -f $< --top cel_top; \
-	  hierarchy -check -top cel_top; proc; flatten; opt_clean; \
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --ignore-assertions --keep-hierarchy -f $< \
+	  --top cel_top; hierarchy -check -top cel_top; proc; opt_clean; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  check -assert"
+	  check -assert; \
+	  delete t:\$$*dff* t:\$$ff; opt_clean; flatten; opt_clean; \
+	  scc -select; select -assert-none %"
 
 # tests: every listed target runs; known failures are reported but do not fail the run
 # the top-level bench is built once before its tests run in parallel
