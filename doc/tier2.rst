@@ -386,8 +386,19 @@ read early in the row costs a stall of up to 14 cycles.
 
 The stop flags of layer ℓ are complete when its last pair reaches stage 11. Then the frame either
 goes on or ends. When it ends, the pairs of later layers that are in flight are discarded, none of
-them having reached stage 13, and the last writes of layer ℓ complete. After the frame ends, the count scan reads the decisions and the hard decisions of the
-load at two columns per cycle and the result is offered.
+them having reached stage 13, and the last writes of layer ℓ complete. After the frame ends, the
+count scan reads the decisions and the hard decisions of the load at two columns per cycle and the
+result is offered.
+
+Cycle budget
+------------
+
+On ``code_mb9`` (9 block rows, 440 circulants) an iteration takes 398 cycles in both builds, as
+measured by ``make test-t2-small`` and ``make test-t2-large``. Two circulants per cycle without
+stalls would take 220. The difference comes from rule 1. On the test codes about a quarter of the
+entries of a block row sit in columns that the block row before also holds, and the first of them
+is usually reached by pass 1 before pass 2 of the layer before has written it, so most layers wait
+up to 14 cycles.
 
 Microarchitecture
 -----------------
