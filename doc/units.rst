@@ -1071,7 +1071,11 @@ tables (``cel_t1_thr_rom``, ``cel_t1_xfer_rom``, ``cel_t1_prior_rom``) written f
 
 Channel bits and decisions are stored by frame column, numbered in load order, and banked by
 frame column modulo 8. Within one issued word the touched columns are consecutive frame columns,
-so they always fall in different banks, also across the gap of the shortened columns.
+so they always fall in different banks, also across the gap of the shortened columns. The channel
+bits and the decisions of a column share one word, which keeps every bank above the flip-flop
+limit of the RAM wrapper in both builds. The wrapper has no write mask, so the load writes the
+channel bits with zero decisions, and a decision write in stage 8 carries the column's channel
+bits, read in stage 3, along with it.
 
 .. list-table:: Memories (Z = 256)
    :header-rows: 1
@@ -1088,12 +1092,9 @@ so they always fall in different banks, also across the gap of the shortened col
    * - edge state
      - 8 banks of 88 words of Z·10 bits
      - s_e and X_e in variable order, read in stage 1 and written in stage 5
-   * - channel bits
-     - 2 buffers, 8 banks of 20 words of Z bits
-     - written by the load, read in stage 3 and by the count
-   * - decisions
-     - 2 buffers, 8 banks of 20 words of Z bits
-     - written in stage 8, read in stage 3, by the count and by the unload
+   * - channel bits and decisions
+     - 2 buffers, 8 banks of 20 words of 2·Z bits
+     - written by the load and in stage 8, read in stage 3, by the count and by the unload
 
 .. list-table:: cel_t1_engine ports
    :header-rows: 1
@@ -1143,17 +1144,17 @@ The following rules hold at the ports.
 
 - A frame is loaded in the order payload columns 0 to K_p − 1, then parity columns kb to nb − 1,
   and its code must have been acknowledged before its first beat. Lanes of column K_p − 1 past the
-  payload are cleared on load. ``o_load_ready`` is high while a channel buffer is free or being
-  loaded. The second buffer becomes free when the previous frame in it has been counted, so the
-  next frame loads while the current one decodes.
+  payload are cleared on load. ``o_load_ready`` is high while a buffer is free or being loaded.
+  The second buffer becomes free when the previous frame in it has been unloaded, so the next
+  frame loads while the current one decodes.
 - The registers are sampled when pass 0 starts. The setup of the next frame (column lookup and the
   32 generator seeds, about 40 cycles) runs during the current decode with the values present
   then. If a register has changed by the time the frame starts, the setup is repeated first.
 - Results come in load order. After the decode, the corrected bits are counted by a scan of both
   memories at eight columns a cycle, about 25 cycles, while the next frame decodes.
 - The decisions of a frame are unloaded after its result has been accepted, in load order, one
-  column per cycle under ``i_unload_ready``. The decision buffer is then free for the frame after
-  next, which may wait for it.
+  column per cycle under ``i_unload_ready``. The buffer is then free for the frame after next,
+  whose load may wait for it.
 - A stop request applies to a frame of that slot that is being loaded, is waiting, or is decoding.
   A waiting or loading frame is loaded to its end and then ends in its first cycle. A decoding
   frame ends one cycle after the request. Its result has ``stopped`` set, ``converged`` clear and

@@ -22,6 +22,7 @@ module cel_t1_back
     input logic [SLOTS-1:0][    Z_W-1:0] i_shift6,
     input logic [SLOTS-1:0][DELTA_W-1:0] i_delta6,
     input logic [SLOTS-1:0][      Z-1:0] i_dec6,
+    input logic [SLOTS-1:0][      Z-1:0] i_hard6,
     input logic [SLOTS-1:0]              i_carry6,
     input logic [SLOTS-1:0]              i_last6,
 
@@ -38,13 +39,16 @@ module cel_t1_back
     input  logic [SLOTS-1:0][     COL_W-1:0] i_fc8,
     output logic [BANKS-1:0]                 o_dec_we,
     output logic [BANKS-1:0][COL_ADDR_W-1:0] o_dec_waddr,
-    output logic [BANKS-1:0][         Z-1:0] o_dec_wdata
+    output logic [BANKS-1:0][         Z-1:0] o_dec_wdata,
+    output logic [BANKS-1:0][         Z-1:0] o_dec_whard
 );
 
   logic [SLOTS-1:0][DELTA_W-1:0] scattered;
   logic [SLOTS-1:0]              unused_scatter_valid;
   logic [SLOTS-1:0][      Z-1:0] dec7_r;
   logic [SLOTS-1:0][      Z-1:0] dec8_r;
+  logic [SLOTS-1:0][      Z-1:0] hard7_r;
+  logic [SLOTS-1:0][      Z-1:0] hard8_r;
   logic [SLOTS-1:0]              carry7_r;
   logic [SLOTS-1:0]              last7_r;
   logic [SLOTS-1:0]              last8_r;
@@ -77,6 +81,8 @@ module cel_t1_back
     carry7_r <= i_carry6;
     last7_r  <= i_last6;
     dec8_r   <= dec7_r;
+    hard7_r  <= i_hard6;
+    hard8_r  <= hard7_r;
     last8_r  <= last7_r;
   end
 
@@ -110,16 +116,18 @@ module cel_t1_back
     end
   end
 
-  // stage 8: one decision per finished column, each in its own bank
+  // stage 8: one decision per finished column, each in its own bank, with the column's hard read
   always_comb begin
     o_dec_we    = '0;
     o_dec_waddr = '0;
     o_dec_wdata = '0;
+    o_dec_whard = '0;
     for (int unsigned j = 0; j < SLOTS; j++) begin
       if (i_valid8 && last8_r[j]) begin
         o_dec_we[i_fc8[j][BANK_W-1:0]]    = 1'b1;
         o_dec_waddr[i_fc8[j][BANK_W-1:0]] = COL_ADDR_W'(i_fc8[j] >> BANK_W);
         o_dec_wdata[i_fc8[j][BANK_W-1:0]] = dec8_r[j];
+        o_dec_whard[i_fc8[j][BANK_W-1:0]] = hard8_r[j];
       end
     end
   end

@@ -23,23 +23,11 @@ module cel_t1_checks
     output logic o_zero
 );
 
-  logic [ MB_MAX-1:0][TOTAL_W-1:0] total_r;
-  logic [ MB_MAX-1:0][TOTAL_W-1:0] total_nxt;
-  logic [ MB_MAX-1:0][      Z-1:0] syndrome_r;
-  logic [ MB_MAX-1:0][      Z-1:0] syndrome_nxt;
-  logic [SOURCES-1:0][TOTAL_W-1:0] up_total;
-  logic [SOURCES-1:0][      Z-1:0] up_syndrome;
-  logic [ MB_MAX-1:0][SOURCES-1:0] hit;
-
-  // split each delta lane into its k message bits and its syndrome bit
-  for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    always_comb begin
-      for (int unsigned l = 0; l < Z; l++) begin
-        up_total[s][l*KMAX+:KMAX] = i_up_delta[s][l*LANE_W+:KMAX];
-        up_syndrome[s][l] = i_up_delta[s][l*LANE_W+KMAX];
-      end
-    end
-  end
+  logic [MB_MAX-1:0][TOTAL_W-1:0] total_r;
+  logic [MB_MAX-1:0][TOTAL_W-1:0] total_nxt;
+  logic [MB_MAX-1:0][      Z-1:0] syndrome_r;
+  logic [MB_MAX-1:0][      Z-1:0] syndrome_nxt;
+  logic [MB_MAX-1:0][SOURCES-1:0] hit;
 
   always_comb begin
     for (int unsigned r = 0; r < MB_MAX; r++) begin
@@ -49,20 +37,28 @@ module cel_t1_checks
     end
   end
 
-  // running totals and syndrome
-  always_comb begin
-    total_nxt    = total_r;
-    syndrome_nxt = syndrome_r;
-    for (int unsigned r = 0; r < MB_MAX; r++) begin
-      for (int unsigned s = 0; s < SOURCES; s++) begin
-        if (hit[r][s]) begin
-          total_nxt[r]    = total_nxt[r] ^ up_total[s];
-          syndrome_nxt[r] = syndrome_nxt[r] ^ up_syndrome[s];
-        end
+  // each row merges the deltas that hit it before they meet its running total
+  for (genvar r = 0; r < MB_MAX; r++) begin : g_row
+    logic [SOURCES-1:0][DELTA_W-1:0] masked;
+    logic [DELTA_W-1:0]              merged;
+
+    for (genvar q = 0; q < SOURCES; q++) begin : g_source
+      assign masked[q] = hit[r][q] ? i_up_delta[q] : '0;
+    end
+
+    always_comb begin
+      merged = '0;
+      for (int unsigned q = 0; q < SOURCES; q++) begin
+        merged = merged ^ masked[q];
       end
     end
-    if (i_clear) begin
-      for (int unsigned r = 0; r < MB_MAX; r++) begin
+
+    always_comb begin
+      for (int unsigned l = 0; l < Z; l++) begin
+        total_nxt[r][l*KMAX+:KMAX] = total_r[r][l*KMAX+:KMAX] ^ merged[l*LANE_W+:KMAX];
+        syndrome_nxt[r][l] = syndrome_r[r][l] ^ merged[l*LANE_W+KMAX];
+      end
+      if (i_clear) begin
         total_nxt[r]    = '0;
         syndrome_nxt[r] = '0;
       end

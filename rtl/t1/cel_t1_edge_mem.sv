@@ -11,13 +11,13 @@ module cel_t1_edge_mem
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [ SLOTS-1:0]               i_we,
-    input logic [WORD_W-1:0]               i_waddr,
-    input logic [ SLOTS-1:0][Z*EDGE_W-1:0] i_wdata,
+    input logic [SLOTS-1:0]               i_we,
+    input logic [SLOTS-1:0][  WORD_W-1:0] i_waddr,
+    input logic [SLOTS-1:0][Z*EDGE_W-1:0] i_wdata,
 
-    input  logic [ SLOTS-1:0]               i_re,
-    input  logic [WORD_W-1:0]               i_raddr,
-    output logic [ SLOTS-1:0][Z*EDGE_W-1:0] o_rdata
+    input  logic [SLOTS-1:0]               i_re,
+    input  logic [SLOTS-1:0][  WORD_W-1:0] i_raddr,
+    output logic [SLOTS-1:0][Z*EDGE_W-1:0] o_rdata
 );
 
   // one bank per slot, one word per circulant, lanes in variable order
@@ -29,16 +29,16 @@ module cel_t1_edge_mem
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_we   (i_we[j]),
-        .i_waddr(i_waddr),
+        .i_waddr(i_waddr[j]),
         .i_wdata(i_wdata[j]),
         .i_re   (i_re[j]),
-        .i_raddr(i_raddr),
+        .i_raddr(i_raddr[j]),
         .o_rdata(o_rdata[j])
     );
-  end
 
-  a_no_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_we & i_re) != '0 |-> i_waddr != i_raddr);
+    a_no_collision :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_we[j] && i_re[j] |-> i_waddr[j] != i_raddr[j]);
+  end
 
 endmodule

@@ -173,10 +173,10 @@ module cel_t1_engine
   // datapath
   logic           [       SLOTS-1:0][   TOTAL_W-1:0]            rd_total;
   logic           [       SLOTS-1:0]                            edge_re;
-  logic           [      WORD_W-1:0]                            edge_raddr;
+  logic           [       SLOTS-1:0][    WORD_W-1:0]            edge_raddr;
   logic           [       SLOTS-1:0][  Z*EDGE_W-1:0]            edge_rdata;
   logic           [       SLOTS-1:0]                            edge_we;
-  logic           [      WORD_W-1:0]                            edge_waddr;
+  logic           [       SLOTS-1:0][    WORD_W-1:0]            edge_waddr;
   logic           [       SLOTS-1:0][  Z*EDGE_W-1:0]            edge_wdata;
   logic           [       SLOTS-1:0][     Z*S_W-1:0]            state4;
   logic           [       SLOTS-1:0][   TOTAL_W-1:0]            msg4;
@@ -185,6 +185,7 @@ module cel_t1_engine
   logic           [       SLOTS-1:0][      KMAX-1:0][THR_W-1:0] thr5;
   logic           [       SLOTS-1:0][  Z*LANE_W-1:0]            delta6;
   logic           [       SLOTS-1:0][         Z-1:0]            dec6;
+  logic           [       SLOTS-1:0][         Z-1:0]            hard6;
   logic           [       SLOTS-1:0]                            carry6;
   logic           [       SLOTS-1:0]                            last6;
   logic           [     SOURCES-1:0]                            up_valid;
@@ -193,6 +194,7 @@ module cel_t1_engine
   logic           [       BANKS-1:0]                            dec_we;
   logic           [       BANKS-1:0][COL_ADDR_W-1:0]            dec_waddr;
   logic           [       BANKS-1:0][         Z-1:0]            dec_wdata;
+  logic           [       BANKS-1:0][         Z-1:0]            dec_whard;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CODES; c++) begin
@@ -420,10 +422,12 @@ module cel_t1_engine
       .i_k         (cur_k),
       .i_beta      (cur_beta),
       .i_total0    (rd_total),
+      .i_valid0    (issue_valid),
+      .i_live0     (issue_live),
+      .i_word0     (issue_word),
       .i_valid1    (pipe_valid[1]),
       .i_shift1    (pipe_shift[1]),
       .i_live1     (pipe_live[1]),
-      .i_word1     (pipe_word[1]),
       .o_edge_re   (edge_re),
       .o_edge_raddr(edge_raddr),
       .i_pass0_2   (pipe_pass0[2]),
@@ -453,12 +457,12 @@ module cel_t1_engine
       .i_tail      (cur_tail),
       .i_valid4    (pipe_valid[4]),
       .i_live4     (pipe_live[4]),
+      .i_word4     (pipe_word[4]),
       .i_fc4       (pipe_fc[4]),
       .i_state4    (state4),
       .i_msg4      (msg4),
       .i_valid5    (pipe_valid[5]),
       .i_pass0_5   (pipe_pass0[5]),
-      .i_word5     (pipe_word[5]),
       .i_live5     (pipe_live[5]),
       .i_fc5       (pipe_fc[5]),
       .i_hard5     (hard5),
@@ -472,6 +476,7 @@ module cel_t1_engine
       .o_edge_wdata(edge_wdata),
       .o_delta6    (delta6),
       .o_dec6      (dec6),
+      .o_hard6     (hard6),
       .o_carry6    (carry6),
       .o_last6     (last6)
   );
@@ -484,6 +489,7 @@ module cel_t1_engine
       .i_shift6   (pipe_shift[6]),
       .i_delta6   (delta6),
       .i_dec6     (dec6),
+      .i_hard6    (hard6),
       .i_carry6   (carry6),
       .i_last6    (last6),
       .i_valid7   (pipe_valid[7]),
@@ -496,7 +502,8 @@ module cel_t1_engine
       .i_fc8      (pipe_fc[8]),
       .o_dec_we   (dec_we),
       .o_dec_waddr(dec_waddr),
-      .o_dec_wdata(dec_wdata)
+      .o_dec_wdata(dec_wdata),
+      .o_dec_whard(dec_whard)
   );
 
   cel_t1_frame_mem u_mem (
@@ -515,6 +522,7 @@ module cel_t1_engine
       .i_dec_we   (dec_we),
       .i_dec_waddr(dec_waddr),
       .i_dec_wdata(dec_wdata),
+      .i_dec_whard(dec_whard),
       .i_scan_re  (scan_re),
       .i_scan_buf (scan_buf),
       .i_scan_addr(scan_addr),

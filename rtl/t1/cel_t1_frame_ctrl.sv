@@ -131,8 +131,10 @@ module cel_t1_frame_ctrl
   logic                                     unl_go;
   logic                                     result_take;
 
-  // load: the hard read lands in the channel buffer named by the load pointer
-  assign o_load_ready = (hard_r[load_ptr_r] == HARD_FREE) || (hard_r[load_ptr_r] == HARD_LOADING);
+  // The hard read lands in the buffer named by the load pointer. A load shares each word with the
+  // decisions of that buffer, so it waits until the previous frame there has been unloaded.
+  assign o_load_ready = (hard_r[load_ptr_r] == HARD_FREE && dec_r[load_ptr_r] == DEC_FREE)
+      || (hard_r[load_ptr_r] == HARD_LOADING);
   assign load_beat = i_load_valid && o_load_ready;
   assign load_first = (hard_r[load_ptr_r] == HARD_FREE);
 
@@ -328,6 +330,9 @@ module cel_t1_frame_ctrl
   a_job_constant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_beat && !load_first |-> i_load_job == job_r[load_ptr_r]);
+
+  a_load_after_unload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_beat |-> dec_r[load_ptr_r] == DEC_FREE);
 
   a_prep_ready_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

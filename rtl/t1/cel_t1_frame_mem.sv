@@ -6,7 +6,8 @@ module cel_t1_frame_mem
     localparam int unsigned BANKS = 8,
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned COL_WORDS = NB_MAX / BANKS,
-    localparam int unsigned COL_ADDR_W = $clog2(COL_WORDS)
+    localparam int unsigned COL_ADDR_W = $clog2(COL_WORDS),
+    localparam int unsigned WORD_W = 2 * Z
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,10 +26,11 @@ module cel_t1_frame_mem
     output logic [SLOTS-1:0][    Z-1:0] o_hard5,
     output logic [SLOTS-1:0][    Z-1:0] o_dec_old5,
 
-    // decode: new decisions
+    // decode: new decisions, written back with the column's hard read
     input logic [BANKS-1:0]                 i_dec_we,
     input logic [BANKS-1:0][COL_ADDR_W-1:0] i_dec_waddr,
     input logic [BANKS-1:0][         Z-1:0] i_dec_wdata,
+    input logic [BANKS-1:0][         Z-1:0] i_dec_whard,
 
     // corrected-bit scan, eight columns a cycle
     input  logic                         i_scan_re,
@@ -68,6 +70,9 @@ module cel_t1_frame_mem
     end
   end
 
+  // The hard read and the decisions of a column share one word, so that each bank is large enough
+  // to map onto register-file macros in both builds. The RAM wrapper has no write mask, so a
+  // decision write carries the column's hard read back with it.
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buf
     for (genvar k = 0; k < BANKS; k++) begin : g_bank
       localparam logic BUF_ID = (b == 1);
@@ -76,61 +81,57 @@ module cel_t1_frame_mem
       logic                  decode_re;
       logic                  scan_re;
       logic                  unl_re;
-      logic                  hard_we;
-      logic                  hard_re;
-      logic [COL_ADDR_W-1:0] hard_raddr;
+      logic                  load_we;
       logic                  dec_we;
-      logic                  dec_re;
-      logic [COL_ADDR_W-1:0] dec_raddr;
+      logic                  we;
+      logic [COL_ADDR_W-1:0] waddr;
+      logic [    WORD_W-1:0] wdata;
+      logic                  re;
+      logic [COL_ADDR_W-1:0] raddr;
+      logic [    WORD_W-1:0] rdata;
 
       assign decode_re = i_rd_valid3 && (i_cur_buf == BUF_ID) && bank_used[k];
       assign scan_re = i_scan_re && (i_scan_buf == BUF_ID);
       assign unl_re = i_unl_re && (i_unl_buf == BUF_ID) && (i_unl_fc[BANK_W-1:0] == BANK_ID);
 
-      assign hard_we = i_load_we && (i_load_buf == BUF_ID) && (i_load_fc[BANK_W-1:0] == BANK_ID);
-      assign hard_re = decode_re || scan_re;
-      assign hard_raddr = decode_re ? bank_addr[k] : i_scan_addr;
-
+      assign load_we = i_load_we && (i_load_buf == BUF_ID) && (i_load_fc[BANK_W-1:0] == BANK_ID);
       assign dec_we = i_dec_we[k] && (i_cur_buf == BUF_ID);
-      assign dec_re = decode_re || scan_re || unl_re;
-      assign dec_raddr = decode_re ? bank_addr[k] :
+
+      assign we = load_we || dec_we;
+      assign waddr = load_we ? COL_ADDR_W'(i_load_fc >> BANK_W) : i_dec_waddr[k];
+      assign wdata = load_we ? {{Z{1'b0}}, i_load_data} : {i_dec_wdata[k], i_dec_whard[k]};
+
+      assign re = decode_re || scan_re || unl_re;
+      assign raddr = decode_re ? bank_addr[k] :
           scan_re ? i_scan_addr : COL_ADDR_W'(i_unl_fc >> BANK_W);
 
       cel_sram_1r1w #(
-          .WIDTH(Z),
+          .WIDTH(WORD_W),
           .DEPTH(COL_WORDS)
-      ) u_hard (
+      ) u_ram (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_we   (hard_we),
-          .i_waddr(COL_ADDR_W'(i_load_fc >> BANK_W)),
-          .i_wdata(i_load_data),
-          .i_re   (hard_re),
-          .i_raddr(hard_raddr),
-          .o_rdata(hard_rdata[b][k])
+          .i_we   (we),
+          .i_waddr(waddr),
+          .i_wdata(wdata),
+          .i_re   (re),
+          .i_raddr(raddr),
+          .o_rdata(rdata)
       );
 
-      cel_sram_1r1w #(
-          .WIDTH(Z),
-          .DEPTH(COL_WORDS)
-      ) u_dec (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_we   (dec_we),
-          .i_waddr(i_dec_waddr[k]),
-          .i_wdata(i_dec_wdata[k]),
-          .i_re   (dec_re),
-          .i_raddr(dec_raddr),
-          .o_rdata(dec_rdata[b][k])
-      );
+      assign hard_rdata[b][k] = rdata[Z-1:0];
+      assign dec_rdata[b][k]  = rdata[WORD_W-1:Z];
 
       a_one_reader :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
           {decode_re, scan_re, unl_re}
       ));
 
+      a_one_writer :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(load_we && dec_we));
+
       a_load_not_decoded :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) hard_we |-> !decode_re && !scan_re);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) load_we |-> !decode_re && !scan_re);
     end
   end
 

@@ -17,16 +17,18 @@ module cel_t1_front
     input logic [2:0] i_k,
     input logic [1:0] i_beta,
 
-    // stage 0: totals of the rows of the issued word
-    input logic [SLOTS-1:0][TOTAL_W-1:0] i_total0,
+    // stage 0: totals of the rows of the issued word, and its edge words
+    input logic [ SLOTS-1:0][TOTAL_W-1:0] i_total0,
+    input logic                           i_valid0,
+    input logic [ SLOTS-1:0]              i_live0,
+    input logic [WORD_W-1:0]              i_word0,
 
     // stage 1: gather shift and edge read
-    input  logic                       i_valid1,
-    input  logic [ SLOTS-1:0][Z_W-1:0] i_shift1,
-    input  logic [ SLOTS-1:0]          i_live1,
-    input  logic [WORD_W-1:0]          i_word1,
-    output logic [ SLOTS-1:0]          o_edge_re,
-    output logic [WORD_W-1:0]          o_edge_raddr,
+    input  logic                         i_valid1,
+    input  logic [SLOTS-1:0][   Z_W-1:0] i_shift1,
+    input  logic [SLOTS-1:0]             i_live1,
+    output logic [SLOTS-1:0]             o_edge_re,
+    output logic [SLOTS-1:0][WORD_W-1:0] o_edge_raddr,
 
     // stage 2: message value and relaxation
     input logic                           i_pass0_2,
@@ -67,6 +69,7 @@ module cel_t1_front
   logic [SLOTS-1:0][      Z*S_W-1:0] state_nxt;
   logic [SLOTS-1:0][      Z*S_W-1:0] state_r;
   logic [SLOTS-1:0][    TOTAL_W-1:0] msg4_r;
+  logic [SLOTS-1:0][     WORD_W-1:0] raddr_r;
 
   // x minus x / 2^(beta + 1), the quotient rounded half away from zero
   function automatic logic [S_W-1:0] relax(input logic [S_W-1:0] x, input logic [1:0] beta);
@@ -117,6 +120,16 @@ module cel_t1_front
     total_r <= i_total0;
   end
 
+  // One read address register per bank limits each fanout to the tiles of its own bank. Each copy
+  // loads only for its own live slot, which also keeps synthesis from merging the copies.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < SLOTS; j++) begin
+      if (i_valid0 && i_live0[j]) begin
+        raddr_r[j] <= i_word0;
+      end
+    end
+  end
+
   // stage 1
   for (genvar j = 0; j < SLOTS; j++) begin : g_gather
     cel_circ_shift #(
@@ -136,7 +149,7 @@ module cel_t1_front
   end
 
   assign o_edge_re    = i_valid1 ? i_live1 : '0;
-  assign o_edge_raddr = i_word1;
+  assign o_edge_raddr = raddr_r;
 
   // one block per slot keeps the lane loops short for elaboration
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot

@@ -22,34 +22,35 @@ module cel_t1_vn
     input logic [      Z_W:0] i_tail,
 
     // next word, stage 4
-    input logic                          i_valid4,
-    input logic [SLOTS-1:0]              i_live4,
-    input logic [SLOTS-1:0][  COL_W-1:0] i_fc4,
-    input logic [SLOTS-1:0][  Z*S_W-1:0] i_state4,
-    input logic [SLOTS-1:0][TOTAL_W-1:0] i_msg4,
+    input logic                           i_valid4,
+    input logic [ SLOTS-1:0]              i_live4,
+    input logic [WORD_W-1:0]              i_word4,
+    input logic [ SLOTS-1:0][  COL_W-1:0] i_fc4,
+    input logic [ SLOTS-1:0][  Z*S_W-1:0] i_state4,
+    input logic [ SLOTS-1:0][TOTAL_W-1:0] i_msg4,
 
     // word in the variable-node stage, stage 5
-    input logic                                    i_valid5,
-    input logic                                    i_pass0_5,
-    input logic [WORD_W-1:0]                       i_word5,
-    input logic [ SLOTS-1:0]                       i_live5,
-    input logic [ SLOTS-1:0][COL_W-1:0]            i_fc5,
-    input logic [ SLOTS-1:0][    Z-1:0]            i_hard5,
-    input logic [ SLOTS-1:0][    Z-1:0]            i_dec_old5,
-    input logic [ SLOTS-1:0][ KMAX-1:0][THR_W-1:0] i_thr5,
+    input logic                                   i_valid5,
+    input logic                                   i_pass0_5,
+    input logic [SLOTS-1:0]                       i_live5,
+    input logic [SLOTS-1:0][COL_W-1:0]            i_fc5,
+    input logic [SLOTS-1:0][    Z-1:0]            i_hard5,
+    input logic [SLOTS-1:0][    Z-1:0]            i_dec_old5,
+    input logic [SLOTS-1:0][ KMAX-1:0][THR_W-1:0] i_thr5,
 
     // previous word, stage 6
     input logic                        i_valid6,
     input logic [SLOTS-1:0]            i_live6,
     input logic [SLOTS-1:0][COL_W-1:0] i_fc6,
 
-    output logic [ SLOTS-1:0]               o_edge_we,
-    output logic [WORD_W-1:0]               o_edge_waddr,
-    output logic [ SLOTS-1:0][Z*EDGE_W-1:0] o_edge_wdata,
+    output logic [SLOTS-1:0]               o_edge_we,
+    output logic [SLOTS-1:0][  WORD_W-1:0] o_edge_waddr,
+    output logic [SLOTS-1:0][Z*EDGE_W-1:0] o_edge_wdata,
 
     // outputs valid in stage 6
     output logic [SLOTS-1:0][Z*LANE_W-1:0] o_delta6,
     output logic [SLOTS-1:0][       Z-1:0] o_dec6,
+    output logic [SLOTS-1:0][       Z-1:0] o_hard6,
     output logic [SLOTS-1:0]               o_carry6,
     output logic [SLOTS-1:0]               o_last6
 );
@@ -60,6 +61,7 @@ module cel_t1_vn
   logic [ SLOTS-1:0][   Z*S_W-1:0] state5_r;
   logic [ SLOTS-1:0][ TOTAL_W-1:0] msg5_r;
   logic [ REACH-1:0][   Z*S_W-1:0] state6_r;
+  logic [ SLOTS-1:0][  WORD_W-1:0] waddr_r;
 
   logic [WINDOW-1:0]               win_live;
   logic [WINDOW-1:0][   COL_W-1:0] win_fc;
@@ -73,6 +75,7 @@ module cel_t1_vn
   logic [ SLOTS-1:0][       Z-1:0] dec_nxt;
   logic [ SLOTS-1:0][Z*LANE_W-1:0] delta_r;
   logic [ SLOTS-1:0][       Z-1:0] dec_r;
+  logic [ SLOTS-1:0][       Z-1:0] hard_r;
   logic [ SLOTS-1:0]               carry_r;
   logic [ SLOTS-1:0]               last_r;
   logic [ SLOTS-1:0]               carry_nxt;
@@ -132,53 +135,88 @@ module cel_t1_vn
 
   // lambda, eta, decisions and new messages
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot
-    logic signed [ETA_W-1:0] eta;
-    logic signed [ETA_W-1:0] lambda;
-    logic signed [ETA_W-1:0] own;
-    logic        [ KMAX-1:0] x_new;
-    logic                    x_hat;
-    logic                    lane_ok;
+    localparam int unsigned TERMS = 2 * REACH + 1;
 
-    always_comb begin
-      for (int unsigned l = 0; l < Z; l++) begin
+    if (TERMS != 9) begin : g_tree_size
+      $error("the column sum tree is laid out for a window of nine slots");
+    end
+
+    // The column sum is a balanced tree rather than a chain, so that eta and lambda each take
+    // four adder levels. The prior and the own state join at the shallow end of the tree.
+    for (genvar l = 0; l < Z; l++) begin : g_lane
+      logic signed [ETA_W-1:0] term     [TERMS];
+      logic signed [ETA_W-1:0] prior;
+      logic signed [ETA_W-1:0] own;
+      logic signed [ETA_W-1:0] pair     [    5];
+      logic signed [ETA_W-1:0] quad     [    2];
+      logic signed [ETA_W-1:0] rest;
+      logic signed [ETA_W-1:0] rest_own;
+      logic signed [ETA_W-1:0] eta;
+      logic signed [ETA_W-1:0] lambda;
+      logic        [ KMAX-1:0] x_new;
+      logic                    x_hat;
+      logic                    lane_ok;
+
+      always_comb begin
         lane_ok = !tail_col[j] || tail_mask_r[l];
-        eta = $signed({3'b000, i_prior});
+        prior   = $signed({3'b000, i_prior});
         if (i_hard5[j][l]) begin
-          eta = -eta;
+          prior = -prior;
         end
-        for (int unsigned p = j; p <= j + 2 * REACH; p++) begin
-          if (same[j][p]) begin
-            eta = eta + ETA_W'($signed(win_state[p][l*S_W+:S_W]));
-          end
+        for (int unsigned p = 0; p < TERMS; p++) begin
+          term[p] = same[j][j+p] ? ETA_W'($signed(win_state[j+p][l*S_W+:S_W])) : '0;
         end
-        own    = ETA_W'($signed(state5_r[j][l*S_W+:S_W]));
-        lambda = eta + own;
-        x_hat  = lane_ok && (lambda < 0 || (lambda == 0 && i_hard5[j][l]));
+        own = ETA_W'($signed(state5_r[j][l*S_W+:S_W]));
+
+        for (int unsigned q = 0; q < 4; q++) begin
+          pair[q] = term[2*q] + term[2*q+1];
+        end
+        pair[4] = term[TERMS-1] + prior;
+        quad[0] = pair[0] + pair[1];
+        quad[1] = pair[2] + pair[3];
+        rest = quad[0] + quad[1];
+        rest_own = pair[4] + own;
+        eta = rest + pair[4];
+        lambda = rest + rest_own;
+
+        x_hat = lane_ok && (lambda < 0 || (lambda == 0 && i_hard5[j][l]));
         for (int unsigned i = 0; i < KMAX; i++) begin
           x_new[i] = kmask[i] && lane_ok && (eta <= ETA_W'($signed(i_thr5[j][i])));
         end
+      end
 
-        o_edge_wdata[j][l*EDGE_W+:KMAX] = x_new;
-        o_edge_wdata[j][l*EDGE_W+KMAX+:S_W] = state5_r[j][l*S_W+:S_W];
-        delta_nxt[j][l*LANE_W+:KMAX] = x_new ^ msg5_r[j][l*KMAX+:KMAX];
-        delta_nxt[j][l*LANE_W+KMAX] = x_hat ^ (i_dec_old5[j][l] && !i_pass0_5);
-        dec_nxt[j][l] = x_hat;
+      assign o_edge_wdata[j][l*EDGE_W+:KMAX] = x_new;
+      assign o_edge_wdata[j][l*EDGE_W+KMAX+:S_W] = state5_r[j][l*S_W+:S_W];
+      assign delta_nxt[j][l*LANE_W+:KMAX] = x_new ^ msg5_r[j][l*KMAX+:KMAX];
+      assign delta_nxt[j][l*LANE_W+KMAX] = x_hat ^ (i_dec_old5[j][l] && !i_pass0_5);
+      assign dec_nxt[j][l] = x_hat;
+    end
+  end
+
+  // One write address register per bank limits each fanout to the tiles of its own bank. Each copy
+  // loads only for its own live slot, which also keeps synthesis from merging the copies.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < SLOTS; j++) begin
+      if (i_valid4 && i_live4[j]) begin
+        waddr_r[j] <= i_word4;
       end
     end
   end
 
   assign o_edge_we    = i_valid5 ? i_live5 : '0;
-  assign o_edge_waddr = i_word5;
+  assign o_edge_waddr = waddr_r;
 
   always_ff @(posedge i_clk) begin
     delta_r <= delta_nxt;
     dec_r   <= dec_nxt;
+    hard_r  <= i_hard5;
     carry_r <= carry_nxt;
     last_r  <= last_nxt;
   end
 
   assign o_delta6 = delta_r;
   assign o_dec6   = dec_r;
+  assign o_hard6  = hard_r;
   assign o_carry6 = carry_r;
   assign o_last6  = last_r;
 
