@@ -613,6 +613,13 @@ compares its weight with the model's.
      - 22
      - alternating codes, load and unload overlapping the decode, 30% random stalls on the load,
        result and unload ports
+   * - register writes
+     - 4
+     - two pairs of frames; ``T1_CTRL``, ``T1_ITER_CAP`` and ``T1_SEED`` all change while the first
+       frame of a pair decodes, which must keep the old values, and the second frame, loaded at
+       once, must decode with the new ones; the second frame is set up before the write in one
+       pair and after it in the other, and a write that lands after the first frame's result
+       fails the test
    * - target
      - 200
      - ``code_mb9`` at raw BER 10^−3, recommended setting, back to back without stalls
@@ -629,8 +636,8 @@ load word to its result beyond the model's cycle count. The simulation starts fr
      - small build (Z = 128)
    * - frames compared with the model; every result and decision word equal, every stop request
        honoured
-     - 79 and 200
-     - 79 (the target group is not run)
+     - 83 and 200
+     - 83 (the target group is not run)
    * - cycles of one extra pass on ``code_mb9``, ``code_mb16``, ``code_w5``
      - 55, 59 and 86, equal to N
      - 55, 59 and 86, equal to N
@@ -638,5 +645,5 @@ load word to its result beyond the model's cycle count. The simulation starts fr
      - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
      - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
    * - tier-1 target, 200 codewords back to back on ``code_mb9`` at raw BER 10^−3
-     - 431.3 cycles per codeword against 600
+     - 432.3 cycles per codeword against 600
      -

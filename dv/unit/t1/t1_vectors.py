@@ -24,9 +24,9 @@ class Spec:
     """One frame of the test: code, settings, read, flow-control knobs."""
 
     def __init__(self, code, ber, meta=64, cap=16, seed=1, stop_at=-1, isolated=False,
-                 load_stall=0, unload_stall=0, errors=None, **settings):
+                 load_stall=0, unload_stall=0, errors=None, write_at=-1, **settings):
         self.code, self.ber, self.meta, self.cap, self.seed = code, ber, meta, cap, seed
-        self.stop_at, self.isolated = stop_at, isolated
+        self.stop_at, self.isolated, self.write_at = stop_at, isolated, write_at
         self.load_stall, self.unload_stall = load_stall, unload_stall
         self.errors = errors
         self.settings = dict(RECOMMENDED, **settings)
@@ -95,8 +95,12 @@ class Builder:
             code = self.codes[name]
             out.append(f"code {index} {code.mb} {code.nb} {len(code.rows)}")
             out += [f"e {r} {c} {s}" for r, c, s in zip(code.rows, code.cols, code.shifts)]
-        for (spec, frame, bits), (res, sch) in zip(self.frames, results):
+        for index, ((spec, frame, bits), (res, sch)) in enumerate(zip(self.frames, results)):
             code = self.codes[spec.code]
+            # a register write must land well inside the decode of the frame before
+            if spec.write_at >= 0 and results[index - 1][0].cycles < spec.write_at + 200:
+                raise SystemExit(f"frame {spec.tag}: the frame before ends too early for the "
+                                 f"register write at {spec.write_at}")
             active = [int(c) for c in sch.col_list]
             st = spec.settings
             hard = frame.hard.reshape(code.nb, z).copy()
@@ -107,7 +111,7 @@ class Builder:
                 f"frame {spec.tag} {CODES.index(spec.code)} {st['k']} {st['beta']} {st['alpha']} "
                 f"{spec.cap} {spec.seed} {spec.tag % 256} {frame.die} {frame.page} {frame.rung} "
                 f"{bits} {len(active)} {spec.stop_at} {int(spec.isolated)} {spec.load_stall} "
-                f"{spec.unload_stall}")
+                f"{spec.unload_stall} {spec.write_at}")
             out += [f"w {c} {hex_word(hard[c])}" for c in active]
             x = res.xhat.reshape(code.nb, z)
             weight = int(code.syndrome(z, res.xhat).sum())
@@ -172,6 +176,16 @@ def func_suite(b):
                    load_stall=30, unload_stall=30))
     for i in range(6):
         b.add(Spec(CODES[i % 2], 1e-3, cap=12))
+
+    # T1_CTRL, T1_ITER_CAP and T1_SEED written while a long frame decodes: once after the next
+    # frame is loaded and set up, once while it still loads; both settings differ in every field
+    b.add(Spec("mb9", 5e-3, cap=20, isolated=True))
+    b.add(Spec("mb16", 1.5e-3, cap=9, k=3, beta=1, alpha=4, seed=int(rng.integers(1 << 32)),
+               write_at=300))
+    b.add(Spec("w5", 5e-3, cap=12, k=2, beta=0, alpha=3, seed=int(rng.integers(1 << 32)),
+               isolated=True))
+    b.add(Spec("mb9", 2e-3, cap=6, k=4, beta=1, alpha=6, seed=int(rng.integers(1 << 32)),
+               write_at=150, load_stall=85))
 
 
 def perf_suite(b):

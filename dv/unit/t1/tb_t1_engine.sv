@@ -28,6 +28,7 @@ module tb_t1_engine;
     bit isolated;
     int load_stall;
     int unload_stall;
+    int write_at;
     int cols[$];
     logic [Z-1:0] words[$];
     bit exp_converged;
@@ -122,6 +123,8 @@ module tb_t1_engine;
   int      checked_words = 0;
   int      frames_done = 0;
   int      stopped_seen = 0;
+  int      register_writes = 0;
+  bit      write_pending = 0;
   int      load_stall_now = 0;
   int      unload_stall_now = 0;
   int      result_stall_now = 0;
@@ -181,7 +184,7 @@ module tb_t1_engine;
         f = new();
         n = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
             f.tag,
             f.code,
             f.k,
@@ -198,7 +201,8 @@ module tb_t1_engine;
             f.stop_at,
             f.isolated,
             f.load_stall,
-            f.unload_stall
+            f.unload_stall,
+            f.write_at
         );
         for (int i = 0; i < count; i++) begin
           int col;
@@ -293,20 +297,47 @@ module tb_t1_engine;
     while (!all_done(upto) || busy) @(negedge clk);
   endtask
 
+  // settings of a frame, written while the frame before it decodes
+  task automatic write_registers(t1_frame f, t1_frame prior);
+    while (cycle < prior.load_done + longint'(f.write_at)) @(negedge clk);
+    if (prior.result_at != 0)
+      fail($sformatf(
+           "frame %0d: register write at cycle %0d came after frame %0d ended",
+           f.tag,
+           cycle,
+           prior.tag
+           ), f.tag);
+    k = 3'(f.k);
+    beta = 2'(f.beta);
+    alpha = 3'(f.alpha);
+    iter_cap = 8'(f.cap);
+    seed = 32'(f.seed);
+    register_writes++;
+    write_pending = 0;
+  endtask
+
   // loader
   task automatic load_all();
     for (int n = 0; n < frames.size(); n++) begin
       t1_frame f = frames[n];
       bit same = (k == 3'(f.k)) && (beta == 2'(f.beta)) && (alpha == 3'(f.alpha))
           && (iter_cap == 8'(f.cap)) && (seed == 32'(f.seed));
-      if (f.isolated || !same) wait_idle(n);
-      if (!same) begin
-        @(negedge clk);
-        k = 3'(f.k);
-        beta = 2'(f.beta);
-        alpha = 3'(f.alpha);
-        iter_cap = 8'(f.cap);
-        seed = 32'(f.seed);
+      if (f.write_at >= 0 && n > 0) begin
+        automatic t1_frame prior = frames[n-1];
+        write_pending = 1;
+        fork
+          write_registers(f, prior);
+        join_none
+      end else begin
+        if (f.isolated || !same) wait_idle(n);
+        if (!same) begin
+          @(negedge clk);
+          k = 3'(f.k);
+          beta = 2'(f.beta);
+          alpha = 3'(f.alpha);
+          iter_cap = 8'(f.cap);
+          seed = 32'(f.seed);
+        end
       end
       by_slot[f.slot] = f;
       load_stall_now = f.load_stall;
@@ -343,6 +374,7 @@ module tb_t1_engine;
         f.stop_at_cycle = cycle + longint'(f.stop_at);
         stop_queue.push_back(f);
       end
+      wait (!write_pending);
     end
   endtask
 
@@ -533,6 +565,7 @@ module tb_t1_engine;
 
   initial begin
     longint total;
+    int expected_writes = 0;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "FAIL: t1-engine: no +vectors");
     if (!$value$plusargs("suite=%s", suite)) suite = "func";
     verbose = $test$plusargs("verbose");
@@ -569,6 +602,16 @@ module tb_t1_engine;
     total = last_done - first_load;
     $display("%0d frames, %0d decision words checked, %0d stops, %0d cycles from first load",
              frames.size(), checked_words, stopped_seen, total);
+    foreach (frames[i]) begin
+      if (frames[i].write_at >= 0) expected_writes++;
+    end
+    if (register_writes != expected_writes)
+      fail($sformatf("%0d of %0d register writes made", register_writes, expected_writes));
+    else if (expected_writes > 0)
+      $display(
+          "%0d register writes during a decode, each taking effect from the next frame",
+          register_writes
+      );
     if (suite == "perf") begin
       automatic real average = real'(total) / real'(frames.size());
       $display("tier-1 target: %0.1f cycles per codeword over %0d codewords, budget 600", average,
