@@ -53,6 +53,9 @@ module cel_encoder
   logic             [           Z-1:0]              col_data;
   cel_enc_col_tag_t                                 col_tag;
   cel_col_word_t                                    col_word;
+  logic                                             lookup_valid_r;
+  logic             [      CODE_W-1:0]              lookup_code_r;
+  logic             [       COL_W-1:0]              lookup_col_r;
 
   logic                                             pay_wr_valid;
   cel_enc_buf_wr_t                                  pay_wr;
@@ -71,6 +74,20 @@ module cel_encoder
   logic             [NUM_CHANNELS-1:0]              finish;
   logic             [NUM_CHANNELS-1:0]              finish_slot;
 
+  // the column lookup starts one stage into the scrambler, so its word meets the column
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+    end else begin
+      lookup_valid_r <= raw_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_code_r <= ctx[raw_tag.ctx].job.code;
+    lookup_col_r  <= raw_tag.col;
+  end
+
   // code copy and the parity-column parameters of each code
   cel_code_colmem #(
       .RD_LATENCY(COLMEM_LATENCY)
@@ -80,9 +97,9 @@ module cel_encoder
       .i_bcast_valid(i_bcast_valid),
       .i_bcast      (i_bcast),
       .o_bcast_ack  (o_bcast_ack),
-      .i_rd_valid   (raw_valid),
-      .i_rd_code    (ctx[raw_tag.ctx].job.code),
-      .i_rd_col     (raw_tag.col),
+      .i_rd_valid   (lookup_valid_r),
+      .i_rd_code    (lookup_code_r),
+      .i_rd_col     (lookup_col_r),
       .o_rd_word    (col_word),
       .o_dims       (dims)
   );
