@@ -56,11 +56,10 @@ elab-%: rtl/cel_%.f
 	  scc -select; select -assert-none %"
 
 # tests: every listed target runs; known failures are reported but do not fail the run
-# the top-level bench is built once before its tests run in parallel
+# the top-level bench is built while the model and unit tests run, and its own tests start after
 test:
-	$(MAKE) --no-print-directory tb-build
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt \
-	  $(MODEL_TESTS) $(UNIT_TESTS) $(TB_TESTS)
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
+	  --prebuild tb-build $(MODEL_TESTS) $(UNIT_TESTS) --after $(TB_TESTS)
 
 # deliberate test bugs, applied to copies
 mutants:

@@ -44,28 +44,59 @@ def run(target, log_dir):
     return target, passed, reason, time.time() - start, log
 
 
+def build(target, log_dir):
+    log = os.path.join(log_dir, target + ".log")
+    start = time.time()
+    with open(log, "w") as out:
+        rc = subprocess.call(["make", "--no-print-directory", target], stdout=out,
+                             stderr=subprocess.STDOUT)
+    return rc == 0, "exit %d" % rc, time.time() - start, log
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", type=int, default=os.cpu_count())
     parser.add_argument("--known")
     parser.add_argument("--log-dir", default="build/logs")
+    parser.add_argument("--prebuild", help="make target built while the other targets run")
+    parser.add_argument("--after", nargs="*", default=[],
+                        help="targets that start only once the prebuild has been made")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
-    if not args.targets:
+    if not args.targets and not args.after:
         print("FAIL: no test targets")
         print("tests: 0 passed, 1 failed")
         return 1
     os.makedirs(args.log_dir, exist_ok=True)
     known = read_known(args.known)
     results = []
+
+    def after(target):
+        if prebuilt is not None:
+            made, reason, _, _ = prebuilt.result()
+            if not made:
+                return target, False, "%s: %s" % (args.prebuild, reason), 0.0, None
+        return run(target, args.log_dir)
+
+    # the prebuild is queued first, so a waiting --after target never holds its worker
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
-        for target, passed, reason, secs, log in pool.map(lambda t: run(t, args.log_dir),
-                                                          args.targets):
+        prebuilt = pool.submit(build, args.prebuild, args.log_dir) if args.prebuild else None
+        futures = [pool.submit(run, t, args.log_dir) for t in args.targets]
+        futures += [pool.submit(after, t) for t in args.after]
+        if prebuilt is not None:
+            made, reason, secs, log = prebuilt.result()
+            print("%s: %s (%.0f s)%s" % ("BUILT" if made else "FAIL", args.prebuild, secs,
+                                          "" if made else " " + reason), flush=True)
+            if not made:
+                results.append((args.prebuild, False, reason))
+                sys.stdout.write("".join(open(log, errors="replace").readlines()[-20:]))
+        for future in concurrent.futures.as_completed(futures):
+            target, passed, reason, secs, log = future.result()
             results.append((target, passed, reason))
             tag = "PASS" if passed else ("KNOWN" if target in known else "FAIL")
             print("%s: %s (%.0f s)%s" % (tag, target, secs, "" if passed else " " + reason),
                   flush=True)
-            if not passed:
+            if not passed and log:
                 sys.stdout.write("".join(open(log, errors="replace").readlines()[-20:]))
     failed = [t for t, p, _ in results if not p]
     unexpected = [t for t in failed if t not in known]
