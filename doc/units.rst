@@ -866,10 +866,10 @@ short and long planes, planes of old and of newer ids, drops, channel resets and
 then a block reset under traffic with a request in the first cycle after it. Eleven directed
 cases follow. Each places a drop, a channel reset or both at a chosen beat of a plane that has
 sent words, and the reports of each status and the releases are counted against the expected
-numbers. Each target runs the testbench twice, from the random initial states of seeds 1 and 3
-with the same stimulus.
+numbers. Each target runs the testbench twice: with the default stimulus and the random initial
+state of seed 1, and with stimulus and initial state of seed 3.
 
-.. list-table:: Last results (seed 1)
+.. list-table:: Last results (first run)
    :header-rows: 1
 
    * - target

@@ -106,7 +106,14 @@ module tb_chan_port;
   );
 
   // random numbers
-  int unsigned rng = 32'hC4A7_0001;
+  // stimulus seed, +seed=N to change it
+  function automatic int unsigned first_rng();
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) return seed | 1;
+    return 32'hC4A7_0001;
+  endfunction
+
+  int unsigned rng = first_rng();
 
   function automatic int unsigned next_rand();
     rng ^= rng << 13;

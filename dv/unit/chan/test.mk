@@ -14,4 +14,4 @@ unit-chan-port-large unit-chan-port-small: unit-chan-port-%:
 	  --Mdir $(BUILD)/unit-chan-port-$* --top-module tb_chan_port -o tb \
 	  $(CHAN_UNIT_SRC) dv/unit/chan/tb_chan_port.sv
 	$(BUILD)/unit-chan-port-$*/tb +verilator+seed+1 +verilator+rand+reset+2
-	$(BUILD)/unit-chan-port-$*/tb +verilator+seed+3 +verilator+rand+reset+2
+	$(BUILD)/unit-chan-port-$*/tb +verilator+seed+3 +seed=3 +verilator+rand+reset+2
