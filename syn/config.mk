@@ -28,9 +28,9 @@ export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,
   $(shell cat $(CEL_ROOT)/rtl/cel_large.f)))
 endif
 
-# Every module above SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents stays a module of its own, so a
-# tier-1 engine is synthesized once however many are instanced, and one flat run of the large
-# top level would not fit in the memory of the build machine.
+# Every module above SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents stays a module of its own, which
+# keeps the per-unit report and lets ABC work on one module at a time. The slang frontend makes one
+# module per instance, so repeated instances are still synthesized once each.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 
