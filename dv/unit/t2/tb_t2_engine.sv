@@ -668,7 +668,7 @@ module tb_t2_engine;
   initial begin
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "FAIL: t2-engine: no +vectors");
     verbose = $test$plusargs("verbose");
-    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 3_000_000;
+    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 600_000;
     read_vectors();
     rst_n = 1'b0;
     iter_limit = 8'd20;
