@@ -28,7 +28,7 @@ report_checks -corner WC -path_delay max -format end -slack_max 0 -group_path_co
 # Summary by unit: the unit of a cell or endpoint is its instance path cut after one and after
 # two levels, so that the units of each tier-1 engine are listed as well as the engine.
 proc unit_names {name} {
-  set parts [split $name /]
+  set parts [split [string map {\\ ""} $name] /]
   if {[llength $parts] < 2} {
     return [list (top)]
   }
