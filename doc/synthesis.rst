@@ -4,14 +4,20 @@ Synthesis
 The design is synthesized with the stock OpenROAD flow scripts on the ASAP7 platform and timed
 at the slow corner against the 425 MHz clock (2,353 ps). The flow reads the RTL through its slang
 frontend, maps every RAM wrapper above 4,096 bits onto the platform's SRAM and register-file
-macros, and writes a flat gate-level netlist. OpenSTA then times that netlist with the block's
-constraints.
+macros, and writes a hierarchical gate-level netlist. OpenSTA then times that netlist with the
+block's constraints.
+
+The synthesis is hierarchical (``SYNTH_HIERARCHICAL`` = 1). Every module whose estimated size is
+above ``SYNTH_MINIMUM_KEEP_SIZE`` = 1,000 NAND2 equivalents stays a module of its own, and smaller
+ones are flattened into their parent. ABC then maps one module at a time, and the timing report
+can be summed up by unit. Note that the slang frontend makes one module per instance, so the four
+tier-1 engines of the large build are synthesized as four modules.
 
 Running the flow
 ----------------
 
-``FLOW_HOME`` must point to the ``flow`` directory of the OpenROAD flow scripts. Both targets
-write every log, report and netlist under ``build/syn/<design>/``.
+``FLOW_HOME`` must point to the ``flow`` directory of the OpenROAD flow scripts. Every target
+writes its logs, reports and netlist under ``build/syn/<design>/``.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -23,13 +29,31 @@ write every log, report and netlist under ``build/syn/<design>/``.
      - ``cel_top``
      - large
    * - ``make -C syn synth-t1``
-     - ``cel_t1_engine``
+     - ``cel_t1_engine``, or the unit named by ``T1_UNIT``
      - small (``CEL_SMALL``)
+   * - ``make -C syn synth-t2``
+     - ``cel_t2_engine``
+     - large
 
 Each target runs the flow's ``synth`` step and then ``syn/sta.tcl``, which loads the netlist with
 the Liberty files of both corners (``WC`` and ``BC``) and reports the worst setup and hold paths,
-the total negative slack, the instance count and the macro count per type. The failing setup
-endpoints are listed in ``reports/.../synth_sta_endpoints.txt``. ``NUM_CORES`` defaults to 4.
+the total negative slack, the instance count and the macro count per type. Three files are
+written to the report folder of the run.
+
+.. list-table:: Timing reports
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``synth_sta_endpoints.txt``
+     - every failing setup endpoint with its slack
+   * - ``synth_sta_all_endpoints.txt``
+     - every setup endpoint with its slack
+   * - ``synth_units.txt``
+     - per unit, one and two levels below the top: instances, flip-flops, worst setup slack of
+       the endpoints inside the unit and macros by type
+
+``NUM_CORES`` defaults to 4. The synthesis itself runs on one core.
 
 Before placement the reset net has no buffer tree, so ``sta.tcl`` sets a false path from
 ``i_rst_n`` and times the data pins only. The constraint file itself carries no exception, and
@@ -142,34 +166,28 @@ Results
 -------
 
 Every figure below is from the synthesized netlist at the slow corner (``WC``), before
-placement, with ideal clocks. Hold figures before clock-tree synthesis are not meaningful and are
-not listed.
+placement, with ideal clocks and without wire parasitics. Slack is in picoseconds. Hold figures
+before clock-tree synthesis are not meaningful and are not listed.
 
-``make synth`` ran once on the large-build top level, before the last fixes to the encoder's
-completion and the job manager's drops. It gave 299,547 instances, 4 ``fakeram7_2048x39`` and 92
-``fakeregfile_128x64`` macros, a worst setup slack of −246.5 ps and a total negative slack of
-−6,846.5 ps. The worst path runs from the encoder's column assembler through the CRC-32C update of
-``cel_enc_scramble``, so 425 MHz is not met there yet.
+Tier-1 units, small build
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole small-build tier-1 engine (``make -C syn synth-t1``) did not finish: its synthesis was
-stopped after an hour at 11.9 GB. The engine was then synthesized unit by unit
-(``make -C syn synth-t1-units``), each unit with the block's port constraints on its own ports.
+Each unit is synthesized alone with ``make -C syn synth-t1 T1_UNIT=<unit>``, with the block's port
+constraints on its own ports, so paths that cross units are covered only by the 30 % budgets of
+the constraint file. The frame and edge memories were run in the hierarchical set-up described
+above. The other units in the table were run earlier with flat synthesis.
 
-.. list-table:: Tier-1 units, small build (``make -C syn synth-t1-units``)
+.. list-table:: Tier-1 units, small build
    :header-rows: 1
 
    * - unit
      - instances
      - macros
-     - worst setup slack (ps)
+     - worst setup slack
    * - ``cel_t1_code_copy``
      - 4,792
      - 28 ``fakeregfile_128x64``
      - 1,239.0
-   * - ``cel_t1_frame_ctrl``
-     - 2,588
-     -
-     - 18.4
    * - ``cel_t1_prep``
      - 8,765
      -
@@ -187,13 +205,13 @@ stopped after an hour at 11.9 GB. The engine was then synthesized unit by unit
      -
      - 1,314.0
    * - ``cel_t1_edge_mem``
-     - 161
+     - 168
      - 160 ``fakeregfile_128x64``
-     - −964.3
+     - 1,274.9
    * - ``cel_t1_frame_mem``
-     - 477,903
-     -
-     - 198.4
+     - 50,480
+     - 96 ``fakeregfile_32x46``
+     - 622.5
    * - ``cel_t1_count``
      - 17,392
      -
@@ -202,17 +220,30 @@ stopped after an hour at 11.9 GB. The engine was then synthesized unit by unit
      - 3,376
      -
      - 1,301.0
-   * - ``cel_t1_back``
-     - 98,330
-     -
-     - 521.4
-   * - ``cel_t1_checks``
-     - 445,743
-     -
-     - 517.2
 
-The runs of ``cel_t1_front`` and ``cel_t1_vn`` had not finished when these figures were taken.
-The failing path of ``cel_t1_edge_mem`` goes from its input ports, with the 705.9 ps input delay,
-into the register-file macros, so inside the engine it depends on the registers that feed the
-edge memory. The channel and decision memories of ``cel_t1_frame_mem`` are banked into arrays of
-at most 4,096 bits and so are built from flip-flops, which gives most of that unit's instances.
+The synthesis of ``cel_t1_frame_mem`` takes 1 minute 43 seconds of Yosys time and 234 MB. The
+channel bits and decisions of a column share a 2·Z-bit word, so each of the 16 banks maps onto 6
+``fakeregfile_32x46`` rather than onto 2,560-bit flip-flop arrays, which gave 477,903 instances.
+Its worst path ends at a read address of a register file.
+
+Timing fixes
+~~~~~~~~~~~~
+
+A CRC-32C update that handles a short column in one cycle runs from the byte count of the
+assembly stage through the masked update matrix and the six matrices that remove the missing
+bytes. In ``make synth`` that form gave every failing endpoint of the top level (worst
+−246.5 ps). Only the
+last CRC column of a frame can be short, so ``cel_enc_scramble`` keeps the running sum over whole
+columns, padded with zero bytes, and removes the padding from the finished sum in the next stage.
+The tail column waits one more stage for the CRC, and the column lookup of the parity stage
+starts one cycle later to match. The encoder's latency grows by one cycle and its rate is
+unchanged.
+
+The edge memory missed by 964.3 ps in its unit run while each of its read and write addresses
+fanned out to all 160 register files of the eight banks, because before placement there is no
+buffer tree. The read address is registered in ``cel_t1_front`` and the write address in
+``cel_t1_vn``, one register per bank, so each drives the 20 tiles of its own bank. With the
+addresses split by bank, the unit run gives +1,274.9 ps, with a fanout of 20 on every address
+port. The column
+sum of ``cel_t1_vn``, which feeds the edge write data and the deltas, is a balanced tree of four
+adder levels.
