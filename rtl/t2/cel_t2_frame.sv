@@ -352,15 +352,16 @@ module cel_t2_frame
       scan_valid_r  <= '0;
       scan_issued_r <= 1'b0;
       scan_ecc_r    <= 1'b0;
+      scan_addr_r   <= '0;
     end else begin
       scan_valid_r  <= {scan_valid_r[SCAN_TAIL-2:0], scan_issue};
       scan_issued_r <= scan_issued_nxt;
       scan_ecc_r    <= scan_ecc_nxt;
+      scan_addr_r   <= scan_addr_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    scan_addr_r    <= scan_addr_nxt;
     scan_addr_d1_r <= scan_addr_r;
     scan_addr_d2_r <= scan_addr_d1_r;
     hard_d_r       <= i_hard_rdata;
@@ -449,14 +450,15 @@ module cel_t2_frame
     if (!i_rst_n) begin
       unload_valid_r  <= '0;
       unload_issued_r <= 1'b1;
+      unload_col_r    <= '0;
     end else begin
       unload_valid_r  <= {unload_valid_r[UNLOAD_LATENCY-2:0], unload_issue};
       unload_issued_r <= unload_issued_nxt;
+      unload_col_r    <= unload_col_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    unload_col_r    <= unload_col_nxt;
     unload_col_d_r  <= {unload_col_d_r[UNLOAD_LATENCY-2:0], unload_col_r};
     unload_last_d_r <= {unload_last_d_r[UNLOAD_LATENCY-2:0], unload_last};
   end

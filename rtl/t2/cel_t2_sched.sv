@@ -413,41 +413,46 @@ module cel_t2_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= ST_IDLE;
-      fetch_done_r <= 1'b1;
-      pending_r    <= '0;
-      open_r       <= '0;
-      ecc_r        <= 1'b0;
-      good_r       <= '0;
-      drain_r      <= '0;
-      done_r       <= 1'b0;
-      converged_r  <= 1'b0;
-      stopped_r    <= 1'b0;
-      ecc_fail_r   <= 1'b0;
+      state_r       <= ST_IDLE;
+      fetch_done_r  <= 1'b1;
+      pending_r     <= '0;
+      open_r        <= '0;
+      ecc_r         <= 1'b0;
+      good_r        <= '0;
+      drain_r       <= '0;
+      done_r        <= 1'b0;
+      converged_r   <= 1'b0;
+      stopped_r     <= 1'b0;
+      ecc_fail_r    <= 1'b0;
+      fetch_row_r   <= '0;
+      fetch_pair_r  <= '0;
+      fetch_iter_r  <= '0;
+      fetch_layer_r <= '0;
+      fetch_base_r  <= '0;
+      decide_row_r  <= '0;
+      decide_iter_r <= '0;
+      ecc_layer_r   <= '0;
     end else begin
-      state_r      <= state_nxt;
-      fetch_done_r <= fetch_done_nxt;
-      pending_r    <= pending_nxt;
-      open_r       <= open_nxt;
-      ecc_r        <= ecc_nxt;
-      good_r       <= good_nxt;
-      drain_r      <= drain_nxt;
-      done_r       <= done_nxt;
-      converged_r  <= converged_nxt;
-      stopped_r    <= stopped_nxt;
-      ecc_fail_r   <= ecc_fail_nxt;
+      state_r       <= state_nxt;
+      fetch_done_r  <= fetch_done_nxt;
+      pending_r     <= pending_nxt;
+      open_r        <= open_nxt;
+      ecc_r         <= ecc_nxt;
+      good_r        <= good_nxt;
+      drain_r       <= drain_nxt;
+      done_r        <= done_nxt;
+      converged_r   <= converged_nxt;
+      stopped_r     <= stopped_nxt;
+      ecc_fail_r    <= ecc_fail_nxt;
+      fetch_row_r   <= fetch_row_nxt;
+      fetch_pair_r  <= fetch_pair_nxt;
+      fetch_iter_r  <= fetch_iter_nxt;
+      fetch_layer_r <= fetch_layer_nxt;
+      fetch_base_r  <= fetch_base_nxt;
+      decide_row_r  <= decide_row_nxt;
+      decide_iter_r <= decide_iter_nxt;
+      ecc_layer_r   <= ecc_layer_nxt;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    fetch_row_r   <= fetch_row_nxt;
-    fetch_pair_r  <= fetch_pair_nxt;
-    fetch_iter_r  <= fetch_iter_nxt;
-    fetch_layer_r <= fetch_layer_nxt;
-    fetch_base_r  <= fetch_base_nxt;
-    decide_row_r  <= decide_row_nxt;
-    decide_iter_r <= decide_iter_nxt;
-    ecc_layer_r   <= ecc_layer_nxt;
   end
 
   assign o_done       = done_r;
