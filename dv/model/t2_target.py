@@ -101,18 +101,18 @@ def main():
     snrs = [float(x) for x in args.points.split(",")]
     jobs = [(snr, args.frames, args.seed + 100000 * i, args.limit, args.norm)
             for i, snr in enumerate(snrs)]
-    with concurrent.futures.ProcessPoolExecutor(max_workers=args.workers) as pool:
-        points = list(pool.map(run_point, jobs))
-
     print(f"9-row code, Z = {Z}, {args.frames} upper-page frames per point, two soft reads; "
           f"sum-product up to {SPA_ITERATIONS} iterations, tier 2 limit {args.limit}, "
           f"n = {args.norm}, normal mode")
     print(f"{'SNR dB':>7} {'sigma mV':>8} {'raw BER':>9} {'FER SPA':>8} {'FER T2':>8} "
-          f"{'it SPA':>6} {'it T2':>6}  LLR table")
-    for p in sorted(points, key=lambda p: -p["snr"]):
-        print(f"{p['snr']:7.2f} {p['sigma']:8.2f} {p['ber']:9.2e} {p['spa'] / p['frames']:8.4f} "
-              f"{p['t2'] / p['frames']:8.4f} {p['spa_iterations']:6.2f} {p['t2_iterations']:6.2f}"
-              f"  {p['table']}")
+          f"{'it SPA':>6} {'it T2':>6}  LLR table", flush=True)
+    points = []
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.workers) as pool:
+        for p in pool.map(run_point, jobs):
+            points.append(p)
+            print(f"{p['snr']:7.2f} {p['sigma']:8.2f} {p['ber']:9.2e} {p['spa'] / p['frames']:8.4f} "
+                  f"{p['t2'] / p['frames']:8.4f} {p['spa_iterations']:6.2f} "
+                  f"{p['t2_iterations']:6.2f}  {p['table']}", flush=True)
     spa_db = crossing(points, "spa")
     t2_db = crossing(points, "t2")
     print(f"run time {time.time() - start:.0f} s")
