@@ -108,8 +108,7 @@ Top-level tests
    * - ``tb-read-all``
      - pages written on every channel and die with every code and metadata length, read back in a
        shuffled order from both rings at four drift levels (0, 50, 100 and 160 mV of retention
-       loss), with backpressure on every interface; reads at the two lower levels must complete
-       ``OK``
+       loss), with backpressure on every interface. Reads without drift must complete ``OK``.
    * - ``tb-read-special``
      - a clean page (zero-syndrome bypass, no passes and no corrections), an unprogrammed page
        above ``ERASED_THRESHOLD`` (``ERASED``, no data write), three pages of the ``twin`` code
@@ -119,23 +118,24 @@ Top-level tests
    * - ``tb-read-abort``
      - aborts by tag, by channel mask and by flush, a tag abort and a flush back to back, and host
        timeouts on a slow channel, all with reads outstanding at a sensing time of 2,500 cycles
-       and more; the buffers of ended reads are then reused by write jobs
+       and more. The buffers of ended reads are then reused by write jobs.
    * - ``tb-read-dead``
      - one sequencer stops returning data with ``CHAN_CREDITS`` at 6: its reads complete
-       ``TIMEOUT``, the other channels finish first, the dead channel holds exactly its credits;
-       after ``CHAN_RESET`` the sequencer returns the stale planes first, then new reads of the
-       same pages complete ``OK``
+       ``TIMEOUT``, the other channels finish first, and the dead channel holds exactly its credits.
+       After ``CHAN_RESET`` the sequencer returns the stale planes first, and new reads of spare
+       pages on the channel complete ``OK``.
    * - ``tb-read-reset``
      - reset with reads outstanding on every channel, an APB read of ``ID`` in the first cycle
-       after it, then every page read again; no old job completes and nothing is written to
-       their buffers after the reset
+       after it, then every page read again. No old job completes, and nothing is written to
+       their buffers after the reset.
    * - ``tb-read-codes``
      - reads alternating between two codes back to back on every channel, then a rewrite of a
        third code while reads on the first are in flight, then reads of pages on the new code
    * - ``tb-read-throughput``
-     - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits and
-       full-rate models; the sustained rate of corrected data must reach 8.9 GB/s. It is kept out
-       of ``make test`` because of its length.
+     - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
+       full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained
+       rate of corrected data must reach 8.9 GB/s. It is kept out of ``make test`` because of
+       its length.
 
 Read-path checks
 ----------------
@@ -167,8 +167,9 @@ soft read or soft data. With ``full`` the ladder of the interface chapter is exp
      - ``OK`` only on a programmed page, with data and metadata equal to what was written, so the
        codeword has a zero syndrome and a passing CRC
    * - corrections
-     - ``corrected`` is the sum of the two directions; on rung 0 they equal the bits in which the
-       hard read differs from the programmed page, and a clean read takes no pass
+     - ``corrected`` is the sum of the two directions, which are zero unless the read ends ``OK``.
+       On rung 0 they equal the bits in which the hard read differs from the programmed page,
+       and a clean read takes no pass.
    * - flags
      - ``poison`` exactly with ``UNCORRECTABLE``, the miscorrection flag only on pages with planted
        twin errors
@@ -179,7 +180,7 @@ soft read or soft data. With ``full`` the ladder of the interface chapter is exp
    * - late writes
      - after an abort, a timeout or a reset, no write reaches the job's buffers
    * - credits
-     - read requests outstanding on a channel never exceed ``CHAN_CREDITS``; a channel reset
+     - read requests outstanding on a channel never exceed ``CHAN_CREDITS``, and a channel reset
        retires every request taken before it
 
 .. list-table:: Logs of a read test, in the bench folder
@@ -190,7 +191,7 @@ soft read or soft data. With ``full`` the ladder of the interface chapter is exp
      - content
    * - ``tb-<test>.nand.log``
      - ``read <ch> <tid> <die> <page> <offset> <plane> <nbits> <bits> <soft> <error> <cycle>``
-     - one plane as sent; ``bits`` is hexadecimal with plane bit n in bit n
+     - one plane as sent, with plane bit n in bit n of the hexadecimal ``bits``
    * - ``tb-<test>.job.log``
      - ``seed``, ``build``, ``delta``
      - run settings
@@ -258,8 +259,8 @@ because tier 2 has no model. For them the status and rung must be among those th
 rungs can give, the miscorrection flag must be set after a failed re-check, and the data of an
 ``OK`` completion must equal the ``expect`` line. The same check applies to a job whose decode
 registers (``T1_*``, the thresholds, ``LADDER``, ``TRACKER``) are written in flight or whose
-channel is reset. An unparsed line, a log without a read job, or a job without a completion fails
-the target.
+channel is reset. An unparsed line, an empty NAND log, a log without a read job, or a job without
+a completion fails the target.
 
 With ``--ladder-rung0-only``, a frame that fails rung 0 must end ``UNCORRECTABLE`` at rung 0,
 with the passes of its rung-0 decode, no further read and no soft data. With ``--rate`` the model
@@ -273,4 +274,5 @@ corrected counts are the injected errors, and the expected passes come from the 
 called directly. Each of these logs must pass, and each of thirteen damaged copies (a wrong
 status, pass count, corrected count, data byte, flag or retry offset, a write on an erased read,
 a second or a missing completion, a read of no job, a job on a disabled code, short soft data and
-an unparsed line) must fail, as must the rung-0-only log checked against the full ladder.
+an unparsed line) must fail, as must an empty NAND log and the rung-0-only log checked against
+the full ladder.

@@ -854,6 +854,7 @@ package cel_tb_pkg;
 
     // checks of a read completion that follow from the interface chapter alone
     function void read_completion(cel_tb_job job, cel_cpl_t cpl);
+      int total;
       int wrong;
       int first_wrong;
       if (cpl.poison != (cpl.status == ST_UNCORRECTABLE))
@@ -862,9 +863,14 @@ package cel_tb_pkg;
       if (cpl.miscorrection && !job.may_miscorrect)
         tb_error($sformatf("%s: miscorrection flag on a page with no planted twin error",
                            job.describe()));
-      if (cpl.corrected_total != cpl.corrected_0to1 + cpl.corrected_1to0)
+      total = int'(cpl.corrected_0to1) + int'(cpl.corrected_1to0);
+      if (total > 16'hFFFF) total = 16'hFFFF;
+      if (int'(cpl.corrected_total) != total)
         tb_error($sformatf("%s: corrected %0d, split %0d + %0d", job.describe(),
                            cpl.corrected_total, cpl.corrected_0to1, cpl.corrected_1to0));
+      if (cpl.status != ST_OK && (cpl.corrected_0to1 != 0 || cpl.corrected_1to0 != 0))
+        tb_error($sformatf("%s: %s with corrected counts %0d and %0d", job.describe(),
+                           status_name(cpl.status), cpl.corrected_0to1, cpl.corrected_1to0));
 
       // a success returns exactly what was written
       if (cpl.status == ST_OK) begin

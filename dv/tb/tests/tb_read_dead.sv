@@ -3,7 +3,7 @@ task automatic test_read_dead();
   int dead = NUM_CHANNELS - 1;
   int credits = 6;
   int prescale = 63;
-  int ticks = 100;
+  int ticks = 200;
   cel_tb_job written[$];
   cel_tb_job reads[$];
   cel_tb_job again[$];

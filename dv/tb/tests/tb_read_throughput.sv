@@ -22,6 +22,10 @@ task automatic test_read_throughput();
     cfg.die_serial[c] = 0;
   end
   foreach (cfg.tr_cycles[c, d]) cfg.tr_cycles[c][d] = tr;
+
+  // 57 mV of retention loss gives a raw bit error rate near 1e-3 over the three page types
+  for (int c = 0; c < NUM_CHANNELS; c++)
+    for (int d = 0; d < DIES_PER_CHANNEL; d++) flash[c].retention[d] = 57.0;
   cq_lag = 0;
   fw_write_pages(count, code_ids, 0, DIES_PER_CHANNEL - 1, written);
   u_apb.write_ok(REG_CHAN_CREDITS, 63);
