@@ -3,10 +3,10 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 VERILATOR ?= verilator
-# a unit bench spends minutes in the C++ compile and seconds in simulation, so its generated code
-# is compiled at -O0, one file per compile job
+# one generated file per compile job, so the C++ build spreads over the jobs and ccache can reuse
+# every file that a change leaves alone
 VFLAGS_SIM := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
-  -CFLAGS -O0 --output-split 5000 --output-split-cfuncs 1000 --output-groups 0
+  -CFLAGS -O1 --output-split 5000 --output-split-cfuncs 1000 --output-groups 0
 
 export TMPDIR := /tmp
 

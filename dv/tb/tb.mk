@@ -24,12 +24,13 @@ TB_TESTS += $(TB_TARGETS)
 
 # lint belongs to its own target, so only lint and style warnings are off here
 # the test tasks are inlined into one coroutine of about 200,000 lines that no split can divide,
-# and gcc needs tens of minutes for it at -Os, so the generated code is compiled at -O0
+# and gcc needs tens of minutes for it at -Os, so the generated code is compiled at -O1 (-O0
+# compiles faster still, but the frame-buffer bench simulated five times slower there)
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TB_LOCK ?= $(TB_DIR)/build.lock
 TB_VFLAGS := --binary --timing --assert -Wno-lint -Wno-style --x-assign unique \
 	--x-initial unique --top-module cel_tb_top -Idv/tb -j $(TB_JOBS) --output-split 5000 \
-	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
+	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: tb-build $(TB_TARGETS) tb-read-throughput
 
