@@ -143,7 +143,9 @@ Read-path checks
 The read tests first program pages through write jobs, so every page holds a codeword that
 ``check_encoded.py`` has checked against H. The NAND model senses each plane from per-cell
 threshold voltages at the requested offset, with planes 1 and 2 of a soft read at offset − δ and
-offset + δ (offset + δ alone for a soft count of 1), δ = 4 steps. A die can be made noiseless,
+offset + δ (offset + δ alone for a soft count of 1), δ = 4 steps. A wordline is programmed with
+its three pages at once, so the pages of it that a test does not write hold unrelated data, and
+the raw bit error rate of every page type follows its read levels. A die can be made noiseless,
 and errors can be planted at fixed bit positions of a page, where they appear at every read
 level. The channel sequencer model accepts requests with random backpressure, holds each for the
 sensing time of its die (per die in turn, or overlapped in the throughput test), returns its

@@ -411,10 +411,12 @@ package cel_tb_pkg;
     function void write_page(int die, bit [31:0] page, bit bits[], int count);
       longint unsigned key = wordline_key(die, page);
       int page_type = page[27:26];
+      // a tlc wordline is programmed with its three pages at once, so the pages that the bench
+      // never writes hold unrelated data rather than erased cells
       if (!cells.exists(key)) begin
-        bit [2:0] erased[] = new[FRAME_MAX_BITS];
-        for (int n = 0; n < FRAME_MAX_BITS; n++) erased[n] = 3'b111;
-        cells[key] = erased;
+        bit [2:0] filled[] = new[FRAME_MAX_BITS];
+        for (int n = 0; n < FRAME_MAX_BITS; n++) filled[n] = 3'(mix64(seed ^ mix64(key) ^ 64'(n)));
+        cells[key] = filled;
       end
       for (int n = 0; n < count && n < FRAME_MAX_BITS; n++) cells[key][n][page_type] = bits[n];
       page_bits[page_key(die, page)] = count;
