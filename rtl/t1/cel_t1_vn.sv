@@ -137,41 +137,49 @@ module cel_t1_vn
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot
     localparam int unsigned TERMS = 2 * REACH + 1;
 
+    logic signed [ETA_W-1:0] term     [TERMS];
+    logic signed [ETA_W-1:0] prior;
+    logic signed [ETA_W-1:0] own;
+    logic signed [ETA_W-1:0] pair     [    5];
+    logic signed [ETA_W-1:0] quad     [    2];
+    logic signed [ETA_W-1:0] rest;
+    logic signed [ETA_W-1:0] rest_own;
+    logic signed [ETA_W-1:0] eta;
+    logic signed [ETA_W-1:0] lambda;
+    logic        [ KMAX-1:0] x_new;
+    logic                    x_hat;
+    logic                    lane_ok;
+
     if (TERMS != 9) begin : g_tree_size
       $error("the column sum tree is laid out for a window of nine slots");
     end
 
     // The column sum is a balanced tree rather than a chain, so that eta and lambda each take
-    // four adder levels. The prior and the own state join at the shallow end of the tree.
-    for (genvar l = 0; l < Z; l++) begin : g_lane
-      logic signed [ETA_W-1:0] term     [TERMS];
-      logic signed [ETA_W-1:0] prior;
-      logic signed [ETA_W-1:0] own;
-      logic signed [ETA_W-1:0] pair     [    5];
-      logic signed [ETA_W-1:0] quad     [    2];
-      logic signed [ETA_W-1:0] rest;
-      logic signed [ETA_W-1:0] rest_own;
-      logic signed [ETA_W-1:0] eta;
-      logic signed [ETA_W-1:0] lambda;
-      logic        [ KMAX-1:0] x_new;
-      logic                    x_hat;
-      logic                    lane_ok;
-
-      always_comb begin
+    // four adder levels. The prior and the own state join at the shallow end of the tree. The
+    // terms are written out so that the lane loop has no inner loop over the window.
+    always_comb begin
+      for (int unsigned l = 0; l < Z; l++) begin
         lane_ok = !tail_col[j] || tail_mask_r[l];
         prior   = $signed({3'b000, i_prior});
         if (i_hard5[j][l]) begin
           prior = -prior;
         end
-        for (int unsigned p = 0; p < TERMS; p++) begin
-          term[p] = same[j][j+p] ? ETA_W'($signed(win_state[j+p][l*S_W+:S_W])) : '0;
-        end
+        term[0] = same[j][j] ? ETA_W'($signed(win_state[j][l*S_W+:S_W])) : '0;
+        term[1] = same[j][j+1] ? ETA_W'($signed(win_state[j+1][l*S_W+:S_W])) : '0;
+        term[2] = same[j][j+2] ? ETA_W'($signed(win_state[j+2][l*S_W+:S_W])) : '0;
+        term[3] = same[j][j+3] ? ETA_W'($signed(win_state[j+3][l*S_W+:S_W])) : '0;
+        term[4] = same[j][j+4] ? ETA_W'($signed(win_state[j+4][l*S_W+:S_W])) : '0;
+        term[5] = same[j][j+5] ? ETA_W'($signed(win_state[j+5][l*S_W+:S_W])) : '0;
+        term[6] = same[j][j+6] ? ETA_W'($signed(win_state[j+6][l*S_W+:S_W])) : '0;
+        term[7] = same[j][j+7] ? ETA_W'($signed(win_state[j+7][l*S_W+:S_W])) : '0;
+        term[8] = same[j][j+8] ? ETA_W'($signed(win_state[j+8][l*S_W+:S_W])) : '0;
         own = ETA_W'($signed(state5_r[j][l*S_W+:S_W]));
 
-        for (int unsigned q = 0; q < 4; q++) begin
-          pair[q] = term[2*q] + term[2*q+1];
-        end
-        pair[4] = term[TERMS-1] + prior;
+        pair[0] = term[0] + term[1];
+        pair[1] = term[2] + term[3];
+        pair[2] = term[4] + term[5];
+        pair[3] = term[6] + term[7];
+        pair[4] = term[8] + prior;
         quad[0] = pair[0] + pair[1];
         quad[1] = pair[2] + pair[3];
         rest = quad[0] + quad[1];
@@ -183,13 +191,13 @@ module cel_t1_vn
         for (int unsigned i = 0; i < KMAX; i++) begin
           x_new[i] = kmask[i] && lane_ok && (eta <= ETA_W'($signed(i_thr5[j][i])));
         end
-      end
 
-      assign o_edge_wdata[j][l*EDGE_W+:KMAX] = x_new;
-      assign o_edge_wdata[j][l*EDGE_W+KMAX+:S_W] = state5_r[j][l*S_W+:S_W];
-      assign delta_nxt[j][l*LANE_W+:KMAX] = x_new ^ msg5_r[j][l*KMAX+:KMAX];
-      assign delta_nxt[j][l*LANE_W+KMAX] = x_hat ^ (i_dec_old5[j][l] && !i_pass0_5);
-      assign dec_nxt[j][l] = x_hat;
+        o_edge_wdata[j][l*EDGE_W+:KMAX] = x_new;
+        o_edge_wdata[j][l*EDGE_W+KMAX+:S_W] = state5_r[j][l*S_W+:S_W];
+        delta_nxt[j][l*LANE_W+:KMAX] = x_new ^ msg5_r[j][l*KMAX+:KMAX];
+        delta_nxt[j][l*LANE_W+KMAX] = x_hat ^ (i_dec_old5[j][l] && !i_pass0_5);
+        dec_nxt[j][l] = x_hat;
+      end
     end
   end
 
