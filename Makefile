@@ -59,7 +59,7 @@ elab-%: rtl/cel_%.f
 # the top-level bench is built while the model and unit tests run, and its own tests start after
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
-	  --prebuild tb-build $(MODEL_TESTS) $(UNIT_TESTS) --after $(TB_TESTS)
+	  --limit 1200 --prebuild tb-build $(MODEL_TESTS) $(UNIT_TESTS) --after $(TB_TESTS)
 
 # deliberate test bugs, applied to copies
 mutants:

@@ -8,6 +8,7 @@ reported but do not make the run fail.
 import argparse
 import concurrent.futures
 import os
+import signal
 import subprocess
 import sys
 import time
@@ -34,12 +35,19 @@ def judge(rc, lines):
     return False, "exit 0, no PASS line" if rc == 0 else "exit %d" % rc
 
 
-def run(target, log_dir):
+def run(target, log_dir, limit):
     log = os.path.join(log_dir, target + ".log")
     start = time.time()
     with open(log, "w") as out:
-        rc = subprocess.call(["make", "--no-print-directory", target], stdout=out,
-                             stderr=subprocess.STDOUT)
+        proc = subprocess.Popen(["make", "--no-print-directory", target], stdout=out,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            rc = proc.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            # the simulator runs below make, so the whole group goes
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return target, False, "wall-clock limit of %d s" % limit, time.time() - start, log
     passed, reason = judge(rc, open(log, errors="replace").read().splitlines())
     return target, passed, reason, time.time() - start, log
 
@@ -58,6 +66,7 @@ def main():
     parser.add_argument("-j", type=int, default=os.cpu_count())
     parser.add_argument("--known")
     parser.add_argument("--log-dir", default="build/logs")
+    parser.add_argument("--limit", type=int, default=1200, help="wall-clock seconds per target")
     parser.add_argument("--prebuild", help="make target built while the other targets run")
     parser.add_argument("--after", nargs="*", default=[],
                         help="targets that start only once the prebuild has been made")
@@ -76,12 +85,12 @@ def main():
             made, reason, _, _ = prebuilt.result()
             if not made:
                 return target, False, "%s: %s" % (args.prebuild, reason), 0.0, None
-        return run(target, args.log_dir)
+        return run(target, args.log_dir, args.limit)
 
     # the prebuild is queued first, so a waiting --after target never holds its worker
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
         prebuilt = pool.submit(build, args.prebuild, args.log_dir) if args.prebuild else None
-        futures = [pool.submit(run, t, args.log_dir) for t in args.targets]
+        futures = [pool.submit(run, t, args.log_dir, args.limit) for t in args.targets]
         futures += [pool.submit(after, t) for t in args.after]
         if prebuilt is not None:
             made, reason, secs, log = prebuilt.result()
