@@ -30,7 +30,7 @@ ci: lint elab test mutants
 
 # lint
 LINT_BUILDS := large small
-lint: $(addprefix lint-,$(LINT_BUILDS))
+lint: $(addprefix lint-,$(LINT_BUILDS)) lint-t2
 
 # slang runs its default warning set as errors; -Weverything adds unused-signal and
 # case-default groups that repeat Verilator's -Wall and flag its unused_ idiom
