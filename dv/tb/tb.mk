@@ -23,20 +23,21 @@ TB_TARGETS := $(TB_WRITE_TARGETS) $(TB_MODEL_TARGETS) $(TB_READ_TARGETS)
 TB_TESTS += $(TB_TARGETS)
 
 # lint belongs to its own target, so only lint and style warnings are off here
-# the test tasks are inlined into one coroutine of about 200,000 lines that no split can divide,
-# and gcc needs tens of minutes for it at -Os, so the generated code is compiled at -O1 (-O0
-# compiles faster still, but the frame-buffer bench simulated five times slower there)
+# the generated code is compiled at -O1, because -O0 simulated the read path five times slower;
+# the test tasks are inlined into one coroutine that no split can divide, and tb_opt.mk drops
+# that one file to -O0
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TB_LOCK ?= $(TB_DIR)/build.lock
 TB_VFLAGS := --binary --timing --assert -Wno-lint -Wno-style --x-assign unique \
 	--x-initial unique --top-module cel_tb_top -Idv/tb -j $(TB_JOBS) --output-split 5000 \
-	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
+	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 \
+	-MAKEFLAGS -f -MAKEFLAGS $(abspath dv/tb/tb_opt.mk)
 
 .PHONY: tb-build $(TB_TARGETS) tb-read-throughput
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
+$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tb_opt.mk
 	@mkdir -p $(TB_DIR)
 	flock $(TB_LOCK) verilator $(TB_VFLAGS) -f $(TB_RTL_LIST) $(TB_SOURCES) \
 		--Mdir $(TB_OBJ) -o Vcel_tb_top > $(TB_DIR)/build.log 2>&1 || \
