@@ -1,10 +1,11 @@
 # Celestite-LDPC
 
 Celestite-LDPC is a QC-LDPC codec and read-recovery subsystem for enterprise NAND SSD
-controllers, written in SystemVerilog. One instance serves four ONFI channels. Write jobs are
-scrambled, protected by a CRC-32C and encoded at one block column per cycle. Read jobs are decoded
-by Relaxed Half-Stochastic hard-decision engines, and every sector leaves the block either correct
-or flagged.
+controllers, written in SystemVerilog. One instance serves four ONFI channels (large build) or two
+(small build). Write jobs are scrambled, protected by a CRC-32C and encoded at one block column
+per cycle. Read jobs are prechecked, decoded by Relaxed Half-Stochastic hard-decision engines and
+re-checked by an independent syndrome and CRC check, so every sector leaves the block either
+correct or flagged.
 
 ```
             APB4                                   AXI4 manager (descriptors, payload, data, completions)
@@ -23,25 +24,33 @@ or flagged.
              |    planes -> cel_frame_buf -> cel_precheck
              |                    |
              |              cel_t1_engine x4 -> cel_out_check ------------+
+
+        cel_t2_engine (layered min-sum, unit level, not yet in cel_top)
 ```
 
-## Status
+## Features
 
-Working at the top level (`rtl/cel_top.sv`, both builds): registers, code table with its
-broadcast, job manager with host and GC rings, AXI manager, encoder with store-and-forward channel
-buffers, and the channel ports. Write jobs run end to end.
-
-Built with unit tests, not yet wired into the top level: the tier-1 engine (bit-exact with its
-model), frame buffer, precheck and output checker. The recovery sequencer, tier 2, the soft ladder
-rungs, the read-level tracker and the error log are not built. See the known issues below.
+- Large build: Z = 256, four channels, four tier-1 engines, 256-bit AXI. Small build: Z = 128,
+  two channels, one tier-1 engine, 128-bit AXI, two frames per 4 KiB sector.
+- Eight resident QC codes with 8 to 16 block rows, up to 160 block columns and 704 circulants,
+  shortened to the payload, broadcast into every reader's own copy when enabled.
+- Host and GC submission rings, one completion ring, per-job timeouts, abort by tag or channel
+  mask, flush, exactly-once completion.
+- Encoder: scrambling, CRC-32C, dual-diagonal back-substitution, store-and-forward channel
+  buffers.
+- Read path at the top level: per-channel request ids and credits, frame buffer in SRAM macros
+  with SECDED, precheck (erased page, zero-syndrome bypass), tier-1 RHS decode, output checker
+  with an independent H·x̂ re-check, descrambling and CRC-32C, data and metadata writes.
+- Tier-2 engine (unit level): layered normalized min-sum, two circulants per cycle, relaxed mode
+  with β = 2^−m and sign-symmetric rounding, SECDED on its APP and message memories.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file, file lists `cel_large.f` and `cel_small.f` |
-| `dv/` | top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), Python models (`dv/model`), test codes (`dv/tests/cases`), mutant table (`dv/mutants`) |
-| `doc/` | specification: interface, codec, tier-1 engine, units, design review, test plan, synthesis |
+| `rtl/` | RTL, one module per file, file lists `cel_large.f` and `cel_small.f`, tier-2 list `rtl/t2/cel_t2.f` |
+| `dv/` | top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), Python models (`dv/model`), test codes (`dv/tests/cases`), mutant table and waivers (`dv/mutants`) |
+| `doc/` | specification: interface, codec, tier-1 engine, tier-2 engine, units, design review, test plan, synthesis |
 | `sw/` | register header `cel_regs.h` |
 | `syn/` | synthesis and timing set-up for the OpenROAD flow on ASAP7 |
 
@@ -53,9 +62,19 @@ The test command, which CI runs through `.ci/run`:
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (Yosys: no latch, loop,
-undriven or multiply driven net), `test` (every model, unit and top-level test) and `mutants`.
-Tools: Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and galois.
+It runs `lint` (Verilator `-Wall` and slang on both builds and on the tier-2 file list), `elab`
+(Yosys: no latch, loop, undriven or multiply driven net), `test` (every model, unit and top-level
+test, each with a 20-minute wall-clock limit) and `mutants`. Tools: Verilator 5, slang, Yosys
+with `read_slang`, Python 3 with NumPy and galois; `.ci/run` installs ccache, the compilers and
+the Python packages. Targets kept out of `make ci` because of their run time: `make t2-target`,
+`make tb-read-throughput`, `make synth` and `make -C syn synth-t1` / `synth-t2`.
+
+Measured times of `.ci/run` stages: lint 168 s and elab 780 s on the 8-core build machine while
+other builds ran, and lint 97 s and elab 1,283 s on 2 cores (`taskset -c 0,1`, `JOBS=2`) of the
+same busy machine. The test and mutants stages have not been timed in a complete run: the
+top-level bench build took 35 minutes when its test coroutine was compiled at -O1, and that file
+now compiles at -O0 in about 2 minutes (`dv/tb/tb_opt.mk`), the read tests take 2.5 to 12 minutes
+each, and every test target has a 20-minute wall-clock limit.
 
 ## Measured results
 
@@ -63,33 +82,47 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| tier-1 cycles per codeword, 200 hard-read codewords at raw BER 1e-3, 9-row code, one engine back to back | at most 600 | 431.3 | `make test-t1-large` |
+| tier-1 cycles per codeword, 200 hard-read codewords at raw BER 1e-3, 9-row code, one engine back to back | at most 600 | 432.3 | `make test-t1-large` |
 | tier-1 cycles per pass, 9-row code (E = 440) | ceil(E/8) = 55 | 55 | `make test-t1-large` |
 | tier-1 model, same conditions, with the chosen k = 4, β = 1/2, α = 3/4 | at most 600 | 421.4 | `make t1-explore` |
+| tier 2 with two soft reads against floating-point sum-product at FER 1e-2, 2,000 frames per point, 9-row code, upper-page TLC reads, bit-exact model | within 0.25 dB | 0.079 dB (13.939 dB against 14.019 dB) | `make t2-target` |
+| the same, 150 frames per point | within 0.25 dB | 0.098 dB | `make test-t2-target-short` |
+| tier-2 cycles per iteration, 9-row code | 220 (two circulants per cycle) | 398, 379 in the first iteration | `make test-t2-large` |
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 30 of 30: 28 in a full run, and the 2 that hung rerun after the bench watchdogs were cut | `make mutants` |
-| worst setup slack of the large-build top level (write path), slow corner, before placement | 0 ps or more at 2,353 ps | −246.5 ps, through the encoder's CRC-32C | `make synth` |
+| deliberate test bugs caught | every row of the mutant table | rows 1 to 30: 30 of 30 in the last full run, before the tier-1, encoder, checker and channel-port changes of this release, of which rows 24, 25, 26 and 29 were rerun and killed since; tier-2 rows: 33 and 34 killed, 31 waived as equivalent (`dv/mutants/waivers.txt`), 32 without a verdict | `make mutants` |
+| tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
+| tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 
-The corrected-data rate (8.9 GB/s), the tier-2 distance to sum-product (0.25 dB at FER 1e-2) and
-the tracker target (95% within one step) have not been measured, because the units they need are
-not yet integrated or built. `make synth` ran once, before the last encoder and job-manager
-fixes. `doc/synthesis.rst` has its details and the tier-1 engine's unit-by-unit figures.
+The corrected-data rate (8.9 GB/s, `make tb-read-throughput`) and the tracker target (95% within
+one step) have not been measured. Timing of the whole design at 425 MHz has not been measured:
+`make synth` has not run since the read path was added, and `doc/synthesis.rst` has the unit
+figures and how they were taken.
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| Read jobs are not served at the top level | the frame buffer, precheck, tier-1 engines, output checker and recovery sequencer pass their unit tests but are not yet wired into `cel_top`; a read job waits until it times out or is aborted |
-| Tier 2, the retry, soft and relaxed rungs, the read-level tracker, the error log, histograms and refresh hints are not built | later work on the ladder; `IRQ_STATUS` bits 5 to 7 stay zero |
-| 8.9 GB/s, tier-2 0.25 dB and tracker 95% targets not measured | they need the read path at the top level, tier 2 and the tracker |
-| Code copies, the tier-1 edge, channel and decision memories, the encoder output buffers and the checker's own path have no parity or SECDED | the plan asks for it; only the frame buffer has SECDED |
-| Small build: a dropped job can leave a drop entry in a channel port after its completion | the channel port releases an entry after reporting its last plane, which the sequencer cannot tell from another entry's release (`test-seq-small` counts these) |
-| `SKIP_THRESHOLD[19:16]` cannot hold 16, the large build's hard-read slot count, and `BUILD` does not report the slot counts | register layout |
+| The ladder past rung 0 is not built: no retry rungs, recovery slots or recovery queue, soft reads, tier-2 rungs or soft-data write | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`) |
+| Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER`, `RETRY_TABLE` and `TRACKER` have no consumer |
+| The read-level tracker, the error log, corrected-bit histograms and refresh hints are not built | the refresh-hint flag of a completion is always 0 and has no rule, and the soft-data layout is not specified |
+| `tb-read-dead` fails: after `CHAN_RESET` of the channel that stopped returning data, 6 of the 8 reads then submitted on it have not completed 200,000 cycles later | a hang of the reset channel that has not been traced; the test stays in `dv/known_failures.txt` |
+| 8.9 GB/s and the tracker's 95% are not measured | `make tb-read-throughput` has not been run; the tracker is not built |
+| The top-level bench builds the large build only | the small build's two-frame sectors and its stale-drop case are tested at unit level only (`test-seq-small`, `unit-chan-port-small`) |
+| Review findings 4 (weak die) and 10 (tracker moving mid-ladder) have no test | they need the recovery slots and the tracker |
+| `tb-read-codes` does not measure reload stalls | it checks results only |
+| Reads with an ECC or bus error are not tested at the top level | the read tests inject no frame-buffer or AXI error, and the read model does not predict `ECC_ERROR` or `BUS_ERROR` |
+| Tier 2 takes 398 cycles per iteration against 220 | consecutive block rows share columns, so pass 1 waits up to 14 cycles for pass 2's write on most layers; an order with shared columns last saved about 5% |
+| Tier-2 message and APP memories are held twice, and a message bank has 400 words | about four times the plan's 704 × Z × 9 bits of message storage, so that pass 1 of one layer and pass 2 of the next read in the same cycle |
+| Tier 2's hard-decision memory has no ECC, and its corrected single-bit errors are not reported | a fault there miscounts corrected bits; there is no error log |
+| `T2_CTRL` resets to n = 0 (plain min-sum) | the target was measured at n = 4, which firmware must set |
+| The tier-2 engine has not been synthesized | a small-build run was stopped unfinished after 36 minutes on the loaded build machine |
+| 425 MHz is not shown for the whole design | `make synth` has not run with the read path; the whole tier-1 engine run was stopped by the out-of-memory killer at 6.3 GB under load; the slang frontend makes one module per instance, so hierarchical synthesis builds the four engines four times; `cel_t1_front`, `cel_t1_vn`, `cel_t1_back`, `cel_t1_frame_ctrl` and `cel_t1_checks` have no current figure; the encoder and checker CRC fixes are not re-timed |
+| Code copies, the tier-1 edge and frame memories, the encoder output buffers and the checker's own path have no parity or SECDED | only the frame buffer and tier 2 have SECDED |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
-| Tier-1 register writes during a decode are not tested | the unit bench changes registers only while the engine is idle |
-| `check_encoded.py` needs about 2 GB per log | it builds a dense H for galois |
+| `elab` does not search loops through the combinational read port of a memory held in flops, and Yosys does not flag an undriven net that feeds a submodule input | `scc` skips memory cells; Verilator's lint (`UNDRIVEN`) covers the second |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
-| 425 MHz is not met: −246.5 ps on the top level's encoder CRC path, −964.3 ps into the tier-1 edge memories | one synthesis run each, before placement; see `doc/synthesis.rst` |
-| The whole tier-1 engine has not been synthesized, and two of its units have no figure yet | the whole-engine run did not finish in an hour; `cel_t1_front` and `cel_t1_vn` were still running |
+| Tier-2 mutant 32 has no verdict, and mutant 31 is waived as equivalent without a tool proof | 32 reached the runner's 900 s wall-clock limit twice on the loaded machine before the bench's own watchdog; for 31, eqy and `equiv_simple` did not finish on the full module |
+| The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
+| CI is far above the ten-minute aim of the requirements, and no complete run of `.ci/run` on 2 cores has been timed | see Running; `elab-large` alone takes 13 minutes on one core, and the tier-2 target run in `make test` about 12 |
