@@ -122,6 +122,7 @@ figures and how they were taken.
 | Code copies, the tier-1 edge and frame memories, the encoder output buffers and the checker's own path have no parity or SECDED | only the frame buffer and tier 2 have SECDED |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops, and Yosys does not flag an undriven net that feeds a submodule input | `scc` skips memory cells; Verilator's lint (`UNDRIVEN`) covers the second |
+| `cel_crc32c` is no longer instanced, and its matrix functions are written again in `cel_enc_scramble` and `cel_oc_payload` | the encoder and the checker moved the short-column fix-up out of the CRC loop each in its own copy; one shared module or package should serve both, and the library module with its unit test and mutant row 1 should then go |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | Tier-2 mutant 32 has no verdict, and mutant 31 is waived as equivalent without a tool proof | 32 reached the runner's 900 s wall-clock limit twice on the loaded machine before the bench's own watchdog; for 31, eqy and `equiv_simple` did not finish on the full module |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
