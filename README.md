@@ -91,7 +91,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | rows 1 to 30: 30 of 30 in the last full run, before the tier-1, encoder, checker and channel-port changes of this release, of which rows 24, 25, 26 and 29 were rerun and killed since; tier-2 rows: 33 and 34 killed, 31 waived as equivalent (`dv/mutants/waivers.txt`), 32 without a verdict | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | rows 1 to 30: 30 of 30 in the last full run, before the tier-1, encoder, checker and channel-port changes of this release, of which rows 24, 25, 26 and 29 were rerun and killed since; tier-2 rows: 32, 33 and 34 killed, 31 waived as equivalent (`dv/mutants/waivers.txt`) | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 
@@ -124,6 +124,6 @@ figures and how they were taken.
 | `elab` does not search loops through the combinational read port of a memory held in flops, and Yosys does not flag an undriven net that feeds a submodule input | `scc` skips memory cells; Verilator's lint (`UNDRIVEN`) covers the second |
 | `cel_crc32c` is no longer instanced, and its matrix functions are written again in `cel_enc_scramble` and `cel_oc_payload` | the encoder and the checker moved the short-column fix-up out of the CRC loop each in its own copy; one shared module or package should serve both, and the library module with its unit test and mutant row 1 should then go |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
-| Tier-2 mutant 32 has no verdict, and mutant 31 is waived as equivalent without a tool proof | 32 reached the runner's 900 s wall-clock limit twice on the loaded machine before the bench's own watchdog; for 31, eqy and `equiv_simple` did not finish on the full module |
+| Tier-2 mutant 31 is waived as equivalent without a tool proof | eqy and `equiv_simple` did not finish on the full module; the reason is in `dv/mutants/waivers.txt` |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
 | CI is far above the ten-minute aim of the requirements, and no complete run of `.ci/run` on 2 cores has been timed | see Running; `elab-large` alone takes 13 minutes on one core, and the tier-2 target run in `make test` about 12 |
