@@ -91,7 +91,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | rows 1 to 30: 30 of 30 in the last full run, before the tier-1, encoder, checker and channel-port changes of this release, of which rows 24, 25, 26 and 29 were rerun and killed since; tier-2 rows: 32, 33 and 34 killed, 31 waived as equivalent (`dv/mutants/waivers.txt`) | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed on the RTL of this release, and row 31 waived as equivalent (`dv/mutants/waivers.txt`); the rows were run in groups with `dv/mutants/run_mutants.py`, not in one `make mutants` run | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 
