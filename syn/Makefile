@@ -2,6 +2,7 @@ SHELL := /bin/bash
 BUILD ?= build
 NUM_CORES ?= 4
 T1_UNIT ?= cel_t1_engine
+T1_BUILD ?= small
 T2_BUILD ?= large
 
 # submodules of cel_t1_engine, for a run unit by unit
@@ -12,7 +13,7 @@ T1_UNITS := cel_t1_code_copy cel_t1_frame_ctrl cel_t1_prep cel_t1_sched cel_t1_w
 ROOT := $(abspath $(CURDIR)/..)
 WORK := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/syn
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/$(1) \
-  SYN_DESIGN=$(1) T1_UNIT=$(T1_UNIT) T2_BUILD=$(T2_BUILD) NUM_CORES=$(NUM_CORES)
+  SYN_DESIGN=$(1) T1_UNIT=$(T1_UNIT) T1_BUILD=$(T1_BUILD) T2_BUILD=$(T2_BUILD) NUM_CORES=$(NUM_CORES)
 
 export TMPDIR := /tmp
 

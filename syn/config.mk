@@ -1,7 +1,8 @@
-# SYN_DESIGN picks the block: top (cel_top, large build), t1 (T1_UNIT, small build) or t2
-# (cel_t2_engine, T2_BUILD large or small)
+# SYN_DESIGN picks the block: top (cel_top, large build), t1 (T1_UNIT, T1_BUILD small or large)
+# or t2 (cel_t2_engine, T2_BUILD large or small)
 SYN_DESIGN ?= top
 T1_UNIT ?= cel_t1_engine
+T1_BUILD ?= small
 T2_BUILD ?= large
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 CEL_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
@@ -10,8 +11,8 @@ export PLATFORM = asap7
 
 ifeq ($(SYN_DESIGN),t1)
 export DESIGN_NAME = $(T1_UNIT)
-export DESIGN_NICKNAME = $(T1_UNIT)_small
-export VERILOG_DEFINES = -D CEL_SMALL
+export DESIGN_NICKNAME = $(T1_UNIT)_$(T1_BUILD)
+export VERILOG_DEFINES = $(if $(filter small,$(T1_BUILD)),-D CEL_SMALL)
 export VERILOG_FILES = $(CEL_ROOT)/rtl/cel_pkg.sv \
   $(sort $(wildcard $(CEL_ROOT)/rtl/lib/*.sv)) \
   $(sort $(wildcard $(CEL_ROOT)/rtl/t1/*.sv))
