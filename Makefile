@@ -42,24 +42,49 @@ lint-%: rtl/cel_%.f
 # The hierarchy is kept so that each module is elaborated once, which keeps the large build near
 # 3 GB instead of over 8 GB flat. Latches and drivers are checked module by module. Loops across
 # module boundaries are then searched with scc on the flattened design after every flip-flop is
-# deleted, so only combinational logic is left. Paths through the combinational read port of a
-# memory held in flops are not part of that search.
+# deleted. No opt_clean runs between the deletion and the search, because it would also remove
+# the next-state logic that fed only flip-flops, and a loop within it. Paths through the
+# combinational read port of a memory held in flops are not part of that search.
+# The tier-1 engine has no parameters, so it is elaborated once on its own, and cel_top is read
+# with its four instances as black boxes. A black box could hide a loop that passes through an
+# engine, so the engine's run also fails when any input other than i_rst_n reaches an output
+# without a flip-flop in between (memory read ports count as combinational there). Its reset
+# does reach o_unload_valid through the output FIFO, so the top's run fails when an engine
+# output reaches an engine's reset without a flip-flop in between.
 elab: $(addprefix elab-,$(LINT_BUILDS))
 
-elab-%: rtl/cel_%.f
+ELAB_ENGINE := cel_t1_engine
+ELAB_CHECKS = hierarchy -check -top $(1); proc; opt_clean; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+  check -assert; \
+  delete t:\$$*dff* t:\$$ff; flatten; \
+  scc -select; select -assert-none %; select -clear
+
+$(addprefix elab-,$(LINT_BUILDS)): elab-%: elab-engine-% elab-top-%
+
+elab-engine-%: rtl/cel_%.f
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --ignore-assertions --keep-hierarchy -f $< \
-	  --top cel_top; hierarchy -check -top cel_top; proc; opt_clean; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  check -assert; \
-	  delete t:\$$*dff* t:\$$ff; opt_clean; flatten; opt_clean; \
-	  scc -select; select -assert-none %"
+	yosys -q -l $(BUILD)/elab/engine-$*.log -p "read_slang --ignore-assertions --keep-hierarchy \
+	  -f $< --top $(ELAB_ENGINE); $(call ELAB_CHECKS,$(ELAB_ENGINE)); \
+	  opt_clean; insbuf; select -assert-none i:* i:i_rst_n %d %co* o:* %i"
+
+elab-top-%: rtl/cel_%.f
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/top-$*.log -p "read_slang --ignore-assertions --keep-hierarchy \
+	  --blackboxed-module $(ELAB_ENGINE) -f $< --top cel_top; $(call ELAB_CHECKS,cel_top); \
+	  insbuf; select -assert-any t:$(ELAB_ENGINE); \
+	  select -assert-none t:$(ELAB_ENGINE) %x:+[i_rst_n] t:$(ELAB_ENGINE) %d \
+	  %ci*:-$(ELAB_ENGINE) t:$(ELAB_ENGINE) %co t:$(ELAB_ENGINE) %d %i"
 
 # tests: every listed target runs; known failures are reported but do not fail the run
-# the top-level bench is built while the model and unit tests run, and its own tests start after
+# each top-level bench is built once while the model and unit tests run, and its own tests start
+# after it; the longest targets of the durations table start first
+TB_SMALL_TESTS := $(filter tb-small-%,$(TB_TESTS))
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
-	  --limit 1200 --prebuild tb-build $(MODEL_TESTS) $(UNIT_TESTS) --after $(TB_TESTS)
+	  --limit 1200 --durations dv/test_durations.txt --targets $(MODEL_TESTS) $(UNIT_TESTS) \
+	  --prebuild tb-build --after $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS)) \
+	  $(if $(TB_SMALL_TESTS),--prebuild tb-small-build --after $(TB_SMALL_TESTS))
 
 # deliberate test bugs, applied to copies
 mutants:
