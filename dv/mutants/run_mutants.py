@@ -12,6 +12,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from run_tests import judge  # noqa: E402
@@ -41,6 +42,12 @@ def verdict(rc, text):
 
 
 def run(row, root, jobs):
+    start = time.time()
+    result = apply_and_test(row, root, jobs)
+    return row, result, time.time() - start
+
+
+def apply_and_test(row, root, jobs):
     work = os.path.join(root, "m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -53,7 +60,7 @@ def run(row, root, jobs):
     lines = open(path).read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "LINE-GONE"
+        return "LINE-GONE"
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
@@ -66,12 +73,12 @@ def run(row, root, jobs):
                                  cwd=work, stdout=out, stderr=subprocess.STDOUT,
                                  timeout=WALL_LIMIT)
     except subprocess.TimeoutExpired:
-        return row, "TIMEOUT"
+        return "TIMEOUT"
     result = verdict(rc, open(log, errors="replace").read())
 
     # the log stays for reading, the objects go
     shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
-    return row, result
+    return result
 
 
 def main():
@@ -90,15 +97,17 @@ def main():
         waived = {l.split()[0] for l in open(waiver_file) if l.strip() and not l.startswith("#")}
     os.makedirs(args.root, exist_ok=True)
 
-    # each mutant's build runs two compile jobs
-    workers = max(1, args.j // 2)
+    # Every copy compiles through the tree's own compile cache, so a row builds only the C++
+    # files that its changed line alters and spends most of its time in one-thread verilation
+    # and simulation. One row per job therefore keeps the cores busy.
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
     bad = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, result in pool.map(lambda r: run(r, args.root, 2), rows):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
+        for row, result, secs in pool.map(lambda r: run(r, args.root, 2), rows):
             ok = result == "KILLED" or (result == "SURVIVED" and row["id"] in waived)
             bad += 0 if ok else 1
-            print("%s: mutant %s %s:%s %s (%s)" % ("PASS" if ok else "FAIL", row["id"],
-                  row["file"], row["line"], result, row["test"]), flush=True)
+            print("%s: mutant %s %s:%s %s (%s, %.0f s)" % ("PASS" if ok else "FAIL", row["id"],
+                  row["file"], row["line"], result, row["test"], secs), flush=True)
     print("mutants: %d passed, %d failed" % (len(rows) - bad, bad))
     return 1 if bad else 0
 
