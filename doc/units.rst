@@ -1001,11 +1001,18 @@ advances the sequence, so the load must come one cycle before the first beat of 
 CRC-32C
 ^^^^^^^
 
-``cel_crc32c`` computes the CRC-32C of the codec chapter over beats of ``W`` bits. Byte b of a beat
-is ``i_data[8b+7:8b]``, and the first ``i_bytes`` bytes are used (0 to ``W``/8, any beat may be
-partial). ``i_init`` restarts the CRC, and when it comes with ``i_valid`` the beat is the first of
-the new message. ``o_crc`` is the final value with the final XOR and is valid in the cycle after
-the last beat.
+``cel_crc32c`` computes the CRC-32C of the codec chapter over beats of ``W`` bits and serves both
+the encoder and the output checker. Byte b of a beat is ``i_data[8b+7:8b]``, and a beat taken
+with ``i_valid`` carries its first ``i_bytes`` bytes (0 to ``W``/8). Every beat of a message that
+carries data must be whole except the last, which may be short. A beat with ``i_bytes`` = 0 leaves
+the CRC unchanged. ``i_init`` restarts the CRC, and when it comes with ``i_valid`` the beat is the
+first of the new message.
+
+``o_crc`` is the final value with the final XOR. When the last data beat of a message (or its
+``i_init``, for a message without data) is taken in cycle t, ``o_crc`` holds the result from cycle
+t + 2 until cycle u + 1, where u is the cycle of the next ``i_init`` or data beat. The running sum
+takes a short beat padded with zero bytes, and the padding is taken out of the registered sum in
+the next stage, so the fix-up matrices stay off the beat-to-beat loop.
 
 SECDED
 ^^^^^^

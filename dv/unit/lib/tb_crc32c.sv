@@ -12,6 +12,8 @@ module crc32c_check #(
 
   localparam int unsigned BYTES = W / 8;
   localparam int unsigned BYTES_W = $clog2(BYTES + 1);
+  localparam int unsigned LATENCY = 2;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   logic               init;
   logic               valid;
@@ -55,54 +57,123 @@ module crc32c_check #(
     return state;
   endfunction
 
-  task automatic send(byte unsigned message[$], bit random_split);
+  // Message m is expected on o_crc from cycle ready[m] to cycle expires[m], counted in rising
+  // edges. ready is LATENCY cycles after the cycle of its last data beat, or of its init when it
+  // has no data, and expires is the cycle before the next message's init takes effect.
+  longint unsigned cycle = 0;
+  logic [31:0] expected[MESSAGES+1];
+  longint unsigned ready[MESSAGES+1];
+  longint unsigned expires[MESSAGES+1];
+  int unsigned seen[MESSAGES+1];
+  int unsigned recorded;
+  int unsigned current;
+  longint unsigned last_taken;
+
+  always @(posedge i_clk) cycle <= cycle + 1;
+
+  // sampled at the falling edge, half a cycle clear of the flops
+  always @(negedge i_clk) begin
+    while (current + 1 < recorded && cycle >= ready[current+1]) current++;
+    if (current < recorded && cycle >= ready[current] && cycle <= expires[current]) begin
+      seen[current]++;
+      if (crc !== expected[current]) begin
+        if (o_errors < 5)
+          $display("crc32c W%0d message %0d: %h, expected %h", W, current, crc, expected[current]);
+        o_errors++;
+      end
+    end
+  end
+
+  // one beat, driven at the falling edge and taken at the next rising edge
+  task automatic beat(bit beat_init, bit beat_valid, int unsigned take,
+                      const ref byte unsigned message[$], input int unsigned position);
+    data = '0;
+    for (int unsigned i = 0; i < BYTES; i++) begin
+      // bytes past the count carry garbage
+      data[8*i+:8] = (i < take) ? message[position+i] : 8'(next_rand(rng));
+    end
+    init  = beat_init;
+    valid = beat_valid;
+    if (beat_init || (beat_valid && take != 0)) last_taken = cycle;
+    bytes = beat_valid ? BYTES_W'(take) : BYTES_W'(next_rand(rng) % (BYTES + 1));
+    @(negedge i_clk);
+    init  = 1'b0;
+    valid = 1'b0;
+  endtask
+
+  task automatic idle();
+    int unsigned draw;
+    draw = next_rand(rng);
+    while ((draw % 4) == 0) begin
+      // empty beats and idle cycles between beats
+      if ((next_rand(rng) % 2) == 0) begin
+        data  = W'({W / 32{next_rand(rng)}});
+        bytes = '0;
+        valid = 1'b1;
+      end
+      @(negedge i_clk);
+      valid = 1'b0;
+      draw  = next_rand(rng);
+    end
+  endtask
+
+  // Whole beats and then one short beat for the rest. With record cleared the message is dropped
+  // before its end and the next init restarts the crc.
+  task automatic send(byte unsigned message[$], bit record);
     int unsigned position;
-    bit first;
+    int unsigned mode;
+    bit pending_init;
     position = 0;
-    first = 1'b1;
-    // init alone, or with the first beat
-    if ((next_rand(rng) % 2) == 0) begin
-      @(negedge i_clk);
-      init  = 1'b1;
-      valid = 1'b0;
-      @(negedge i_clk);
-      init  = 1'b0;
-      first = 1'b0;
-    end else begin
-      @(negedge i_clk);
+    pending_init = 1'b1;
+
+    if (recorded > 0 && expires[recorded-1] == NEVER) expires[recorded-1] = cycle + LATENCY - 1;
+
+    // init alone, with an empty beat, or with the first data beat
+    mode = next_rand(rng) % 3;
+    if (mode != 2 || message.size() == 0) begin
+      beat(1'b1, mode == 1, 0, message, 0);
+      pending_init = 1'b0;
+      if (message.size() != 0) idle();
     end
-    while (position < message.size() || first) begin
+
+    while (position < message.size()) begin
       int unsigned take;
-      int unsigned left;
-      left = message.size() - position;
-      if (random_split) begin
-        take = next_rand(rng) % (BYTES + 1);
-      end else begin
-        take = BYTES;
-      end
-      if (take > left) take = left;
-      data = '0;
-      for (int unsigned i = 0; i < BYTES; i++) begin
-        // bytes past the count carry garbage
-        data[8*i+:8] = (i < take) ? message[position+i] : 8'(next_rand(rng));
-      end
-      bytes = BYTES_W'(take);
-      valid = 1'b1;
-      init  = first;
-      first = 1'b0;
+      take = message.size() - position;
+      if (take > BYTES) take = BYTES;
+      beat(pending_init, 1'b1, take, message, position);
+      pending_init = 1'b0;
       position += take;
-      @(negedge i_clk);
-      valid = 1'b0;
-      init  = 1'b0;
-      // idle cycles between beats
-      while ((next_rand(rng) % 4) == 0) @(negedge i_clk);
+      if (position < message.size()) idle();
     end
+
+    if (record) begin
+      expected[recorded] = reference(message);
+      ready[recorded] = last_taken + LATENCY;
+      expires[recorded] = NEVER;
+      seen[recorded] = 0;
+      recorded++;
+    end
+
+    // the next message follows at once in a third of the cases
+    if (!record || (next_rand(rng) % 3) != 0) idle();
+  endtask
+
+  task automatic random_message(int unsigned m, output byte unsigned message[$]);
+    int unsigned length;
+    case (m % 6)
+      0: length = next_rand(rng) % 8;
+      1: length = BYTES * (1 + next_rand(rng) % 8);
+      default: length = next_rand(rng) % 300;
+    endcase
+    message = {};
+    for (int unsigned i = 0; i < length; i++) message.push_back(8'(next_rand(rng)));
   endtask
 
   initial begin
     byte unsigned message[$];
-    logic [31:0] expected;
     rng = SEED;
+    recorded = 0;
+    current = 0;
     o_errors = 0;
     o_done = 1'b0;
     init = 1'b0;
@@ -110,6 +181,7 @@ module crc32c_check #(
     data = '0;
     bytes = '0;
     wait (i_start);
+    @(negedge i_clk);
 
     // check value
     message = {};
@@ -118,25 +190,24 @@ module crc32c_check #(
       $display("crc32c: reference model check value %h", reference(message));
       o_errors++;
     end
-    send(message, 1'b0);
-    @(posedge i_clk);
-    if (crc != 32'hE306_9283) begin
-      $display("crc32c W%0d: check value %h", W, crc);
-      o_errors++;
-    end
+    send(message, 1'b1);
 
-    // random lengths, random beat splits
-    for (int m = 0; m < MESSAGES; m++) begin
-      int unsigned length;
-      length  = (m % 5 == 0) ? (next_rand(rng) % 8) : (next_rand(rng) % 300);
-      message = {};
-      for (int unsigned i = 0; i < length; i++) message.push_back(8'(next_rand(rng)));
-      expected = reference(message);
-      send(message, m % 3 != 0);
-      @(posedge i_clk);
-      if (crc != expected) begin
-        if (o_errors < 5)
-          $display("crc32c W%0d: length %0d got %h expected %h", W, length, crc, expected);
+    // random lengths, back to back or apart, some dropped before their end
+    for (int unsigned m = 1; m < MESSAGES; m++) begin
+      random_message(m, message);
+      if ((next_rand(rng) % 8) == 0 && message.size() > BYTES) begin
+        message = message[0:BYTES*(message.size()/BYTES)-1];
+        send(message, 1'b0);
+        random_message(m, message);
+      end
+      send(message, 1'b1);
+    end
+    expires[recorded-1] = cycle + 4;
+    repeat (LATENCY + 4) @(negedge i_clk);
+
+    foreach (seen[m]) begin
+      if (m < recorded && seen[m] == 0) begin
+        $display("crc32c W%0d: message %0d never checked", W, m);
         o_errors++;
       end
     end
