@@ -415,7 +415,7 @@ bit set, so firmware resumes it by writing 0 and then 1.
    * - 0x20C
      - ``T2_CTRL``
      - RW
-     - 0x0000_0114
+     - 0x0000_4114
      - [7:0] tier-2 iteration limit; [9:8] relaxed m, 1 to 3; [15:12] normalization
    * - 0x210
      - ``ERASED_THRESHOLD``

@@ -207,8 +207,9 @@ The following rules are not spelled out in the interface chapter:
   ``CHAN_CREDITS`` 0, ``T1_CTRL.k`` 0 or above 4, ``T1_ITER_CAP`` 0, ``T2_CTRL.m`` 0, a
   ``LADDER`` soft-read count of 0 or 3, and a ``LADDER`` recovery count or per-channel share of 0
   or above the recovery slot count.
-- ``T2_CTRL`` resets to 0x0000_0114 (m = 1). ``LADDER`` resets to 0x0000_2424 in the large build
-  and 0x0000_2224 in the small build, so that every field starts inside its range.
+- ``T2_CTRL`` resets to 0x0000_4114 (limit 20, m = 1, n = 4). ``LADDER`` resets to 0x0000_2424
+  in the large build and 0x0000_2224 in the small build, so that every field starts inside its
+  range.
 - ``STATUS`` reads 0x0000_0008 after reset, because the idle block reports ``idle``.
 - An ``i_irq_events`` pulse and a write-one-to-clear of the same bit in one cycle leave the bit set.
 - ``ABORT_CHAN`` pulses ``o_abort.abort_chan`` on every write, with the mask as written.

@@ -76,7 +76,7 @@ module cel_regs
   localparam logic [10:0] T1_CTRL_RESET = 11'h504;
   localparam logic [7:0] T1_ITER_CAP_RESET = 8'd16;
   localparam logic [31:0] T1_SEED_RESET = 32'h1;
-  localparam logic [15:0] T2_CTRL_RESET = 16'h0114;
+  localparam logic [15:0] T2_CTRL_RESET = 16'h4114;
   localparam logic [4:0] T2_WAIT_RESET = 5'd2;
   localparam logic [3:0] RECOVERY_FLIGHT_RESET = 4'((RECOVERY_SLOTS < 4) ? RECOVERY_SLOTS : 4);
   localparam logic [15:0] LADDER_RESET = {4'd2, RECOVERY_FLIGHT_RESET, 2'd0, 2'd2, 4'd4};

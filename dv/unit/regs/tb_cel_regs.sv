@@ -248,7 +248,7 @@ module tb_cel_regs;
     add("T1_CTRL", 16'h200, RW, 1, 32'h504, 32'h733);
     add("T1_ITER_CAP", 16'h204, RW, 1, 16, 32'hFF);
     add("T1_SEED", 16'h208, RW, 1, 1, 32'hFFFF_FFFF);
-    add("T2_CTRL", 16'h20C, RW, 1, 32'h114, 32'hF3FF);
+    add("T2_CTRL", 16'h20C, RW, 1, 32'h4114, 32'hF3FF);
     add("ERASED_THRESHOLD", 16'h210, RW, 1, 0, 32'hFFFF);
     add("SKIP_THRESHOLD", 16'h214, RW, 1, 32'h2_0000, 32'h1F_FFFF);
     add("LADDER", 16'h218, RW, 1, ladder_reset(), 32'hFF3F);
