@@ -102,16 +102,19 @@ Layers are the block rows 0, 1, ..., mb − 1, in this order in every iteration.
 (i = 1, 2, ...) consists of layers (i − 1)·mb to i·mb − 1 of the frame, layer ℓ being block row
 ℓ mod mb.
 
-The entries of a block row are split by the parity of their block column into an even list and an
-odd list, each in ascending column order. Pair j of the row holds entry j of the even list in slot
-0 and entry j of the odd list in slot 1, for j = 0 to max(e_r, o_r) − 1, where e_r and o_r are the
-lengths of the two lists. A slot past the end of its list is empty, and a slot that holds a
-shortened column is inactive. The two slots of a pair always lie in different APP banks, so both
-circulants of a cycle are read and written without conflict. The position of an edge in the row
-is 2·j + slot.
+The entries of block row r are split by the parity of their block column into an even list and an
+odd list. Each list holds first the leading entries, whose column also has an entry in block row
+(r + 1) mod mb, and then the other entries, each group in ascending column order. Pair j of the
+row holds entry j of the even list in slot 0 and entry j of the odd list in slot 1, for j = 0 to
+max(e_r, o_r) − 1, where e_r and o_r are the lengths of the two lists. A slot past the end of its
+list is empty, and a slot that holds a shortened column is inactive. The two slots of a pair
+always lie in different APP banks, so both circulants of a cycle are read and written without
+conflict. The position of an edge in the row is 2·j + slot.
 
 The values computed for a layer do not depend on the pair order, because a column appears at
-most once in a block row and the minimum rules below have no order-dependent outcome.
+most once in a block row and the minimum rules below have no order-dependent outcome. The order
+only sets the timing. A column that layer ℓ passes on to layer ℓ + 1 is written early in pass 2
+of layer ℓ, and it is usually read late in pass 1 of layer ℓ + 1.
 
 Layer update
 ------------
@@ -317,9 +320,11 @@ The following rules hold at the ports.
 Pipeline and hazards
 --------------------
 
-Pass 1 and pass 2 each issue at most one pair per cycle. Pairs of one pass are issued in schedule
-order, layer after layer, and pass 1 of layer ℓ + 1 may run while pass 2 of layer ℓ runs. Stage
-numbers count cycles from the issue of a pair.
+Pass 1 and pass 2 each issue at most one pair per cycle, layer after layer, and pass 1 of layer
+ℓ + 1 may run while pass 2 of layer ℓ runs. Pass 1 issues the pairs of a layer in schedule order,
+except for one pair that rule 4 sets aside, and pass 2 issues them in the order that pass 1 did.
+The flags of the first and the last pair of a layer follow that issue order. Stage numbers count
+cycles from the issue of a pair.
 
 .. list-table:: Pipeline of one pair
    :header-rows: 1
@@ -334,8 +339,8 @@ numbers count cycles from the issue of a pair.
      - SECDED correction
      - SECDED correction
    * - 2, 3
-     - shift of APP into check order (``cel_circ_shift``, two stages)
-     - shift of APP into check order
+     - APP bypass, shift of APP into check order (``cel_circ_shift``, two stages)
+     - APP bypass, shift of APP into check order
    * - 4
      - msg(R_e) and Q_e
      - msg(R_e) and Q_e
@@ -353,7 +358,8 @@ numbers count cycles from the issue of a pair.
      - r' and A'
    * - 10
      -
-     - shift of A' into column order starts (``cel_circ_shift``, inverse, two stages)
+     - shift of A' into column order starts (``cel_circ_shift``, inverse, two stages), columns
+       released
    * - 11
      -
      - flip of the pair, layer flags and the stop decision
@@ -364,25 +370,52 @@ numbers count cycles from the issue of a pair.
      -
      - ECC encoding, APP and message writes
 
-A write in cycle t is seen by every read issued in cycle t + 1 and later. The hazard rules are:
+A write in cycle t is seen by every memory read issued in cycle t + 1 and later. The APP bypass
+(``cel_t2_bypass``) keeps the pass-2 writes of the last two cycles, and at stage 2 it replaces the
+memory word of a read issued in cycle t by the youngest pass-2 write of its column made in cycles
+t to t + 2. The SECDED result of the memory word still counts for the read. The hazard rules are:
 
 1. Pending writes. A column becomes pending in the cycle after pass 1 issues its read, and stops
-   being pending in the cycle after pass 2 writes it. A pass-1 pair is not issued while one of its
-   active columns is pending, and the pairs behind it wait too. A column shared by layers ℓ and
-   ℓ + 1 is therefore read by pass 1 of layer ℓ + 1 at the earliest 14 cycles after pass 2 of
-   layer ℓ issued it, and sees its new value. Columns that the two layers do not share are read
-   without waiting.
+   being pending in the cycle after the pass-2 pair that writes it reaches stage 10. A pass-1 pair
+   is not issued while one of its active columns is pending, and the pairs behind it wait too
+   unless rule 4 sets it aside. Columns that the two layers do not share are read without
+   waiting.
 2. Row results. Pass 1 of layer ℓ + 1 issues its last pair only after pass 2 of layer ℓ has issued
    its last pair, because the row results of layer ℓ are held until pass 2 has used them in stage
    6.
 3. Pass 2 of layer ℓ issues its first pair in the cycle after pass 1 of layer ℓ issued its last
    one, and then one pair per cycle without waiting.
+4. Set aside. When the next pair of pass 1 waits on a pending column, is not the last pair of its
+   layer and no pair is set aside, it is set aside in that cycle, in which no pair is issued, and
+   the pair behind it becomes the next one. A pair set aside is issued in the first cycle in which
+   none of its columns is pending, ahead of the next pair, and the last pair of the layer waits
+   until it has been issued.
 
-Pass 2 re-reads values that no write can have changed since pass 1 read them, because the only
-writes in between come from pass 2 of layer ℓ − 1 and rule 1 made pass 1 wait for those. The
-engine therefore computes exactly the layer-by-layer sequence above. A layer of p pairs that
-shares no column with the layer before it takes p cycles of pass-1 issue, and a shared column
-read early in the row costs a stall of up to 14 cycles.
+A column shared by layers ℓ and ℓ + 1, whose pair in pass 2 of layer ℓ is issued in cycle u, is
+therefore read as follows.
+
+.. list-table:: Reads of a shared column by layer ℓ + 1
+   :header-rows: 1
+
+   * - read issued in cycle
+     - value taken at stage 2
+   * - u to u + 10
+     - none, the column is pending and pass 1 waits
+   * - u + 11
+     - from the write port, in cycle u + 13 when pass 2 writes the column
+   * - u + 12
+     - from the bypass register that holds the write of one cycle before
+   * - u + 13
+     - from the bypass register that holds the write of two cycles before
+   * - u + 14 and later
+     - from the memory
+
+Pass 2 re-reads values that no write can have changed since pass 1 read them. Pass 2 of layer
+ℓ + 1 reads a column at least one cycle after pass 1 of that layer did, through the same bypass,
+and the next write of the column is its own. The engine therefore computes exactly the
+layer-by-layer sequence above. A layer of p pairs that shares no column with the layer before it
+takes p cycles of pass-1 issue. A shared column read early in the row costs a stall of up to
+11 cycles, and less when its pair can be set aside while the pairs behind it are issued.
 
 The stop flags of layer ℓ are complete when its last pair reaches stage 11. Then the frame either
 goes on or ends. When it ends, the pairs of later layers that are in flight are discarded, none of
@@ -393,12 +426,13 @@ result is offered.
 Cycle budget
 ------------
 
-On ``code_mb9`` (9 block rows, 440 circulants) an iteration takes 398 cycles in both builds, as
+On ``code_mb9`` (9 block rows, 440 circulants) an iteration takes 305 cycles in both builds, as
 measured by ``make test-t2-small`` and ``make test-t2-large``. Two circulants per cycle without
-stalls would take 220. The difference comes from rule 1. On the test codes about a quarter of the
-entries of a block row sit in columns that the block row before also holds, and the first of them
-is usually reached by pass 1 before pass 2 of the layer before has written it, so most layers wait
-up to 14 cycles.
+stalls would take 220. The even and odd lists of a row differ in length, so an iteration of
+``code_mb9`` holds 237 pairs. The rest comes from rule 1. About a quarter of the entries of a
+block row sit in columns that the block row before also holds. A column that is written late in
+pass 2 of layer ℓ, or read early in pass 1 of layer ℓ + 1 because it also leads that row, can
+still stall pass 1 for up to 11 cycles when its pair cannot be set aside.
 
 Microarchitecture
 -----------------
@@ -423,11 +457,19 @@ Microarchitecture
      - 2 banks by column parity × 80 words of Z bits
      - written by the load, read by the count scan
 
-The APP and message memories are held twice, once per pass, so that pass 1 of one layer and
-pass 2 of the next read them in the same cycle. A message bank has 400 words because a code has
+The APP and message memories are held twice, once per pass, so that pass 2 of one layer and
+pass 1 of the next read them in the same cycle. A message bank has 400 words because a code has
 at most 80 block columns of one parity, each of weight 5 or less. The edges of each bank are
 numbered in schedule order, rows in turn, so the words of a row follow one another.
 
-The row-list counts (e_r and o_r for every code and row) and the code dimensions are flops. The
-schedule of a frame is read one pair ahead of its issue through a short queue, so a stall on a
-pending column costs no extra cycle when it ends.
+Each row of a code takes 80 words of each row list. The broadcast holds every entry until the
+next one arrives, which tells whether its column goes on into the next row (for row mb − 1, the
+column's first entry tells whether it holds row 0). A leading entry is then written at the front
+of the row's words and any other entry at the back, counting down from the last word. The fetch
+reads the front words in order and then the back words from the last one down, which gives the
+list order of the schedule.
+
+The row-list counts (e_r, o_r and the number of leading entries of each list, for every code and
+row) and the code dimensions are flops. The schedule of a frame is read one pair ahead of its
+issue through a short queue, so a stall on a pending column costs no extra cycle when it ends. The
+bypass holds the writes of the last two cycles of both slots in 2 × 2 × Z·8 bits of flops.

@@ -16,4 +16,5 @@ rtl/t2/cel_t2_frame.sv
 rtl/t2/cel_t2_sched.sv
 rtl/t2/cel_t2_pass1.sv
 rtl/t2/cel_t2_pass2.sv
+rtl/t2/cel_t2_bypass.sv
 rtl/t2/cel_t2_engine.sv

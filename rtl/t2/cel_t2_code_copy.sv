@@ -48,13 +48,31 @@ module cel_t2_code_copy
   logic           [LIST_ENTRY_W-1:0]                                                list_wdata_r;
   logic           [LIST_ENTRY_W-1:0]                                                list_wdata_nxt;
 
+  logic           [   NUM_CODES-1:0][      MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] lead_r;
+  logic           [   NUM_CODES-1:0][      MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] lead_nxt;
+
+  // entry held until the next one shows whether its column continues in the next row
+  logic                                                                             held_r;
+  logic                                                                             held_nxt;
+  logic           [      ROWS_W-1:0]                                                held_row_r;
+  logic           [      ROWS_W-1:0]                                                held_row_nxt;
+  logic           [       COL_W-1:0]                                                held_col_r;
+  logic           [       COL_W-1:0]                                                held_col_nxt;
+  logic           [     SHIFT_W-1:0]                                                held_shift_r;
+  logic           [     SHIFT_W-1:0]                                                held_shift_nxt;
+  logic                                                                             col_row0_r;
+  logic                                                                             col_row0_nxt;
+  logic                                                                             place;
+  logic                                                                             leading;
+  logic                                                                             held_parity;
+  logic           [LIST_COUNT_W-1:0]                                                held_lead;
+  logic           [LIST_COUNT_W-1:0]                                                held_count;
+
   logic                                                                             is_header;
   logic                                                                             is_entry;
   logic                                                                             is_commit;
   logic                                                                             is_cancel;
-  logic                                                                             parity;
-  logic           [LIST_COUNT_W-1:0]                                                entry_index;
-  logic           [ LIST_ADDR_W-1:0]                                                read_addr;
+  logic           [       SLOTS-1:0][ LIST_ADDR_W-1:0]                              read_addr;
   logic           [       SLOTS-1:0][LIST_ENTRY_W-1:0]                              list_rdata;
 
   // rows of every code are laid out LIST_LEN entries apart
@@ -65,12 +83,19 @@ module cel_t2_code_copy
     return base + LIST_ADDR_W'(index);
   endfunction
 
-  assign is_header   = i_bcast_valid && (i_bcast.kind == BC_HEADER);
-  assign is_entry    = i_bcast_valid && (i_bcast.kind == BC_ENTRY) && (state_r == ST_ENTRIES);
-  assign is_commit   = i_bcast_valid && (i_bcast.kind == BC_COMMIT) && (state_r == ST_ENTRIES);
-  assign is_cancel   = i_bcast_valid && (i_bcast.kind == BC_CANCEL);
-  assign parity      = i_bcast.col[0];
-  assign entry_index = count_r[code_r][i_bcast.row[ROWS_W-1:0]][parity];
+  assign is_header = i_bcast_valid && (i_bcast.kind == BC_HEADER);
+  assign is_entry = i_bcast_valid && (i_bcast.kind == BC_ENTRY) && (state_r == ST_ENTRIES);
+  assign is_commit = i_bcast_valid && (i_bcast.kind == BC_COMMIT) && (state_r == ST_ENTRIES);
+  assign is_cancel = i_bcast_valid && (i_bcast.kind == BC_CANCEL);
+
+  // an entry leads its row list when its column also holds the next row, mb - 1 wrapping to 0
+  assign place = held_r && (is_entry || is_commit);
+  assign leading     = (is_entry && i_bcast.col == held_col_r &&
+                        i_bcast.row[ROWS_W-1:0] == held_row_r + 1'b1) ||
+                       (col_row0_r && MB_W'(held_row_r) + 1'b1 == hdr_r.mb);
+  assign held_parity = held_col_r[0];
+  assign held_lead = lead_r[code_r][held_row_r][held_parity];
+  assign held_count = count_r[code_r][held_row_r][held_parity];
 
   // broadcast reader
   always_comb begin
@@ -78,10 +103,30 @@ module cel_t2_code_copy
     code_nxt       = code_r;
     hdr_nxt        = hdr_r;
     count_nxt      = count_r;
+    lead_nxt       = lead_r;
     dims_nxt       = dims_r;
+    held_nxt       = held_r;
+    held_row_nxt   = held_row_r;
+    held_col_nxt   = held_col_r;
+    held_shift_nxt = held_shift_r;
+    col_row0_nxt   = col_row0_r;
     list_we_nxt    = '0;
     list_waddr_nxt = list_waddr_r;
     list_wdata_nxt = list_wdata_r;
+
+    // leading entries fill the row list from the front, the others from the back
+    if (place) begin
+      count_nxt[code_r][held_row_r][held_parity] = held_count + 1'b1;
+      list_we_nxt[held_parity] = 1'b1;
+      list_wdata_nxt = {held_col_r[COL_W-1:1], held_shift_r};
+      if (leading) begin
+        lead_nxt[code_r][held_row_r][held_parity] = held_lead + 1'b1;
+        list_waddr_nxt = list_addr(code_r, held_row_r, held_lead);
+      end else begin
+        list_waddr_nxt =
+            list_addr(code_r, held_row_r, LIST_COUNT_W'(LIST_LEN - 1) - (held_count - held_lead));
+      end
+    end
 
     if (is_header) begin
       state_nxt               = ST_ENTRIES;
@@ -90,16 +135,23 @@ module cel_t2_code_copy
       hdr_nxt.nb              = i_bcast.nb;
       hdr_nxt.count           = i_bcast.count;
       count_nxt[i_bcast.code] = '0;
+      lead_nxt[i_bcast.code]  = '0;
+      held_nxt                = 1'b0;
     end else if (is_cancel) begin
       state_nxt = ST_IDLE;
+      held_nxt  = 1'b0;
     end else if (is_entry) begin
-      count_nxt[code_r][i_bcast.row[ROWS_W-1:0]][parity] = entry_index + 1'b1;
-      list_we_nxt[parity] = 1'b1;
-      list_waddr_nxt = list_addr(code_r, i_bcast.row[ROWS_W-1:0], entry_index);
-      list_wdata_nxt = {i_bcast.col[COL_W-1:1], i_bcast.shift};
+      held_nxt       = 1'b1;
+      held_row_nxt   = i_bcast.row[ROWS_W-1:0];
+      held_col_nxt   = i_bcast.col;
+      held_shift_nxt = i_bcast.shift;
+      if (!held_r || i_bcast.col != held_col_r) begin
+        col_row0_nxt = (i_bcast.row == '0);
+      end
     end else if (is_commit) begin
       state_nxt        = ST_IDLE;
       dims_nxt[code_r] = hdr_r;
+      held_nxt         = 1'b0;
     end
   end
 
@@ -107,12 +159,14 @@ module cel_t2_code_copy
     if (!i_rst_n) begin
       state_r   <= ST_IDLE;
       dims_r    <= '0;
+      held_r    <= 1'b0;
       list_we_r <= '0;
       commit_r  <= 1'b0;
       ack_r     <= 1'b0;
     end else begin
       state_r   <= state_nxt;
       dims_r    <= dims_nxt;
+      held_r    <= held_nxt;
       list_we_r <= list_we_nxt;
       commit_r  <= is_commit;
       ack_r     <= commit_r;
@@ -123,6 +177,11 @@ module cel_t2_code_copy
     code_r       <= code_nxt;
     hdr_r        <= hdr_nxt;
     count_r      <= count_nxt;
+    lead_r       <= lead_nxt;
+    held_row_r   <= held_row_nxt;
+    held_col_r   <= held_col_nxt;
+    held_shift_r <= held_shift_nxt;
+    col_row0_r   <= col_row0_nxt;
     list_waddr_r <= list_waddr_nxt;
     list_wdata_r <= list_wdata_nxt;
   end
@@ -131,10 +190,16 @@ module cel_t2_code_copy
   assign o_dims      = dims_r;
   assign o_count     = count_r[i_count_code][i_count_row];
 
-  // row lists, one RAM per column parity
-  assign read_addr   = list_addr(i_list_code, i_list_row, LIST_COUNT_W'(i_list_pair));
-
+  // row lists, one RAM per column parity, leading entries first
   for (genvar s = 0; s < SLOTS; s++) begin : g_list
+    logic [LIST_COUNT_W-1:0] lead;
+    logic [LIST_COUNT_W-1:0] index;
+
+    assign lead = lead_r[i_list_code][i_list_row][s];
+    assign index = (LIST_COUNT_W'(i_list_pair) < lead) ? LIST_COUNT_W'(i_list_pair)
+                   : LIST_COUNT_W'(LIST_LEN - 1) - (LIST_COUNT_W'(i_list_pair) - lead);
+    assign read_addr[s] = list_addr(i_list_code, i_list_row, index);
+
     cel_sram_1r1w #(
         .WIDTH(LIST_ENTRY_W),
         .DEPTH(LIST_DEPTH)
@@ -145,7 +210,7 @@ module cel_t2_code_copy
         .i_waddr(list_waddr_r),
         .i_wdata(list_wdata_r),
         .i_re   (i_list_re),
-        .i_raddr(read_addr),
+        .i_raddr(read_addr[s]),
         .o_rdata(list_rdata[s])
     );
 
@@ -160,7 +225,10 @@ module cel_t2_code_copy
 
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      is_entry |-> entry_index < LIST_COUNT_W'(LIST_LEN));
+      place |-> held_count < LIST_COUNT_W'(LIST_LEN));
+
+  a_lead_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place |-> held_lead <= held_count);
 
   a_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_entry |-> 32'(i_bcast.row) < MB_MAX);

@@ -40,94 +40,99 @@ module cel_t2_engine
   localparam int unsigned STORE_WORD_W = Z * STORE_W;
 
   // code copy
-  cel_code_dims_t [  NUM_CODES-1:0]                   dims;
-  logic                                               list_re;
-  logic           [     ROWS_W-1:0]                   list_row;
-  logic           [     PAIR_W-1:0]                   list_pair;
-  logic           [      SLOTS-1:0][       COL_W-1:0] list_col;
-  logic           [      SLOTS-1:0][         Z_W-1:0] list_shift;
-  logic           [     ROWS_W-1:0]                   count_row;
-  logic           [      SLOTS-1:0][LIST_COUNT_W-1:0] count;
+  cel_code_dims_t [  NUM_CODES-1:0]                                   dims;
+  logic                                                               list_re;
+  logic           [     ROWS_W-1:0]                                   list_row;
+  logic           [     PAIR_W-1:0]                                   list_pair;
+  logic           [      SLOTS-1:0][       COL_W-1:0]                 list_col;
+  logic           [      SLOTS-1:0][         Z_W-1:0]                 list_shift;
+  logic           [     ROWS_W-1:0]                                   count_row;
+  logic           [      SLOTS-1:0][LIST_COUNT_W-1:0]                 count;
 
   // frame control
-  logic                                               frame_busy;
-  logic                                               decoding;
-  logic                                               start;
-  logic           [       MB_W-1:0]                   mb;
-  logic           [      COL_W-1:0]                   kb;
-  logic           [      COL_W-1:0]                   pc;
-  logic                                               tail;
-  logic           [     ITER_W-1:0]                   limit;
-  logic                                               stop_decode;
-  logic           [     CODE_W-1:0]                   code;
-  logic                                               relaxed;
-  logic           [    RELAX_W-1:0]                   relax_m;
-  logic           [     NORM_W-1:0]                   norm;
-  logic           [          Z-1:0]                   tail_mask;
-  logic                                               load_we;
-  logic           [BANK_ADDR_W-1:0]                   load_addr;
-  logic                                               load_bank;
-  logic           [ APP_WORD_W-1:0]                   load_app;
-  logic           [          Z-1:0]                   load_hard;
-  logic           [      SLOTS-1:0]                   frame_app_re;
-  logic           [BANK_ADDR_W-1:0]                   frame_app_raddr;
-  logic                                               hard_re;
-  logic           [      SLOTS-1:0][           Z-1:0] hard_rdata;
+  logic                                                               frame_busy;
+  logic                                                               decoding;
+  logic                                                               start;
+  logic           [       MB_W-1:0]                                   mb;
+  logic           [      COL_W-1:0]                                   kb;
+  logic           [      COL_W-1:0]                                   pc;
+  logic                                                               tail;
+  logic           [     ITER_W-1:0]                                   limit;
+  logic                                                               stop_decode;
+  logic           [     CODE_W-1:0]                                   code;
+  logic                                                               relaxed;
+  logic           [    RELAX_W-1:0]                                   relax_m;
+  logic           [     NORM_W-1:0]                                   norm;
+  logic           [          Z-1:0]                                   tail_mask;
+  logic                                                               load_we;
+  logic           [BANK_ADDR_W-1:0]                                   load_addr;
+  logic                                                               load_bank;
+  logic           [ APP_WORD_W-1:0]                                   load_app;
+  logic           [          Z-1:0]                                   load_hard;
+  logic           [      SLOTS-1:0]                                   frame_app_re;
+  logic           [BANK_ADDR_W-1:0]                                   frame_app_raddr;
+  logic                                                               hard_re;
+  logic           [      SLOTS-1:0][           Z-1:0]                 hard_rdata;
 
   // decode control
-  logic                                               done;
-  logic                                               converged;
-  logic                                               stopped;
-  logic                                               ecc_fail;
-  logic           [     ITER_W-1:0]                   iterations;
-  logic                                               sched_busy;
-  logic                                               p1_issue;
-  cel_t2_pair_t                                       p1_pair;
-  logic                                               p1_kill;
-  logic                                               p2_issue;
-  cel_t2_pair_t                                       p2_pair;
-  logic                                               p2_kill_all;
-  logic                                               p2_kill_young;
-  logic                                               p1_ecc_valid;
-  logic           [    LAYER_W-1:0]                   p1_ecc_layer;
-  logic                                               p2_ecc_valid;
-  logic           [    LAYER_W-1:0]                   p2_ecc_layer;
-  logic                                               layer_valid;
-  logic           [    LAYER_W-1:0]                   layer;
-  logic                                               layer_ok;
-  logic                                               layer_flip;
-  logic                                               write;
-  cel_t2_pair_t                                       write_pair;
-  logic           [      SLOTS-1:0][  APP_WORD_W-1:0] write_app;
-  logic           [      SLOTS-1:0][STORE_WORD_W-1:0] write_store;
-  logic                                               row_valid;
-  logic           [    LAYER_W-1:0]                   row_layer;
-  cel_t2_row_t    [          Z-1:0]                   row;
-  logic                                               row_ok;
+  logic                                                               done;
+  logic                                                               converged;
+  logic                                                               stopped;
+  logic                                                               ecc_fail;
+  logic           [     ITER_W-1:0]                                   iterations;
+  logic                                                               sched_busy;
+  logic                                                               p1_issue;
+  cel_t2_pair_t                                                       p1_pair;
+  logic                                                               p1_kill;
+  logic                                                               p2_issue;
+  cel_t2_pair_t                                                       p2_pair;
+  logic                                                               p2_kill_all;
+  logic                                                               p2_kill_young;
+  logic                                                               p1_ecc_valid;
+  logic           [    LAYER_W-1:0]                                   p1_ecc_layer;
+  logic                                                               p2_ecc_valid;
+  logic           [    LAYER_W-1:0]                                   p2_ecc_layer;
+  logic                                                               layer_valid;
+  logic           [    LAYER_W-1:0]                                   layer;
+  logic                                                               layer_ok;
+  logic                                                               layer_flip;
+  logic                                                               release_valid;
+  cel_t2_pair_t                                                       release_pair;
+  logic                                                               next_write;
+  cel_t2_pair_t                                                       next_write_pair;
+  logic                                                               write;
+  cel_t2_pair_t                                                       write_pair;
+  logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 write_app;
+  logic           [      SLOTS-1:0][STORE_WORD_W-1:0]                 write_store;
+  logic                                                               row_valid;
+  logic           [    LAYER_W-1:0]                                   row_layer;
+  cel_t2_row_t    [          Z-1:0]                                   row;
+  logic                                                               row_ok;
 
   // memories
-  logic           [      SLOTS-1:0]                   app_we;
-  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0] app_waddr;
-  logic           [      SLOTS-1:0][  APP_WORD_W-1:0] app_wdata;
-  logic           [      SLOTS-1:0]                   app1_re;
-  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0] app1_raddr;
-  logic           [      SLOTS-1:0][  APP_WORD_W-1:0] app1_rdata;
-  logic           [      SLOTS-1:0]                   app1_double;
-  logic           [      SLOTS-1:0]                   app2_re;
-  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0] app2_raddr;
-  logic           [      SLOTS-1:0][  APP_WORD_W-1:0] app2_rdata;
-  logic           [      SLOTS-1:0]                   app2_double;
-  logic           [      SLOTS-1:0]                   store_we;
-  logic           [      SLOTS-1:0]                   store1_re;
-  logic           [      SLOTS-1:0][STORE_WORD_W-1:0] store1_rdata;
-  logic           [      SLOTS-1:0]                   store1_double;
-  logic           [      SLOTS-1:0]                   store2_re;
-  logic           [      SLOTS-1:0][STORE_WORD_W-1:0] store2_rdata;
-  logic           [      SLOTS-1:0]                   store2_double;
-  logic           [      SLOTS-1:0][             3:0] unused_ram_flags;
-  logic           [      SLOTS-1:0][             3:0] unused_store_flags;
-  logic                                               unused_row;
-  logic                                               unused_write_pair;
+  logic           [      SLOTS-1:0]                                   app_we;
+  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app_waddr;
+  logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 app_wdata;
+  logic           [      SLOTS-1:0]                                   app1_re;
+  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app1_raddr;
+  logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 app1_rdata;
+  logic           [      SLOTS-1:0]                                   app1_double;
+  logic           [      SLOTS-1:0]                                   app2_re;
+  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app2_raddr;
+  logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 app2_rdata;
+  logic           [      SLOTS-1:0]                                   app2_double;
+  logic           [            1:0][       SLOTS-1:0][APP_WORD_W-1:0] bypass_app;
+  logic           [      SLOTS-1:0]                                   store_we;
+  logic           [      SLOTS-1:0]                                   store1_re;
+  logic           [      SLOTS-1:0][STORE_WORD_W-1:0]                 store1_rdata;
+  logic           [      SLOTS-1:0]                                   store1_double;
+  logic           [      SLOTS-1:0]                                   store2_re;
+  logic           [      SLOTS-1:0][STORE_WORD_W-1:0]                 store2_rdata;
+  logic           [      SLOTS-1:0]                                   store2_double;
+  logic           [      SLOTS-1:0][             3:0]                 unused_ram_flags;
+  logic           [      SLOTS-1:0][             3:0]                 unused_store_flags;
+  logic                                                               unused_row;
+  logic                                                               unused_pairs;
 
   cel_t2_code_copy u_code_copy (
       .i_clk        (i_clk),
@@ -203,46 +208,46 @@ module cel_t2_engine
   );
 
   cel_t2_sched u_sched (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_start        (start),
-      .i_mb           (mb),
-      .i_kb           (kb),
-      .i_pc           (pc),
-      .i_tail         (tail),
-      .i_limit        (limit),
-      .i_stop         (stop_decode),
-      .o_list_re      (list_re),
-      .o_list_row     (list_row),
-      .o_list_pair    (list_pair),
-      .i_list_col     (list_col),
-      .i_list_shift   (list_shift),
-      .o_count_row    (count_row),
-      .i_count        (count),
-      .o_p1_issue     (p1_issue),
-      .o_p1_pair      (p1_pair),
-      .o_p1_kill      (p1_kill),
-      .o_p2_issue     (p2_issue),
-      .o_p2_pair      (p2_pair),
-      .o_p2_kill_all  (p2_kill_all),
-      .o_p2_kill_young(p2_kill_young),
-      .i_p1_ecc_valid (p1_ecc_valid),
-      .i_p1_ecc_layer (p1_ecc_layer),
-      .i_p2_ecc_valid (p2_ecc_valid),
-      .i_p2_ecc_layer (p2_ecc_layer),
-      .i_layer_valid  (layer_valid),
-      .i_layer        (layer),
-      .i_layer_ok     (layer_ok),
-      .i_layer_flip   (layer_flip),
-      .i_write        (write),
-      .i_write_active (write_pair.active),
-      .i_write_col    (write_pair.col),
-      .o_done         (done),
-      .o_converged    (converged),
-      .o_stopped      (stopped),
-      .o_ecc_fail     (ecc_fail),
-      .o_iterations   (iterations),
-      .o_busy         (sched_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start),
+      .i_mb            (mb),
+      .i_kb            (kb),
+      .i_pc            (pc),
+      .i_tail          (tail),
+      .i_limit         (limit),
+      .i_stop          (stop_decode),
+      .o_list_re       (list_re),
+      .o_list_row      (list_row),
+      .o_list_pair     (list_pair),
+      .i_list_col      (list_col),
+      .i_list_shift    (list_shift),
+      .o_count_row     (count_row),
+      .i_count         (count),
+      .o_p1_issue      (p1_issue),
+      .o_p1_pair       (p1_pair),
+      .o_p1_kill       (p1_kill),
+      .o_p2_issue      (p2_issue),
+      .o_p2_pair       (p2_pair),
+      .o_p2_kill_all   (p2_kill_all),
+      .o_p2_kill_young (p2_kill_young),
+      .i_p1_ecc_valid  (p1_ecc_valid),
+      .i_p1_ecc_layer  (p1_ecc_layer),
+      .i_p2_ecc_valid  (p2_ecc_valid),
+      .i_p2_ecc_layer  (p2_ecc_layer),
+      .i_layer_valid   (layer_valid),
+      .i_layer         (layer),
+      .i_layer_ok      (layer_ok),
+      .i_layer_flip    (layer_flip),
+      .i_release       (release_valid),
+      .i_release_active(release_pair.active),
+      .i_release_col   (release_pair.col),
+      .o_done          (done),
+      .o_converged     (converged),
+      .o_stopped       (stopped),
+      .o_ecc_fail      (ecc_fail),
+      .o_iterations    (iterations),
+      .o_busy          (sched_busy)
   );
 
   cel_t2_pass1 u_pass1 (
@@ -251,7 +256,7 @@ module cel_t2_engine
       .i_issue       (p1_issue),
       .i_pair        (p1_pair),
       .i_kill        (p1_kill),
-      .i_app         (app1_rdata),
+      .i_app         (bypass_app[0]),
       .i_app_double  (app1_double),
       .i_store       (store1_rdata),
       .i_store_double(store1_double),
@@ -264,36 +269,60 @@ module cel_t2_engine
   );
 
   cel_t2_pass2 u_pass2 (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_issue       (p2_issue),
-      .i_pair        (p2_pair),
-      .i_kill_all    (p2_kill_all),
-      .i_kill_young  (p2_kill_young),
-      .i_relaxed     (relaxed),
-      .i_relax_m     (relax_m),
-      .i_norm        (norm),
-      .i_tail_mask   (tail_mask),
-      .i_app         (app2_rdata),
-      .i_app_double  (app2_double),
-      .i_store       (store2_rdata),
-      .i_store_double(store2_double),
-      .i_row         (row),
-      .i_row_ok      (row_ok),
-      .o_ecc_valid   (p2_ecc_valid),
-      .o_ecc_layer   (p2_ecc_layer),
-      .o_layer_valid (layer_valid),
-      .o_layer       (layer),
-      .o_layer_ok    (layer_ok),
-      .o_layer_flip  (layer_flip),
-      .o_write       (write),
-      .o_write_pair  (write_pair),
-      .o_write_app   (write_app),
-      .o_write_store (write_store)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_issue          (p2_issue),
+      .i_pair           (p2_pair),
+      .i_kill_all       (p2_kill_all),
+      .i_kill_young     (p2_kill_young),
+      .i_relaxed        (relaxed),
+      .i_relax_m        (relax_m),
+      .i_norm           (norm),
+      .i_tail_mask      (tail_mask),
+      .i_app            (bypass_app[1]),
+      .i_app_double     (app2_double),
+      .i_store          (store2_rdata),
+      .i_store_double   (store2_double),
+      .i_row            (row),
+      .i_row_ok         (row_ok),
+      .o_ecc_valid      (p2_ecc_valid),
+      .o_ecc_layer      (p2_ecc_layer),
+      .o_layer_valid    (layer_valid),
+      .o_layer          (layer),
+      .o_layer_ok       (layer_ok),
+      .o_layer_flip     (layer_flip),
+      .o_release        (release_valid),
+      .o_release_pair   (release_pair),
+      .o_next_write     (next_write),
+      .o_next_write_pair(next_write_pair),
+      .o_write          (write),
+      .o_write_pair     (write_pair),
+      .o_write_app      (write_app),
+      .o_write_store    (write_store)
   );
 
-  assign unused_row = row_valid ^ (^row_layer);
-  assign unused_write_pair = ^write_pair;
+  assign unused_row   = row_valid ^ (^row_layer);
+  assign unused_pairs = ^{write_pair, release_pair, next_write_pair};
+
+  // pass reads see the pass-2 writes of the two cycles after them
+  cel_t2_bypass #(
+      .READERS(2)
+  ) u_bypass (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_read             ({p2_issue, p1_issue}),
+      .i_read_active      ({p2_pair.active, p1_pair.active}),
+      .i_read_col         ({p2_pair.col, p1_pair.col}),
+      .i_next_write       (next_write),
+      .i_next_write_active(next_write_pair.active),
+      .i_next_write_col   (next_write_pair.col),
+      .i_write            (write),
+      .i_write_active     (write_pair.active),
+      .i_write_col        (write_pair.col),
+      .i_write_app        (write_app),
+      .i_app              ({app2_rdata, app1_rdata}),
+      .o_app              (bypass_app)
+  );
 
   // app writes come from the load or from pass 2, slot s always on bank s
   for (genvar s = 0; s < SLOTS; s++) begin : g_bank

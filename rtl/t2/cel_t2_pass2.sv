@@ -31,6 +31,11 @@ module cel_t2_pass2
     output logic               o_layer_ok,
     output logic               o_layer_flip,
 
+    output logic         o_release,
+    output cel_t2_pair_t o_release_pair,
+    output logic         o_next_write,
+    output cel_t2_pair_t o_next_write_pair,
+
     output logic                                    o_write,
     output cel_t2_pair_t                            o_write_pair,
     output logic         [SLOTS-1:0][  Z*APP_W-1:0] o_write_app,
@@ -265,16 +270,22 @@ module cel_t2_pass2
     end
   end
 
-  assign o_layer_valid = valid_r[P2_DECIDE] && pair_r[P2_DECIDE].last;
-  assign o_layer       = pair_r[P2_DECIDE].layer;
-  assign o_layer_ok    = ok_r[P2_DECIDE];
-  assign o_layer_flip  = (pair_r[P2_DECIDE].first ? 1'b0 : layer_flip_r) | pair_flip_r;
+  assign o_layer_valid     = valid_r[P2_DECIDE] && pair_r[P2_DECIDE].last;
+  assign o_layer           = pair_r[P2_DECIDE].layer;
+  assign o_layer_ok        = ok_r[P2_DECIDE];
+  assign o_layer_flip      = (pair_r[P2_DECIDE].first ? 1'b0 : layer_flip_r) | pair_flip_r;
+
+  // columns released to pass 1 at stage 10, and the write of the next cycle
+  assign o_release         = valid_r[P2_RELEASE];
+  assign o_release_pair    = pair_r[P2_RELEASE];
+  assign o_next_write      = valid_nxt[P2_WRITE];
+  assign o_next_write_pair = pair_r[P2_WRITE-1];
 
   // writes, stage 13
-  assign o_write       = valid_r[P2_WRITE];
-  assign o_write_pair  = pair_r[P2_WRITE];
-  assign o_write_app   = write_app_r;
-  assign o_write_store = write_store_r;
+  assign o_write           = valid_r[P2_WRITE];
+  assign o_write_pair      = pair_r[P2_WRITE];
+  assign o_write_app       = write_app_r;
+  assign o_write_store     = write_store_r;
 
   // assertions
   a_layer_in_order :

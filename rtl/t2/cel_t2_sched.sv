@@ -39,9 +39,9 @@ module cel_t2_sched
     input logic               i_layer_ok,
     input logic               i_layer_flip,
 
-    input logic                        i_write,
-    input logic [SLOTS-1:0]            i_write_active,
-    input logic [SLOTS-1:0][COL_W-1:0] i_write_col,
+    input logic                        i_release,
+    input logic [SLOTS-1:0]            i_release_active,
+    input logic [SLOTS-1:0][COL_W-1:0] i_release_col,
 
     output logic              o_done,
     output logic              o_converged,
@@ -107,8 +107,20 @@ module cel_t2_sched
   logic         [          NB_MAX-1:0]                 pending_nxt;
   logic         [          OPEN_W-1:0]                 open_r;
   logic         [          OPEN_W-1:0]                 open_nxt;
-  logic                                                blocked;
+  logic                                                head_waits;
+  logic                                                head_blocked;
+  logic                                                set_aside_waits;
+  logic                                                set_aside_r;
+  logic                                                set_aside_nxt;
+  cel_t2_pair_t                                        set_aside_pair_r;
+  logic                                                started_r;
+  logic                                                started_nxt;
+  logic                                                issue_run;
+  logic                                                issue_set_aside;
+  logic                                                issue_head;
+  logic                                                move;
   logic                                                issue1;
+  cel_t2_pair_t                                        issued;
   logic                                                issue2;
 
   // layer decisions
@@ -209,7 +221,7 @@ module cel_t2_sched
     if (fetch) begin
       meta_r.layer      <= fetch_layer_r;
       meta_r.first_iter <= (fetch_iter_r == ITER_W'(1));
-      meta_r.first      <= (fetch_pair_r == '0);
+      meta_r.first      <= 1'b0;
       meta_r.last       <= row_last;
       meta_r.pair       <= fetch_pair_r;
       meta_r.active     <= '0;
@@ -253,20 +265,56 @@ module cel_t2_sched
 
   // pass 1 waits on a pending column and, for the last pair of a layer, on pass 2 of the one before
   always_comb begin
-    blocked = 1'b0;
+    head_waits      = 1'b0;
+    set_aside_waits = 1'b0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       if (head.active[s] && pending_r[head.col[s]]) begin
-        blocked = 1'b1;
+        head_waits = 1'b1;
       end
-    end
-    if (head.last && open_r != '0) begin
-      blocked = 1'b1;
+      if (set_aside_pair_r.active[s] && pending_r[set_aside_pair_r.col[s]]) begin
+        set_aside_waits = 1'b1;
+      end
     end
   end
 
-  assign issue1 = (state_r == ST_RUN) && !end_all && !end_young && prefetch_valid && !blocked &&
-      replay_ready;
-  assign prefetch_pop = issue1 || ((state_r == ST_DRAIN) && prefetch_valid);
+  // a waiting pair other than the last of its layer is set aside once, and goes first when free
+  assign head_blocked = head_waits || (head.last && (open_r != '0 || set_aside_r));
+  assign issue_run = (state_r == ST_RUN) && !end_all && !end_young && replay_ready;
+  assign issue_set_aside = issue_run && set_aside_r && !set_aside_waits;
+  assign issue_head = issue_run && prefetch_valid && !head_blocked && !issue_set_aside;
+  assign move = issue_run && prefetch_valid && head_waits && !head.last && !set_aside_r;
+  assign issue1 = issue_set_aside || issue_head;
+  assign prefetch_pop = issue_head || move || ((state_r == ST_DRAIN) && prefetch_valid);
+
+  // first and last follow the issue order, which pass 2 replays
+  always_comb begin
+    issued       = issue_set_aside ? set_aside_pair_r : head;
+    issued.first = !started_r;
+    issued.last  = issue_head && head.last;
+  end
+
+  always_comb begin
+    set_aside_nxt = set_aside_r;
+    started_nxt   = started_r;
+    if (move) begin
+      set_aside_nxt = 1'b1;
+    end else if (issue_set_aside) begin
+      set_aside_nxt = 1'b0;
+    end
+    if (issue1) begin
+      started_nxt = !issued.last;
+    end
+    if (i_start || state_r != ST_RUN || end_all || end_young) begin
+      set_aside_nxt = 1'b0;
+      started_nxt   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (move) begin
+      set_aside_pair_r <= head;
+    end
+  end
 
   cel_fifo #(
       .WIDTH(PAIR_BITS),
@@ -276,7 +324,7 @@ module cel_t2_sched
       .i_rst_n(i_rst_n),
       .i_valid(issue1),
       .o_ready(replay_ready),
-      .i_data (head),
+      .i_data (issued),
       .o_valid(replay_valid),
       .i_ready(replay_pop),
       .o_data (replay_data),
@@ -287,24 +335,24 @@ module cel_t2_sched
   assign replay_pop = issue2 || ((state_r == ST_DRAIN) && replay_valid);
 
   assign o_p1_issue = issue1;
-  assign o_p1_pair = head;
+  assign o_p1_pair = issued;
   assign o_p2_issue = issue2;
   assign o_p2_pair = replay_data;
 
   // pending columns and open layers
   always_comb begin
     pending_nxt = pending_r;
-    if (i_write) begin
+    if (i_release) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (i_write_active[s]) begin
-          pending_nxt[i_write_col[s]] = 1'b0;
+        if (i_release_active[s]) begin
+          pending_nxt[i_release_col[s]] = 1'b0;
         end
       end
     end
     if (issue1) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (head.active[s]) begin
-          pending_nxt[head.col[s]] = 1'b1;
+        if (issued.active[s]) begin
+          pending_nxt[issued.col[s]] = 1'b1;
         end
       end
     end
@@ -313,7 +361,7 @@ module cel_t2_sched
     end
 
     open_nxt = open_r;
-    if (issue1 && head.last) begin
+    if (issue1 && issued.last) begin
       open_nxt = open_nxt + 1'b1;
     end
     if (issue2 && replay_data.last) begin
@@ -414,6 +462,8 @@ module cel_t2_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= ST_IDLE;
+      set_aside_r   <= 1'b0;
+      started_r     <= 1'b0;
       fetch_done_r  <= 1'b1;
       pending_r     <= '0;
       open_r        <= '0;
@@ -434,6 +484,8 @@ module cel_t2_sched
       ecc_layer_r   <= '0;
     end else begin
       state_r       <= state_nxt;
+      set_aside_r   <= set_aside_nxt;
+      started_r     <= started_nxt;
       fetch_done_r  <= fetch_done_nxt;
       pending_r     <= pending_nxt;
       open_r        <= open_nxt;
@@ -481,11 +533,20 @@ module cel_t2_sched
       (state_r == ST_RUN && i_layer_valid) |->
       i_layer == LAYER_W'(decide_iter_r - 1'b1) * LAYER_W'(mb_r) + LAYER_W'(decide_row_r));
 
+  a_set_aside_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (set_aside_r && prefetch_valid) |-> head.layer == set_aside_pair_r.layer);
+
+  a_set_aside_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_aside_r |-> !set_aside_pair_r.last);
+
   a_open_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r <= OPEN_W'(1));
 
-  a_write_pending :
+  a_release_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_RUN && i_write && i_write_active[0]) |-> pending_r[i_write_col[0]]);
+      (state_r == ST_RUN && i_release) |->
+      (!i_release_active[0] || pending_r[i_release_col[0]]) &&
+      (!i_release_active[1] || pending_r[i_release_col[1]]));
 
 endmodule
