@@ -72,13 +72,16 @@ module cel_t1_front
   logic [SLOTS-1:0][     WORD_W-1:0] raddr_r;
 
   // x minus x / 2^(beta + 1), the quotient rounded half away from zero
+  //
+  // The fixed shift by one comes first so that the variable shift is by beta alone. A shift by
+  // beta + 1 in every lane makes the Yosys peephole pass rescan the module once per lane.
   function automatic logic [S_W-1:0] relax(input logic [S_W-1:0] x, input logic [1:0] beta);
     logic [S_W-1:0] mag;
     logic [S_W-1:0] half;
     logic [S_W-1:0] step;
     mag  = x[S_W-1] ? -x : x;
     half = {{(S_W - 1) {1'b0}}, 1'b1} << beta;
-    step = (mag + half) >> ({1'b0, beta} + 3'd1);
+    step = ((mag + half) >> 1) >> beta;
     return x[S_W-1] ? x + step : x - step;
   endfunction
 
