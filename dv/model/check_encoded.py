@@ -116,6 +116,7 @@ def check(log_path):
     if not jobs:
         raise LogError("no jobs in the log")
     models, batches, failures = {}, {}, []
+    frames = {}
     for job in jobs:
         where = f"job {job['tag']} (line {job['line']})"
         z, meta = job["z"], job["meta"]
@@ -128,6 +129,14 @@ def check(log_path):
             failures.append(f"{where}: payload of {len(job['payload'])} bytes, expected "
                             f"{codec.FRAME_DATA_BYTES[z] + frame_meta}")
             continue
+        # a sector leaves as its frames in order, frame 0 first (one frame in the large build);
+        # a block reset can cut a sector short, so a tag may stop after its first frames
+        seen = frames.setdefault(job["tag"], [])
+        seen.append(job["page"] >> 31)
+        if seen != list(range(len(seen))) or len(seen) > 4096 // codec.FRAME_DATA_BYTES[z]:
+            failures.append(f"{where}: frame {seen[-1]} after frames {seen[:-1]} of its sector")
+            continue
+
         path = find_code(codefiles[job["code"]], log_path)
         if path not in models:
             models[path] = (codec.Code(path), read_code(path))

@@ -33,7 +33,7 @@ REG_CODE_CTRL = 0x1004
 
 RESET_VALUES = {
     REG_TIMEOUT_PRESCALE: 0x1000, REG_TIMEOUT_HOST: 0, REG_TIMEOUT_GC: 0,
-    REG_T1_CTRL: 0x504, REG_T1_ITER_CAP: 16, REG_T1_SEED: 1, 0x20C: 0x114,
+    REG_T1_CTRL: 0x504, REG_T1_ITER_CAP: 16, REG_T1_SEED: 1, 0x20C: 0x4114,
     REG_ERASED_THRESHOLD: 0, REG_SKIP_THRESHOLD: 0x20000, REG_TRACKER: 0x100,
 }
 LADDER_RESET = {1: 0x2424, 2: 0x2224}
@@ -43,6 +43,13 @@ DECODE_REGS = (REG_T1_CTRL, REG_T1_ITER_CAP, REG_T1_SEED, REG_ERASED_THRESHOLD, 
                REG_LADDER, REG_TRACKER)
 
 CLOCK_MHZ = 425.0
+
+# sustained read rate: 8.9 GB/s of corrected user data with a 50 us sensing time (21,250 cycles)
+# at a raw bit error rate of 1e-3; a run's raw bit error rate may fall short of it by a tenth
+RATE_TARGET = 8.9
+SENSE_CYCLES = 21_250
+WINDOW_SENSES = 2
+RAW_BER_FLOOR = 0.9e-3
 
 
 class LogError(Exception):
@@ -76,8 +83,15 @@ class Read:
         self.offset, self.plane, self.length = int(words[5]), int(words[6]), int(words[7])
         self.bits = hex_bits(words[8], self.length)
         self.soft, self.error, self.cycle = int(words[9]), int(words[10]), int(words[11])
+        self.job = None
         self.frame = self.page >> 31
         self.key = (self.channel, self.die, self.page & 0x7FFFFFFF)
+        self.faults = []
+
+    @property
+    def uncorrectable(self):
+        """A stored word with two flipped bits, which every reader of the plane finds."""
+        return any(len(fault.bits) >= 2 for fault in self.faults)
 
 
 def parse_nand(path):
@@ -158,12 +172,31 @@ class Registers:
 def keyword_fields(words, names):
     if words[1::2] != list(names) or len(words) != 2 * len(names) + 1:
         raise ValueError("keywords")
-    return {name: int(value, 16) if name in ("page", "flags") else int(value)
+    return {name: int(value, 16) if name in ("page", "flags", "addr") else int(value)
             for name, value in zip(words[1::2], words[2::2])}
 
 
+class Fault:
+    """A frame-buffer storage fault that the bench put into a stored word of a hard plane."""
+
+    def __init__(self, words, number):
+        names = ("tag", "frame", "ch", "die", "page", "col", "word", "bits")
+        if words[1:16:2] != list(names) or words[-2] != "cycle" or not 19 <= len(words) <= 20:
+            raise ValueError("keywords")
+        self.line = number
+        self.tag, self.frame, self.channel, self.die = (int(words[i]) for i in (2, 4, 6, 8))
+        self.page = int(words[10], 16)
+        self.column, self.word = int(words[12]), int(words[14])
+        self.bits = [int(bit) for bit in words[16:-2]]
+        self.cycle = int(words[-1])
+        if len(set(self.bits)) != len(self.bits) or not all(0 <= bit < 64 for bit in self.bits):
+            raise ValueError(f"flipped bits {self.bits}")
+        self.key = (self.channel, self.die, self.page)
+
+
 def parse_job_log(path):
-    run = {"build": None, "codefiles": {}, "jobs": {}, "order": [], "registers": None, "stray": []}
+    run = {"build": None, "codefiles": {}, "jobs": {}, "order": [], "registers": None, "stray": [],
+           "faults": [], "bus_errors": []}
     epoch = 0
     lines = pathlib.Path(path).read_text().splitlines()
     for number, line in enumerate(lines, 1):
@@ -209,6 +242,12 @@ def parse_job_log(path):
                                         f"which has no job in flight")
                 else:
                     job.completions.append(fields)
+            elif kind == "fbfault":
+                run["faults"].append(Fault(words, number))
+            elif kind == "axierr":
+                fields = keyword_fields(words, ("tag", "frame", "addr", "beats", "resp", "cycle"))
+                fields["line"] = number
+                run["bus_errors"].append(fields)
             elif kind in ("expect", "got", "soft", "writes") and len(words) in (2, 3):
                 job = run["jobs"].get(int(words[1]))
                 if job is None:
@@ -241,6 +280,8 @@ class Frame:
         self.code = codes(code_path)
         self.mb, self.kb = self.code.mb, self.code.kb
         self.length = self.payload_bits + self.mb * z
+        self.bus_errors = []
+        self.soft_refused = False
 
     def codeword(self, transmitted):
         word = np.zeros(self.code.nb * self.z, np.uint8)
@@ -369,6 +410,69 @@ def ladder(frame, requests, settings, outcome):
         outcome.problems.append(f"frame {frame.index}: {len(pending)} more reads after rung "
                                 f"{outcome.rung} ended the frame")
 
+    # write errors that no predicted write of the frame can have met
+    for error in frame.bus_errors:
+        if error.get("attempt"):
+            continue
+        if outcome.exact and not outcome.problems:
+            outcome.problems.append(f"frame {frame.index}: write answered with an error at cycle "
+                                    f"{error['cycle']} (job log line {error['line']}), but the "
+                                    f"frame reaches the output checker on no rung")
+        else:
+            outcome.statuses.add(BUS_ERROR)
+
+
+def hard_read(frame, pending, rung, expected, outcome):
+    """The hard read of one rung, read again once after an uncorrectable frame-buffer word.
+
+    Returns the read, or None when the frame has ended (a second uncorrectable word ends it
+    ECC_ERROR) or a problem was found.
+    """
+    for attempt in range(2):
+        if not pending:
+            outcome.problems.append(f"frame {frame.index}: no read for rung {rung}"
+                                    + (" after an uncorrectable frame-buffer word" if attempt
+                                       else ""))
+            return None
+        request = pending.pop(0)
+        hard = request[0]
+        if expected is not None and hard.offset != expected:
+            outcome.problems.append(f"frame {frame.index}: rung {rung} read at offset "
+                                    f"{hard.offset}, expected {expected}")
+            return None
+        if len(request) != 1 or hard.soft != 0:
+            outcome.problems.append(f"frame {frame.index}: rung {rung} read has soft count "
+                                    f"{hard.soft} and {len(request)} planes, expected a hard read")
+            return None
+        outcome.passes = 0
+        if hard.error or hard.length != frame.length or not hard.uncorrectable:
+            return hard
+        expected = hard.offset
+    outcome.status = ECC_ERROR
+    return None
+
+
+def checked(frame, check, hard, pending, outcome):
+    """Ends the frame at an output check: OK, or BUS_ERROR when one of its writes was refused.
+
+    A write error belongs to the attempt whose read came last before it, and a later rung's read
+    comes only after this attempt's result. Returns whether the frame has ended.
+    """
+    until = pending[0][0].cycle if pending else None
+    refused = [error for error in frame.bus_errors
+               if error["cycle"] >= hard.cycle and (until is None or error["cycle"] < until)]
+    for error in refused:
+        error["attempt"] = True
+    if not (check.syndrome_ok and check.crc_ok):
+        outcome.miscorrection = True
+    if refused:
+        outcome.status = BUS_ERROR
+        return True
+    if check.syndrome_ok and check.crc_ok:
+        outcome.status, outcome.data = OK, check.data
+        return True
+    return False
+
 
 def walk(frame, pending, settings, outcome):
     retries = 0 if settings["rung0_only"] else settings["ladder"] & 0xF
@@ -379,27 +483,16 @@ def walk(frame, pending, settings, outcome):
     # hard rungs
     for rung in range(retries + 1):
         outcome.rung = rung
-        if not pending:
-            outcome.problems.append(f"frame {frame.index}: no read for rung {rung}")
-            return
-        request = pending.pop(0)
-        hard = request[0]
-        if base is None:
-            base = hard.offset
         if rung and settings["retry"][rung - 1] is None:
             outcome.problems.append(f"frame {frame.index}: RETRY_TABLE[{rung - 1}] used before "
                                     f"it was written")
             return
         expected = base if rung == 0 else retry_offset(base, settings["retry"][rung - 1])
-        if hard.offset != expected:
-            outcome.problems.append(f"frame {frame.index}: rung {rung} read at offset "
-                                    f"{hard.offset}, expected {expected}")
+        hard = hard_read(frame, pending, rung, expected, outcome)
+        if hard is None:
             return
-        if len(request) != 1 or hard.soft != 0:
-            outcome.problems.append(f"frame {frame.index}: rung {rung} read has soft count "
-                                    f"{hard.soft} and {len(request)} planes, expected a hard read")
-            return
-        outcome.passes = 0
+        if base is None:
+            base = hard.offset
         if hard.error or hard.length != frame.length:
             continue
 
@@ -418,10 +511,8 @@ def walk(frame, pending, settings, outcome):
             outcome.bypassed += 1
             check = Check(frame, frame.codeword(hard.bits))
             yield check
-            if check.syndrome_ok and check.crc_ok:
-                outcome.status, outcome.passes, outcome.data = OK, 0, check.data
+            if checked(frame, check, hard, pending, outcome):
                 return
-            outcome.miscorrection = True
             continue
 
         decode = Decode(frame, frame.codeword(hard.bits), rung, settings["t1"])
@@ -433,11 +524,10 @@ def walk(frame, pending, settings, outcome):
             continue
         check = Check(frame, result.xhat)
         yield check
-        if check.syndrome_ok and check.crc_ok:
-            outcome.status, outcome.data = OK, check.data
-            outcome.corrected = (result.corrected_0to1, result.corrected_1to0)
+        if checked(frame, check, hard, pending, outcome):
+            if outcome.status == OK:
+                outcome.corrected = (result.corrected_0to1, result.corrected_1to0)
             return
-        outcome.miscorrection = True
 
     if settings["rung0_only"]:
         outcome.status = UNCORRECTABLE
@@ -461,7 +551,7 @@ def walk(frame, pending, settings, outcome):
                                 f"expected {offset}")
         return
     outcome.exact = False
-    outcome.statuses = {OK, UNCORRECTABLE}
+    outcome.statuses = {OK, UNCORRECTABLE} | ({BUS_ERROR} if frame.soft_refused else set())
     outcome.rungs = {rung, rung + 1}
 
 
@@ -507,6 +597,8 @@ class Checker:
         self.failures = []
         self.counts = {}
         self.decoded = self.bypassed = self.inexact = 0
+        self.faults = [0, 0]
+        self.refused_elsewhere = 0
 
     def fail(self, job, message):
         self.failures.append(f"{job.describe()}: {message}" if job else message)
@@ -540,9 +632,37 @@ class Checker:
                                 f"{read.die} page {read.page:08x} matches {len(owners)} jobs")
             elif owners:
                 owners[0].reads.append(read)
+                read.job = owners[0]
             elif not self.late_read(by_key.get(read.key, ()), read):
                 self.fail(None, f"nand log line {read.line}: read of ch {read.channel} die "
                                 f"{read.die} page {read.page:08x} belongs to no read job")
+
+    def assign_faults(self):
+        """Ties each frame-buffer fault to the last hard plane of its page read before it."""
+        planes = {}
+        for read in self.reads:
+            if read.plane == 0:
+                planes.setdefault((read.channel, read.die, read.page), []).append(read)
+        for fault in self.run["faults"]:
+            where = f"job log line {fault.line}: frame-buffer fault"
+            if not 1 <= len(fault.bits) <= 2 or not 0 <= fault.word < self.z // 64:
+                self.fail(None, f"{where} of {len(fault.bits)} bits in word {fault.word}, "
+                                f"outside the 1 or 2 bits of one of {self.z // 64} words")
+                continue
+            earlier = [read for read in planes.get(fault.key, ()) if read.cycle <= fault.cycle]
+            if not earlier:
+                self.fail(None, f"{where} on ch {fault.channel} die {fault.die} page "
+                                f"{fault.page:08x}, which no hard read before it returned")
+                continue
+            read = max(earlier, key=lambda r: r.cycle)
+            if read.job is None or read.job.tag != fault.tag or read.frame != fault.frame:
+                owner = "no job" if read.job is None else f"tag {read.job.tag}"
+                self.fail(None, f"{where} logged for tag {fault.tag} frame {fault.frame} hit the "
+                                f"read of nand log line {read.line}, which is frame {read.frame} "
+                                f"of {owner}")
+                continue
+            read.faults.append(fault)
+            self.faults[len(fault.bits) - 1] += 1
 
     @staticmethod
     def late_read(jobs, read):
@@ -568,6 +688,11 @@ class Checker:
 
     def check(self):
         self.assign_reads()
+        self.assign_faults()
+        for error in self.run["bus_errors"]:
+            job = self.run["jobs"].get(error["tag"])
+            if job is None or job.op != 2:
+                self.refused_elsewhere += 1
         for message in self.run["stray"]:
             self.fail(None, message)
         predictions = []
@@ -660,9 +785,21 @@ class Checker:
             return None
 
         settings = job_settings(job, registers, self.rung0_only)
+        errors = [dict(error) for error in self.run["bus_errors"] if error["tag"] == job.tag]
+        for error in errors:
+            if not -1 <= error["frame"] < self.frames:
+                self.fail(job, f"job log line {error['line']}: write error on frame "
+                               f"{error['frame']}")
+            elif error["frame"] == -1 and (self.rung0_only
+                                           or status not in (UNCORRECTABLE, BUS_ERROR)):
+                self.fail(job, f"job log line {error['line']}: write to the soft buffer of a "
+                               f"job that completed {STATUS_NAMES[status]}"
+                          + (" with the rung-0 ladder" if self.rung0_only else ""))
         frames = []
         for index in range(self.frames):
             frame = Frame(path, self.z, job.meta, job.die, job.page, index)
+            frame.bus_errors = [error for error in errors if error["frame"] == index]
+            frame.soft_refused = any(error["frame"] == -1 for error in errors)
             reads = [read for read in job.reads if read.frame == index]
             outcome = Outcome()
             frames.append({"frame": frame, "outcome": outcome,
@@ -782,10 +919,12 @@ def first_difference(a, b):
 
 
 def sustained_rate(run):
-    """User data of OK read completions per second over the steady-state window.
+    """User data (4,096 bytes a sector) of OK read completions per second at steady state.
 
-    The first tenth of the completions is left out as the pipeline fills, and the window runs from
-    the last of those to the last completion.
+    The first tenth of the OK completions is left out as the pipeline fills, and the window runs
+    from the last of those to the last OK completion. The window must span two sensing times at
+    least, so that every die is read again inside it and the rate is not that of one burst of
+    reads issued together.
     """
     ends = sorted(job.completions[0]["cycle"] for job in run["order"]
                   if job.op == 2 and job.completions and job.completions[0]["status"] == OK)
@@ -794,9 +933,55 @@ def sustained_rate(run):
     first = len(ends) // 10
     cycles = ends[-1] - ends[first]
     sectors = len(ends) - 1 - first
-    if cycles <= 0:
-        raise LogError("completion window of zero cycles")
+    if cycles < WINDOW_SENSES * SENSE_CYCLES:
+        raise LogError(f"rate window of {cycles} cycles ({sectors} sectors), shorter than "
+                       f"{WINDOW_SENSES} sensing times of {SENSE_CYCLES} cycles")
     return sectors, cycles, 4096 * sectors * CLOCK_MHZ / cycles / 1000
+
+
+def rate_conditions(run):
+    """Sensing time and raw bit error rate of the run, from the hard planes of its read jobs:
+    the shortest time from a job's doorbell to its first plane, and the bit errors of every
+    error-free hard plane of a job with a known sector against the model's encoding of it."""
+    shortest = None
+    errors = bits = 0
+    encoded = {}
+    for job in run["order"]:
+        if job.op != 2 or not job.reads:
+            continue
+        wait = min(read.cycle for read in job.reads) - job.cycle
+        shortest = wait if shortest is None else min(shortest, wait)
+        if job.expect is None or job.codefile is None:
+            continue
+        path = Checker.code_path(job)
+        z, frames = run["build"]["z"], run["build"]["frames"]
+        for read in job.reads:
+            frame = Frame(path, z, job.meta, job.die, job.page, read.frame)
+            if read.plane or read.error or read.length != frame.length:
+                continue
+            key = (job.tag, read.frame)
+            if key not in encoded:
+                data_meta = codec.sector_frames(job.expect[:4096], job.expect[4096:], z)
+                encoded[key], _ = codec.encode_frame(frame.code, z, job.die, frame.page,
+                                                     data_meta[read.frame][1])
+            errors += int(np.count_nonzero(read.bits != encoded[key]))
+            bits += read.length
+    return shortest, errors, bits
+
+
+def rate_failures(rate, raw_ber, shortest):
+    """What keeps a measured rate from meeting the requirement, or from being taken under its
+    conditions."""
+    failures = []
+    if rate < RATE_TARGET:
+        failures.append(f"rate {rate:.2f} GB/s, below the target of {RATE_TARGET:.1f} GB/s")
+    if raw_ber < RAW_BER_FLOOR:
+        failures.append(f"raw bit error rate {raw_ber:.2e}, below {RAW_BER_FLOOR:.1e}, so the rate "
+                        f"is not taken at a raw bit error rate of 1e-3")
+    if shortest < SENSE_CYCLES:
+        failures.append(f"a plane returned {shortest} cycles after its job's doorbell, sooner "
+                        f"than the sensing time of {SENSE_CYCLES} cycles")
+    return failures
 
 
 def check_run(nand_path, job_path, rate=False, rung0_only=False):
@@ -813,10 +998,20 @@ def check_run(nand_path, job_path, rate=False, rung0_only=False):
     lines = [f"jobs: {len(run['order'])} ({len(read_jobs)} reads); completions: {summary}; "
              f"reads logged {len(reads)}; frames decoded {checker.decoded}, bypassed "
              f"{checker.bypassed}; jobs checked without a bit-exact prediction {checker.inexact}"]
+    if run["faults"] or run["bus_errors"]:
+        lines.append(f"frame-buffer faults: {checker.faults[0]} single-bit, {checker.faults[1]} "
+                     f"double-bit; refused writes: {len(run['bus_errors'])}, "
+                     f"{checker.refused_elsewhere} of them outside every read job's buffers")
     if rate:
         sectors, cycles, rate = sustained_rate(run)
+        shortest, errors, bits = rate_conditions(run)
+        if not bits:
+            raise LogError("no hard plane of a job with a known sector, so no raw bit error rate")
         lines.append(f"rate: {rate:.2f} GB/s of corrected user data ({sectors} sectors in "
-                     f"{cycles} cycles at {CLOCK_MHZ:.0f} MHz)")
+                     f"{cycles} cycles at {CLOCK_MHZ:.0f} MHz), target {RATE_TARGET:.1f} GB/s; "
+                     f"raw bit error rate {errors / bits:.2e} over {bits} bits; first plane of a "
+                     f"job {shortest} cycles after its doorbell at the soonest")
+        failures += rate_failures(rate, errors / bits, shortest)
     return failures, lines, len(read_jobs)
 
 

@@ -3,6 +3,7 @@
 
 Usage: python3 dv/model/read_model_test.py
 """
+import copy
 import pathlib
 import sys
 import tempfile
@@ -11,6 +12,7 @@ import types
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import check_encoded  # noqa: E402
 import codec  # noqa: E402
 import read_model  # noqa: E402
 import t1_model  # noqa: E402
@@ -71,6 +73,19 @@ class Run:
             self.jobs.append(f"expect {self.tag} {expect.hex()}")
         return self.tag
 
+    def fault(self, tag, frame, channel, die, page, bits):
+        """A frame-buffer fault in the hard plane read last, logged as the bench logs it."""
+        self.cycle += 5
+        self.jobs.append(f"fbfault tag {tag} frame {frame} ch {channel} die {die} page "
+                         f"{page | frame << 31:08x} col 3 word 1 bits "
+                         f"{' '.join(str(b) for b in bits)} cycle {self.cycle}")
+
+    def refuse(self, tag, frame, addr=0x10000):
+        """A write burst of the job answered SLVERR, logged as the memory model logs it."""
+        self.cycle += 20
+        self.jobs.append(f"axierr tag {tag} frame {frame} addr {addr:x} beats 4 resp 2 "
+                         f"cycle {self.cycle}")
+
     def complete(self, tag, status, got, writes, rung=0, iterations=0, c01=0, c10=0, flags=1,
                  ring=0, soft=None):
         self.cycle += 100
@@ -83,13 +98,13 @@ class Run:
         if soft is not None:
             self.jobs.append(f"soft {tag} {soft.hex()}")
 
-    def check(self, folder, name, rung0_only=False):
+    def check(self, folder, name, rung0_only=False, rate=False):
         nand = pathlib.Path(folder) / f"{name}.nand.log"
         jobs = pathlib.Path(folder) / f"{name}.job.log"
         nand.write_text("\n".join(self.nand) + "\n")
         jobs.write_text("\n".join(self.jobs) + "\n")
         try:
-            failures, _, _ = read_model.check_run(nand, jobs, rung0_only=rung0_only)
+            failures, _, _ = read_model.check_run(nand, jobs, rate=rate, rung0_only=rung0_only)
         except read_model.LogError as error:
             failures = [str(error)]
         return failures
@@ -227,6 +242,188 @@ def scenario_small():
     return run
 
 
+def scenario_ecc():
+    """Frame-buffer faults: one bit is corrected, one double error reads rung 0 again at the same
+    base, and a second one ends the frame ECC_ERROR."""
+    run = Run()
+    run.code(0, "code_mb9.txt")
+    run.reg(read_model.REG_RL_OFFSET + 4 * (8 * 2 + 1), 0xFE)
+
+    # single bit on a noisy read: the decode and its counts are unchanged
+    sector = run.sector(24)
+    page = 0x00300001
+    bits = run.frame_bits(0, 1, page, sector, 24, 0)
+    hard, flips = noisy(bits, 1e-3, run.rng)
+    result = direct_decode(run.codefiles[0], 256, 24, 1, page, hard)
+    assert result.converged
+    c01 = int(np.count_nonzero(flips & (bits == 1)))
+    c10 = int(np.count_nonzero(flips & (bits == 0)))
+    tag = run.job(0, 2, 1, page, 24, expect=sector)
+    run.read(2, 1, page, -2, hard)
+    run.fault(tag, 0, 2, 1, page, [17])
+    run.complete(tag, read_model.OK, sector, 9, iterations=result.passes, c01=c01, c10=c10)
+
+    # one double error, then a clean read of rung 0 at the same base
+    sector = run.sector(0)
+    page = 0x00300002
+    bits = run.frame_bits(0, 1, page, sector, 0, 0)
+    tag = run.job(0, 2, 1, page, 0, expect=sector)
+    run.read(2, 1, page, -2, bits)
+    run.fault(tag, 0, 2, 1, page, [3, 40])
+    run.read(2, 1, page, -2, bits)
+    run.complete(tag, read_model.OK, sector, 9)
+
+    # two double errors on rung 0
+    page = 0x00300003
+    bits = run.frame_bits(0, 1, page, sector, 0, 0)
+    tag = run.job(0, 2, 1, page, 0)
+    for _ in range(2):
+        run.read(2, 1, page, -2, bits)
+        run.fault(tag, 0, 2, 1, page, [0, 63])
+    run.complete(tag, read_model.ECC_ERROR, b"\xa5" * 4096, 0)
+    return run
+
+
+def scenario_bus_error():
+    """Refused writes: a bypassed frame and a miscorrected one end BUS_ERROR, and on the small
+    build the other frame's counts are still summed when it ends OK."""
+    run = Run()
+    run.code(0, "code_mb9.txt")
+    run.code(5, "code_twin.txt")
+    sector = run.sector(8)
+    page = 0x00400001
+    bits = run.frame_bits(0, 0, page, sector, 8, 0)
+    tag = run.job(0, 0, 0, page, 8)
+    run.read(0, 0, page, 0, bits)
+    run.refuse(tag, 0)
+    run.complete(tag, read_model.BUS_ERROR, b"\xa5" * 4104, 9)
+
+    # a weight-2 codeword of twin: zero syndrome, failing CRC and a refused write
+    sector = run.sector(0)
+    page = 0x00400002
+    bits = run.frame_bits(5, 1, page, sector, 0, 0)
+    bits[[5 * 256 + 9, 69 * 256 + 9]] ^= 1
+    tag = run.job(5, 3, 1, page, 0)
+    run.read(3, 1, page, 0, bits)
+    run.refuse(tag, 0)
+    run.complete(tag, read_model.BUS_ERROR, b"\xa5" * 4096, 9, flags=1 | 4)
+    return run
+
+
+def scenario_bus_error_small():
+    """Small build: frame 0 decodes and ends OK, frame 1's writes are refused."""
+    run = Run(z=128, frames=2)
+    run.code(1, "code_mb16.txt")
+    sector = run.sector(16)
+    page = 0x00020003
+    tag = run.job(1, 0, 5, page, 16)
+    bits = run.frame_bits(1, 5, page, sector, 16, 0)
+    hard, flips = noisy(bits, 1e-3, run.rng)
+    result = direct_decode(run.codefiles[1], 128, 16, 5, page, hard)
+    assert result.converged
+    c01 = int(np.count_nonzero(flips & (bits == 1)))
+    c10 = int(np.count_nonzero(flips & (bits == 0)))
+    run.read(0, 5, page, 0, hard)
+    run.read(0, 5, page | 1 << 31, 0, run.frame_bits(1, 5, page, sector, 16, 1))
+    run.refuse(tag, 1)
+    run.complete(tag, read_model.BUS_ERROR, b"\xa5" * 4112, 12, iterations=result.passes,
+                 c01=c01, c10=c10)
+    return run
+
+
+RATE_SENSE = 21_300
+
+
+def scenario_rate():
+    """Reads in flight together: six clean pages and two noisy ones that stay uncorrectable with
+    a pass limit of 1, read a sensing time after their doorbells. Returns the run and the number
+    of bits flipped."""
+    run = Run()
+    run.code(0, "code_mb9.txt")
+    run.reg(read_model.REG_T1_ITER_CAP, 1)
+    pages = []
+    flipped = 0
+    first = run.cycle + 10
+    for index in range(8):
+        sector = run.sector(0)
+        die, page, channel = index % 8, 0x01000000 + index, index % 4
+        bits = run.frame_bits(0, die, page, sector, 0, 0)
+        if index >= 6:
+            bits, flips = noisy(bits, 3e-2, run.rng)
+            flipped += int(flips.sum())
+        pages.append((run.job(0, channel, die, page, 0, expect=sector), channel, die, page, bits,
+                      sector))
+    run.cycle = first + RATE_SENSE
+    for tag, channel, die, page, bits, sector in pages:
+        run.read(channel, die, page, 0, bits)
+    for tag, channel, die, page, bits, sector in pages:
+        if tag <= 6:
+            run.complete(tag, read_model.OK, sector, 9)
+        else:
+            run.complete(tag, read_model.UNCORRECTABLE, sector, 0, iterations=1)
+    return run, flipped
+
+
+def encoder_log(z, count, rng):
+    """Encoder log lines as the bench writes them: one entry per frame, frame 0 first."""
+    frames = 4096 // codec.FRAME_DATA_BYTES[z]
+    code = codec.Code(codec.CASES / "code_mb9.txt")
+    lines = ["codefile 0 code_mb9.txt"]
+    for tag in range(1, count + 1):
+        meta = 8 * tag
+        data = rng.integers(0, 256, 4096, dtype=np.uint8).tobytes()
+        sector_meta = rng.integers(0, 256, meta, dtype=np.uint8).tobytes()
+        for frame, data_meta in codec.sector_frames(data, sector_meta, z):
+            page = 0x00500000 + tag | frame << 31
+            transmitted, _ = codec.encode_frame(code, z, tag % 8, page, data_meta)
+            beats = codec.beats(transmitted)
+            lines += [f"job {tag} code 0 die {tag % 8} page {page:08x} meta {meta} z {z}",
+                      f"payload {data_meta.hex()}", f"beats {len(beats)}"]
+            lines += [f"{data:016x} {keep:02x}" for data, keep in beats]
+            lines.append("end")
+    return lines
+
+
+def check_encoder_logs(folder):
+    """check_encoded.py on logs of both builds, and on broken copies of the small build's."""
+    errors = []
+    rng = np.random.default_rng(3)
+    log = pathlib.Path(folder) / "enc.log"
+    for z in (256, 128):
+        lines = encoder_log(z, 3, rng)
+        log.write_text("\n".join(lines) + "\n")
+        count, failures = check_encoded.check(log)
+        if failures or count != 3 * 4096 // codec.FRAME_DATA_BYTES[z]:
+            errors.append(f"encoder log of Z = {z}: {count} codewords, {failures[:2]}")
+    starts = [n for n, line in enumerate(lines) if line.startswith("job ")]
+    second = lines[starts[1]:starts[2]]
+    broken = {
+        "frame 1 before frame 0": lines[:starts[0]] + second + lines[starts[0]:starts[1]]
+        + lines[starts[2]:],
+        "frame 1 twice": lines[:starts[2]] + second + lines[starts[2]:],
+        "a wrong beat": [line if n != starts[1] + 60 else "0" * 16 + " ff"
+                              for n, line in enumerate(lines)],
+    }
+    for name, lines in broken.items():
+        log.write_text("\n".join(lines) + "\n")
+        _, failures = check_encoded.check(log)
+        if not failures:
+            errors.append(f"encoder log: {name} not found")
+    return errors
+
+
+BUILT = {}
+
+
+def built(scenario):
+    """A copy of the scenario's run, each scenario encoded once."""
+    if scenario not in BUILT:
+        BUILT[scenario] = scenario()
+    run = copy.copy(BUILT[scenario])
+    run.jobs, run.nand = list(run.jobs), list(run.nand)
+    return run
+
+
 def mutate(run, old, new):
     """Same run with the first log line that starts with old rewritten by new(line)."""
     for lines in (run.jobs, run.nand):
@@ -248,11 +445,16 @@ def run_self_test():
     with tempfile.TemporaryDirectory() as folder:
         good = {"bypass, erased and decode": scenario_bypass_erased_decode,
                 "retry": scenario_retry, "miscorrection": scenario_miscorrection,
-                "small build": scenario_small}
+                "small build": scenario_small, "frame-buffer faults": scenario_ecc,
+                "bus errors": scenario_bus_error, "small-build bus error": scenario_bus_error_small}
         for name, scenario in good.items():
-            failures = scenario().check(folder, "good")
+            failures = built(scenario).check(folder, "good")
             if failures:
                 errors.append(f"{name}: {failures[:3]}")
+        for name in ("frame-buffer faults", "bus errors", "small-build bus error"):
+            failures = built(good[name]).check(folder, "good", rung0_only=True)
+            if failures:
+                errors.append(f"{name}, rung 0 only: {failures[:3]}")
         rung0 = scenario_rung0_only()
         failures = rung0.check(folder, "good", rung0_only=True)
         if failures:
@@ -283,28 +485,82 @@ def run_self_test():
             "unparsed line": (scenario_small, "delta", lambda line: "delta four"),
             "job on a disabled code": (scenario_small, "reg", lambda line: line[:-1] + "0"),
             "short soft data": (scenario_miscorrection, "soft 1", lambda line: line[:-2]),
+            "single-bit fault not corrected": (scenario_ecc, "cpl tag 1",
+                                               lambda line: replace_field(line, "status", 8)),
+            "double fault taken as success": (scenario_ecc, "cpl tag 3",
+                                              lambda line: replace_field(line, "status", 0)),
+            "double fault with no re-read": (scenario_ecc, "read 2 2", lambda line: ""),
+            "double fault re-read at another offset": (scenario_ecc, "read 2 2",
+                                                       lambda line: line.replace(" -2 ", " -1 ")),
+            "fault logged for another job": (scenario_ecc, "fbfault tag 2",
+                                             lambda line: line.replace("tag 2", "tag 1")),
+            "three-bit fault": (scenario_ecc, "fbfault tag 1",
+                                lambda line: line.replace("bits 17", "bits 17 18 19")),
+            "refused write taken as success": (scenario_bus_error, "cpl tag 1",
+                                               lambda line: replace_field(line, "status", 0)),
+            "refused write and no miscorrection": (scenario_bus_error, "cpl tag 2",
+                                                   lambda line: replace_field(line, "flags", "01")),
+            "refused write on an erased page": (
+                scenario_bypass_erased_decode, "cpl tag 2",
+                lambda line: "axierr tag 2 frame 0 addr 2000 beats 1 resp 3 cycle 999999\n" + line),
+            "refused frame counted": (scenario_bus_error_small, "cpl tag 1",
+                                      lambda line: replace_field(line, "c01", 1000)),
+            "refused soft write of an OK frame": (scenario_bus_error, "axierr tag 1",
+                                             lambda line: line.replace("frame 0", "frame -1")),
         }
         for name, (scenario, old, new) in broken.items():
-            run = mutate(scenario(), old, new)
+            run = mutate(built(scenario), old, new)
             run.jobs = "\n".join(run.jobs).split("\n")
             run.nand = "\n".join(run.nand).split("\n")
             if not run.check(folder, "broken"):
                 errors.append(f"{name}: not found")
-        empty = scenario_small()
+        errors += check_encoder_logs(folder)
+        empty = built(scenario_small)
         empty.nand = []
         if not empty.check(folder, "broken"):
             errors.append("empty NAND log: not found")
 
-    # rate after the first tenth, one sector per 1,000 cycles
-    jobs = [types.SimpleNamespace(op=2, completions=[{"cycle": 1000 * (n + 1), "status": 0}])
-            for n in range(20)]
-    sectors, cycles, rate = read_model.sustained_rate({"order": jobs})
-    if (sectors, cycles) != (17, 17000) or abs(rate - 4096 * 0.425 / 1000) > 1e-9:
+    # rate after the first tenth, one sector per 2,500 cycles, over exactly two sensing times
+    def completions(spacing):
+        return {"order": [types.SimpleNamespace(op=2, completions=[{"cycle": spacing * (n + 1),
+                                                                    "status": 0}])
+                          for n in range(20)]}
+    sectors, cycles, rate = read_model.sustained_rate(completions(2500))
+    if (sectors, cycles) != (17, 42500) or abs(rate - 17 * 4096 * 0.425 / 42500) > 1e-9:
         errors.append(f"rate: {sectors} sectors, {cycles} cycles, {rate} GB/s")
+    try:
+        read_model.sustained_rate(completions(2400))
+        errors.append("rate: a window shorter than two sensing times was accepted")
+    except read_model.LogError:
+        pass
+
+    # the rate's target and conditions
+    if read_model.rate_failures(8.9, 1e-3, 21250):
+        errors.append("rate: 8.9 GB/s at 1e-3 and tR failed")
+    for args in ((8.89, 1e-3, 21250), (9.5, 0.89e-3, 21250), (9.5, 1e-3, 21249)):
+        if len(read_model.rate_failures(*args)) != 1:
+            errors.append(f"rate: {args} not failed exactly once")
+
+    # raw bit error rate and sensing time of a run, and a run too short for a rate
+    run, flips = scenario_rate()
+    with tempfile.TemporaryDirectory() as folder:
+        run.check(folder, "rate", rung0_only=True)
+        parsed = read_model.parse_job_log(pathlib.Path(folder) / "rate.job.log")
+        checker = read_model.Checker(parsed, read_model.parse_nand(
+            pathlib.Path(folder) / "rate.nand.log"), True)
+        if checker.check():
+            errors.append(f"rate run: {checker.failures[:2]}")
+        shortest, wrong, bits = read_model.rate_conditions(parsed)
+        frame_bits = 8 * (4096 + 4) + 9 * 256
+        if (shortest, wrong, bits) != (RATE_SENSE + 50, flips, 8 * frame_bits):
+            errors.append(f"rate run: shortest {shortest}, {wrong} of {bits} bits wrong, "
+                          f"expected {RATE_SENSE + 50}, {flips} of {8 * frame_bits}")
+        if not run.check(folder, "rate", rung0_only=True, rate=True):
+            errors.append("rate run: eight jobs were enough for a rate")
 
     for error in errors:
         print("error:", error)
-    total = len(good) + len(broken) + 4
+    total = len(good) + len(broken) + 20
     print(f"FAIL: read_model self-test: {len(errors)} of {total} cases wrong" if errors
           else f"PASS: read_model self-test ({total} cases)")
     return not errors
