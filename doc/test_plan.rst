@@ -255,6 +255,16 @@ chapter.
        have expired
    * - completions
      - exactly one per job, except for jobs cut by a reset
+   * - frame-buffer faults
+     - a single-bit fault changes nothing. A double-bit fault fails its read, the rung is read
+       again at the same offset, and a second one on the rung ends the frame ``ECC_ERROR``
+   * - refused writes
+     - a frame whose attempt at the output checker had a write refused ends ``BUS_ERROR``, and a
+       refused write of a frame that reaches the checker on no rung fails the target
+
+A fault is tied to the last hard plane of its frame page read before it, and a refused write to
+the frame's last attempt at the output checker whose read came before it. A refused write outside
+every read job's buffers is counted but not judged.
 
 Frames that reach tier 2, on a skip verdict or on the soft rung, cannot be predicted bit for bit
 because tier 2 has no model. For them the status and rung must be among those the remaining
@@ -266,15 +276,27 @@ a completion fails the target.
 
 With ``--ladder-rung0-only``, a frame that fails rung 0 must end ``UNCORRECTABLE`` at rung 0,
 with the passes of its rung-0 decode, no further read and no soft data. With ``--rate`` the model
-prints the sustained rate of corrected user data, 4,096 bytes per ``OK`` read completion over the
-window from the completion at one tenth of the count to the last, at 425 MHz.
+computes the sustained rate of corrected user data, 4,096 bytes per ``OK`` read completion over the
+window from the ``OK`` completion at one tenth of their count to the last, at 425 MHz. The target
+fails when the rate is below 8.9 GB/s, when the window is shorter than two sensing times (42,500
+cycles) or holds fewer than ten completions, when the raw bit error rate of the hard planes
+against the model's encoding of each ``expect`` sector is below 0.9e-3, or when a job's first
+plane returned sooner than 21,250 cycles (50 µs) after its doorbell.
 
 ``make model-read`` runs ``dv/model/read_model_test.py``. It writes logs by hand for a clean read,
 an erased page, three noisy reads, a failed rung 0 followed by a clean retry read, a planted
-``twin`` codeword, a small-build sector of two frames and a rung-0-only failure. The expected
-corrected counts are the injected errors, and the expected passes come from the tier-1 model
-called directly. Each of these logs must pass, and each of thirteen damaged copies (a wrong
-status, pass count, corrected count, data byte, flag or retry offset, a write on an erased read,
-a second or a missing completion, a read of no job, a job on a disabled code, short soft data and
-an unparsed line) must fail, as must an empty NAND log and the rung-0-only log checked against
-the full ladder.
+``twin`` codeword, a small-build sector of two frames, a rung-0-only failure, single-bit and
+double-bit frame-buffer faults (corrected, read again, ``ECC_ERROR``) and refused writes on a
+bypassed, a miscorrected and a small-build frame. The expected corrected counts are the injected
+errors, and the expected passes come from the tier-1 model called directly. Each of these logs
+must pass, and each of 24 damaged copies must fail: a wrong status, pass count, corrected count,
+data byte, flag or retry offset, a write on an erased read, a second or a missing completion, a
+read of no job, a job on a disabled code, short soft data, an unparsed line, a fault that is not
+corrected or is taken as a success, a missing or misplaced re-read, a fault on another job, a
+three-bit fault, a refused write taken as a success or without its miscorrection flag, a refused
+write on an erased page or in the soft buffer of an ``OK`` job, and a refused frame's counts in the
+sum. An empty NAND log and the rung-0-only log checked against the full ladder must fail too.
+Encoder logs of both builds written from ``codec.py`` must pass ``check_encoded.py``, which fails
+a small-build sector whose frame 1 comes first or twice and a wrong beat. The rate is checked on
+completions at known cycles, on the target and each of its conditions, on the raw bit error rate
+and sensing time of a run of eight reads, and on that run being too short for a rate.
