@@ -219,14 +219,15 @@ lanes, lane l in bit l. Shortened lanes read as 0.
 Memory errors
 -------------
 
-The APP and message memories are protected by SECDED on every 64-bit group (``cel_secded_enc``
-and ``cel_secded_dec``). A single error is corrected on the read and not written back. A double
+The APP, message and hard-decision memories are protected by SECDED on every 64-bit group
+(``cel_secded_enc`` and ``cel_secded_dec``). A single error is corrected on the read and not written back. A double
 error in a read of an active slot of layer ℓ ends the frame with ``ecc_fail`` set, at the latest
 when layer ℓ completes, and nothing of a later layer is written. A frame that ends by convergence
 or by the limit at a layer before ℓ is not affected. Message reads of iteration 1 are ignored with
-their ECC result, since the memory holds no value of the frame yet. A double error met by the
-count scan also sets ``ecc_fail``. A double error met by the unload sets ``o_unload_ecc_fail`` on that word, and the
-receiver must fail the attempt.
+their ECC result, since the memory holds no value of the frame yet. A double error in an APP or a
+hard-decision word of an active column read by the count scan also sets ``ecc_fail``. A double
+error met by the unload sets ``o_unload_ecc_fail`` on that word, and the receiver must fail the
+attempt.
 
 Ports
 -----
@@ -454,7 +455,7 @@ Microarchitecture
      - 2 banks by slot × 400 words of Z·9 bits and SECDED, held twice
      - one copy read by pass 1, one by pass 2, both written by pass 2
    * - hard decisions
-     - 2 banks by column parity × 80 words of Z bits
+     - 2 banks by column parity × 80 words of Z bits and SECDED
      - written by the load, read by the count scan
 
 The APP and message memories are held twice, once per pass, so that pass 2 of one layer and

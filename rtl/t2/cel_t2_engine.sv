@@ -73,6 +73,8 @@ module cel_t2_engine
   logic           [BANK_ADDR_W-1:0]                                   frame_app_raddr;
   logic                                                               hard_re;
   logic           [      SLOTS-1:0][           Z-1:0]                 hard_rdata;
+  logic           [      SLOTS-1:0]                                   hard_double;
+  logic           [      SLOTS-1:0][             1:0]                 unused_hard_flags;
 
   // decode control
   logic                                                               done;
@@ -204,7 +206,8 @@ module cel_t2_engine
       .i_app_rdata      (app1_rdata),
       .i_app_double     (app1_double),
       .o_hard_re        (hard_re),
-      .i_hard_rdata     (hard_rdata)
+      .i_hard_rdata     (hard_rdata),
+      .i_hard_double    (hard_double)
   );
 
   cel_t2_sched u_sched (
@@ -407,18 +410,21 @@ module cel_t2_engine
         .o_double(store2_double[s])
     );
 
-    cel_sram_1r1w #(
+    cel_t2_ecc_ram #(
         .WIDTH(Z),
         .DEPTH(BANK_WORDS)
     ) u_hard (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_we   (load_we && (load_bank == 1'(s))),
-        .i_waddr(load_addr),
-        .i_wdata(load_hard),
-        .i_re   (hard_re),
-        .i_raddr(frame_app_raddr),
-        .o_rdata(hard_rdata[s])
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_we    (load_we && (load_bank == 1'(s))),
+        .i_waddr (load_addr),
+        .i_wdata (load_hard),
+        .i_re    (hard_re),
+        .i_raddr (frame_app_raddr),
+        .o_valid (unused_hard_flags[s][0]),
+        .o_rdata (hard_rdata[s]),
+        .o_single(unused_hard_flags[s][1]),
+        .o_double(hard_double[s])
     );
   end
 

@@ -63,7 +63,8 @@ module cel_t2_frame
     input  logic [      SLOTS-1:0][Z*APP_W-1:0] i_app_rdata,
     input  logic [      SLOTS-1:0]              i_app_double,
     output logic                                o_hard_re,
-    input  logic [      SLOTS-1:0][      Z-1:0] i_hard_rdata
+    input  logic [      SLOTS-1:0][      Z-1:0] i_hard_rdata,
+    input  logic [      SLOTS-1:0]              i_hard_double
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -119,7 +120,6 @@ module cel_t2_frame
   logic           [     SCAN_TAIL-1:0]                                scan_valid_r;
   logic           [   BANK_ADDR_W-1:0]                                scan_addr_d1_r;
   logic           [   BANK_ADDR_W-1:0]                                scan_addr_d2_r;
-  logic           [         SLOTS-1:0][     Z-1:0]                    hard_d_r;
   logic           [         SLOTS-1:0]                                scan_active;
   logic           [         SLOTS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] up_chunk_r;
   logic           [         SLOTS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] down_chunk_r;
@@ -364,7 +364,6 @@ module cel_t2_frame
   always_ff @(posedge i_clk) begin
     scan_addr_d1_r <= scan_addr_r;
     scan_addr_d2_r <= scan_addr_d1_r;
-    hard_d_r       <= i_hard_rdata;
   end
 
   // stage 2: active columns, ones counted per chunk
@@ -382,10 +381,10 @@ module cel_t2_frame
     for (genvar c = 0; c < CHUNKS; c++) begin : g_chunk
       always_ff @(posedge i_clk) begin
         up_chunk_r[s][c] <= scan_active[s] ? CHUNK_COUNT_W'($countones(
-            decision[c*CHUNK_W+:CHUNK_W] & ~hard_d_r[s][c*CHUNK_W+:CHUNK_W]
+            decision[c*CHUNK_W+:CHUNK_W] & ~i_hard_rdata[s][c*CHUNK_W+:CHUNK_W]
         )) : '0;
         down_chunk_r[s][c] <= scan_active[s] ? CHUNK_COUNT_W'($countones(
-            ~decision[c*CHUNK_W+:CHUNK_W] & hard_d_r[s][c*CHUNK_W+:CHUNK_W]
+            ~decision[c*CHUNK_W+:CHUNK_W] & i_hard_rdata[s][c*CHUNK_W+:CHUNK_W]
         )) : '0;
       end
     end
@@ -419,7 +418,7 @@ module cel_t2_frame
       scan_ecc_nxt = 1'b0;
     end
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (scan_active[s] && i_app_double[s]) begin
+      if (scan_active[s] && (i_app_double[s] || i_hard_double[s])) begin
         scan_ecc_nxt = 1'b1;
       end
     end

@@ -20,7 +20,8 @@ HOOK = """    logic [DEPTH-1:0] fault_r = '0;
     always @(posedge i_clk) begin
       if (tb_t2_fault_pkg::request != fault_seen) begin
         fault_seen = tb_t2_fault_pkg::request;
-        if (DEPTH == tb_t2_fault_pkg::depth) begin
+        if (DEPTH == tb_t2_fault_pkg::depth &&
+            (tb_t2_fault_pkg::width == 0 || WIDTH == tb_t2_fault_pkg::width)) begin
           fault_r <= '1;
           tb_t2_fault_pkg::placed += DEPTH;
         end

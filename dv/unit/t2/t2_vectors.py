@@ -25,7 +25,7 @@ RELEASE_STAGE = 10
 # stop requests: none, own slot in decode, other slot in decode, own slot while loading,
 # own slot after the result
 STOP_NONE, STOP_DECODE, STOP_OTHER, STOP_LOAD, STOP_LATE = range(5)
-FAULT_NONE, FAULT_SINGLE, FAULT_DOUBLE = range(3)
+FAULT_NONE, FAULT_SINGLE, FAULT_DOUBLE, FAULT_HARD_SINGLE, FAULT_HARD_DOUBLE = range(5)
 
 
 class Spec:
@@ -211,7 +211,7 @@ class Builder:
             word = spec.word.reshape(code.nb, z)
             out += [f"c {c} {bits_hex(word[c])}" for c in cols]
             stopped = spec.stop in (STOP_DECODE, STOP_LOAD)
-            ecc = spec.fault == FAULT_DOUBLE
+            ecc = spec.fault in (FAULT_DOUBLE, FAULT_HARD_DOUBLE)
             load_ecc = spec.load_ecc_col >= 0
             defined = not (stopped or ecc or load_ecc or spec.reset_at >= 0)
             x = res.xhat.reshape(code.nb, z)
@@ -340,6 +340,11 @@ def build(b):
         b.add(Spec(i % 5, noise=float(rng.choice([1.0, 1.3, 1.5])), limit=15,
                    relaxed=bool(i % 3 == 2), m=1 + i % 3, norm=int(rng.integers(0, 8)),
                    load_stall=30 if i % 2 else 0, unload_stall=30 if i % 4 < 2 else 0))
+
+    # hard-decision memory faults during the decode, met by the count scan
+    b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_HARD_SINGLE, fault_at=100, isolated=True))
+    b.add(Spec(1, noise=1.6, limit=30, fault=FAULT_HARD_DOUBLE, fault_at=100, isolated=True))
+    b.add(Spec(2, noise=1.3))
 
 
 def main():

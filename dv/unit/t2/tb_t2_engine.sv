@@ -11,6 +11,9 @@ module tb_t2_engine;
   localparam int FAULT_NONE = 0;
   localparam int FAULT_SINGLE = 1;
   localparam int FAULT_DOUBLE = 2;
+  localparam int FAULT_HARD_SINGLE = 3;
+  localparam int FAULT_HARD_DOUBLE = 4;
+  localparam int unsigned HARD_STORED_W = Z + Z / 64 * 8;
 
   class t2_code;
     int mb;
@@ -161,6 +164,20 @@ module tb_t2_engine;
   always @(posedge clk) cycle <= cycle + 1;
 
   int frame_errors[int];
+
+  // pass-1 reads served by each bypass source (write port, one and two cycles old), pairs set aside
+  longint bypass_reads[3];
+  longint set_aside_moves = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < 2; s++) begin
+        automatic int source = int'(dut.u_bypass.source_r[0][s]);
+        if (source != 0) bypass_reads[source-1]++;
+      end
+      if (dut.u_sched.move) set_aside_moves++;
+    end
+  end
 
   function automatic void fail(string message, int tag = -1);
     errors++;
@@ -444,10 +461,16 @@ module tb_t2_engine;
         end
         if (f.fault != FAULT_NONE) begin
           wait_cycles(f.load_done + longint'(f.fault_at));
-          tb_t2_fault_pkg::depth = MSG_WORDS;
-          tb_t2_fault_pkg::double_bit = (f.fault == FAULT_DOUBLE);
+          if (f.fault >= FAULT_HARD_SINGLE) begin
+            tb_t2_fault_pkg::depth = BANK_WORDS;
+            tb_t2_fault_pkg::width = HARD_STORED_W;
+          end else begin
+            tb_t2_fault_pkg::depth = MSG_WORDS;
+            tb_t2_fault_pkg::width = 0;
+          end
+          tb_t2_fault_pkg::double_bit = (f.fault == FAULT_DOUBLE || f.fault == FAULT_HARD_DOUBLE);
           tb_t2_fault_pkg::request++;
-          if (verbose) $display("%0d: faults placed in the message memory", cycle);
+          if (verbose) $display("%0d: faults placed, kind %0d", cycle, f.fault);
         end
         if (f.rewrite_slot >= 0) begin
           wait_cycles(f.load_done + 50);
@@ -661,6 +684,11 @@ module tb_t2_engine;
     end
     if (tb_t2_fault_pkg::placed == 0) fail("no fault reached a message memory");
     if (planted_miscorrections == 0) fail("no frame converges to a wrong codeword");
+    foreach (bypass_reads[k])
+      if (bypass_reads[k] == 0) fail($sformatf("no pass-1 read took bypass source %0d", k + 1));
+    if (set_aside_moves == 0) fail("no pass-1 pair was set aside");
+    $display("pass-1 reads from the bypass: %0d, %0d and %0d; pairs set aside: %0d",
+             bypass_reads[0], bypass_reads[1], bypass_reads[2], set_aside_moves);
     if (busy) fail("busy after the last frame");
     foreach (frame_errors[tag]) if (tag >= 0) $display("frame %0d: %0d errors", tag, frame_errors[tag]);
   endfunction
@@ -693,7 +721,7 @@ module tb_t2_engine;
     join_any
     repeat (20) @(negedge clk);
     final_checks();
-    $display("%0d frames, %0d decision words checked, %0d stops, %0d ECC failures, %0d faulty message reads, %0d miscorrections caught by the bench",
+    $display("%0d frames, %0d decision words checked, %0d stops, %0d ECC failures, %0d faulty memory reads, %0d miscorrections caught by the bench",
              frames.size(), checked_words, stops_seen, ecc_seen, tb_t2_fault_pkg::read_faulty,
              miscorrections);
     if (errors == 0) begin
