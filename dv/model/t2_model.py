@@ -20,16 +20,20 @@ MAG_START = 255
 FRACTION = 3
 
 
+def with_sign(magnitude, negative):
+    """magnitude negated where negative is set, by a factor of -1 or 1 (far faster than where)."""
+    return magnitude * (1 - 2 * negative.astype(magnitude.dtype))
+
+
 def message(stored):
-    """msg(R): nearest integer of R/8, ties away from zero."""
-    rounded = (np.abs(stored) + 4) >> FRACTION
-    return np.where(stored < 0, -rounded, rounded)
+    """msg(R): nearest integer of R/8, ties away from zero, as floor((R + 4 - [R < 0]) / 8)."""
+    stored = np.asarray(stored)
+    return (stored + (4 - (stored < 0).astype(stored.dtype))) >> FRACTION
 
 
 def relaxed_store(stored, new_message, m):
-    d = 8 * new_message - stored
-    step = (np.abs(d) + (1 << (m - 1))) >> m
-    return stored + np.where(d < 0, -step, step)
+    d = 8 * new_message - np.asarray(stored)
+    return stored + with_sign((np.abs(d) + (1 << (m - 1))) >> m, d < 0)
 
 
 def normalized(magnitude, norm):
@@ -65,7 +69,7 @@ class Schedule:
             cols = code.cols[eids]
             shifts = code.shifts[eids] % z
             self.rows.append(dict(
-                eids=eids, cols=cols,
+                eids=eids, cols=cols, shifts=shifts,
                 lanes=(lanes[None, :] + shifts[:, None]) % z,
                 short=(cols == self.short_col)[:, None] & (((lanes[None, :] + shifts[:, None]) % z)
                                                            >= self.short_from),
@@ -115,77 +119,86 @@ def decode(schedule, llrs, limit=20, relaxed=False, m=1, norm=4, trace=False, ba
 
 
 def _decode_batch(schedule, llr, limits, relaxed, m, norm, trace):
+    """Every array is held with the frame last, (column or edge, lane, frame), so that a
+    circulant is read and written as two runs of whole lanes and a row reduces over its first
+    axis. Frames that have stopped are cut out only once a quarter of the batch has, since every
+    frame's arithmetic is its own."""
     code, z = schedule.code, schedule.z
     frames = len(llr)
-    channel = llr.reshape(frames, code.nb, z)
-    app = np.where(schedule.lane_ok, channel, 0).astype(np.int16)
-    app[:, schedule.short_col, schedule.short_from:] = APP_MAX
-    stored = np.zeros((frames, len(code.rows), z), np.int16)
+    channel = np.ascontiguousarray(llr.reshape(frames, code.nb, z).transpose(1, 2, 0))
+    app = np.where(schedule.lane_ok[:, :, None], channel, 0).astype(np.int16)
+    app[schedule.short_col, schedule.short_from:] = APP_MAX
+    stored = np.zeros((len(code.rows), z, frames), np.int16)
     results = [Result(code, z) for _ in range(frames)]
     live = np.arange(frames)
+    running = np.ones(frames, bool)
     good = np.zeros(frames, np.int64)
     layer = 0
-    while len(live):
+    while True:
         row = schedule.rows[layer % code.mb]
-        cols, lanes, eids = row["cols"], row["lanes"], row["eids"]
+        cols, shifts, eids = row["cols"], row["shifts"], row["eids"]
+        count = len(cols)
+        position = np.arange(count, dtype=np.int32)[:, None, None]
 
         # pass 1
-        a = app[:, cols[:, None], lanes]
-        r_old = stored[:, eids]
+        a = np.empty((count, z, len(live)), np.int16)
+        for k, (col, shift) in enumerate(zip(cols, shifts)):
+            a[k, :z - shift] = app[col, shift:]
+            a[k, z - shift:] = app[col, :shift]
+        r_old = stored[eids]
         q = a - message(r_old)
         sign = q < 0
-        magnitude = np.abs(q)
-        min1 = np.full(magnitude[:, 0].shape, MAG_START, np.int16)
-        min2 = min1.copy()
-        first = np.zeros_like(min1)
-        for position in range(len(cols)):
-            value = magnitude[:, position]
-            lower = value < min1
-            min2 = np.where(lower, min1, np.minimum(min2, value))
-            first = np.where(lower, np.int16(position), first)
-            min1 = np.where(lower, value, min1)
-        product = np.bitwise_xor.reduce(sign, axis=1)
-        syndrome = np.bitwise_xor.reduce(a < 0, axis=1)
-        ok = ~syndrome.any(axis=1)
+        key = (np.abs(q).astype(np.int32) << 8) | position
+        least = key.min(axis=0)
+        key += (key == least) << 16
+        min1, first = least >> 8, least & 0xFF
+        min2 = np.minimum(key.min(axis=0) >> 8, MAG_START)
+        product = np.bitwise_xor.reduce(sign, axis=0)
+        syndrome = np.bitwise_xor.reduce(a < 0, axis=0)
+        ok = ~syndrome.any(axis=0)
 
         # pass 2
-        rho1 = normalized(min1, norm)[:, None, :]
-        rho2 = normalized(min2, norm)[:, None, :]
-        at_first = np.arange(len(cols), dtype=np.int16)[None, :, None] == first[:, None, :]
-        rho = np.where(at_first, rho2, rho1)
-        r_new = np.where(product[:, None, :] ^ sign, -rho, rho)
+        rho1 = normalized(min1, norm).astype(np.int16)
+        rho2 = normalized(min2, norm).astype(np.int16)
+        rho = rho1 + (position == first) * (rho2 - rho1)
+        r_new = with_sign(rho, product ^ sign)
         if relaxed:
             r_store = relaxed_store(r_old, r_new, m)
             r_msg = message(r_store)
         else:
             r_store = r_new << FRACTION
             r_msg = r_new
-        a_new = np.clip(q + r_msg, -APP_MAX, APP_MAX)
-        a_new[:, row["short"]] = APP_MAX
-        flip = ((a_new < 0) != (a < 0)).any(axis=(1, 2))
-        app[:, cols[:, None], lanes] = a_new
-        stored[:, eids] = r_store
+        a_new = np.clip(q + r_msg, -APP_MAX, APP_MAX).astype(np.int16)
+        a_new[row["short"]] = APP_MAX
+        flip = ((a_new < 0) != (a < 0)).any(axis=(0, 1))
+        for k, (col, shift) in enumerate(zip(cols, shifts)):
+            app[col, shift:] = a_new[k, :z - shift]
+            app[col, :shift] = a_new[k, z - shift:]
+        stored[eids] = r_store
 
         # stop rule
         good = np.where(ok & ~flip, good + 1, 0)
         iteration = layer // code.mb + 1
-        converged = good == code.mb
-        last = (layer % code.mb == code.mb - 1) & (iteration >= limits)
-        for k, f in enumerate(live):
-            res = results[f]
+        converged = running & (good == code.mb)
+        last = running & (layer % code.mb == code.mb - 1) & (iteration >= limits)
+        for k in np.flatnonzero(running):
+            res = results[live[k]]
             if trace:
-                res.trace.append((layer, bool(ok[k]), bool(flip[k]), int(syndrome[k].sum())))
+                res.trace.append((layer, bool(ok[k]), bool(flip[k]), int(syndrome[:, k].sum())))
                 if layer % code.mb == code.mb - 1:
-                    res.iteration_app.append(app[k].reshape(-1).astype(np.int64))
-                    res.iteration_stored.append(stored[k].astype(np.int64))
+                    res.iteration_app.append(app[..., k].reshape(-1).astype(np.int64))
+                    res.iteration_stored.append(stored[..., k].astype(np.int64))
             if converged[k] or last[k]:
-                _finish(schedule, res, app[k], channel[f], bool(converged[k]), layer)
-        keep = ~(converged | last)
-        if not keep.all():
-            live, app, stored, good, limits = (live[keep], app[keep], stored[keep], good[keep],
-                                               limits[keep])
+                _finish(schedule, res, app[..., k], channel[..., live[k]], bool(converged[k]),
+                        layer)
+        running &= ~(converged | last)
+        if not running.any():
+            return results
+        if 4 * np.count_nonzero(~running) >= len(live):
+            live, app, stored, good, limits, running = (
+                live[running], app[..., running], stored[..., running], good[running],
+                limits[running], running[running])
         layer += 1
-    return results
 
 
 def _finish(schedule, res, app, channel, converged, layer):
@@ -200,41 +213,71 @@ def _finish(schedule, res, app, channel, converged, layer):
     res.corrected_1to0 = int(np.count_nonzero(ok & (channel < 0) & ~decided))
 
 
-def layer_starts(schedule, layers, write_stage=13):
-    """Issue cycle of the first pass-1 pair of each layer under the chapter's hazard rules:
-    pending columns, the last pass-1 pair after the previous layer's last pass-2 pair, and pass 2
-    right after pass 1. Cycle 0 is the issue of the first pair of the frame."""
+def layer_starts(schedule, layers, write_stage=13, lead_next=False, set_aside=False):
+    """Issue cycle of the first pass-1 pair of each layer under the chapter's hazard rules, one
+    pass-1 decision a cycle. Cycle 0 is the issue of the first pair of the frame.
+
+    A pair waits while one of its columns is pending, that is from its pass-1 issue until the
+    cycle after its pass-2 pair reaches write_stage. Pass 2 replays pass 1's issue order right
+    after the layer's last pass-1 pair, and that last pair issues only after the previous layer's
+    last pass-2 pair. With lead_next, each parity list of a block row puts first the columns that
+    the next block row (mod mb) also has, both parts in ascending column order. With set_aside, a
+    waiting head that is not the last pair of the layer is set aside for one cycle's decision, the
+    pairs behind it go ahead, and the pair set aside issues as soon as it no longer waits.
+    """
     code = schedule.code
     rows = []
     for r in range(code.mb):
         entries = np.flatnonzero(code.rows == r)
         even = [int(code.cols[e]) for e in entries if code.cols[e] % 2 == 0]
         odd = [int(code.cols[e]) for e in entries if code.cols[e] % 2 == 1]
+        if lead_next:
+            shared = set(code.cols[code.rows == (r + 1) % code.mb].tolist())
+            even = sorted(even, key=lambda c: (c not in shared, c))
+            odd = sorted(odd, key=lambda c: (c not in shared, c))
         pairs = []
         for j in range(max(len(even), len(odd))):
             pairs.append([c for c in (even[j:j + 1] + odd[j:j + 1]) if schedule.active[c]])
         rows.append(pairs)
+
     pending = {}
-    cycle = -1
+    cycle = 0
     previous_last = None
     starts = []
     for layer in range(layers):
         pairs = rows[layer % code.mb]
-        issues = []
-        for j, cols in enumerate(pairs):
-            cycle += 1
-            while any(pending.get(c, -1) >= cycle for c in cols):
+        queue = list(range(len(pairs)))
+        aside = None
+        issued = []
+        while queue or aside is not None:
+            def waits(j):
+                return any(pending.get(c, -1) >= cycle for c in pairs[j])
+
+            head = queue[0] if queue else None
+            last = len(queue) == 1
+            held = last and (aside is not None
+                             or (previous_last is not None and cycle <= previous_last))
+            if aside is not None and not waits(aside):
+                pick, aside = aside, None
+            elif head is not None and not waits(head) and not held:
+                pick = queue.pop(0)
+            else:
+                if set_aside and head is not None and aside is None and not last and waits(head):
+                    aside = queue.pop(0)
                 cycle += 1
-            if j == len(pairs) - 1 and previous_last is not None:
-                cycle = max(cycle, previous_last + 1)
-            issues.append(cycle)
-            for c in cols:
+                continue
+            issued.append((cycle, pick))
+            for c in pairs[pick]:
                 pending[c] = 1 << 40
-        starts.append(issues[0])
-        for j, cols in enumerate(pairs):
-            for c in cols:
-                pending[c] = issues[-1] + 1 + j + write_stage
-        previous_last = issues[-1] + len(pairs)
+            cycle += 1
+
+        # pass 2 in pass 1's order
+        final = issued[-1][0]
+        starts.append(issued[0][0])
+        for k, (_, j) in enumerate(issued):
+            for c in pairs[j]:
+                pending[c] = final + 1 + k + write_stage
+        previous_last = final + len(pairs)
     return starts
 
 
