@@ -747,7 +747,7 @@ encoded-data side is a registered pass-through of the encoder's codeword beats.
    * - ``o_drop_release``, ``o_drop_release_slot``
      - out
      - 1, ``SLOT_W``
-     - pulse, a drop entry has retired without a report of its last plane
+     - pulse, a drop entry has ended without a report of its last plane
    * - ``i_cw_valid``, ``o_cw_ready``, ``i_cw``
      - in, out, in
      - ``cel_cw_beat_t``
@@ -790,7 +790,8 @@ appears. With d = (``TID`` − head id) mod 256 and n entries outstanding:
      - the plane is absorbed and counted against the head
    * - 0 < d < n
      - every entry before the matching one retires first (live entries report their remaining
-       planes ``PLANE_SKIPPED``, drop entries release), then the plane goes to its entry
+       planes ``PLANE_SKIPPED``, drop entries release unless they have), then the plane goes to
+       its entry
    * - d ≥ n (this covers every older id, d ≥ 128)
      - the plane is absorbed to its ``TLAST`` and the entries are not touched
 
@@ -823,25 +824,38 @@ is taken in the cycle of the drop, is still sent and reported. A drop that finds
 slot has no effect.
 
 Every entry ends with exactly one signal: the report of its last plane, or a pulse on
-``o_drop_release`` when it retires without that report. A drop entry whose last plane was in
-transfer at the drop therefore ends with that plane's report and gives no release, and one whose
-remaining planes were absorbed ends with the release. The slot must not carry a new read on the
-channel before every entry of the slot has ended.
+``o_drop_release``. A drop entry whose last plane is in transfer at the drop ends with that
+plane's report and gives no release. Every other drop entry gives its release as soon as no
+report of it can follow. An entry behind the head releases at once. The head releases once the
+plane of it in transfer has been reported, and at once when no plane of it is in transfer or
+starting. A release takes a cycle in which the output queue takes nothing else and no queued word
+waits for its report, so it never falls between the words of a plane and their report.
+
+A released entry stays in the FIFO. It absorbs its planes, keeps its credit and retires without
+a further signal. A channel that stops returning data therefore ends the reads of its dropped
+jobs at once and still holds their credits until a channel reset. The slot must not carry a new
+read on the channel before every entry of the slot has ended, which is at its report or release.
 
 Channel reset
 ^^^^^^^^^^^^^
 
 ``i_chan_reset`` retires every entry, the one issued in the same cycle included, in order. Live
-entries report their remaining planes ``PLANE_SKIPPED`` and drop entries release. A plane whose
-``TLAST`` has been taken is reported with its own status first. A plane cut in transfer is reported
-``PLANE_SKIPPED``, also when its entry has been dropped. That report ends a drop entry whose last
-plane was cut, and otherwise the release of the drop entry follows it. The rest of a plane in
-transfer is absorbed to its ``TLAST``. The retirement takes one cycle per report. Meanwhile no
-request is taken and no new plane is started, and a request already in the output register is
-still issued and gets a new entry. The id count continues. The two-entry output queue is not
-flushed, and the words and reports in it are still delivered. This is safe because every queued
-word is followed by the report of its plane. The encoded-data side is not affected, so a packet is
-never cut.
+entries report their remaining planes ``PLANE_SKIPPED``. A drop entry that has not released yet
+releases, and one that has retires without a signal. A plane whose ``TLAST`` has been taken is
+reported with its own status first. A plane cut in transfer is reported ``PLANE_SKIPPED``, also
+when its entry has been dropped. That report ends a drop entry whose last plane was cut, and
+otherwise the release of the drop entry follows it. The rest of a plane in transfer is absorbed
+to its ``TLAST``. The retirement takes one cycle per report, release or silent entry. Meanwhile
+no request is taken and no new plane is started, and a request already in the output register is
+still issued and gets a new entry.
+
+When the retirement ends, only a request issued during it is outstanding, so the credits are free
+again. Request ids are not reset. The first request after the reset takes the id after the last
+one issued, and the head id has moved past every retired entry. A plane of a retired request that
+arrives later, also ahead of the planes of new requests, has an older id and is absorbed without
+touching the entries. The two-entry output queue is not flushed, and the words and reports in it
+are still delivered. This is safe because every queued word is followed by the report of its
+plane. The encoded-data side is not affected, so a packet is never cut.
 
 While ``i_rst_n`` is low, every ready and valid output of the port is low.
 
@@ -864,11 +878,16 @@ order from the requests, the planes and the drops and channel resets that the te
 and a separate checker enforces the report rule of the column words. Random requests with 0 to 2
 soft reads run through phases with backpressure on every side, read errors, wrong plane indices,
 short and long planes, planes of old and of newer ids, drops, channel resets and credits of 63,
-then a block reset under traffic with a request in the first cycle after it. Eleven directed
-cases follow. Each places a drop, a channel reset or both at a chosen beat of a plane that has
-sent words, and the reports of each status and the releases are counted against the expected
-numbers. Each target runs the testbench twice: with the default stimulus and the random initial
-state of seed 1, and with stimulus and initial state of seed 3.
+then a block reset under traffic with a request in the first cycle after it. Eleven directed cases
+follow. Each places a drop, a channel reset or both at a chosen beat of a plane that has sent
+words, and the reports of each status and the releases are counted against the expected numbers.
+Two cases of a dead channel end the run: requests whose planes never come hold every credit (6,
+then a random count), their slots are dropped, and every drop entry must release within 20 cycles
+of the last drop while the port takes no request. After a channel reset the planes of the old ids
+come first, and every new read must be reported ``PLANE_OK`` with no further release. Releases are
+checked per slot against the drop entries that owe one, since their place among the words and
+reports depends on when the queue is free. Each target runs the testbench twice: with the default
+stimulus and the random initial state of seed 1, and with stimulus and initial state of seed 3.
 
 .. list-table:: Last results (first run)
    :header-rows: 1
@@ -877,10 +896,10 @@ state of seed 1, and with stimulus and initial state of seed 3.
      - results
      - outcome
    * - ``unit-chan-port-large``
-     - 75,409 words, 1,501 reports, 165 releases, 328 drops, 64 channel resets, 91,030 packets
+     - 84,690 words, 1,383 reports, 177 releases, 365 drops, 53 channel resets, 100,438 packets
      - pass
    * - ``unit-chan-port-small``
-     - 108,637 words, 1,779 reports, 229 releases, 353 drops, 67 channel resets, 74,334 packets
+     - 114,415 words, 1,772 reports, 253 releases, 333 drops, 52 channel resets, 72,808 packets
      - pass
 
 Library
@@ -2024,14 +2043,15 @@ they are counted per channel as they leave the port (``i_port_done_valid`` and
 ``i_port_done_ready``) and as the table takes them. A release waits until every report that left
 its port before it has been taken. The events of one channel are therefore handled in port order.
 
-A read in a channel port ends with exactly one of the report of its plane and its release, so
-the sequencer ends a dropped read at whichever of the two it gets. A release always belongs to
-the oldest unfinished read of a dropped job on its channel, and an assertion checks this. A
-dropped job is therefore reported only after every drop entry of it has retired, and a later job
-in the same slot never receives a release of an earlier one. Assertions count the reads that the
+A read in a channel port ends with exactly one of the report of its plane and its release, so the
+sequencer ends a dropped read at whichever of the two it gets. A release always belongs to the
+oldest unfinished read of a dropped job on its channel, and an assertion checks this. The port
+releases a drop entry as soon as no report of it can follow, so a dropped read on a channel that
+returns nothing ends at once. A dropped job is reported only after every drop entry of it has
+ended, and a later job in the same slot never receives a release of an earlier one, even while the
+released entry is still waiting in the port for its planes. Assertions count the reads that the
 channel ports hold for each slot, from the request handshake to the report or release, and check
-that every report and release ends one of them and that a job is reported only when none is
-left.
+that every report and release ends one of them and that a job is reported only when none is left.
 
 Tests
 ^^^^^
@@ -2041,8 +2061,8 @@ models the job manager, the channel ports, the frame buffer, the precheck, the e
 checker from their descriptions in this chapter, with random latency and ready on every port. It
 computes each job's result from its scenario per frame and attempt, checks every request, stream
 request, load context and checker context, the data of every load and checker word, that no unit
-holds a job when it is reported (drop entries and releases in a channel port included), that
-every hard-read slot is freed once, that each job is reported once and that no ready, valid or
+holds a job when it is reported (unreleased drop entries and releases in a channel port included),
+that every hard-read slot is freed once, that each job is reported once and that no ready, valid or
 pulse output is asserted in reset. Each target runs the testbench twice with assertions on, from
 the random initial state and with the stimulus of seed 5 and of seed 11.
 

@@ -54,30 +54,40 @@ module cel_chan_port
   logic            [CHAN_OUT_COUNT_W-1:0] count_nxt;
   logic                                   pop;
   logic                                   hold;
+  logic                                   head_free;
+  logic                                   head_owed;
+  logic                                   release_valid;
+  logic            [          SLOT_W-1:0] release_slot;
+  logic                                   release_take;
 
   cel_chan_req u_req (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_credits    (i_credits),
-      .i_hold       (hold),
-      .i_req_valid  (i_req_valid),
-      .o_req_ready  (o_req_ready),
-      .i_req        (i_req),
-      .i_req_target (i_req_target),
-      .o_rreq_valid (o_rreq_valid),
-      .i_rreq_ready (i_rreq_ready),
-      .o_rreq_id    (o_rreq_id),
-      .o_rreq_die   (o_rreq_die),
-      .o_rreq_page  (o_rreq_page),
-      .o_rreq_offset(o_rreq_offset),
-      .o_rreq_soft  (o_rreq_soft),
-      .i_drop       (i_drop),
-      .i_drop_slot  (i_drop_slot),
-      .i_pop        (pop),
-      .o_head       (head),
-      .o_head_id    (head_id),
-      .o_count      (count),
-      .o_count_nxt  (count_nxt)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_credits      (i_credits),
+      .i_hold         (hold),
+      .i_req_valid    (i_req_valid),
+      .o_req_ready    (o_req_ready),
+      .i_req          (i_req),
+      .i_req_target   (i_req_target),
+      .o_rreq_valid   (o_rreq_valid),
+      .i_rreq_ready   (i_rreq_ready),
+      .o_rreq_id      (o_rreq_id),
+      .o_rreq_die     (o_rreq_die),
+      .o_rreq_page    (o_rreq_page),
+      .o_rreq_offset  (o_rreq_offset),
+      .o_rreq_soft    (o_rreq_soft),
+      .i_drop         (i_drop),
+      .i_drop_slot    (i_drop_slot),
+      .i_pop          (pop),
+      .i_head_free    (head_free),
+      .o_head_owed    (head_owed),
+      .o_release_valid(release_valid),
+      .o_release_slot (release_slot),
+      .i_release_take (release_take),
+      .o_head         (head),
+      .o_head_id      (head_id),
+      .o_count        (count),
+      .o_count_nxt    (count_nxt)
   );
 
   cel_chan_rd u_rd (
@@ -90,6 +100,11 @@ module cel_chan_port
       .i_count_nxt        (count_nxt),
       .o_pop              (pop),
       .o_hold             (hold),
+      .o_head_free        (head_free),
+      .i_head_owed        (head_owed),
+      .i_release_valid    (release_valid),
+      .i_release_slot     (release_slot),
+      .o_release_take     (release_take),
       .i_rd_tvalid        (i_rd_tvalid),
       .o_rd_tready        (o_rd_tready),
       .i_rd_tdata         (i_rd_tdata),

@@ -12,6 +12,11 @@ module cel_chan_rd
     input  logic            [CHAN_OUT_COUNT_W-1:0] i_count_nxt,
     output logic                                   o_pop,
     output logic                                   o_hold,
+    output logic                                   o_head_free,
+    input  logic                                   i_head_owed,
+    input  logic                                   i_release_valid,
+    input  logic            [          SLOT_W-1:0] i_release_slot,
+    output logic                                   o_release_take,
 
     input  logic                   i_rd_tvalid,
     output logic                   o_rd_tready,
@@ -150,6 +155,12 @@ module cel_chan_rd
   logic            [        REQ_ID_W-1:0] head_id_r;
   logic            [CHAN_OUT_COUNT_W-1:0] count_r;
   logic            [CHAN_OUT_COUNT_W-1:0] count_nxt;
+  logic                                   queued_owed_r;
+  logic                                   queued_owed_nxt;
+  logic                                   sent_owed_r;
+  logic                                   sent_owed_nxt;
+  logic            [          SLOT_W-1:0] sent_slot_r;
+  logic            [         PLANE_W-1:0] sent_plane_r;
 
   assign head = i_head;
   assign head_id_r = i_head_id;
@@ -158,6 +169,10 @@ module cel_chan_rd
   assign head_last_plane = (head_plane_r == head.planes - 2'd1);
   assign o_pop = pop;
   assign o_hold = (rd_state_r == RD_SKIP) || flush_r;
+
+  // the head can release early while no plane of it is in transfer or about to start
+  assign o_head_free = !cut_r && ((rd_state_r == RD_DROP) || (rd_state_r == RD_ORPHAN) ||
+                                  ((rd_state_r == RD_IDLE) && (!i_rd_tvalid || absorb_r)));
 
   // read stream
 
@@ -281,7 +296,7 @@ module cel_chan_rd
             queue_in.kind   = QK_DONE;
             queue_in.status = read_err_r ? PLANE_READ_ERR : (len_err_r ? PLANE_LEN_ERR : PLANE_OK);
           end else begin
-            queue_push    = head_last_plane;
+            queue_push    = head_last_plane && i_head_owed;
             queue_in.kind = QK_RELEASE;
           end
           if (head_last_plane) begin
@@ -302,6 +317,7 @@ module cel_chan_rd
         end else if (queue_ready) begin
           queue_push = 1'b1;
           if (head.drop && !cut_r) begin
+            queue_push     = i_head_owed;
             queue_in.kind  = QK_RELEASE;
             pop            = 1'b1;
             head_plane_nxt = '0;
@@ -341,6 +357,15 @@ module cel_chan_rd
     end
     if ((rd_state_r == RD_SKIP) && (skip_left_r == '0)) begin
       flush_nxt = 1'b0;
+    end
+
+    // early release, in a cycle the queue has no other use for, never between words and report
+    o_release_take = 1'b0;
+    if (!queue_push && queue_ready && !queued_owed_r && i_release_valid) begin
+      o_release_take = 1'b1;
+      queue_push     = 1'b1;
+      queue_in.kind  = QK_RELEASE;
+      queue_in.slot  = i_release_slot;
     end
 
     // Channel reset: every entry retires through the skip state, the one issued in this cycle
@@ -425,14 +450,8 @@ module cel_chan_rd
   assign o_plane_done_target = queue_out.target;
   assign o_drop_release = queue_valid && (queue_out.kind == QK_RELEASE);
   assign o_drop_release_slot = queue_out.slot;
-  // reports owed for words queued and words sent
-  logic               queued_owed_r;
-  logic               queued_owed_nxt;
-  logic               sent_owed_r;
-  logic               sent_owed_nxt;
-  logic [ SLOT_W-1:0] sent_slot_r;
-  logic [PLANE_W-1:0] sent_plane_r;
 
+  // reports owed for words queued and words sent
   always_comb begin
     queued_owed_nxt = queued_owed_r;
     sent_owed_nxt   = sent_owed_r;

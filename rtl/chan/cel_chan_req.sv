@@ -24,6 +24,11 @@ module cel_chan_req
     input logic [SLOT_W-1:0] i_drop_slot,
 
     input  logic                                   i_pop,
+    input  logic                                   i_head_free,
+    output logic                                   o_head_owed,
+    output logic                                   o_release_valid,
+    output logic            [          SLOT_W-1:0] o_release_slot,
+    input  logic                                   i_release_take,
     output cel_chan_entry_t                        o_head,
     output logic            [        REQ_ID_W-1:0] o_head_id,
     output logic            [CHAN_OUT_COUNT_W-1:0] o_count,
@@ -54,6 +59,18 @@ module cel_chan_req
   logic            [CHAN_OUT_COUNT_W-1:0] count_nxt;
   logic            [        REQ_ID_W-1:0] head_id_r;
   logic            [        REQ_ID_W-1:0] head_id_nxt;
+
+  // early releases of drop entries
+  logic            [  CHAN_OUT_DEPTH-1:0] valid_r;
+  logic            [  CHAN_OUT_DEPTH-1:0] valid_nxt;
+  logic            [  CHAN_OUT_DEPTH-1:0] owed_r;
+  logic            [  CHAN_OUT_DEPTH-1:0] owed_nxt;
+  logic            [  CHAN_OUT_DEPTH-1:0] owed_behind;
+  logic                                   behind_any;
+  logic            [  CHAN_OUT_PTR_W-1:0] behind_index;
+  logic                                   head_owed;
+  logic                                   release_head;
+  logic            [  CHAN_OUT_PTR_W-1:0] release_index;
 
   // A new request is taken only while the output register is empty, to keep the sequencer's ready
   // off the request path. Requests are far apart compared to a plane, so nothing is lost.
@@ -173,6 +190,63 @@ module cel_chan_req
     end
   end
 
+  // A drop entry owes its release from the drop on, and gives it as soon as no report of it can
+  // still come: at once behind the head, and at the head once its plane is not in transfer. The
+  // entry stays to absorb its planes and keep its credit, so that a dead channel does not hold
+  // its jobs until a channel reset.
+  always_comb begin
+    valid_nxt = valid_r;
+    owed_nxt  = owed_r;
+    if (i_drop) begin
+      for (int unsigned e = 0; e < CHAN_OUT_DEPTH; e++) begin
+        if (valid_r[e] && !entry_r[e].drop && (entry_r[e].slot == i_drop_slot)) begin
+          owed_nxt[e] = 1'b1;
+        end
+      end
+    end
+    if (i_release_take) begin
+      owed_nxt[release_index] = 1'b0;
+    end
+    if (i_pop) begin
+      valid_nxt[head_r] = 1'b0;
+      owed_nxt[head_r]  = 1'b0;
+    end
+    if (rreq_issue) begin
+      valid_nxt[tail_r] = 1'b1;
+      owed_nxt[tail_r]  = push_entry.drop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      owed_r  <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+      owed_r  <= owed_nxt;
+    end
+  end
+
+  // lowest owed entry behind the head
+  always_comb begin
+    owed_behind = owed_r;
+    owed_behind[head_r] = 1'b0;
+    behind_any = |owed_behind;
+    behind_index = '0;
+    for (int e = CHAN_OUT_DEPTH - 1; e >= 0; e--) begin
+      if (owed_behind[e]) begin
+        behind_index = CHAN_OUT_PTR_W'(e);
+      end
+    end
+  end
+
+  assign head_owed = owed_r[head_r];
+  assign release_head = head_owed && i_head_free;
+  assign release_index = release_head ? head_r : behind_index;
+  assign o_head_owed = head_owed;
+  assign o_release_valid = release_head || behind_any;
+  assign o_release_slot = entry_r[release_index].slot;
+
   assign o_head = entry_r[head_r];
   assign o_head_id = head_id_r;
   assign o_count = count_r;
@@ -201,6 +275,18 @@ module cel_chan_req
   a_head_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_id_r == next_id_r - REQ_ID_W'(count_r));
+
+  a_owed_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_r & ~valid_r) == '0);
+
+  a_release_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_take |-> o_release_valid && owed_r[release_index] && entry_r[release_index].drop);
+
+  a_valid_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+      valid_r
+  )) == 32'(count_r));
 
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> count_r != '0);

@@ -263,15 +263,25 @@ module tb_chan_port;
     e.next_plane++;
   endtask
 
-  // an entry ends with the report of its last plane or with a release, never both
+  // An entry ends with the report of its last plane or with a release, never both. A drop entry
+  // owes its release from the drop, unless the drop met its last plane in transfer, and the port
+  // may give it at any time after that plane's report, so releases are counted per slot rather
+  // than placed in the order of words and reports.
+  int release_owed[JOB_SLOTS];
+
+  task automatic mark_drop(inout entry_t e, input bit head);
+    if (e.drop) return;
+    e.drop = 1'b1;
+    if (!(head && plane_mode == PL_LIVE && e.next_plane + 1 == e.planes)) begin
+      release_owed[e.slot]++;
+      count_release++;
+    end
+  endtask
+
   task automatic retire_head();
     entry_t e;
     e = outstanding.pop_front();
-    if (e.drop && !e.last_reported) begin
-      expected.push_back('{kind: EV_RELEASE, slot: e.slot, target: e.target, plane: 0,
-                         status: PLANE_OK, col: 0, last: 0, data: '0});
-      count_release++;
-    end else if (!e.drop) begin
+    if (!e.drop) begin
       while (e.next_plane < e.planes) report_plane(e, PLANE_SKIPPED);
     end
   endtask
@@ -387,6 +397,7 @@ module tb_chan_port;
   endtask
 
   task automatic model_block_reset();
+    foreach (release_owed[i]) release_owed[i] = 0;
     expected.delete();
     observed.delete();
     outstanding.delete();
@@ -437,8 +448,11 @@ module tb_chan_port;
                            plane: done.plane, status: done.status, col: 0, last: 0, data: '0});
       end
       if (release_valid) begin
-        observed.push_back('{kind: EV_RELEASE, slot: release_slot, target: '0, plane: 0,
-                           status: PLANE_OK, col: 0, last: 0, data: '0});
+        if (release_owed[release_slot] == 0) begin
+          fail($sformatf("release of slot %0d, which owes none", release_slot));
+        end else begin
+          release_owed[release_slot]--;
+        end
       end
 
       // issue of the pending request
@@ -464,8 +478,15 @@ module tb_chan_port;
       // drop marking
       if (drop) begin
         count_drops++;
-        foreach (outstanding[i]) if (outstanding[i].slot == drop_slot) outstanding[i].drop = 1'b1;
-        if (pending_valid && pending.slot == drop_slot) pending.drop = 1'b1;
+        foreach (outstanding[i]) begin
+          if (outstanding[i].slot == drop_slot) begin
+            entry_t e;
+            e = outstanding[i];
+            mark_drop(e, i == 0);
+            outstanding[i] = e;
+          end
+        end
+        if (pending_valid && pending.slot == drop_slot) mark_drop(pending, 1'b0);
       end
 
       // a request taken by the port
@@ -606,7 +627,7 @@ module tb_chan_port;
 
   int unsigned slot_in_use[JOB_SLOTS];
 
-  task automatic drive_request(int soft_count = -1);
+  task automatic drive_request(int soft_count = -1, int slot = -1);
     cel_chan_req_t r;
     int unsigned   meta;
     int unsigned   payload;
@@ -619,7 +640,7 @@ module tb_chan_port;
     r.mb = MB_W'(MB_MIN + next_rand() % (MB_MAX - MB_MIN + 1));
     r.kb = COL_W'(pc + next_rand() % 3);
     r.soft_count = SOFT_W'((soft_count < 0) ? next_rand() % 3 : soft_count);
-    r.slot = SLOT_W'(next_rand() % JOB_SLOTS);
+    r.slot = SLOT_W'((slot < 0) ? next_rand() % JOB_SLOTS : slot);
     req = r;
     req_target = cel_fb_target_t'(next_rand());
     req_valid = 1'b1;
@@ -886,6 +907,10 @@ module tb_chan_port;
     end
     repeat (10) @(posedge i_clk);
     if (owed) fail($sformatf("slot %0d plane %0d has words and no report", owed_slot, owed_plane));
+    foreach (release_owed[i]) begin
+      if (release_owed[i] != 0)
+        fail($sformatf("slot %0d still owes %0d releases", i, release_owed[i]));
+    end
   endtask
 
   // with the planes held, exactly the credit count is issued; an entry left behind shows here
@@ -1021,6 +1046,78 @@ module tb_chan_port;
     directed_count++;
   endtask
 
+  int dead_count = 0;
+
+  // A channel that returns nothing holds every credit with requests whose jobs are then
+  // dropped. Each drop entry must release at once, so that its job can end, and keep its credit
+  // until the channel reset. The channel sequencer then returns the planes of the old ids ahead
+  // of those of new requests, which must all complete.
+  task automatic run_dead_channel(int unsigned limit, int unsigned fresh);
+    int unsigned first_slot;
+    int errors_before;
+    $display("%0t: dead channel, %0d credits, %0d reads after the reset", $time, limit, fresh);
+    errors_before = errors;
+    credits = 6'(limit);
+    hold_planes = 1'b1;
+    requests_on = 1'b0;
+    first_slot = next_rand() % JOB_SLOTS;
+    tally_after_reset = 1'b0;
+    tally_words = 0;
+    tally_release = 0;
+    foreach (tally_done[i]) tally_done[i] = 0;
+    for (int unsigned r = 0; r < limit; r++) begin
+      @(negedge i_clk);
+      drive_request(0, (first_slot + r) % JOB_SLOTS);
+    end
+    while (outstanding.size() != limit) @(posedge i_clk);
+    repeat (50) @(posedge i_clk);
+    if (req_ready) fail("dead channel: request ready with every credit held");
+
+    for (int unsigned r = 0; r < limit; r++) begin
+      @(posedge i_clk);
+      #1;
+      inject_drop = 1'b1;
+      inject_slot = (first_slot + r) % JOB_SLOTS;
+    end
+    repeat (20) @(posedge i_clk);
+    if (tally_release != limit) begin
+      fail($sformatf(
+           "dead channel: %0d of %0d drop entries released before the channel reset",
+           tally_release,
+           limit
+           ));
+    end
+    if (req_ready) fail("dead channel: request ready while the drop entries hold every credit");
+    #1;
+    inject_reset = 1'b1;
+    @(posedge i_clk);
+    #1;
+
+    // the new requests are taken while the old planes are still being returned
+    hold_planes = 1'b0;
+    for (int unsigned r = 0; r < fresh; r++) begin
+      @(negedge i_clk);
+      drive_request(0, (first_slot + limit + r) % JOB_SLOTS);
+    end
+    drain(40000);
+    if (tally_release != limit || tally_done[PLANE_OK] != fresh ||
+        tally_done[PLANE_SKIPPED] != 0 || tally_done[PLANE_READ_ERR] != 0 ||
+        tally_done[PLANE_LEN_ERR] != 0) begin
+      fail($sformatf(
+           "dead channel: releases %0d, reports ok %0d skipped %0d errors %0d; expected %0d, %0d 0 0",
+           tally_release,
+           tally_done[PLANE_OK],
+           tally_done[PLANE_SKIPPED],
+           tally_done[PLANE_READ_ERR] + tally_done[PLANE_LEN_ERR],
+           limit,
+           fresh
+           ));
+    end
+    if (errors != errors_before) $display("%0t: dead channel failed", $time);
+    dead_count++;
+    credits = 6'd32;
+  endtask
+
   task automatic run_phase(string name, int unsigned cycles);
     $display("%0t: phase %s", $time, name);
     requests_on = 1'b1;
@@ -1147,6 +1244,10 @@ module tb_chan_port;
                  .drop_beat(NO_BEAT), .drop_with(0), .reset_beat(LAST_BEAT), .reset_with(1),
                  .hold_fb(0), .expect_ok(1), .expect_skipped(1), .expect_release(0));
 
+    // reads on a channel reset after it held every credit with dropped requests
+    run_dead_channel(6, 8);
+    run_dead_channel(1 + next_rand() % 32, 1 + next_rand() % 40);
+
     repeat (20) @(posedge i_clk);
     total_words = count_words;
     $display("words %0d, done ok %0d read %0d len %0d skipped %0d, releases %0d, orphans %0d",
@@ -1160,7 +1261,7 @@ module tb_chan_port;
     foreach (meta_seen[i]) if (meta_seen[i] == 0) fail($sformatf("meta length %0d unused", 8 * i));
     foreach (count_status[i]) if (count_status[i] < 3) fail($sformatf("status %0d rare", i));
     if (count_release < 3 || count_orphan < 3 || count_skip_newer < 3 || count_resets_mid < 3 ||
-        count_drop_at_end < 1 || directed_count != 11 ||
+        count_drop_at_end < 1 || directed_count != 11 || dead_count != 2 ||
         cw_checked < 1000 || cw_starts < 100 || cw_starts_waited < 100) begin
       fail("a case was not reached");
     end

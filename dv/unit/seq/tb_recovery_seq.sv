@@ -520,6 +520,7 @@ module tb_recovery_seq;
     int frame;
     int attempt;
     bit dropped;
+    bit released;
     int ready_at;
   } entry_t;
 
@@ -637,7 +638,7 @@ module tb_recovery_seq;
     where = "";
     for (int c = 0; c < NCH; c++) begin
       foreach (outq[c][i]) begin
-        if (outq[c][i].job == j) begin
+        if (outq[c][i].job == j && !outq[c][i].released) begin
           where = outq[c][i].dropped ? "drop entry in the port" : "live channel entry";
         end
       end
@@ -908,6 +909,7 @@ module tb_recovery_seq;
           e.attempt = (j_requests[j][f] > 1) ? 1 : j_requests[j][f];
           count_reread += e.attempt;
           e.dropped  = 0;
+          e.released = 0;
           e.ready_at = cycle + range(tr_min, tr_max);
           j_requests[j][f]++;
           outq[c].push_back(e);
@@ -920,12 +922,25 @@ module tb_recovery_seq;
       end
 
       // Drops mark every outstanding entry of the slot. A plane in transfer goes on, and its
-      // report then ends the entry without a release.
+      // report then ends the entry without a release. Every other entry releases at once and
+      // stays to absorb its plane.
       if (chan_drop[c]) begin
         foreach (outq[c][i]) begin
-          if (j_slot[outq[c][i].job] == chan_drop_slot[c]) begin
+          if (j_slot[outq[c][i].job] == chan_drop_slot[c] && !outq[c][i].dropped) begin
             outq[c][i].dropped = 1;
             trace(outq[c][i].job, $sformatf("channel drop, entry %0d state %0d", i, xfer_state[c]));
+            if (!(i == 0 && (xfer_state[c] == XF_BIND || xfer_state[c] == XF_LIVE))) begin
+              item_t it;
+              it.is_release = 1;
+              it.slot = j_slot[outq[c][i].job];
+              it.job = outq[c][i].job;
+              it.frame = outq[c][i].frame;
+              it.attempt = outq[c][i].attempt;
+              it.status = PLANE_OK;
+              it.hard = 0;
+              portq[c].push_back(it);
+              outq[c][i].released = 1;
+            end
           end
         end
         if (slot_job[chan_drop_slot[c]] < 0 || c != j_channel[slot_job[chan_drop_slot[c]]]) begin
@@ -964,7 +979,7 @@ module tb_recovery_seq;
               it.is_release = 0;
               portq[c].push_back(it);
               count_dropped_report += e.dropped;
-            end else begin
+            end else if (!e.released) begin
               it.is_release = 1;
               portq[c].push_back(it);
             end
