@@ -356,11 +356,10 @@ cycles from the issue of a pair.
      - relaxed update, R'_e
    * - 9
      -
-     - r' and A'
+     - r' and A', columns released
    * - 10
      -
-     - shift of A' into column order starts (``cel_circ_shift``, inverse, two stages), columns
-       released
+     - shift of A' into column order starts (``cel_circ_shift``, inverse, two stages)
    * - 11
      -
      - flip of the pair, layer flags and the stop decision
@@ -372,12 +371,13 @@ cycles from the issue of a pair.
      - ECC encoding, APP and message writes
 
 A write in cycle t is seen by every memory read issued in cycle t + 1 and later. The APP bypass
-(``cel_t2_bypass``) keeps the pass-2 writes of the last two cycles, and at stage 2 it replaces the
-memory word of a read issued in cycle t by the youngest pass-2 write of its column made in cycles
-t to t + 2. The SECDED result of the memory word still counts for the read. The hazard rules are:
+(``cel_t2_bypass``) keeps the pass-2 writes of the last two cycles and sees the write of the next
+cycle at stage 12. At stage 2 it replaces the memory word of a read issued in cycle t by the
+youngest pass-2 write of its column made in cycles t to t + 3. The SECDED result of the memory
+word still counts for the read. The hazard rules are:
 
 1. Pending writes. A column becomes pending in the cycle after pass 1 issues its read, and stops
-   being pending in the cycle after the pass-2 pair that writes it reaches stage 10. A pass-1 pair
+   being pending in the cycle after the pass-2 pair that writes it reaches stage 9. A pass-1 pair
    is not issued while one of its active columns is pending, and the pairs behind it wait too
    unless rule 4 sets it aside. Columns that the two layers do not share are read without
    waiting.
@@ -400,8 +400,10 @@ therefore read as follows.
 
    * - read issued in cycle
      - value taken at stage 2
-   * - u to u + 10
+   * - u to u + 9
      - none, the column is pending and pass 1 waits
+   * - u + 10
+     - from stage 12 of pass 2, in cycle u + 12, one cycle before the write
    * - u + 11
      - from the write port, in cycle u + 13 when pass 2 writes the column
    * - u + 12
@@ -416,7 +418,7 @@ Pass 2 re-reads values that no write can have changed since pass 1 read them. Pa
 and the next write of the column is its own. The engine therefore computes exactly the
 layer-by-layer sequence above. A layer of p pairs that shares no column with the layer before it
 takes p cycles of pass-1 issue. A shared column read early in the row costs a stall of up to
-11 cycles, and less when its pair can be set aside while the pairs behind it are issued.
+10 cycles, and less when its pair can be set aside while the pairs behind it are issued.
 
 The stop flags of layer ℓ are complete when its last pair reaches stage 11. Then the frame either
 goes on or ends. When it ends, the pairs of later layers that are in flight are discarded, none of
@@ -427,13 +429,13 @@ result is offered.
 Cycle budget
 ------------
 
-On ``code_mb9`` (9 block rows, 440 circulants) an iteration takes 305 cycles in both builds, as
+On ``code_mb9`` (9 block rows, 440 circulants) an iteration takes 297 cycles in both builds, as
 measured by ``make test-t2-small`` and ``make test-t2-large``. Two circulants per cycle without
 stalls would take 220. The even and odd lists of a row differ in length, so an iteration of
 ``code_mb9`` holds 237 pairs. The rest comes from rule 1. About a quarter of the entries of a
 block row sit in columns that the block row before also holds. A column that is written late in
 pass 2 of layer ℓ, or read early in pass 1 of layer ℓ + 1 because it also leads that row, can
-still stall pass 1 for up to 11 cycles when its pair cannot be set aside.
+still stall pass 1 for up to 10 cycles when its pair cannot be set aside.
 
 Microarchitecture
 -----------------
@@ -473,4 +475,5 @@ list order of the schedule.
 The row-list counts (e_r, o_r and the number of leading entries of each list, for every code and
 row) and the code dimensions are flops. The schedule of a frame is read one pair ahead of its
 issue through a short queue, so a stall on a pending column costs no extra cycle when it ends. The
-bypass holds the writes of the last two cycles of both slots in 2 × 2 × Z·8 bits of flops.
+bypass holds the writes of the last two cycles of both slots in 2 × 2 × Z·8 bits of flops, and
+its data multiplexer at stage 2 has five inputs per slot and pass.

@@ -12,6 +12,11 @@ module cel_t2_bypass
     input logic [READERS-1:0][SLOTS-1:0]            i_read_active,
     input logic [READERS-1:0][SLOTS-1:0][COL_W-1:0] i_read_col,
 
+    input logic                             i_early_write,
+    input logic [SLOTS-1:0]                 i_early_write_active,
+    input logic [SLOTS-1:0][     COL_W-1:0] i_early_write_col,
+    input logic [SLOTS-1:0][APP_WORD_W-1:0] i_early_write_app,
+
     input logic                        i_next_write,
     input logic [SLOTS-1:0]            i_next_write_active,
     input logic [SLOTS-1:0][COL_W-1:0] i_next_write_col,
@@ -25,8 +30,9 @@ module cel_t2_bypass
     output logic [READERS-1:0][SLOTS-1:0][APP_WORD_W-1:0] o_app
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SRC_MEMORY,
+    SRC_EARLY,
     SRC_WRITE,
     SRC_HISTORY1,
     SRC_HISTORY2
@@ -69,7 +75,10 @@ module cel_t2_bypass
       for (int unsigned s = 0; s < SLOTS; s++) begin
         source_nxt[r][s] = SRC_MEMORY;
         if (read_r[r] && read_active_r[r][s]) begin
-          if (i_next_write && i_next_write_active[s] && i_next_write_col[s] == read_col_r[r][s]) begin
+          if (i_early_write && i_early_write_active[s] &&
+              i_early_write_col[s] == read_col_r[r][s]) begin
+            source_nxt[r][s] = SRC_EARLY;
+          end else if (i_next_write && i_next_write_active[s] && i_next_write_col[s] == read_col_r[r][s]) begin
             source_nxt[r][s] = SRC_WRITE;
           end else if (i_write && i_write_active[s] && i_write_col[s] == read_col_r[r][s]) begin
             source_nxt[r][s] = SRC_HISTORY1;
@@ -94,6 +103,7 @@ module cel_t2_bypass
     for (int unsigned r = 0; r < READERS; r++) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
         case (source_r[r][s])
+          SRC_EARLY:    o_app[r][s] = i_early_write_app[s];
           SRC_WRITE:    o_app[r][s] = i_write_app[s];
           SRC_HISTORY1: o_app[r][s] = history1_app_r[s];
           SRC_HISTORY2: o_app[r][s] = history2_app_r[s];
@@ -110,6 +120,12 @@ module cel_t2_bypass
       i_next_write_active
   ) && i_write_col == $past(
       i_next_write_col
+  ));
+
+  a_early_write_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_early_write |=> !i_next_write || i_next_write_col == $past(
+      i_early_write_col
   ));
 
   a_write_announced :

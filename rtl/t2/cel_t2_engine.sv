@@ -100,6 +100,9 @@ module cel_t2_engine
   logic                                                               layer_flip;
   logic                                                               release_valid;
   cel_t2_pair_t                                                       release_pair;
+  logic                                                               early_write;
+  cel_t2_pair_t                                                       early_write_pair;
+  logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 early_write_app;
   logic                                                               next_write;
   cel_t2_pair_t                                                       next_write_pair;
   logic                                                               write;
@@ -272,59 +275,66 @@ module cel_t2_engine
   );
 
   cel_t2_pass2 u_pass2 (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_issue          (p2_issue),
-      .i_pair           (p2_pair),
-      .i_kill_all       (p2_kill_all),
-      .i_kill_young     (p2_kill_young),
-      .i_relaxed        (relaxed),
-      .i_relax_m        (relax_m),
-      .i_norm           (norm),
-      .i_tail_mask      (tail_mask),
-      .i_app            (bypass_app[1]),
-      .i_app_double     (app2_double),
-      .i_store          (store2_rdata),
-      .i_store_double   (store2_double),
-      .i_row            (row),
-      .i_row_ok         (row_ok),
-      .o_ecc_valid      (p2_ecc_valid),
-      .o_ecc_layer      (p2_ecc_layer),
-      .o_layer_valid    (layer_valid),
-      .o_layer          (layer),
-      .o_layer_ok       (layer_ok),
-      .o_layer_flip     (layer_flip),
-      .o_release        (release_valid),
-      .o_release_pair   (release_pair),
-      .o_next_write     (next_write),
-      .o_next_write_pair(next_write_pair),
-      .o_write          (write),
-      .o_write_pair     (write_pair),
-      .o_write_app      (write_app),
-      .o_write_store    (write_store)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_issue           (p2_issue),
+      .i_pair            (p2_pair),
+      .i_kill_all        (p2_kill_all),
+      .i_kill_young      (p2_kill_young),
+      .i_relaxed         (relaxed),
+      .i_relax_m         (relax_m),
+      .i_norm            (norm),
+      .i_tail_mask       (tail_mask),
+      .i_app             (bypass_app[1]),
+      .i_app_double      (app2_double),
+      .i_store           (store2_rdata),
+      .i_store_double    (store2_double),
+      .i_row             (row),
+      .i_row_ok          (row_ok),
+      .o_ecc_valid       (p2_ecc_valid),
+      .o_ecc_layer       (p2_ecc_layer),
+      .o_layer_valid     (layer_valid),
+      .o_layer           (layer),
+      .o_layer_ok        (layer_ok),
+      .o_layer_flip      (layer_flip),
+      .o_release         (release_valid),
+      .o_release_pair    (release_pair),
+      .o_early_write     (early_write),
+      .o_early_write_pair(early_write_pair),
+      .o_early_write_app (early_write_app),
+      .o_next_write      (next_write),
+      .o_next_write_pair (next_write_pair),
+      .o_write           (write),
+      .o_write_pair      (write_pair),
+      .o_write_app       (write_app),
+      .o_write_store     (write_store)
   );
 
   assign unused_row   = row_valid ^ (^row_layer);
-  assign unused_pairs = ^{write_pair, release_pair, next_write_pair};
+  assign unused_pairs = ^{write_pair, release_pair, early_write_pair, next_write_pair};
 
   // pass reads see the pass-2 writes of the two cycles after them
   cel_t2_bypass #(
       .READERS(2)
   ) u_bypass (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_read             ({p2_issue, p1_issue}),
-      .i_read_active      ({p2_pair.active, p1_pair.active}),
-      .i_read_col         ({p2_pair.col, p1_pair.col}),
-      .i_next_write       (next_write),
-      .i_next_write_active(next_write_pair.active),
-      .i_next_write_col   (next_write_pair.col),
-      .i_write            (write),
-      .i_write_active     (write_pair.active),
-      .i_write_col        (write_pair.col),
-      .i_write_app        (write_app),
-      .i_app              ({app2_rdata, app1_rdata}),
-      .o_app              (bypass_app)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_read              ({p2_issue, p1_issue}),
+      .i_read_active       ({p2_pair.active, p1_pair.active}),
+      .i_read_col          ({p2_pair.col, p1_pair.col}),
+      .i_early_write       (early_write),
+      .i_early_write_active(early_write_pair.active),
+      .i_early_write_col   (early_write_pair.col),
+      .i_early_write_app   (early_write_app),
+      .i_next_write        (next_write),
+      .i_next_write_active (next_write_pair.active),
+      .i_next_write_col    (next_write_pair.col),
+      .i_write             (write),
+      .i_write_active      (write_pair.active),
+      .i_write_col         (write_pair.col),
+      .i_write_app         (write_app),
+      .i_app               ({app2_rdata, app1_rdata}),
+      .o_app               (bypass_app)
   );
 
   // app writes come from the load or from pass 2, slot s always on bank s

@@ -31,10 +31,13 @@ module cel_t2_pass2
     output logic               o_layer_ok,
     output logic               o_layer_flip,
 
-    output logic         o_release,
-    output cel_t2_pair_t o_release_pair,
-    output logic         o_next_write,
-    output cel_t2_pair_t o_next_write_pair,
+    output logic                                  o_release,
+    output cel_t2_pair_t                          o_release_pair,
+    output logic                                  o_early_write,
+    output cel_t2_pair_t                          o_early_write_pair,
+    output logic         [SLOTS-1:0][Z*APP_W-1:0] o_early_write_app,
+    output logic                                  o_next_write,
+    output cel_t2_pair_t                          o_next_write_pair,
 
     output logic                                    o_write,
     output cel_t2_pair_t                            o_write_pair,
@@ -55,6 +58,7 @@ module cel_t2_pass2
   logic         [    SLOTS-1:0]                unused_forward_valid;
   logic         [    SLOTS-1:0]                unused_inverse_valid;
   logic         [    SLOTS-1:0][  Z*APP_W-1:0] new_app_r;
+  logic         [    SLOTS-1:0][  Z*APP_W-1:0] pinned_app;
   logic         [    SLOTS-1:0][  Z*APP_W-1:0] write_app_r;
   logic         [    SLOTS-1:0][Z*STORE_W-1:0] new_store_d1_r;
   logic         [    SLOTS-1:0][Z*STORE_W-1:0] new_store_d2_r;
@@ -248,14 +252,16 @@ module cel_t2_pass2
 
     // shortened lanes, stage 12
     for (genvar l = 0; l < Z; l++) begin : g_pin
+      assign pinned_app[s][l*APP_W+:APP_W] = (pair_r[12].tail[s] && i_tail_mask[l]) ? APP_MAX
+                                             : app_column[s][l*APP_W+:APP_W];
+
       always_ff @(posedge i_clk) begin
         new_store_d1_r[s][l*STORE_W+:STORE_W] <= new_store_r[l];
-        write_app_r[s][l*APP_W+:APP_W] <= (pair_r[12].tail[s] && i_tail_mask[l]) ? APP_MAX
-                                          : app_column[s][l*APP_W+:APP_W];
       end
     end
 
     always_ff @(posedge i_clk) begin
+      write_app_r[s]    <= pinned_app[s];
       new_store_d2_r[s] <= new_store_d1_r[s];
       new_store_d3_r[s] <= new_store_d2_r[s];
       write_store_r[s]  <= new_store_d3_r[s];
@@ -270,22 +276,25 @@ module cel_t2_pass2
     end
   end
 
-  assign o_layer_valid     = valid_r[P2_DECIDE] && pair_r[P2_DECIDE].last;
-  assign o_layer           = pair_r[P2_DECIDE].layer;
-  assign o_layer_ok        = ok_r[P2_DECIDE];
-  assign o_layer_flip      = (pair_r[P2_DECIDE].first ? 1'b0 : layer_flip_r) | pair_flip_r;
+  assign o_layer_valid      = valid_r[P2_DECIDE] && pair_r[P2_DECIDE].last;
+  assign o_layer            = pair_r[P2_DECIDE].layer;
+  assign o_layer_ok         = ok_r[P2_DECIDE];
+  assign o_layer_flip       = (pair_r[P2_DECIDE].first ? 1'b0 : layer_flip_r) | pair_flip_r;
 
   // columns released to pass 1 at stage 10, and the write of the next cycle
-  assign o_release         = valid_r[P2_RELEASE];
-  assign o_release_pair    = pair_r[P2_RELEASE];
-  assign o_next_write      = valid_nxt[P2_WRITE];
-  assign o_next_write_pair = pair_r[P2_WRITE-1];
+  assign o_release          = valid_r[P2_RELEASE];
+  assign o_release_pair     = pair_r[P2_RELEASE];
+  assign o_early_write      = valid_nxt[P2_WRITE-1];
+  assign o_early_write_pair = pair_r[P2_WRITE-2];
+  assign o_early_write_app  = pinned_app;
+  assign o_next_write       = valid_nxt[P2_WRITE];
+  assign o_next_write_pair  = pair_r[P2_WRITE-1];
 
   // writes, stage 13
-  assign o_write           = valid_r[P2_WRITE];
-  assign o_write_pair      = pair_r[P2_WRITE];
-  assign o_write_app       = write_app_r;
-  assign o_write_store     = write_store_r;
+  assign o_write            = valid_r[P2_WRITE];
+  assign o_write_pair       = pair_r[P2_WRITE];
+  assign o_write_app        = write_app_r;
+  assign o_write_store      = write_store_r;
 
   // assertions
   a_layer_in_order :

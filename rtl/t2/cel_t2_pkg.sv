@@ -41,8 +41,8 @@ package cel_t2_pkg;
   localparam int unsigned P2_WRITE = 13;
   localparam int unsigned READ_STAGE = 2;
 
-  // a column is released three stages before its write, which the bypass covers
-  localparam int unsigned P2_RELEASE = P2_WRITE - READ_STAGE - 1;
+  // a column is released four stages before its write, which the bypass covers
+  localparam int unsigned P2_RELEASE = P2_WRITE - READ_STAGE - 2;
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned REPLAY_DEPTH = 2 * LIST_LEN + PREFETCH_DEPTH;
 

@@ -20,7 +20,7 @@ import tlc_channel  # noqa: E402
 CODES = ("mb9", "mb8", "mb16", "w5", "twin")
 TWIN_COLUMNS = (5, 69)
 # pass 1 may read a column from the cycle after pass 2's pair that writes it reaches this stage
-RELEASE_STAGE = 10
+RELEASE_STAGE = 9
 
 # stop requests: none, own slot in decode, other slot in decode, own slot while loading,
 # own slot after the result

@@ -165,8 +165,9 @@ module tb_t2_engine;
 
   int frame_errors[int];
 
-  // pass-1 reads served by each bypass source (write port, one and two cycles old), pairs set aside
-  longint bypass_reads[3];
+  // pass-1 reads served by each bypass source (the write of the next cycle, the write port, the
+  // writes of one and two cycles before), and pairs set aside
+  longint bypass_reads[4];
   longint set_aside_moves = 0;
 
   always @(posedge clk) begin
@@ -687,8 +688,8 @@ module tb_t2_engine;
     foreach (bypass_reads[k])
       if (bypass_reads[k] == 0) fail($sformatf("no pass-1 read took bypass source %0d", k + 1));
     if (set_aside_moves == 0) fail("no pass-1 pair was set aside");
-    $display("pass-1 reads from the bypass: %0d, %0d and %0d; pairs set aside: %0d",
-             bypass_reads[0], bypass_reads[1], bypass_reads[2], set_aside_moves);
+    $display("pass-1 reads from the bypass: %0d, %0d, %0d and %0d; pairs set aside: %0d",
+             bypass_reads[0], bypass_reads[1], bypass_reads[2], bypass_reads[3], set_aside_moves);
     if (busy) fail("busy after the last frame");
     foreach (frame_errors[tag]) if (tag >= 0) $display("frame %0d: %0d errors", tag, frame_errors[tag]);
   endfunction
