@@ -2079,9 +2079,10 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
      - six jobs each dropped at the read request, with the request held in the register, with the
        plane in transfer, at the precheck, at the first load word and at the first checker word
    * - stale drop entry
-     - two jobs in one slot and channel, the first dropped with its first plane in transfer and
+     - three jobs in one slot and channel, the first dropped with its first plane in transfer and
        every other read queued behind it, the second dropped at its request, with planes long
-       enough that a release of the first job arriving late would reach the second
+       enough that a release of the first job arriving late would reach the second, and the third
+       reading behind the released entry of the second
    * - priority
      - host and GC frames queued while the engines are held, then the dispatch order against the
        guard rule

@@ -484,20 +484,21 @@ module tb_recovery_seq;
   // ---------------------------------------------------------------------------------------------
   // job manager model
 
-  int slot_job                 [ JOB_SLOTS];
-  int slot_free_at             [ JOB_SLOTS];
-  int submit_q                 [         $];
-  int drop_q                   [         $];
+  int slot_job                  [ JOB_SLOTS];
+  int slot_free_at              [ JOB_SLOTS];
+  int submit_q                  [         $];
+  int drop_q                    [         $];
   int presented = -1;
   int results_seen = 0;
-  int count_status             [        16];
+  int count_status              [        16];
   int count_drops_aborted = 0;
   int count_withdraw = 0;
   int count_dropped_report = 0;
   int count_stop = 0;
   int count_oc_dropped = 0;
   int count_reread = 0;
-  int count_stage_sent         [DROP_KINDS];
+  int count_behind_released = 0;
+  int count_stage_sent          [DROP_KINDS];
 
   task automatic queue_drop(int j);
     if (j_accepted[j] && !j_done[j] && !j_drop_queued[j] && !j_forgotten[j]) begin
@@ -912,6 +913,12 @@ module tb_recovery_seq;
           e.released = 0;
           e.ready_at = cycle + range(tr_min, tr_max);
           j_requests[j][f]++;
+          foreach (outq[c][i]) begin
+            if (outq[c][i].released && j_slot[outq[c][i].job] == req[c].slot) begin
+              count_behind_released++;
+              break;
+            end
+          end
           outq[c].push_back(e);
           trace(j, $sformatf("request frame %0d attempt %0d", f, e.attempt));
           trigger(j, DROP_AT_ISSUE);
@@ -1665,23 +1672,24 @@ module tb_recovery_seq;
 
     // Stale drop entry: every read of a job sits in the port, and the first plane is in transfer
     // at the drop. A second job takes the same slot and is dropped at its request. The planes
-    // are long, so a first job reported before its last drop entry retires would let that
-    // entry's release reach the second job. Neither job may be reported before its own entries
-    // have retired.
+    // are long, so a first job reported before its last drop entry ends would let that entry's
+    // release reach the second job. Neither job may be reported before its own entries have
+    // ended. The second job's entry releases at once and waits for its plane, and a third job in
+    // the slot reads behind it and must complete normally.
     tr_min = 300;
     tr_max = 300;
     xfer_min = 200;
     xfer_max = 200;
     force_slot = 7;
-    for (int n = 0; n < 2; n++) begin
+    for (int n = 0; n < 3; n++) begin
       j = new_job();
       set_all(j, 0, PC_DECODE, 0, 0, 1, OC_SUCCESS);
       j_channel[j] = NCH - 1;
-      j_drop_stage[j] = (n == 0) ? DROP_AT_TRANSFER : DROP_AT_ISSUE;
+      j_drop_stage[j] = (n == 0) ? DROP_AT_TRANSFER : (n == 1) ? DROP_AT_ISSUE : DROP_NONE;
       submit(j);
     end
     wait_done("stale drop entry", 20000);
-    for (int n = num_jobs - 2; n < num_jobs; n++) begin
+    for (int n = num_jobs - 3; n < num_jobs - 1; n++) begin
       if (j_slot[n] != force_slot || !j_drop_sent[n]) fail("stale drop entry: case not set up");
     end
     tr_min = 10;
@@ -1808,11 +1816,13 @@ module tb_recovery_seq;
     $display("withdrawn requests %0d, dropped reads reported %0d, stops %0d, dropped frames %0d",
              count_withdraw, count_dropped_report, count_stop, count_oc_dropped);
     $display("re-reads %0d, drops sent by stage %p", count_reread, count_stage_sent);
+    $display("reads queued behind a released drop entry of their slot %0d", count_behind_released);
     for (int stage = 1; stage < DROP_KINDS; stage++) begin
       if (count_stage_sent[stage] < 3)
         fail($sformatf("drop stage %0d reached %0d times", stage, count_stage_sent[stage]));
     end
     if (reset_checks < 5) fail("outputs in reset were not checked");
+    if (count_behind_released == 0) fail("no read queued behind a released drop entry");
     if (count_withdraw == 0 || count_dropped_report == 0 || count_stop == 0 ||
         count_oc_dropped == 0 || count_reread < 5) begin
       fail("a drop or re-read case was not reached");
