@@ -447,7 +447,7 @@ Microarchitecture
      - organization
      - use
    * - row lists
-     - even and odd list, 8 codes × 16 rows × 80 entries of column and shift
+     - one RAM per code and column parity, 16 rows × 80 entries of column and shift
      - written by the broadcast, read once per pair
    * - APP
      - 2 banks by column parity × 80 words of Z·8 bits and SECDED, held twice
@@ -473,7 +473,9 @@ reads the front words in order and then the back words from the last one down, w
 list order of the schedule.
 
 The row-list counts (e_r, o_r and the number of leading entries of each list, for every code and
-row) and the code dimensions are flops. The schedule of a frame is read one pair ahead of its
-issue through a short queue, so a stall on a pending column costs no extra cycle when it ends. The
+row) and the code dimensions are flops. Every row-list RAM has its own address registers, and a
+list read takes two cycles. The schedule of a frame is read ahead of its issue through a short
+queue, so a stall on a pending column costs no extra cycle when it ends. The second copies of the
+APP and message memories take their write addresses from a second register in pass 2. The
 bypass holds the writes of the last two cycles of both slots in 2 × 2 × Z·8 bits of flops, and
 its data multiplexer at stage 2 has five inputs per slot and pass.

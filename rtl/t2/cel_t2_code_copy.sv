@@ -23,64 +23,64 @@ module cel_t2_code_copy
     output cel_code_dims_t [NUM_CODES-1:0] o_dims
 );
 
+  localparam int unsigned CODE_DEPTH = MB_MAX * LIST_LEN;
+  localparam int unsigned CODE_ADDR_W = $clog2(CODE_DEPTH);
+
   typedef enum logic [0:0] {
     ST_IDLE,
     ST_ENTRIES
   } state_e;
 
-  state_e                                                                           state_r;
-  state_e                                                                           state_nxt;
-  logic           [      CODE_W-1:0]                                                code_r;
-  logic           [      CODE_W-1:0]                                                code_nxt;
-  cel_code_dims_t                                                                   hdr_r;
-  cel_code_dims_t                                                                   hdr_nxt;
-  logic           [   NUM_CODES-1:0][      MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] count_r;
-  logic           [   NUM_CODES-1:0][      MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] count_nxt;
-  cel_code_dims_t [   NUM_CODES-1:0]                                                dims_r;
-  cel_code_dims_t [   NUM_CODES-1:0]                                                dims_nxt;
-  logic                                                                             commit_r;
-  logic                                                                             ack_r;
+  state_e state_r;
+  state_e state_nxt;
+  logic [CODE_W-1:0] code_r;
+  logic [CODE_W-1:0] code_nxt;
+  cel_code_dims_t hdr_r;
+  cel_code_dims_t hdr_nxt;
+  logic [NUM_CODES-1:0][MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] count_r;
+  logic [NUM_CODES-1:0][MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] count_nxt;
+  cel_code_dims_t [NUM_CODES-1:0] dims_r;
+  cel_code_dims_t [NUM_CODES-1:0] dims_nxt;
+  logic commit_r;
+  logic ack_r;
 
-  logic           [       SLOTS-1:0]                                                list_we_r;
-  logic           [       SLOTS-1:0]                                                list_we_nxt;
-  logic           [ LIST_ADDR_W-1:0]                                                list_waddr_r;
-  logic           [ LIST_ADDR_W-1:0]                                                list_waddr_nxt;
-  logic           [LIST_ENTRY_W-1:0]                                                list_wdata_r;
-  logic           [LIST_ENTRY_W-1:0]                                                list_wdata_nxt;
+  logic [SLOTS-1:0] list_we_nxt;
+  logic [CODE_ADDR_W-1:0] list_waddr_nxt;
+  logic [LIST_ENTRY_W-1:0] list_wdata_nxt;
 
-  logic           [   NUM_CODES-1:0][      MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] lead_r;
-  logic           [   NUM_CODES-1:0][      MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] lead_nxt;
+  logic [NUM_CODES-1:0][MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] lead_r;
+  logic [NUM_CODES-1:0][MB_MAX-1:0][SLOTS-1:0][LIST_COUNT_W-1:0] lead_nxt;
 
   // entry held until the next one shows whether its column continues in the next row
-  logic                                                                             held_r;
-  logic                                                                             held_nxt;
-  logic           [      ROWS_W-1:0]                                                held_row_r;
-  logic           [      ROWS_W-1:0]                                                held_row_nxt;
-  logic           [       COL_W-1:0]                                                held_col_r;
-  logic           [       COL_W-1:0]                                                held_col_nxt;
-  logic           [     SHIFT_W-1:0]                                                held_shift_r;
-  logic           [     SHIFT_W-1:0]                                                held_shift_nxt;
-  logic                                                                             col_row0_r;
-  logic                                                                             col_row0_nxt;
-  logic                                                                             place;
-  logic                                                                             leading;
-  logic                                                                             held_parity;
-  logic           [LIST_COUNT_W-1:0]                                                held_lead;
-  logic           [LIST_COUNT_W-1:0]                                                held_count;
+  logic held_r;
+  logic held_nxt;
+  logic [ROWS_W-1:0] held_row_r;
+  logic [ROWS_W-1:0] held_row_nxt;
+  logic [COL_W-1:0] held_col_r;
+  logic [COL_W-1:0] held_col_nxt;
+  logic [SHIFT_W-1:0] held_shift_r;
+  logic [SHIFT_W-1:0] held_shift_nxt;
+  logic col_row0_r;
+  logic col_row0_nxt;
+  logic place;
+  logic leading;
+  logic held_parity;
+  logic [LIST_COUNT_W-1:0] held_lead;
+  logic [LIST_COUNT_W-1:0] held_count;
 
-  logic                                                                             is_header;
-  logic                                                                             is_entry;
-  logic                                                                             is_commit;
-  logic                                                                             is_cancel;
-  logic           [       SLOTS-1:0][ LIST_ADDR_W-1:0]                              read_addr;
-  logic           [       SLOTS-1:0][LIST_ENTRY_W-1:0]                              list_rdata;
+  logic is_header;
+  logic is_entry;
+  logic is_commit;
+  logic is_cancel;
+  logic [SLOTS-1:0][CODE_ADDR_W-1:0] read_addr;
+  logic [CODE_W-1:0] read_code_r;
+  logic [CODE_W-1:0] data_code_r;
+  logic [NUM_CODES-1:0][SLOTS-1:0][LIST_ENTRY_W-1:0] list_rdata;
 
-  // rows of every code are laid out LIST_LEN entries apart
-  function automatic logic [LIST_ADDR_W-1:0] list_addr(
-      logic [CODE_W-1:0] code, logic [ROWS_W-1:0] row, logic [LIST_COUNT_W-1:0] index);
-    logic [LIST_ADDR_W-1:0] base;
-    base = LIST_ADDR_W'({code, row}) * LIST_ADDR_W'(LIST_LEN);
-    return base + LIST_ADDR_W'(index);
+  // rows of a code are laid out LIST_LEN entries apart
+  function automatic logic [CODE_ADDR_W-1:0] list_addr(logic [ROWS_W-1:0] row,
+                                                       logic [LIST_COUNT_W-1:0] index);
+    return CODE_ADDR_W'(row) * CODE_ADDR_W'(LIST_LEN) + CODE_ADDR_W'(index);
   endfunction
 
   assign is_header = i_bcast_valid && (i_bcast.kind == BC_HEADER);
@@ -111,8 +111,8 @@ module cel_t2_code_copy
     held_shift_nxt = held_shift_r;
     col_row0_nxt   = col_row0_r;
     list_we_nxt    = '0;
-    list_waddr_nxt = list_waddr_r;
-    list_wdata_nxt = list_wdata_r;
+    list_waddr_nxt = '0;
+    list_wdata_nxt = '0;
 
     // leading entries fill the row list from the front, the others from the back
     if (place) begin
@@ -121,10 +121,10 @@ module cel_t2_code_copy
       list_wdata_nxt = {held_col_r[COL_W-1:1], held_shift_r};
       if (leading) begin
         lead_nxt[code_r][held_row_r][held_parity] = held_lead + 1'b1;
-        list_waddr_nxt = list_addr(code_r, held_row_r, held_lead);
+        list_waddr_nxt = list_addr(held_row_r, held_lead);
       end else begin
         list_waddr_nxt =
-            list_addr(code_r, held_row_r, LIST_COUNT_W'(LIST_LEN - 1) - (held_count - held_lead));
+            list_addr(held_row_r, LIST_COUNT_W'(LIST_LEN - 1) - (held_count - held_lead));
       end
     end
 
@@ -157,19 +157,17 @@ module cel_t2_code_copy
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= ST_IDLE;
-      dims_r    <= '0;
-      held_r    <= 1'b0;
-      list_we_r <= '0;
-      commit_r  <= 1'b0;
-      ack_r     <= 1'b0;
+      state_r  <= ST_IDLE;
+      dims_r   <= '0;
+      held_r   <= 1'b0;
+      commit_r <= 1'b0;
+      ack_r    <= 1'b0;
     end else begin
-      state_r   <= state_nxt;
-      dims_r    <= dims_nxt;
-      held_r    <= held_nxt;
-      list_we_r <= list_we_nxt;
-      commit_r  <= is_commit;
-      ack_r     <= commit_r;
+      state_r  <= state_nxt;
+      dims_r   <= dims_nxt;
+      held_r   <= held_nxt;
+      commit_r <= is_commit;
+      ack_r    <= commit_r;
     end
   end
 
@@ -182,40 +180,80 @@ module cel_t2_code_copy
     held_col_r   <= held_col_nxt;
     held_shift_r <= held_shift_nxt;
     col_row0_r   <= col_row0_nxt;
-    list_waddr_r <= list_waddr_nxt;
-    list_wdata_r <= list_wdata_nxt;
   end
 
   assign o_bcast_ack = ack_r;
   assign o_dims      = dims_r;
   assign o_count     = count_r[i_count_code][i_count_row];
 
-  // row lists, one RAM per column parity, leading entries first
-  for (genvar s = 0; s < SLOTS; s++) begin : g_list
+  // read address of the leading entries first, then the others from the last word down
+  for (genvar s = 0; s < SLOTS; s++) begin : g_read
     logic [LIST_COUNT_W-1:0] lead;
     logic [LIST_COUNT_W-1:0] index;
 
     assign lead = lead_r[i_list_code][i_list_row][s];
     assign index = (LIST_COUNT_W'(i_list_pair) < lead) ? LIST_COUNT_W'(i_list_pair)
                    : LIST_COUNT_W'(LIST_LEN - 1) - (LIST_COUNT_W'(i_list_pair) - lead);
-    assign read_addr[s] = list_addr(i_list_code, i_list_row, index);
+    assign read_addr[s] = list_addr(i_list_row, index);
+  end
 
-    cel_sram_1r1w #(
-        .WIDTH(LIST_ENTRY_W),
-        .DEPTH(LIST_DEPTH)
-    ) u_list (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_we   (list_we_r[s]),
-        .i_waddr(list_waddr_r),
-        .i_wdata(list_wdata_r),
-        .i_re   (i_list_re),
-        .i_raddr(read_addr[s]),
-        .o_rdata(list_rdata[s])
-    );
+  always_ff @(posedge i_clk) begin
+    if (i_list_re) begin
+      read_code_r <= i_list_code;
+    end
+    data_code_r <= read_code_r;
+  end
 
-    assign o_list_col[s]   = {list_rdata[s][LIST_ENTRY_W-1:SHIFT_W], 1'(s)};
-    assign o_list_shift[s] = list_rdata[s][Z_W-1:0];
+  // Row lists, one RAM per code and column parity, read a cycle after the request. Every RAM has
+  // its own address and data registers, which load only for that RAM, so synthesis keeps them
+  // apart and no address net drives more than one RAM's tiles.
+  for (genvar c = 0; c < NUM_CODES; c++) begin : g_code
+    for (genvar s = 0; s < SLOTS; s++) begin : g_list
+      logic                    we_r;
+      logic [ CODE_ADDR_W-1:0] waddr_r;
+      logic [LIST_ENTRY_W-1:0] wdata_r;
+      logic                    re_r;
+      logic [ CODE_ADDR_W-1:0] raddr_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          we_r <= 1'b0;
+          re_r <= 1'b0;
+        end else begin
+          we_r <= list_we_nxt[s] && (code_r == CODE_W'(c));
+          re_r <= i_list_re && (i_list_code == CODE_W'(c));
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (list_we_nxt[s] && (code_r == CODE_W'(c))) begin
+          waddr_r <= list_waddr_nxt;
+          wdata_r <= list_wdata_nxt;
+        end
+        if (i_list_re && (i_list_code == CODE_W'(c))) begin
+          raddr_r <= read_addr[s];
+        end
+      end
+
+      cel_sram_1r1w #(
+          .WIDTH(LIST_ENTRY_W),
+          .DEPTH(CODE_DEPTH)
+      ) u_list (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_we   (we_r),
+          .i_waddr(waddr_r),
+          .i_wdata(wdata_r),
+          .i_re   (re_r),
+          .i_raddr(raddr_r),
+          .o_rdata(list_rdata[c][s])
+      );
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_out
+    assign o_list_col[s]   = {list_rdata[data_code_r][s][LIST_ENTRY_W-1:SHIFT_W], 1'(s)};
+    assign o_list_shift[s] = list_rdata[data_code_r][s][Z_W-1:0];
   end
 
   // assertions

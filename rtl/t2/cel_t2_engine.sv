@@ -107,6 +107,8 @@ module cel_t2_engine
   cel_t2_pair_t                                                       next_write_pair;
   logic                                                               write;
   cel_t2_pair_t                                                       write_pair;
+  logic           [      SLOTS-1:0][       COL_W-1:0]                 write_copy_col;
+  logic           [      SLOTS-1:0][  MSG_ADDR_W-1:0]                 write_copy_maddr;
   logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 write_app;
   logic           [      SLOTS-1:0][STORE_WORD_W-1:0]                 write_store;
   logic                                                               row_valid;
@@ -117,6 +119,7 @@ module cel_t2_engine
   // memories
   logic           [      SLOTS-1:0]                                   app_we;
   logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app_waddr;
+  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app2_waddr;
   logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 app_wdata;
   logic           [      SLOTS-1:0]                                   app1_re;
   logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app1_raddr;
@@ -306,6 +309,8 @@ module cel_t2_engine
       .o_next_write_pair (next_write_pair),
       .o_write           (write),
       .o_write_pair      (write_pair),
+      .o_write_copy_col  (write_copy_col),
+      .o_write_copy_maddr(write_copy_maddr),
       .o_write_app       (write_app),
       .o_write_store     (write_store)
   );
@@ -341,6 +346,7 @@ module cel_t2_engine
   for (genvar s = 0; s < SLOTS; s++) begin : g_bank
     assign app_we[s] = decoding ? (write && write_pair.active[s]) : (load_we && (load_bank == 1'(s)));
     assign app_waddr[s] = decoding ? BANK_ADDR_W'(write_pair.col[s] >> 1) : load_addr;
+    assign app2_waddr[s] = decoding ? BANK_ADDR_W'(write_copy_col[s] >> 1) : load_addr;
     assign app_wdata[s] = decoding ? write_app[s] : load_app;
 
     assign app1_re[s] = decoding ? (p1_issue && p1_pair.active[s]) : frame_app_re[s];
@@ -376,7 +382,7 @@ module cel_t2_engine
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_we    (app_we[s]),
-        .i_waddr (app_waddr[s]),
+        .i_waddr (app2_waddr[s]),
         .i_wdata (app_wdata[s]),
         .i_re    (app2_re[s]),
         .i_raddr (app2_raddr[s]),
@@ -410,7 +416,7 @@ module cel_t2_engine
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_we    (store_we[s]),
-        .i_waddr (write_pair.maddr[s]),
+        .i_waddr (write_copy_maddr[s]),
         .i_wdata (write_store[s]),
         .i_re    (store2_re[s]),
         .i_raddr (p2_pair.maddr[s]),

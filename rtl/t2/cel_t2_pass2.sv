@@ -39,10 +39,12 @@ module cel_t2_pass2
     output logic                                  o_next_write,
     output cel_t2_pair_t                          o_next_write_pair,
 
-    output logic                                    o_write,
-    output cel_t2_pair_t                            o_write_pair,
-    output logic         [SLOTS-1:0][  Z*APP_W-1:0] o_write_app,
-    output logic         [SLOTS-1:0][Z*STORE_W-1:0] o_write_store
+    output logic                                     o_write,
+    output cel_t2_pair_t                             o_write_pair,
+    output logic         [SLOTS-1:0][     COL_W-1:0] o_write_copy_col,
+    output logic         [SLOTS-1:0][MSG_ADDR_W-1:0] o_write_copy_maddr,
+    output logic         [SLOTS-1:0][   Z*APP_W-1:0] o_write_app,
+    output logic         [SLOTS-1:0][ Z*STORE_W-1:0] o_write_store
 );
 
   localparam int unsigned DIFF_W = STORE_W + 1;
@@ -290,13 +292,28 @@ module cel_t2_pass2
   assign o_next_write       = valid_nxt[P2_WRITE];
   assign o_next_write_pair  = pair_r[P2_WRITE-1];
 
+  // A second copy of the write addresses serves the second copy of each memory. It loads only
+  // for a write, which keeps synthesis from merging it with the pair register.
+  always_ff @(posedge i_clk) begin
+    if (valid_nxt[P2_WRITE]) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        o_write_copy_col[s]   <= pair_r[P2_WRITE-1].col[s];
+        o_write_copy_maddr[s] <= pair_r[P2_WRITE-1].maddr[s];
+      end
+    end
+  end
+
   // writes, stage 13
-  assign o_write            = valid_r[P2_WRITE];
-  assign o_write_pair       = pair_r[P2_WRITE];
-  assign o_write_app        = write_app_r;
-  assign o_write_store      = write_store_r;
+  assign o_write       = valid_r[P2_WRITE];
+  assign o_write_pair  = pair_r[P2_WRITE];
+  assign o_write_app   = write_app_r;
+  assign o_write_store = write_store_r;
 
   // assertions
+  a_write_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_write |-> o_write_copy_col == o_write_pair.col && o_write_copy_maddr == o_write_pair.maddr);
+
   a_layer_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (valid_r[P2_DECIDE] && !pair_r[P2_DECIDE].first && valid_r[P2_DECIDE+1])

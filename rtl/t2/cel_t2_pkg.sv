@@ -24,8 +24,6 @@ package cel_t2_pkg;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
   localparam int unsigned MSG_WORDS = BANK_WORDS * COL_WEIGHT_MAX;
   localparam int unsigned MSG_ADDR_W = $clog2(MSG_WORDS);
-  localparam int unsigned LIST_DEPTH = NUM_CODES * MB_MAX * LIST_LEN;
-  localparam int unsigned LIST_ADDR_W = $clog2(LIST_DEPTH);
   localparam int unsigned LIST_ENTRY_W = (COL_W - 1) + SHIFT_W;
   localparam int unsigned ROWS_W = $clog2(MB_MAX);
 
@@ -43,7 +41,7 @@ package cel_t2_pkg;
 
   // a column is released four stages before its write, which the bypass covers
   localparam int unsigned P2_RELEASE = P2_WRITE - READ_STAGE - 2;
-  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned PREFETCH_DEPTH = 5;
   localparam int unsigned REPLAY_DEPTH = 2 * LIST_LEN + PREFETCH_DEPTH;
 
   // frame context from the sequencer

@@ -83,7 +83,10 @@ module cel_t2_sched
   logic         [    LIST_COUNT_W-1:0]                 row_pairs;
   logic                                                row_last;
 
-  // fetched pair, one cycle behind the list read
+  // fetched pair, two cycles behind the list request
+  logic                                                request_valid_r;
+  cel_t2_pair_t                                        request_r;
+  logic         [           SLOTS-1:0]                 request_present_r;
   logic                                                meta_valid_r;
   cel_t2_pair_t                                        meta_r;
   logic         [           SLOTS-1:0]                 meta_present_r;
@@ -169,7 +172,7 @@ module cel_t2_sched
   assign row_pairs = (i_count[0] > i_count[1]) ? i_count[0] : i_count[1];
   assign row_last = (LIST_COUNT_W'(fetch_pair_r) + 1'b1 >= row_pairs);
   assign fetch = (state_r == ST_RUN) && !end_all && !end_young && !fetch_done_r &&
-      (32'(prefetch_count) + 32'(meta_valid_r) + 1 < PREFETCH_DEPTH);
+      (32'(prefetch_count) + 32'(request_valid_r) + 32'(meta_valid_r) + 1 < PREFETCH_DEPTH);
 
   assign o_list_re = fetch;
   assign o_list_row = fetch_row_r;
@@ -211,28 +214,32 @@ module cel_t2_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      meta_valid_r <= 1'b0;
+      request_valid_r <= 1'b0;
+      meta_valid_r    <= 1'b0;
     end else begin
-      meta_valid_r <= fetch;
+      request_valid_r <= fetch;
+      meta_valid_r    <= request_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (fetch) begin
-      meta_r.layer      <= fetch_layer_r;
-      meta_r.first_iter <= (fetch_iter_r == ITER_W'(1));
-      meta_r.first      <= 1'b0;
-      meta_r.last       <= row_last;
-      meta_r.pair       <= fetch_pair_r;
-      meta_r.active     <= '0;
-      meta_r.tail       <= '0;
-      meta_r.col        <= '0;
-      meta_r.shift      <= '0;
+      request_r.layer      <= fetch_layer_r;
+      request_r.first_iter <= (fetch_iter_r == ITER_W'(1));
+      request_r.first      <= 1'b0;
+      request_r.last       <= row_last;
+      request_r.pair       <= fetch_pair_r;
+      request_r.active     <= '0;
+      request_r.tail       <= '0;
+      request_r.col        <= '0;
+      request_r.shift      <= '0;
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        meta_present_r[s] <= (LIST_COUNT_W'(fetch_pair_r) < i_count[s]);
-        meta_r.maddr[s]   <= fetch_base_r[s] + MSG_ADDR_W'(fetch_pair_r);
+        request_present_r[s] <= (LIST_COUNT_W'(fetch_pair_r) < i_count[s]);
+        request_r.maddr[s]   <= fetch_base_r[s] + MSG_ADDR_W'(fetch_pair_r);
       end
     end
+    meta_r         <= request_r;
+    meta_present_r <= request_present_r;
   end
 
   // shortened columns are inactive, and the last payload column carries the shortened lanes
@@ -445,7 +452,7 @@ module cel_t2_sched
       ST_DRAIN: begin
         if (drain_r != '0) begin
           drain_nxt = drain_r - 1'b1;
-        end else if (!prefetch_valid && !replay_valid && !meta_valid_r) begin
+        end else if (!prefetch_valid && !replay_valid && !request_valid_r && !meta_valid_r) begin
           state_nxt = ST_IDLE;
           done_nxt  = 1'b1;
         end
