@@ -42,66 +42,6 @@ class Spec:
         self.tag = None
 
 
-def layer_starts(sched, layers):
-    """Issue cycle of the first pass-1 pair of each layer under the chapter's hazard rules, with
-    the row lists in the engine's order (entries whose column also holds the next block row
-    first, then the others, each group in ascending column order) and one pair set aside."""
-    code = sched.code
-    rows = []
-    for r in range(code.mb):
-        entries = np.flatnonzero(code.rows == r)
-        nxt = (r + 1) % code.mb
-        lists = []
-        for parity in (0, 1):
-            cols = [int(code.cols[e]) for e in entries if code.cols[e] % 2 == parity]
-            lead = [c for c in cols if np.any((code.cols == c) & (code.rows == nxt))]
-            lists.append(lead + [c for c in cols if c not in lead])
-        even, odd = lists
-        rows.append([[c for c in even[j:j + 1] + odd[j:j + 1] if sched.active[c]]
-                     for j in range(max(len(even), len(odd)))])
-    pending = {}
-    cycle = 0
-    previous_last = None
-    starts = []
-    for layer in range(layers):
-        pairs = rows[layer % code.mb]
-        waiting = list(range(len(pairs)))
-        aside = None
-        order, issues = [], []
-
-        def waits(j):
-            return any(pending.get(c, -1) >= cycle for c in pairs[j])
-
-        # one pass-1 decision a cycle: the pair set aside when free, else the head, else the
-        # head is set aside if it waits on a column and is not the last of the layer
-        while waiting or aside is not None:
-            head = waiting[0] if waiting else None
-            last = len(waiting) == 1
-            if aside is not None and not waits(aside):
-                order.append(aside)
-                aside = None
-            elif head is not None and not waits(head) and not (last and (
-                    aside is not None or (previous_last is not None and cycle <= previous_last))):
-                order.append(waiting.pop(0))
-            elif head is not None and aside is None and not last and waits(head):
-                aside = waiting.pop(0)
-                cycle += 1
-                continue
-            else:
-                cycle += 1
-                continue
-            issues.append(cycle)
-            for c in pairs[order[-1]]:
-                pending[c] = 1 << 40
-            cycle += 1
-        starts.append(issues[0])
-        for k, j in enumerate(order):
-            for c in pairs[j]:
-                pending[c] = issues[-1] + 1 + k + RELEASE_STAGE
-        previous_last = issues[-1] + len(pairs)
-    return starts
-
-
 def llr_hex(values):
     return "".join(f"{int(v) & 0xF:x}" for v in values[::-1])
 
@@ -238,7 +178,8 @@ class Builder:
             code = self.tables[spec.table]
             if res_a.converged or res_b.converged:
                 sys.exit("timing pairs must run to their limit")
-            starts = layer_starts(sched, res_b.layers)
+            starts = model.layer_starts(sched, res_b.layers, write_stage=RELEASE_STAGE,
+                                        lead_next=True, set_aside=True)
             cycles = starts[res_b.layers - 1] - starts[res_a.layers - 1]
             out.append(f"ipair {a} {b} {res_b.iterations - res_a.iterations} {len(code.rows)} "
                        f"{cycles}")
