@@ -5,6 +5,7 @@ Usage: python3 dv/model/read_model.py --nand <nand log> --read <job log> [--rate
        [--ladder-rung0-only]
 """
 import argparse
+import functools
 import itertools
 import pathlib
 import sys
@@ -333,7 +334,7 @@ class Check:
 
     def descramble(self):
         frame = self.frame
-        payload = self.transmitted[:frame.payload_bits] ^ codec.scrambler(
+        payload = self.transmitted[:frame.payload_bits] ^ scrambler(
             codec.scrambler_seed(frame.die, frame.page), frame.payload_bits)
         raw = np.packbits(payload, bitorder="little").tobytes()
         self.data, stored = raw[:-4], int.from_bytes(raw[-4:], "little")
@@ -349,6 +350,15 @@ class Decode:
 
     def batch_key(self):
         return (self.frame.code_path, self.frame.z, self.frame.payload_bits, self.settings)
+
+
+@functools.lru_cache(maxsize=4096)
+def scrambler(seed, length):
+    """codec.scrambler, kept per seed because it steps the LFSR one bit at a time in Python and a
+    frame is often checked more than once."""
+    sequence = codec.scrambler(seed, length)
+    sequence.setflags(write=False)
+    return sequence
 
 
 def run_checks(checks):
