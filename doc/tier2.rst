@@ -465,9 +465,9 @@ pass 1 of the next read them in the same cycle. A message bank has 400 words bec
 at most 80 block columns of one parity, each of weight 5 or less. The edges of each bank are
 numbered in schedule order, rows in turn, so the words of a row follow one another.
 
-Each row of a code takes 80 words of each row list. The broadcast holds every entry until the
-next one arrives, which tells whether its column goes on into the next row (for row mb − 1, the
-column's first entry tells whether it holds row 0). A leading entry is then written at the front
+Each row takes 80 words of a row-list RAM. The broadcast holds every entry until the next entry
+or the commit arrives, which tells whether its column goes on into the next row (for row mb − 1,
+the column's first entry tells whether it holds row 0). A leading entry is then written at the front
 of the row's words and any other entry at the back, counting down from the last word. The fetch
 reads the front words in order and then the back words from the last one down, which gives the
 list order of the schedule.
