@@ -51,6 +51,7 @@ task automatic test_abort();
   int hit;
   int prescale = 15;
   int ticks = 150;
+  int stuck = NUM_CHANNELS - 2;
   start_test(6, 4, 6);
   fw_load_code(0, code_file("code_mb9.txt"));
   fw_load_code(1, code_file("code_mb8.txt"));
@@ -104,15 +105,15 @@ task automatic test_abort();
   if (started != null && started.status != ST_OK)
     tb_error($sformatf("%s aborted after its packet started", started.describe()));
 
-  // per-job timeout: host jobs stuck on channel 2 time out, gc jobs have none
+  // per-job timeout: host jobs stuck on one channel time out, gc jobs have none
   u_apb.write_ok(REG_TIMEOUT_PRESCALE, prescale);
   u_apb.write_ok(REG_TIMEOUT_HOST, ticks);
   u_apb.write_ok(REG_TIMEOUT_GC, 0);
-  cfg.wr_ready_pct[2] = 2;
+  cfg.wr_ready_pct[stuck] = 2;
   batch.delete();
   for (int i = 0; i < 10; i++) begin
     cel_tb_job job = new_write(
-        i < 8 ? RING_HOST : RING_GC, 0, i < 6 || i >= 8 ? 2 : i % 2, i % DIES_PER_CHANNEL, 32
+        i < 8 ? RING_HOST : RING_GC, 0, i < 6 || i >= 8 ? stuck : i % 2, i % DIES_PER_CHANNEL, 32
     );
     if (job.ring == RING_HOST) begin
       job.allowed |= mask_of(ST_TIMEOUT);
@@ -124,7 +125,7 @@ task automatic test_abort();
   fw_doorbell(RING_HOST);
   fw_doorbell(RING_GC);
   wait_cycles((ticks + 4) * (prescale + 1) + 1000);
-  cfg.wr_ready_pct[2] = 80;
+  cfg.wr_ready_pct[stuck] = 80;
   fw_drain(200_000);
   hit = 0;
   foreach (batch[i]) begin

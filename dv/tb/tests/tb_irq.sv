@@ -104,7 +104,7 @@ task automatic test_irq();
   // the interrupt follows the write response of the completion entry
   irq_rises.delete();
   entry_addr = cq_base + 64'(cq_head) * CPL_BYTES;
-  job = new_write(RING_GC, 0, 3, 5, 64);
+  job = new_write(RING_GC, 0, NUM_CHANNELS - 1, 5, 64);
   fw_submit(job);
   fw_drain(20_000);
   wait_cycles(200);

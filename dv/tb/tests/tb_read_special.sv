@@ -10,10 +10,11 @@ task automatic test_read_special();
   cel_tb_job twin_mixed;
   cel_tb_job source;
   cel_tb_job drifted[$];
+  int saturated = NUM_CHANNELS - 2;
   start_test(5, 4, 6);
   fw_load_code(0, code_file("code_mb9.txt"));
   fw_load_code(4, code_file("code_twin.txt"));
-  fw_read_tables('b0100);
+  fw_read_tables(1 << saturated);
   flash[0].noiseless[7] = 1;
   flash[1].noiseless[6] = 1;
 
@@ -47,21 +48,21 @@ task automatic test_read_special();
   reads.push_back(bypass);
 
   // a page never programmed, judged erased from its ones count
-  erased = new_read_page(RING_HOST, 0, 3, 2, 0, {4'h0, 2'd1, 10'd900, 16'd77});
+  erased = new_read_page(RING_HOST, 0, NUM_CHANNELS - 1, 2, 0, {4'h0, 2'd1, 10'd900, 16'd77});
   erased.allowed = mask_of(ST_ERASED);
   u_apb.write_ok(16'h210, 32'(erased.frame_tx_bits() * 9 / 10));
   reads.push_back(erased);
 
-  // saturated llr tables on channel 2 and ordinary ones on channel 3, on dies past the retry offsets
+  // saturated llr tables on one channel and ordinary ones on the last, on dies past the retry offsets
   written.delete();
   code_ids = '{0};
   for (int i = 0; i < 8; i++) begin
-    source = new_write(RING_HOST, 0, 2 + i % 2, 4 + i / 4, 16);
+    source = new_write(RING_HOST, 0, saturated + i % 2, 4 + i / 4, 16);
     written.push_back(source);
     fw_submit(source);
   end
   fw_drain(100_000);
-  for (int c = 2; c < 4; c++) begin
+  for (int c = saturated; c < NUM_CHANNELS; c++) begin
     flash[c].retention[4] = 260.0;
     flash[c].retention[5] = 320.0;
   end

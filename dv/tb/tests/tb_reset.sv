@@ -67,7 +67,7 @@ task automatic test_reset();
 
   // a submission in the first cycle after reset, on a code that the reset disabled
   for (int i = 0; i < 3; i++) begin
-    job = new_write(RING_HOST, i, i, 0, 0);
+    job = new_write(RING_HOST, i, i % NUM_CHANNELS, 0, 0);
     job.allowed = mask_of(ST_BAD_CODE);
     refused.push_back(job);
     fw_place(job);
