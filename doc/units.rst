@@ -1818,7 +1818,7 @@ events cannot block each other.
      - stops every unit that holds a frame of the job
    * - release
      - ``i_drop_release`` of a channel, queued per channel
-     - a read of a dropped job has retired in the channel port
+     - a read of a dropped job has ended in the channel port without its report
    * - binding
      - frame buffer ``o_bind``
      - records the hard-read slot of the oldest unbound read of the job
