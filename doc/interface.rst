@@ -732,8 +732,8 @@ oldest request is dropped without effect; a plane of a newer outstanding request
 requests before it as read errors and is taken; a plane of no outstanding request is dropped.
 A plane with the read-error bit, a wrong plane index or a wrong length fails its rung. At most
 ``CHAN_CREDITS`` requests are outstanding per channel. ``CHAN_RESET`` retires every outstanding
-request of the channel as a read error, one a cycle, and the port accepts new requests once the
-last one has retired. Request ids continue across it, so a plane of a retired request that arrives
+request of the channel in order as a read error, and the port accepts new requests once the last
+one has retired. Request ids continue across it, so a plane of a retired request that arrives
 later is dropped as an older one. It does not touch the encoded-data stream.
 
 A frame that fails rung 0 takes a recovery slot, or waits for one in the recovery queue holding no
