@@ -130,10 +130,13 @@ def check(log_path):
                             f"{codec.FRAME_DATA_BYTES[z] + frame_meta}")
             continue
         # a sector leaves as its frames in order, frame 0 first (one frame in the large build);
-        # a block reset can cut a sector short, so a tag may stop after its first frames
-        seen = frames.setdefault(job["tag"], [])
+        # a block reset can cut a sector short, so a tag may stop after its first frames. The
+        # unit bench tags each frame <job>.<frame>.
+        sector, _, suffix = job["tag"].partition(".")
+        seen = frames.setdefault(sector, [])
         seen.append(job["page"] >> 31)
-        if seen != list(range(len(seen))) or len(seen) > 4096 // codec.FRAME_DATA_BYTES[z]:
+        if seen != list(range(len(seen))) or len(seen) > 4096 // codec.FRAME_DATA_BYTES[z] \
+                or suffix not in ("", str(seen[-1])):
             failures.append(f"{where}: frame {seen[-1]} after frames {seen[:-1]} of its sector")
             continue
 

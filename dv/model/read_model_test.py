@@ -364,8 +364,9 @@ def scenario_rate():
     return run, flipped
 
 
-def encoder_log(z, count, rng):
-    """Encoder log lines as the bench writes them: one entry per frame, frame 0 first."""
+def encoder_log(z, count, rng, dotted=False):
+    """Encoder log lines as the bench writes them: one entry per frame, frame 0 first, tagged
+    <job>.<frame> as the encoder's unit bench does when dotted is set."""
     frames = 4096 // codec.FRAME_DATA_BYTES[z]
     code = codec.Code(codec.CASES / "code_mb9.txt")
     lines = ["codefile 0 code_mb9.txt"]
@@ -377,7 +378,8 @@ def encoder_log(z, count, rng):
             page = 0x00500000 + tag | frame << 31
             transmitted, _ = codec.encode_frame(code, z, tag % 8, page, data_meta)
             beats = codec.beats(transmitted)
-            lines += [f"job {tag} code 0 die {tag % 8} page {page:08x} meta {meta} z {z}",
+            name = f"{tag}.{frame}" if dotted else tag
+            lines += [f"job {name} code 0 die {tag % 8} page {page:08x} meta {meta} z {z}",
                       f"payload {data_meta.hex()}", f"beats {len(beats)}"]
             lines += [f"{data:016x} {keep:02x}" for data, keep in beats]
             lines.append("end")
@@ -389,8 +391,8 @@ def check_encoder_logs(folder):
     errors = []
     rng = np.random.default_rng(3)
     log = pathlib.Path(folder) / "enc.log"
-    for z in (256, 128):
-        lines = encoder_log(z, 3, rng)
+    for z, dotted in ((256, False), (128, True), (128, False)):
+        lines = encoder_log(z, 3, rng, dotted)
         log.write_text("\n".join(lines) + "\n")
         count, failures = check_encoded.check(log)
         if failures or count != 3 * 4096 // codec.FRAME_DATA_BYTES[z]:
@@ -560,7 +562,7 @@ def run_self_test():
 
     for error in errors:
         print("error:", error)
-    total = len(good) + len(broken) + 20
+    total = len(good) + len(broken) + 21
     print(f"FAIL: read_model self-test: {len(errors)} of {total} cases wrong" if errors
           else f"PASS: read_model self-test ({total} cases)")
     return not errors
