@@ -6,6 +6,7 @@ python3 dv/unit/t2/t2_vectors.py OUT [--z 256] [--seed 1]
 Every expected value comes from dv/model/t2_model.py. The file is read by tb_t2_engine.sv.
 """
 import argparse
+import copy
 import pathlib
 import sys
 
@@ -19,6 +20,9 @@ import tlc_channel  # noqa: E402
 
 CODES = ("mb9", "mb8", "mb16", "w5", "twin")
 TWIN_COLUMNS = (5, 69)
+# block rows of code_mb9 left with their two parity entries, one pair each, in the derived code
+SHORT_ROWS = (2, 3)
+SHORT_SLOT = 6
 # pass 1 may read a column from the cycle after pass 2's pair that writes it reaches this stage
 RELEASE_STAGE = 9
 
@@ -42,6 +46,27 @@ class Spec:
         self.tag = None
 
 
+def short_row_code(base, short):
+    """code_mb9 with every information entry of the given block rows moved to the nearest free row
+    of its column, so those rows are one pair each. Both passes of the second of two such layers
+    read a column that the first has just written."""
+    code = copy.copy(base)
+    entries = []
+    for col in range(base.nb):
+        rows, shifts = base.column(col)
+        if col < base.kb:
+            for row in short:
+                if row in rows:
+                    free = sorted((r for r in range(base.mb) if r not in rows and r not in short),
+                                  key=lambda r: (abs(r - row), r))
+                    rows = [free[0] if r == row else r for r in rows]
+        entries += sorted(zip(rows, [col] * len(rows), shifts), key=lambda e: e[0])
+    code.rows, code.cols, code.shifts = (np.array(x, np.int64) for x in zip(*entries))
+    code.check()
+    assert all(np.count_nonzero(code.rows == row) == 2 for row in short)
+    return code
+
+
 def llr_hex(values):
     return "".join(f"{int(v) & 0xF:x}" for v in values[::-1])
 
@@ -56,6 +81,7 @@ class Builder:
     def __init__(self, z, rng):
         self.z, self.rng = z, rng
         self.tables = [codec.Code(ROOT / "dv" / "tests" / "cases" / f"code_{n}.txt") for n in CODES]
+        self.tables.append(short_row_code(self.tables[0], SHORT_ROWS))
         self.slot_table = {}
         self.ops = []
         self.frames = []
@@ -281,6 +307,14 @@ def build(b):
         b.add(Spec(i % 5, noise=float(rng.choice([1.0, 1.3, 1.5])), limit=15,
                    relaxed=bool(i % 3 == 2), m=1 + i % 3, norm=int(rng.integers(0, 8)),
                    load_stall=30 if i % 2 else 0, unload_stall=30 if i % 4 < 2 else 0))
+
+    # a block row of one pair, whose passes read columns that the layer before has just written
+    b.bcast(SHORT_SLOT, len(CODES))
+    short = b.add(Spec(SHORT_SLOT, noise=2.2, limit=1, isolated=True))
+    for limit in range(2, 5):
+        b.add(Spec(SHORT_SLOT, limit=limit, isolated=True, llr=short.llr, word=short.word))
+    b.add(Spec(SHORT_SLOT, noise=1.3))
+    b.add(Spec(SHORT_SLOT, noise=1.5, relaxed=True, m=2, limit=12))
 
     # hard-decision memory faults during the decode, met by the count scan
     b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_HARD_SINGLE, fault_at=100, isolated=True))

@@ -2,7 +2,7 @@ module tb_t2_engine;
   import cel_pkg::*;
   import cel_t2_pkg::*;
 
-  localparam int unsigned NUM_TABLES = 5;
+  localparam int unsigned NUM_TABLES = 6;
   localparam int STOP_NONE = 0;
   localparam int STOP_DECODE = 1;
   localparam int STOP_OTHER = 2;
@@ -166,8 +166,9 @@ module tb_t2_engine;
   int frame_errors[int];
 
   // pass-1 reads served by each bypass source (the write of the next cycle, the write port, the
-  // writes of one and two cycles before), and pairs set aside
+  // writes of one and two cycles before), pass-2 reads served by the bypass, and pairs set aside
   longint bypass_reads[4];
+  longint pass2_bypass_reads = 0;
   longint set_aside_moves = 0;
 
   always @(posedge clk) begin
@@ -175,6 +176,7 @@ module tb_t2_engine;
       for (int s = 0; s < 2; s++) begin
         automatic int source = int'(dut.u_bypass.source_r[0][s]);
         if (source != 0) bypass_reads[source-1]++;
+        if (dut.u_bypass.source_r[1][s] != 0) pass2_bypass_reads++;
       end
       if (dut.u_sched.move) set_aside_moves++;
     end
@@ -687,9 +689,11 @@ module tb_t2_engine;
     if (planted_miscorrections == 0) fail("no frame converges to a wrong codeword");
     foreach (bypass_reads[k])
       if (bypass_reads[k] == 0) fail($sformatf("no pass-1 read took bypass source %0d", k + 1));
+    if (pass2_bypass_reads == 0) fail("no pass-2 read took a bypass source");
     if (set_aside_moves == 0) fail("no pass-1 pair was set aside");
-    $display("pass-1 reads from the bypass: %0d, %0d, %0d and %0d; pairs set aside: %0d",
-             bypass_reads[0], bypass_reads[1], bypass_reads[2], bypass_reads[3], set_aside_moves);
+    $display("pass-1 reads from the bypass: %0d, %0d, %0d and %0d; pass-2 reads: %0d; pairs set aside: %0d",
+             bypass_reads[0], bypass_reads[1], bypass_reads[2], bypass_reads[3],
+             pass2_bypass_reads, set_aside_moves);
     if (busy) fail("busy after the last frame");
     foreach (frame_errors[tag]) if (tag >= 0) $display("frame %0d: %0d errors", tag, frame_errors[tag]);
   endfunction
