@@ -53,7 +53,7 @@ lint-t2:
 	slang --quiet -Werror -D CEL_SMALL -f rtl/t2/cel_t2.f --top cel_t2_engine
 	@echo "PASS: lint-t2"
 
-# about 100 minutes on three busy cores; the short run (about 12 minutes) is part of make test
+# about 30 minutes on three busy cores; the short run (about 2 minutes) is part of make test
 t2-target:
 	$(PYTHON) dv/model/t2_target.py
 
