@@ -46,7 +46,7 @@ lint-%: rtl/cel_%.f
 # the next-state logic that fed only flip-flops, and a loop within it. Paths through the
 # combinational read port of a memory held in flops are not part of that search.
 # The tier-1 engine has no parameters, so it is elaborated once on its own, and cel_top is read
-# with its four instances as black boxes. A black box could hide a loop that passes through an
+# with its instances as black boxes. A black box could hide a loop that passes through an
 # engine, so the engine's run also fails when any input other than i_rst_n reaches an output
 # without a flip-flop in between (memory read ports count as combinational there). Its reset
 # does reach o_unload_valid through the output FIFO, so the top's run fails when an engine
