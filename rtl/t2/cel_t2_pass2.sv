@@ -50,28 +50,30 @@ module cel_t2_pass2
   localparam int unsigned DIFF_W = STORE_W + 1;
   localparam int unsigned PRODUCT_W = MAG_W + NORM_W + 1;
 
-  logic         [P2_STAGES-1:1]                valid_r;
-  logic         [P2_STAGES-1:1]                valid_nxt;
-  cel_t2_pair_t [P2_STAGES-1:1]                pair_r;
-  logic         [P2_STAGES-1:1]                ok_r;
+  logic         [P2_STAGES-1:1]                 valid_r;
+  logic         [P2_STAGES-1:1]                 valid_nxt;
+  cel_t2_pair_t [P2_STAGES-1:1]                 pair_r;
+  logic         [P2_STAGES-1:1]                 ok_r;
 
-  logic         [    SLOTS-1:0][  Z*APP_W-1:0] app_check;
-  logic         [    SLOTS-1:0][  Z*APP_W-1:0] app_column;
-  logic         [    SLOTS-1:0]                unused_forward_valid;
-  logic         [    SLOTS-1:0]                unused_inverse_valid;
-  logic         [    SLOTS-1:0][  Z*APP_W-1:0] new_app_r;
-  logic         [    SLOTS-1:0][  Z*APP_W-1:0] pinned_app;
-  logic         [    SLOTS-1:0][  Z*APP_W-1:0] write_app_r;
-  logic         [    SLOTS-1:0][Z*STORE_W-1:0] new_store_d1_r;
-  logic         [    SLOTS-1:0][Z*STORE_W-1:0] new_store_d2_r;
-  logic         [    SLOTS-1:0][Z*STORE_W-1:0] new_store_d3_r;
-  logic         [    SLOTS-1:0][Z*STORE_W-1:0] write_store_r;
-  logic         [    SLOTS-1:0][        Z-1:0] flip;
-  logic                                        pair_flip_r;
-  logic                                        layer_flip_r;
+  logic         [    SLOTS-1:0][   Z*APP_W-1:0] app_check;
+  logic         [    SLOTS-1:0][   Z*APP_W-1:0] app_column;
+  logic         [    SLOTS-1:0]                 unused_forward_valid;
+  logic         [    SLOTS-1:0]                 unused_inverse_valid;
+  logic         [    SLOTS-1:0][   Z*APP_W-1:0] new_app_r;
+  logic         [    SLOTS-1:0][   Z*APP_W-1:0] pinned_app;
+  logic         [    SLOTS-1:0][   Z*APP_W-1:0] write_app_r;
+  logic         [    SLOTS-1:0][ Z*STORE_W-1:0] new_store_d1_r;
+  logic         [    SLOTS-1:0][ Z*STORE_W-1:0] new_store_d2_r;
+  logic         [    SLOTS-1:0][ Z*STORE_W-1:0] new_store_d3_r;
+  logic         [    SLOTS-1:0][ Z*STORE_W-1:0] write_store_r;
+  logic         [    SLOTS-1:0][         Z-1:0] flip;
+  logic                                         pair_flip_r;
+  logic         [    SLOTS-1:0][     COL_W-1:0] write_copy_col_r;
+  logic         [    SLOTS-1:0][MSG_ADDR_W-1:0] write_copy_maddr_r;
+  logic                                         layer_flip_r;
 
-  logic         [     NORM_W:0]                factor;
-  logic         [  RELAX_W-1:0]                relax_shift;
+  logic         [     NORM_W:0]                 factor;
+  logic         [  RELAX_W-1:0]                 relax_shift;
 
   assign factor      = (NORM_W + 1)'(16) - (NORM_W + 1)'(i_norm);
   assign relax_shift = (i_relax_m == '0) ? RELAX_W'(1) : i_relax_m;
@@ -297,17 +299,20 @@ module cel_t2_pass2
   always_ff @(posedge i_clk) begin
     if (valid_nxt[P2_WRITE]) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        o_write_copy_col[s]   <= pair_r[P2_WRITE-1].col[s];
-        o_write_copy_maddr[s] <= pair_r[P2_WRITE-1].maddr[s];
+        write_copy_col_r[s]   <= pair_r[P2_WRITE-1].col[s];
+        write_copy_maddr_r[s] <= pair_r[P2_WRITE-1].maddr[s];
       end
     end
   end
 
+  assign o_write_copy_col   = write_copy_col_r;
+  assign o_write_copy_maddr = write_copy_maddr_r;
+
   // writes, stage 13
-  assign o_write       = valid_r[P2_WRITE];
-  assign o_write_pair  = pair_r[P2_WRITE];
-  assign o_write_app   = write_app_r;
-  assign o_write_store = write_store_r;
+  assign o_write            = valid_r[P2_WRITE];
+  assign o_write_pair       = pair_r[P2_WRITE];
+  assign o_write_app        = write_app_r;
+  assign o_write_store      = write_store_r;
 
   // assertions
   a_write_copy :
