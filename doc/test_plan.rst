@@ -137,6 +137,44 @@ Top-level tests
        rate of corrected data must reach 8.9 GB/s. It is kept out of ``make test`` because of
        its length.
 
+Small-build bench
+-----------------
+
+The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
+its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
+``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr`` and ``read-ecc``. The bench
+takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
+small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
+and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
+read model reads the build from the ``build`` line of the job log.
+
+Fault hooks
+-----------
+
+Tests can place two kinds of fault, both in the bench models and never in the block.
+
+.. list-table:: Bench fault hooks
+   :header-rows: 1
+
+   * - call
+     - effect
+   * - ``fb_fault_arm(channel, bits, count = 1, tag = -1, frame = -1)``
+     - the next ``count`` hard-read planes (plane 0 of a request with soft count 0) that the
+       channel writes into the frame buffer, of read job ``tag`` and of frame ``frame`` only when
+       they are given, each get ``bits`` (1 or 2) data bits flipped in one stored 64-bit word,
+       one hit per plane. The word lies in columns 0 to 15, and the bits are flipped in the RAM
+       model's array on the falling clock edge after the word is written, so the check bits
+       still hold the written data. Word and bits are drawn from the bench's random generator.
+   * - ``fb_fault_left(channel)``, ``fb_fault_hits()``
+     - hits still armed on the channel, faults placed since the start of the test
+   * - ``mem.add_error(low, high, write, resp)``
+     - AXI beats in [``low``, ``high``) of reads (``write`` 0) or writes (``write`` 1) are
+       answered with ``resp`` (``RESP_SLVERR`` or ``RESP_DECERR``). Such a write beat is not
+       stored, and its burst's response carries ``resp``.
+
+Every flip that is queued must be applied, or the test fails. A double-bit fault on rung 0 makes
+the block read the rung again, so a test that expects ``ECC_ERROR`` arms two hits on the job.
+
 Read-path checks
 ----------------
 
@@ -213,6 +251,15 @@ soft read or soft data. With ``full`` the ladder of the interface chapter is exp
      - ``got <tag> <hex>``, ``writes <tag> <n>``, ``soft <tag> <hex>``
      - a read job's buffers at its completion, the writes that reached them, and the soft data of
        an uncorrectable read
+   * -
+     - ``fbfault tag .. frame .. ch .. die .. page .. col .. word .. bits <b0> [<b1>] cycle ..``
+     - a frame-buffer fault: the bits of 64-bit word ``word`` of column ``col`` of the hard read
+       of that frame page
+   * -
+     - ``axierr tag .. frame .. addr .. beats .. resp .. cycle ..``
+     - a write burst answered with an error, with the job and frame whose data or metadata holds
+       its first refused byte (frame −1 for a soft buffer, tag −1 outside every job)
+
 
 Read-path model
 ~~~~~~~~~~~~~~~

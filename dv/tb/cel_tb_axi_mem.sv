@@ -155,12 +155,36 @@ module cel_tb_axi_mem
     w_in_burst = 0;
   endfunction
 
+  function automatic int first_strobe(bit [AXI_STRB_W-1:0] strb);
+    for (int b = 0; b < AXI_STRB_W; b++) if (strb[b]) return b;
+    return 0;
+  endfunction
+
+  // error responses on writes, with the job and frame whose buffer holds the first refused byte;
+  // the frame is -1 in a soft buffer or outside every job
+  function automatic void log_write_error(burst_t burst, longint unsigned addr, bit [1:0] resp);
+    cel_tb_job job = sb.find_buffer(addr);
+    int tag = -1;
+    int frame = -1;
+    if (job != null) begin
+      tag = int'(job.tag);
+      if (addr >= job.data_addr && addr < job.data_addr + SECTOR_BYTES)
+        frame = int'((addr - job.data_addr) / FRAME_DATA_BYTES);
+      else if (job.meta_len != 0 && addr >= job.meta_addr && addr < job.meta_addr + job.meta_len)
+        frame = int'((addr - job.meta_addr) / (job.meta_len / FRAMES_PER_SECTOR));
+    end
+    if (job_fd != 0)
+      $fwrite(job_fd, "axierr tag %0d frame %0d addr %0h beats %0d resp %0d cycle %0d\n", tag,
+              frame, burst.addr, burst.beats, resp, cycle);
+  endfunction
+
   // a write burst is done once its address and last data beat are in
   function automatic void retire_writes();
     while (aw_queue.size() != 0) begin
       burst_t burst = aw_queue[0];
       int last_index = -1;
       bit [1:0] resp = RESP_OKAY;
+      longint unsigned error_addr = 0;
       response_t response;
       foreach (w_queue[i]) begin
         if (w_queue[i].last) begin
@@ -181,11 +205,13 @@ module cel_tb_axi_mem
       for (int i = 0; i <= last_index; i++) begin
         longint unsigned addr = burst.addr + i * AXI_BEAT_BYTES;
         bit [1:0] beat = mem.beat_resp(addr, 1'b1);
+        if (beat != RESP_OKAY && resp == RESP_OKAY) error_addr = addr + first_strobe(w_queue[0].strb);
         if (beat != RESP_OKAY) resp = beat;
         else mem.write_word(addr, w_queue[0].data, w_queue[0].strb);
         void'(w_queue.pop_front());
       end
       void'(aw_queue.pop_front());
+      if (resp != RESP_OKAY) log_write_error(burst, error_addr, resp);
       response.id = burst.id;
       response.resp = resp;
       response.addr = burst.addr;

@@ -218,6 +218,14 @@ module cel_tb_chan_seq
       o_rreq_ready <= rng.chance(cfg.rreq_ready_pct[CHANNEL]);
 
       if (o_rd_tvalid && i_rd_tready) begin
+        if (plane_beat == 0) begin
+          plane_started[CHANNEL].id = requests[0].id;
+          plane_started[CHANNEL].die = requests[0].die;
+          plane_started[CHANNEL].page = requests[0].page;
+          plane_started[CHANNEL].plane = plane_index;
+          plane_started[CHANNEL].soft_count = requests[0].soft_count;
+          plane_started[CHANNEL].cycle = cycle;
+        end
         plane_beat++;
         if (plane_beat == plane_beats) begin
           plane_active = 0;

@@ -96,6 +96,18 @@ package cel_tb_pkg;
   longint unsigned chan_reset_cycle[NUM_CHANNELS];
   int outstanding_max[NUM_CHANNELS];
 
+  // plane whose first beat a channel model sent last, for the frame-buffer fault hook
+  typedef struct {
+    int id;
+    int die;
+    bit [31:0] page;
+    int plane;
+    int soft_count;
+    longint unsigned cycle;
+  } cel_tb_plane_t;
+
+  cel_tb_plane_t plane_started[NUM_CHANNELS];
+
   localparam int CHAN_RESET_SLACK = 4;
   localparam bit [7:0] UNTOUCHED = 8'hA5;
 
@@ -572,10 +584,6 @@ package cel_tb_pkg;
       return value;
     endfunction
 
-    function int tx_bits();
-      return 8 * (FRAME_DATA_BYTES + meta_len + CRC_BYTES) + mb * Z;
-    endfunction
-
     function string describe();
       return $sformatf(
           "%s job tag %0d (ch %0d die %0d page %08x code %0d meta %0d ring %0d)",
@@ -599,6 +607,7 @@ package cel_tb_pkg;
     int channel;
     int die;
     bit [31:0] page;
+    int frame;
     cel_tb_job job;
     longint unsigned start;
     longint unsigned finish;
@@ -647,14 +656,38 @@ package cel_tb_pkg;
       return count;
     endfunction
 
+    // the frame bit of a small-build packet is not part of the descriptor's page
     function cel_tb_job find_packet_job(int channel, int die, bit [31:0] page);
-      longint unsigned key = {22'd0, 3'(channel), 3'(die), 4'd0, page};
+      longint unsigned key = {22'd0, 3'(channel), 3'(die), 4'd0, 1'b0, page[30:0]};
       return by_key.exists(key) ? by_key[key] : null;
     endfunction
 
-    // first beat of a packet presented on a channel
+    // oldest read job in flight on a frame page, or null
+    function cel_tb_job find_read(int channel, int die, bit [31:0] page);
+      foreach (order[i])
+        if (order[i].opcode == 2 && order[i].epoch == epoch && order[i].completions == 0 &&
+            order[i].channel == channel && order[i].die == die && order[i].page[30:0] == page[30:0])
+          return order[i];
+      return null;
+    endfunction
+
+    // job whose data, metadata or soft buffer holds an address, or null
+    function cel_tb_job find_buffer(longint unsigned addr);
+      foreach (order[i]) begin
+        cel_tb_job job = order[i];
+        if (addr >= job.data_addr && addr < job.data_addr + SECTOR_BYTES) return job;
+        if (job.meta_len != 0 && addr >= job.meta_addr && addr < job.meta_addr + job.meta_len)
+          return job;
+        if (job.opcode == 2 && addr >= job.soft_addr && addr < job.soft_addr + job.soft_bytes())
+          return job;
+      end
+      return null;
+    endfunction
+
+    // first beat of a packet presented on a channel; a sector's frames are sent in order
     function void packet_presented(int channel, int die, bit [31:0] page);
       cel_tb_job job = find_packet_job(channel, die, page);
+      int frame = int'(page[31]);
       if (job == null) begin
         tb_error($sformatf("channel %0d: packet for unknown die %0d page %08x", channel, die, page
                  ));
@@ -667,8 +700,13 @@ package cel_tb_pkg;
         tb_error(
             $sformatf(
             "channel %0d: packet of %s, its descriptor was never taken", channel, job.describe()));
-      if (job.packets != 0 || job.packet_open)
-        tb_error($sformatf("channel %0d: second packet of %s", channel, job.describe()));
+      if (frame >= FRAMES_PER_SECTOR)
+        tb_error($sformatf("channel %0d: packet of %s for frame %0d", channel, job.describe(),
+                           frame));
+      if (job.packets != frame || job.packet_open)
+        tb_error($sformatf("channel %0d: packet of frame %0d of %s after %0d packets%s", channel,
+                           frame, job.describe(), job.packets,
+                           job.packet_open ? " and one still open" : ""));
       if (job.completions != 0)
         tb_error($sformatf(
                  "channel %0d: packet of %s after its %s completion",
@@ -699,10 +737,11 @@ package cel_tb_pkg;
       bit [7:0] last_keep;
       if (job == null) return;
       packet.job = job;
+      packet.frame = int'(packet.page[31]);
       job.packet_open = 0;
       job.packets++;
       job.packet_end = cycle;
-      bits = job.tx_bits();
+      bits = job.frame_tx_bits();
       beats = (bits + 63) / 64;
       last_keep = (bits % 64 == 32) ? 8'h0F : 8'hFF;
       if (packet.data.size() != beats)
@@ -815,7 +854,7 @@ package cel_tb_pkg;
       if (cpl.reserved != 0)
         tb_error($sformatf("%s: completion reserved bytes %08x", job.describe(), cpl.reserved));
       if (cpl.status == ST_OK && job.opcode == 1) begin
-        if (job.packets != 1)
+        if (job.packets != FRAMES_PER_SECTOR)
           tb_error($sformatf(
                    "%s completed OK with %0d packets sent%s",
                    job.describe(),
@@ -990,14 +1029,16 @@ package cel_tb_pkg;
       foreach (files[id]) $fwrite(fd, "codefile %0d %s\n", id, files[id]);
       foreach (packets[i]) begin
         cel_tb_job job = packets[i].job;
+        int frame = packets[i].frame;
+        int frame_meta = job.meta_len / FRAMES_PER_SECTOR;
         if (!job.must_log) continue;
         $fwrite(fd, "job %0d code %0d die %0d page %08x meta %0d z %0d\n", job.tag, job.code_id,
-                job.die, job.page, job.meta_len, Z);
+                job.die, packets[i].page, job.meta_len, Z);
         $fwrite(fd, "payload ");
         for (int b = 0; b < FRAME_DATA_BYTES; b++)
-        $fwrite(fd, "%02x", mem.read_byte(job.data_addr + b));
-        for (int b = 0; b < job.meta_len; b++)
-        $fwrite(fd, "%02x", mem.read_byte(job.meta_addr + b));
+        $fwrite(fd, "%02x", mem.read_byte(job.data_addr + frame * FRAME_DATA_BYTES + b));
+        for (int b = 0; b < frame_meta; b++)
+        $fwrite(fd, "%02x", mem.read_byte(job.meta_addr + frame * frame_meta + b));
         $fwrite(fd, "\nbeats %0d\n", packets[i].data.size());
         foreach (packets[i].data[k])
         $fwrite(fd, "%016x %02x\n", packets[i].data[k], packets[i].keep[k]);

@@ -200,6 +200,11 @@ module cel_tb_top;
       .o_rlast  (axi_rlast)
   );
 
+  cel_tb_fb_fault u_fb_fault (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_chan
     cel_tb_chan_seq #(
         .CHANNEL(c)
@@ -678,6 +683,20 @@ module cel_tb_top;
                ));
   endtask
 
+  // frame-buffer storage fault on the next count hard-read planes of a channel, of one job and
+  // frame if given
+  task automatic fb_fault_arm(int channel, int bits, int count = 1, int tag = -1, int frame = -1);
+    u_fb_fault.arm(channel, bits, count, tag, frame);
+  endtask
+
+  function automatic int fb_fault_left(int channel);
+    return u_fb_fault.left(channel);
+  endfunction
+
+  function automatic int fb_fault_hits();
+    return u_fb_fault.hits;
+  endfunction
+
   // exactly-once check, idle check, encoder log and verdict
   task automatic finish_test();
     logic [31:0] status;
@@ -688,6 +707,7 @@ module cel_tb_top;
     if (!status[STATUS_IDLE] || status[24:16] != 0)
       tb_error($sformatf("STATUS %08x after every job completed, expected idle", status));
     sb.final_check();
+    u_fb_fault.check_applied();
     if (enc_log != "") begin
       logged = sb.write_log(enc_log, mem);
       $display("encoder log %s: %0d codewords", enc_log, logged);
@@ -728,38 +748,196 @@ module cel_tb_top;
   `include "tests/tb_read_dead.sv"
   `include "tests/tb_read_reset.sv"
   `include "tests/tb_read_codes.sv"
+  `include "tests/tb_read_buserr.sv"
+  `include "tests/tb_read_ecc.sv"
   `include "tests/tb_read_throughput.sv"
+
+  // One process per test, so that each test and the tasks inlined into it compile to a function
+  // of their own. In one process they formed a single function too large for the C++ compiler.
+  bit test_started = 0;
+
+  function automatic bit selected(string name);
+    string chosen;
+    if (!$value$plusargs("TEST=%s", chosen)) chosen = "none";
+    return chosen == name;
+  endfunction
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
-    @(posedge clk);
-    case (test_name)
-      "write-all": test_write_all();
-      "write-buserr": test_write_buserr();
-      "bad-desc": test_bad_desc();
-      "code-rewrite": test_code_rewrite();
-      "code-enable-race": test_code_enable_race();
-      "abort": test_abort();
-      "reset": test_reset();
-      "enc-throughput": test_enc_throughput();
-      "irq": test_irq();
-      "nand-model": test_nand_model();
-      "gc-guard": test_gc_guard();
-      "fatal": test_fatal();
-      "read-all": test_read_all();
-      "read-special": test_read_special();
-      "read-abort": test_read_abort();
-      "read-dead": test_read_dead();
-      "read-reset": test_read_reset();
-      "read-codes": test_read_codes();
-      "read-throughput": test_read_throughput();
-      default: begin
-        $display("FAIL: tb-%s: unknown test", test_name);
-        $fatal(1);
-      end
-    endcase
-    finish_test();
+    repeat (2) @(posedge clk);
+    if (!test_started) begin
+      $display("FAIL: tb-%s: unknown test", test_name);
+      $fatal(1);
+    end
   end
+
+  initial
+    if (selected("write-all")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_write_all();
+      finish_test();
+    end
+
+  initial
+    if (selected("write-buserr")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_write_buserr();
+      finish_test();
+    end
+
+  initial
+    if (selected("bad-desc")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_bad_desc();
+      finish_test();
+    end
+
+  initial
+    if (selected("code-rewrite")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_code_rewrite();
+      finish_test();
+    end
+
+  initial
+    if (selected("code-enable-race")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_code_enable_race();
+      finish_test();
+    end
+
+  initial
+    if (selected("abort")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_abort();
+      finish_test();
+    end
+
+  initial
+    if (selected("reset")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_reset();
+      finish_test();
+    end
+
+  initial
+    if (selected("enc-throughput")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_enc_throughput();
+      finish_test();
+    end
+
+  initial
+    if (selected("irq")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_irq();
+      finish_test();
+    end
+
+  initial
+    if (selected("nand-model")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_nand_model();
+      finish_test();
+    end
+
+  initial
+    if (selected("gc-guard")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_gc_guard();
+      finish_test();
+    end
+
+  initial
+    if (selected("fatal")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_fatal();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-all")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_all();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-special")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_special();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-abort")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_abort();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-dead")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_dead();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-reset")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_reset();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-codes")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_codes();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-buserr")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_buserr();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-ecc")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_ecc();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-throughput")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_throughput();
+      finish_test();
+    end
 
   // protocol checks on the ports of the block
   default clocking cb @(posedge clk);

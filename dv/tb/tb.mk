@@ -1,52 +1,80 @@
-# top-level testbench of the large build; include from the repository root Makefile
+# top-level testbench of both builds; include from the repository root Makefile
 
 TB_DIR ?= $(if $(BUILD),$(BUILD),build)/tb
-TB_OBJ := $(TB_DIR)/obj
-TB_BIN := $(TB_OBJ)/Vcel_tb_top
+TB_SMALL_DIR ?= $(if $(BUILD),$(BUILD),build)/tb-small
+TB_BIN := $(TB_DIR)/obj/Vcel_tb_top
+TB_SMALL_BIN := $(TB_SMALL_DIR)/obj/Vcel_tb_top
 TB_SEED ?= 1
 # rung0 while the block builds rung 0 of the ladder only, full for the ladder of the interface chapter
 TB_LADDER ?= rung0
 PYTHON ?= python3
 TB_RTL_LIST := rtl/cel_large.f
+TB_SMALL_RTL_LIST := rtl/cel_small.f
 TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_apb.sv dv/tb/cel_tb_axi_mem.sv \
-	dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_top.sv
+	dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_top.sv
 TB_INCLUDES := $(wildcard dv/tb/tests/*.sv)
-TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) 2>/dev/null))
+TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
 TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race abort reset \
 	enc-throughput irq gc-guard fatal
 TB_MODEL_TESTS := nand-model
-TB_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes
+TB_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
+	read-ecc
 TB_WRITE_TARGETS := $(addprefix tb-,$(TB_WRITE_TESTS))
 TB_MODEL_TARGETS := $(addprefix tb-,$(TB_MODEL_TESTS))
 TB_READ_TARGETS := $(addprefix tb-,$(TB_READ_TESTS))
 TB_TARGETS := $(TB_WRITE_TARGETS) $(TB_MODEL_TARGETS) $(TB_READ_TARGETS)
-TB_TESTS += $(TB_TARGETS)
+
+# tests of the small build (two channels, two frames per sector, Z = 128) on the same bench
+TB_SMALL_WRITE_TESTS := write-all reset
+TB_SMALL_READ_TESTS := read-all read-special read-abort read-reset read-codes read-buserr read-ecc
+TB_SMALL_WRITE_TARGETS := $(addprefix tb-small-,$(TB_SMALL_WRITE_TESTS))
+TB_SMALL_READ_TARGETS := $(addprefix tb-small-,$(TB_SMALL_READ_TESTS))
+TB_SMALL_TARGETS := $(TB_SMALL_WRITE_TARGETS) $(TB_SMALL_READ_TARGETS)
+TB_TESTS += $(TB_TARGETS) $(TB_SMALL_TARGETS)
 
 # lint belongs to its own target, so only lint and style warnings are off here
-# the generated code is compiled at -O1, because -O0 simulated the read path five times slower;
-# the test tasks are inlined into one coroutine that no split can divide, and tb_opt.mk drops
-# that one file to -O0
+# the generated code is compiled at -O1, because -O0 simulated the read path five times slower
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TB_LOCK ?= $(TB_DIR)/build.lock
 TB_VFLAGS := --binary --timing --assert -Wno-lint -Wno-style --x-assign unique \
 	--x-initial unique --top-module cel_tb_top -Idv/tb -j $(TB_JOBS) --output-split 5000 \
-	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 \
-	-MAKEFLAGS -f -MAKEFLAGS $(abspath dv/tb/tb_opt.mk)
+	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
 
-.PHONY: tb-build $(TB_TARGETS) tb-read-throughput
+.PHONY: tb-build tb-small-build tb-build-all $(TB_TARGETS) $(TB_SMALL_TARGETS) tb-read-throughput
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tb_opt.mk
-	@mkdir -p $(TB_DIR)
-	flock $(TB_LOCK) verilator $(TB_VFLAGS) -f $(TB_RTL_LIST) $(TB_SOURCES) \
-		--Mdir $(TB_OBJ) -o Vcel_tb_top > $(TB_DIR)/build.log 2>&1 || \
-		{ tail -40 $(TB_DIR)/build.log; exit 1; }
+tb-small-build: $(TB_SMALL_BIN)
 
-TB_RUN = $(TB_BIN) +TEST=$* +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +SEED=$(TB_SEED) \
-	+ENC_LOG=$(TB_DIR)/tb-$*.enc.log +NAND_LOG=$(TB_DIR)/tb-$*.nand.log \
-	+JOB_LOG=$(TB_DIR)/tb-$*.job.log +LADDER=$(TB_LADDER) > $(TB_DIR)/tb-$*.log 2>&1; \
-	status=$$?; cat $(TB_DIR)/tb-$*.log; exit $$status
+# both benches, one after the other under the lock
+tb-build-all: $(TB_BIN) $(TB_SMALL_BIN)
+
+# bench binary: $(1) bench folder, $(2) file list
+define TB_COMPILE
+	@mkdir -p $(1) $(dir $(TB_LOCK))
+	flock $(TB_LOCK) verilator $(TB_VFLAGS) -f $(2) $(TB_SOURCES) --Mdir $(1)/obj \
+		-o Vcel_tb_top > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
+endef
+
+$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
+	$(call TB_COMPILE,$(TB_DIR),$(TB_RTL_LIST))
+
+$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
+	$(call TB_COMPILE,$(TB_SMALL_DIR),$(TB_SMALL_RTL_LIST))
+
+# one test run: $(1) bench folder, $(2) target name, $(3) test name
+TB_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
+	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
+	+JOB_LOG=$(1)/$(2).job.log +LADDER=$(TB_LADDER) > $(1)/$(2).log 2>&1; \
+	status=$$?; cat $(1)/$(2).log; exit $$status
+
+# read tests check the codewords they programmed, then every read job against the read-path model
+TB_READ_MODEL_IN = $(PYTHON) dv/model/read_model.py \
+	$(if $(filter rung0,$(TB_LADDER)),--ladder-rung0-only) --nand $(1)/$(2).nand.log \
+	--read $(1)/$(2).job.log
+
+TB_RUN = $(call TB_RUN_IN,$(TB_DIR),tb-$*,$*)
+TB_READ_MODEL = $(call TB_READ_MODEL_IN,$(TB_DIR),tb-$*)
 
 # write tests also check every logged codeword against the codec model and H
 $(TB_WRITE_TARGETS): tb-%: $(TB_BIN)
@@ -56,14 +84,19 @@ $(TB_WRITE_TARGETS): tb-%: $(TB_BIN)
 $(TB_MODEL_TARGETS): tb-%: $(TB_BIN)
 	$(TB_RUN)
 
-# read tests check the codewords they programmed, then every read job against the read-path model
-TB_READ_MODEL = $(PYTHON) dv/model/read_model.py $(if $(filter rung0,$(TB_LADDER)),--ladder-rung0-only) \
-	--nand $(TB_DIR)/tb-$*.nand.log --read $(TB_DIR)/tb-$*.job.log
-
 $(TB_READ_TARGETS): tb-%: $(TB_BIN)
 	$(TB_RUN)
 	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-$*.enc.log
 	$(TB_READ_MODEL)
+
+$(TB_SMALL_WRITE_TARGETS): tb-small-%: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log
+
+$(TB_SMALL_READ_TARGETS): tb-small-%: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log
+	$(call TB_READ_MODEL_IN,$(TB_SMALL_DIR),tb-small-$*)
 
 # long run, kept out of make test
 tb-read-throughput: tb-%: $(TB_BIN)
