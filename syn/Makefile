@@ -15,17 +15,28 @@ WORK := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/syn
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/$(1) \
   SYN_DESIGN=$(1) T1_UNIT=$(T1_UNIT) T1_BUILD=$(T1_BUILD) T2_BUILD=$(T2_BUILD) NUM_CORES=$(NUM_CORES)
 
+# the top is synthesized with the tier-1 engine as a black box, and its timing links the engine's
+# own large-build netlist under every instance
+ENGINE_NETLIST := $(WORK)/t1/results/asap7/cel_t1_engine_large/base/1_2_yosys.v
+TOP_NETLIST := $(WORK)/top/results/asap7/cel_top_large/base/1_2_yosys.v
+TOP_ENGINES := $(foreach engine,0 1 2 3,g_t1[$(engine)].u_t1_engine)
+
 export TMPDIR := /tmp
 
-.PHONY: synth synth-t1 synth-t1-units synth-t2 check-flow
+.PHONY: synth synth-engine synth-t1 synth-t1-units synth-t2 check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
 
 # stock synthesis, then the timing of the netlist at both corners
-synth: check-flow
-	$(call ORFS,top) synth
-	$(call ORFS,top) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta
+synth: synth-engine
+	$(call ORFS,top) $(TOP_NETLIST)
+	$(call ORFS,top) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
+	  SYN_LINK_NETLISTS=$(ENGINE_NETLIST) SYN_REQUIRED_UNITS='$(TOP_ENGINES)'
+
+synth-engine: check-flow
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/t1 SYN_DESIGN=t1 \
+	  T1_UNIT=cel_t1_engine T1_BUILD=large NUM_CORES=$(NUM_CORES) $(ENGINE_NETLIST)
 
 synth-t1: check-flow
 	$(call ORFS,t1) synth

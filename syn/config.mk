@@ -25,6 +25,8 @@ export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,
 else
 export DESIGN_NAME = cel_top
 export DESIGN_NICKNAME = cel_top_large
+export SYNTH_BLACKBOXES = cel_t1_engine
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackbox_cost.tcl
 export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,\
   $(shell cat $(CEL_ROOT)/rtl/cel_large.f)))
 endif

@@ -1,4 +1,15 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+
+# Netlists of blocks that were synthesized on their own (the tier-1 engine of make synth) are read
+# ahead of the design, so that linking puts their gates under every instance of the block.
+if {[env_var_exists_and_non_empty SYN_LINK_NETLISTS]} {
+  foreach netlist $::env(SYN_LINK_NETLISTS) {
+    if {![file exists $netlist]} {
+      error "netlist $netlist is missing"
+    }
+    read_verilog $netlist
+  }
+}
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
 # the reset tree is only buffered in placement, so its paths are left out until then
@@ -59,12 +70,19 @@ set all_ends $::env(REPORTS_DIR)/synth_sta_all_endpoints.txt
 report_checks -corner WC -path_delay max -format end -slack_max 1e9 -group_path_count 10000000 \
   -digits 1 > $all_ends
 
+# every line is a header of the report or an endpoint, and anything else stops the run
 set worst [dict create]
 set parsed 0
 set stream [open $all_ends r]
 while {[gets $stream line] >= 0} {
-  if {![regexp {^(\S+)\s.*\s(-?[0-9]+\.[0-9])\s+\((MET|VIOLATED)\)} $line -> pin slack]} {
+  if {[regexp {^\s*$|^max_delay/setup group \S+$|^\s+Required Actual$|^Endpoint\s+Delay\s+Delay\s+Slack$|^-+$} \
+    $line]} {
     continue
+  }
+  if {![regexp {^(\S+) \(\S+\)\s+-?[0-9.]+\s+-?[0-9.]+\s+(-?[0-9]+\.[0-9])\s+\((MET|VIOLATED)\)$} \
+    $line -> pin slack]} {
+    close $stream
+    error "unparsed line in $all_ends: $line"
   }
   incr parsed
   foreach unit [unit_names [join [lrange [split $pin /] 0 end-1] /]] {
@@ -78,21 +96,48 @@ if {$parsed == 0} {
   error "no endpoint could be read from $all_ends"
 }
 
-set summary [open $::env(REPORTS_DIR)/synth_units.txt w]
-puts $summary [format "%-48s %10s %10s %12s  %s" unit instances flops "worst slack" macros]
-foreach unit [lsort [dict keys $cells]] {
-  set macro_text ""
-  if {[dict exists $macros $unit]} {
-    set counts [dict create]
-    foreach master [dict get $macros $unit] {
-      dict incr counts $master
+# units that the target names must be in the report
+if {[env_var_exists_and_non_empty SYN_REQUIRED_UNITS]} {
+  foreach unit $::env(SYN_REQUIRED_UNITS) {
+    if {![dict exists $cells $unit] || ![dict exists $worst $unit]} {
+      error "unit $unit has no cells or no timed endpoint in the netlist"
     }
-    set macro_text [join [lmap {master count} $counts {format "%d %s" $count $master}] ", "]
   }
+}
+
+proc macro_text {masters} {
+  set counts [dict create]
+  foreach master $masters {
+    dict incr counts $master
+  }
+  return [join [lmap {master count} $counts {format "%d %s" $count $master}] ", "]
+}
+
+set all_macros {}
+set all_flops 0
+dict for {unit masters} $macros {
+  if {[llength [split $unit /]] == 1} {
+    lappend all_macros {*}$masters
+  }
+}
+dict for {unit count} $flops {
+  if {[llength [split $unit /]] == 1} {
+    incr all_flops $count
+  }
+}
+set all_worst [tcl::mathfunc::min {*}[dict values $worst]]
+
+set summary [open $::env(REPORTS_DIR)/synth_units.txt w]
+set row "%-48s %10s %10s %12s  %s"
+puts $summary [format $row unit instances flops "worst slack" macros]
+puts $summary [format $row (total) [llength [[ord::get_db_block] getInsts]] $all_flops $all_worst \
+  [macro_text $all_macros]]
+foreach unit [lsort [dict keys $cells]] {
+  set macro_list [expr {[dict exists $macros $unit] ? [dict get $macros $unit] : {}}]
   set flop_count [expr {[dict exists $flops $unit] ? [dict get $flops $unit] : 0}]
   set slack_text [expr {[dict exists $worst $unit] ? [dict get $worst $unit] : "-"}]
-  puts $summary [format "%-48s %10d %10d %12s  %s" $unit [dict get $cells $unit] $flop_count \
-    $slack_text $macro_text]
+  puts $summary [format $row $unit [dict get $cells $unit] $flop_count $slack_text \
+    [macro_text $macro_list]]
 }
 close $summary
 puts "endpoints read $parsed"
