@@ -10,8 +10,11 @@ block's constraints.
 The synthesis is hierarchical (``SYNTH_HIERARCHICAL`` = 1). Every module whose estimated size is
 above ``SYNTH_MINIMUM_KEEP_SIZE`` = 1,000 NAND2 equivalents stays a module of its own, and smaller
 ones are flattened into their parent. ABC then maps one module at a time, and the timing report
-can be summed up by unit. Note that the slang frontend makes one module per instance, so the four
-tier-1 engines of the large build are synthesized as four modules.
+can be summed up by unit. Note that the slang frontend makes one module per instance, so a
+repeated instance is synthesized once per copy. ``make synth`` avoids this for the four tier-1
+engines of the large build. The engine is synthesized once on its own, ``cel_top`` is synthesized
+with ``cel_t1_engine`` as a black box, and the timing run links the engine netlist under all four
+instances, so every path of the top runs through real engine gates.
 
 Running the flow
 ----------------
@@ -26,19 +29,26 @@ writes its logs, reports and netlist under ``build/syn/<design>/``.
      - design
      - build
    * - ``make synth``
-     - ``cel_top``
+     - ``cel_top`` with four ``cel_t1_engine``
      - large
    * - ``make -C syn synth-t1``
      - ``cel_t1_engine``, or the unit named by ``T1_UNIT``
-     - small (``CEL_SMALL``)
+     - ``T1_BUILD``: small (default, ``CEL_SMALL``) or large
    * - ``make -C syn synth-t2``
      - ``cel_t2_engine``
-     - large
+     - ``T2_BUILD``: large (default) or small
 
-Each target runs the flow's ``synth`` step and then ``syn/sta.tcl``, which loads the netlist with
-the Liberty files of both corners (``WC`` and ``BC``) and reports the worst setup and hold paths,
-the total negative slack, the instance count and the macro count per type. Three files are
-written to the report folder of the run.
+``make synth`` runs three steps. The first writes the large-build engine netlist, the same file
+that ``make -C syn synth-t1 T1_BUILD=large`` writes, and is skipped while that netlist is newer
+than its sources. The second synthesizes ``cel_top`` with ``SYNTH_BLACKBOXES`` =
+``cel_t1_engine``. Hierarchical synthesis needs a size for every black box before it decides
+which modules to keep, and ``syn/blackbox_cost.tcl`` gives it one. The third step is the timing
+run, which reads the engine netlist ahead of the top netlist and links them into one design.
+
+Each of the other targets runs the flow's ``synth`` step and then the timing run
+``syn/sta.tcl``. It loads the netlist with the Liberty files of both corners (``WC`` and ``BC``)
+and reports the worst setup and hold paths, the total negative slack, the instance count and the
+macro count per type. Three files are written to the report folder of the run.
 
 .. list-table:: Timing reports
    :header-rows: 1
@@ -50,8 +60,13 @@ written to the report folder of the run.
    * - ``synth_sta_all_endpoints.txt``
      - every setup endpoint with its slack
    * - ``synth_units.txt``
-     - per unit, one and two levels below the top: instances, flip-flops, worst setup slack of
-       the endpoints inside the unit and macros by type
+     - the whole design in the first row, then per unit, one and two levels below the top:
+       instances, flip-flops, worst setup slack of the endpoints inside the unit and macros by
+       type
+
+The run fails when a line of the endpoint report is neither a header nor an endpoint with its
+slack, when no endpoint is read, and, in ``make synth``, when one of the four engine instances
+(``g_t1[0].u_t1_engine`` to ``g_t1[3].u_t1_engine``) has no cell or no timed endpoint.
 
 ``NUM_CORES`` defaults to 4. The synthesis itself runs on one core.
 
@@ -225,6 +240,105 @@ The synthesis of ``cel_t1_frame_mem`` takes 1 minute 43 seconds of Yosys time an
 channel bits and decisions of a column share a 2·Z-bit word, so each of the 16 banks maps onto 6
 ``fakeregfile_32x46`` rather than onto 2,560-bit flip-flop arrays, which gave 477,903 instances.
 Its worst path ends at a read address of a register file.
+
+Tier-2 engine, small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make -C syn synth-t2 T2_BUILD=small`` was run on the tier-2 RTL before its list, write-address
+and pass-2 bypass changes. The table gives the units one level below ``cel_t2_engine``. The two
+banks have the same figures, so they share a row.
+
+.. list-table:: Tier-2 engine, small build (``make -C syn synth-t2 T2_BUILD=small``)
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - flip-flops
+     - macros
+     - worst setup slack
+   * - whole engine
+     - 596,785
+     - 92,941
+     - 576 ``fakeregfile_128x64``
+     - −591.3
+   * - ``u_pass2``
+     - 302,340
+     - 60,394
+     -
+     - 592.5
+   * - ``u_pass1``
+     - 124,837
+     - 18,884
+     -
+     - 1,074.7
+   * - ``g_bank[0..1].u_store1``, ``u_store2``, each
+     - 21,475
+     - 1,209
+     - 84 ``fakeregfile_128x64``
+     - −510.1
+   * - ``u_code_copy``
+     - 20,291
+     - 2,050
+     - 160 ``fakeregfile_128x64``
+     - −591.3
+   * - ``u_frame``
+     - 11,753
+     - 1,671
+     -
+     - 1,190.7
+   * - ``g_bank[0..1].u_app1``, ``u_app2``, each
+     - 10,187
+     - 1,073
+     - 18 ``fakeregfile_128x64``
+     - 321.4 to 645.1
+   * - ``u_sched``
+     - 6,274
+     - 814
+     - 4 ``fakeregfile_128x64``
+     - −75.9
+   * - ``g_bank[0..1].u_hard``, each
+     - 3
+     - 0
+     - 2 ``fakeregfile_128x64``
+     - 1,375.1
+   * - logic of ``cel_t2_engine`` itself
+     - 4,636
+     - 0
+     -
+     - 1,262.6
+
+There are 2,878 failing endpoints and the total negative slack is −1,466,247.5 ps. Every failing
+path ends in one net that drives 160 or more macro pins across a module boundary, where synthesis
+builds no buffer tree: the list read address of ``u_code_copy`` (800 fF, 2,603 ps on the last
+gate), the write address of the stores from ``u_pass2`` (840 fF), and ``o_list_pair`` in
+``u_sched`` (fanout 163). The RTL now gives each list RAM and each store its own address
+register, as in the tier-1 edge memory, and the list read takes two cycles.
+
+Run times
+~~~~~~~~~
+
+Run times are wall-clock times on the 8-core, 23 GB build machine, which other jobs shared during
+every run. Yosys runs on one core, and ABC runs in a second process beside it.
+
+.. list-table:: Run times
+   :header-rows: 1
+
+   * - target
+     - step
+     - wall clock
+     - peak memory
+   * - ``make -C syn synth-t2 T2_BUILD=small``
+     - Yosys (read, synthesis, ABC)
+     - 56 min 27 s
+     - 3.6 GB
+   * - ``make -C syn synth-t2 T2_BUILD=small``
+     - netlist into OpenDB
+     - 51 s
+     - 1.9 GB
+   * - ``make -C syn synth-t2 T2_BUILD=small``
+     - timing run (``sta.tcl``)
+     - about 4 min
+     - 3.6 GB resident during the endpoint report, peak not recorded
 
 Timing fixes
 ~~~~~~~~~~~~
