@@ -5,8 +5,9 @@ task automatic test_write_all();
   for (int id = 0; id < 4; id++) fw_load_code(id, code_file(files[id]));
   u_apb.write_ok(REG_GC_GUARD, 3);
 
-  // completion heads released late, so the 16-entry completion ring fills
-  cq_lag = 10000;
+  // completion heads released late, so the 16-entry completion ring fills; a small-build sector
+  // takes two frames on one encoder, so its completions come at half the rate
+  cq_lag = 10000 * FRAMES_PER_SECTOR;
 
   // every code with every metadata length, all channels, both rings
   for (int i = 0; i < jobs; i++) begin
