@@ -29,8 +29,12 @@ check-flow:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
 
 # stock synthesis, then the timing of the netlist at both corners
+# Yosys writes the engine's local parameters on every black-box instance, and the Verilog reader of
+# OpenSTA takes no parameter values on an instance, so they are cut from the top netlist.
 synth: synth-engine
 	$(call ORFS,top) $(TOP_NETLIST)
+	perl -0pi -e 's/^(  cel_t1_engine) #\(\n(?:    \.\w+\([^()\n]*\),?\n)*  \) /$$1 /mg' $(TOP_NETLIST)
+	! grep -q '#(' $(TOP_NETLIST)
 	$(call ORFS,top) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
 	  SYN_LINK_NETLISTS=$(ENGINE_NETLIST) SYN_REQUIRED_UNITS='$(TOP_ENGINES)'
 
