@@ -318,7 +318,8 @@ Run times
 ~~~~~~~~~
 
 Run times are wall-clock times on the 8-core, 23 GB build machine, which other jobs shared during
-every run. Yosys runs on one core, and ABC runs in a second process beside it.
+every run. Yosys runs on one core, and ABC runs in a second process beside it. Without its four
+engines, ``cel_top`` has 939,961 cells in the Yosys count of ``make synth``.
 
 .. list-table:: Run times
    :header-rows: 1
@@ -327,6 +328,10 @@ every run. Yosys runs on one core, and ABC runs in a second process beside it.
      - step
      - wall clock
      - peak memory
+   * - ``make synth``
+     - Yosys on ``cel_top``, engine as a black box
+     - 51 min 33 s
+     - 1.9 GB
    * - ``make -C syn synth-t2 T2_BUILD=small``
      - Yosys (read, synthesis, ABC)
      - 56 min 27 s
