@@ -207,9 +207,9 @@ soft read or soft data. With ``full`` the ladder of the interface chapter is exp
      - ``OK`` only on a programmed page, with data and metadata equal to what was written, so the
        codeword has a zero syndrome and a passing CRC
    * - corrections
-     - ``corrected`` is the sum of the two directions, which are zero unless the read ends ``OK``.
-       On rung 0 they equal the bits in which the hard read differs from the programmed page,
-       and a clean read takes no pass.
+     - ``corrected`` is the sum of the two directions. In the large build they are zero unless
+       the read ends ``OK``. On rung 0 they equal the bits in which the hard read differs from the
+       programmed page, and a clean read takes no pass.
    * - flags
      - ``poison`` exactly with ``UNCORRECTABLE``, the miscorrection flag only on pages with planted
        twin errors

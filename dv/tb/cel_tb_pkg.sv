@@ -909,7 +909,9 @@ package cel_tb_pkg;
       if (int'(cpl.corrected_total) != total)
         tb_error($sformatf("%s: corrected %0d, split %0d + %0d", job.describe(),
                            cpl.corrected_total, cpl.corrected_0to1, cpl.corrected_1to0));
-      if (cpl.status != ST_OK && (cpl.corrected_0to1 != 0 || cpl.corrected_1to0 != 0))
+      // a small-build sector sums the counts of the frames that ended OK, whatever its status
+      if (FRAMES_PER_SECTOR == 1 && cpl.status != ST_OK &&
+          (cpl.corrected_0to1 != 0 || cpl.corrected_1to0 != 0))
         tb_error($sformatf("%s: %s with corrected counts %0d and %0d", job.describe(),
                            status_name(cpl.status), cpl.corrected_0to1, cpl.corrected_1to0));
 
