@@ -29,7 +29,9 @@ in the design, and the test or run that covers it. A row without one says none.
        broadcast on enable.
      - ``test-enc-*`` and ``tb-enc-throughput`` (one column per cycle with alternating codes),
        ``unit-pc-*`` and ``test-oc-*`` (frames back to back on alternating codes, one word per
-       cycle), ``tb-read-codes`` (reads alternating between two codes on every channel) and
+       cycle), ``tb-read-codes`` (the same noisy reads on one code and then alternating on every
+       channel between two slots of that code: equal decodes, and a completion span within a
+       quarter of what a code-copy reload on every other decoded frame would add) and
        ``tb-read-throughput`` (the top-level rate at a 50 µs sensing time).
    * - 3
      - Holding a frame slot from request to data through a 50 µs sensing time limits the block to
@@ -106,7 +108,8 @@ in the design, and the test or run that covers it. A row without one says none.
        job whose codeword has started on the channel completes ``OK``.
      - ``tb-abort`` and ``unit-job-*`` (write side), ``test-oc-*`` and ``test-seq-*`` (drops with
        writes outstanding), ``tb-read-abort`` (no write reaches the buffers of an aborted or timed-out
-       read, whose buffers then carry the data of new write jobs).
+       read, whose buffers then carry the data of new write jobs, and the next read on the slot
+       of a read aborted with its read outstanding gets its own page).
    * - 12
      - A job submitted right after enabling a code could be encoded while the broadcast was
        still filling the encoder's copy, giving parity for a mix of old and new shifts.

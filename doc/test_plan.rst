@@ -118,7 +118,16 @@ Top-level tests
    * - ``tb-read-abort``
      - aborts by tag, by channel mask and by flush, a tag abort and a flush back to back, and host
        timeouts on a slow channel, all with reads outstanding at a sensing time of 2,500 cycles
-       and more. The buffers of ended reads are then reused by write jobs.
+       and more. The buffers of ended reads are then reused by write jobs. Two directed cases
+       follow with nothing else in flight: a read aborted before its data and one aborted at the
+       first beat of its first plane (in the small build with the second frame's read queued
+       behind it). The next read on that channel is submitted as soon as the completion is seen,
+       so that it can take the freed job slot while the old read is still outstanding, and must
+       complete ``OK`` with its own page. A monitor on the channel ports checks that every
+       ``ABORTED`` or ``TIMEOUT`` read completes within 4,000 cycles of its kill, or of the end of a
+       plane of it that was in transfer at the abort, which must come first, and that every other
+       read completes after the last plane of each read it issued. A burst on the channel with
+       ``CHAN_CREDITS`` at 4 must then hold four requests, so the dropped reads kept no credit.
    * - ``tb-read-dead``
      - one sequencer stops returning data with ``CHAN_CREDITS`` at 6: its reads complete
        ``TIMEOUT``, the other channels finish first, and the dead channel holds exactly its credits.
@@ -130,7 +139,30 @@ Top-level tests
        their buffers after the reset.
    * - ``tb-read-codes``
      - reads alternating between two codes back to back on every channel, then a rewrite of a
-       third code while reads on the first are in flight, then reads of pages on the new code
+       third code while reads on the first are in flight, then reads of pages on the new code.
+       Last, the same pages at 65 mV of retention loss are read twice with every read queued at
+       once, first all on code 0 and then alternating on every channel between code 0 and code 3,
+       which holds the same code, so the decode work is the same. Both groups must give the same
+       status, passes and corrections page by page, and the second group's span from first to
+       last completion may exceed the first's by at most n·E/(8·``NUM_T1``) cycles, for n decoded
+       sectors and E = 440 circulants. A reader that reloaded its copy of a code on a switch would
+       stall E cycles (the broadcast rate), and with at least every other decoded frame following
+       the other code on its engine the second group would take n·E/(2·``NUM_T1``) cycles more
+       when the engines set the pace, four times the bound. The test also fails when the tier-1
+       budget of the first group's decodes ((passes + 1)·N + D + G cycles per decoded sector)
+       plus such a stall stays within the bound, since the groups could then not show it.
+   * - ``tb-read-buserr``
+     - reads of clean pages on every channel and both rings, four in five with SLVERR or DECERR on
+       one write beat of their data (first, middle or last beat) or metadata (last beat), shuffled
+       among the others. Each of them must complete ``BUS_ERROR`` and the others ``OK`` with their
+       data, and no write may reach a read's buffers after its completion.
+   * - ``tb-read-ecc``
+     - frame-buffer storage faults placed by the bench hook in frame 0 of one read at a time,
+       while reads of other pages run on every channel: one flipped bit on a bypassed and on a
+       decoded page (``OK`` with the data exact, one rung-0 read, ``IRQ_STATUS`` bit 5 and not 6),
+       two flipped bits once on each kind (rung 0 read again at the same offset, then ``OK``, bit
+       6 and not 5) and two flipped bits twice (``ECC_ERROR``, bit 6). ``o_irq`` must be high
+       with both causes enabled.
    * - ``tb-read-throughput``
      - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
        full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained
