@@ -23,7 +23,7 @@ TOP_ENGINES := $(foreach engine,0 1 2 3,g_t1[$(engine)].u_t1_engine)
 
 export TMPDIR := /tmp
 
-.PHONY: synth synth-engine synth-t1 synth-t1-units synth-t2 check-flow
+.PHONY: synth synth-top top-netlist synth-engine synth-t1 synth-t1-units synth-t2 check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
@@ -31,12 +31,21 @@ check-flow:
 # stock synthesis, then the timing of the netlist at both corners
 # Yosys writes the engine's local parameters on every black-box instance, and the Verilog reader of
 # OpenSTA takes no parameter values on an instance, so they are cut from the top netlist.
-synth: synth-engine
+synth: synth-engine top-netlist
+	$(call ORFS,top) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
+	  SYN_LINK_NETLISTS=$(ENGINE_NETLIST) SYN_REQUIRED_UNITS='$(TOP_ENGINES)'
+
+top-netlist: check-flow
 	$(call ORFS,top) $(TOP_NETLIST)
 	perl -0pi -e 's/^(  cel_t1_engine) #\(\n(?:    \.\w+\([^()\n]*\),?\n)*  \) /$$1 /mg' $(TOP_NETLIST)
 	! grep -q '#(' $(TOP_NETLIST)
+
+# the rest of cel_top alone: every engine is an empty module, so paths into and out of the engines
+# are not timed
+synth-top: top-netlist
+	python3 engine_shell.py $(TOP_NETLIST) > $(WORK)/top/engine_shell.v
 	$(call ORFS,top) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
-	  SYN_LINK_NETLISTS=$(ENGINE_NETLIST) SYN_REQUIRED_UNITS='$(TOP_ENGINES)'
+	  SYN_LINK_NETLISTS=$(WORK)/top/engine_shell.v
 
 synth-engine: check-flow
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/t1 SYN_DESIGN=t1 \
