@@ -292,7 +292,6 @@ soft read or soft data. With ``full`` the ladder of the interface chapter is exp
      - a write burst answered with an error, with the job and frame whose data or metadata holds
        its first refused byte (frame −1 for a soft buffer, tag −1 outside every job)
 
-
 Read-path model
 ~~~~~~~~~~~~~~~
 
