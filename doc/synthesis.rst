@@ -241,6 +241,81 @@ channel bits and decisions of a column share a 2·Z-bit word, so each of the 16 
 ``fakeregfile_32x46`` rather than onto 2,560-bit flip-flop arrays, which gave 477,903 instances.
 Its worst path ends at a read address of a register file.
 
+Top level without the tier-1 engines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make -C syn synth-top`` times the netlist of ``make synth``'s second step with every tier-1
+engine replaced by an empty module (``syn/engine_shell.py``), so paths into and out of the engines
+are not timed. The netlist has 939,957 instances and 112,293 flip-flops. The table lists the
+units one level below ``cel_top`` that stay modules of their own, largest first. Smaller modules
+are flattened into the top, which holds 5,555 instances with a worst slack of 1,196.4 ps.
+
+.. list-table:: ``cel_top`` without its tier-1 engines (``make -C syn synth-top``)
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - flip-flops
+     - macros
+     - worst setup slack
+   * - ``u_encoder``
+     - 179,115
+     - 18,243
+     - 84 ``fakeregfile_128x64``
+     - 716.1
+   * - ``u_frame_buf``
+     - 166,216
+     - 14,400
+     - 280 ``fakeram7_128x64``
+     - −460.7
+   * - ``u_precheck``
+     - 123,136
+     - 12,075
+     - 20 ``fakeregfile_128x64``
+     - 1,064.6
+   * - ``u_recovery_seq``
+     - 102,920
+     - 17,419
+     - 12 ``fakeregfile_128x64``
+     - 758.8
+   * - ``u_out_check`` (syndrome, payload, writer, frames, input)
+     - 128,284
+     - 11,940
+     - 20 ``fakeregfile_128x64``
+     - 708.4
+   * - ``u_job_mgr`` (table, dispatch, fetch, completion, check)
+     - 110,189
+     - 17,490
+     - 10 ``fakeregfile_128x64``
+     - 700.9
+   * - ``g_chan[0..3].u_chan_port``, request and read sides, each
+     - 25,685 to 26,145
+     - 3,923 to 4,090
+     -
+     - 840.2 to 881.0
+   * - ``u_regs``
+     - 11,762
+     - 1,964
+     -
+     - 1,256.3
+   * - ``u_code_table``
+     - 4,089
+     - 535
+     - 4 ``fakeram7_2048x39``
+     - 1,222.4
+   * - ``u_axi_mgr`` (read splitter, write side)
+     - 5,244
+     - 782
+     -
+     - 1,215.7
+
+The 759 failing endpoints all lie in the eight banks of the frame buffer (total negative slack
+−15,863.9 ps). The worst path starts at a register of a channel port's read side, computes the
+slot address in the frame-buffer write port, goes through the bank arbitration and ends at the
+row select of the bank's RAM. About 1,160 ps of it is logic, and one OR4 gate then drives the
+enables of the 35 macros of the bank (176 fF, 1,147 ps). The timing run takes 3 minutes 11 seconds
+and 5.4 GB.
+
 Tier-2 engine, small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -351,9 +426,10 @@ Timing fixes
 A CRC-32C update that handles a short column in one cycle runs from the byte count of the
 assembly stage through the masked update matrix and the six matrices that remove the missing
 bytes. In ``make synth`` that form gave every failing endpoint of the top level (worst
-−246.5 ps). Only the
-last CRC column of a frame can be short, so ``cel_enc_scramble`` keeps the running sum over whole
-columns, padded with zero bytes, and removes the padding from the finished sum in the next stage.
+−246.5 ps). Only the last CRC column of a frame can be short, so the shared ``cel_crc32c`` keeps
+the running sum over whole columns, padded with zero bytes, and removes the padding from the
+finished sum in the next stage. In ``make -C syn synth-top`` its worst slack is +708.4 ps in the
+output checker and +716.1 ps in the encoder.
 The tail column waits one more stage for the CRC, and the column lookup of the parity stage
 starts one cycle later to match. The encoder's latency grows by one cycle and its rate is
 unchanged.
