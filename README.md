@@ -135,5 +135,5 @@ The tracker target (95% within one step) has not been measured, because the trac
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | Tier-2 mutant 31 is waived as equivalent without a tool proof | eqy and `equiv_simple` did not finish on the full module; the reason is in `dv/mutants/waivers.txt` |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
-| CI is far above the ten-minute aim of the requirements | see Running; most of the test stage is C++ compilation from a cold compile cache (the top-level benches, `unit-top-regs-*` and the tier-1 and tier-2 benches). Verilator's hierarchical build of the tier-1 engine cut `unit-top-regs-large` from 669 s to 436 s with the cache off, but raced in parallel builds with the cache on, so it is not used |
+| CI is far above the ten-minute aim of the requirements, and this release has not been timed on 2 cores | see Running: the 2-core run predates the small-build bench (a build of about 5 minutes and nine tests on this machine); most of the test stage is C++ compilation from a cold compile cache (the top-level benches, `unit-top-regs-*` and the tier-1 and tier-2 benches). Verilator's hierarchical build of the tier-1 engine cut `unit-top-regs-large` from 669 s to 436 s with the cache off, but raced in parallel builds with the cache on, so it is not used |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
