@@ -389,6 +389,14 @@ gate), the write address of the stores from ``u_pass2`` (840 fF), and ``o_list_p
 ``u_sched`` (fanout 163). The RTL now gives each list RAM and each store its own address
 register, as in the tier-1 edge memory, and the list read takes two cycles.
 
+The same target on the RTL with those registers and the pass-2 bypass gives 646,725 instances and
+99,795 flip-flops, with a worst setup slack of −661.1 ps and 1,358 failing endpoints (total
+−503,968.5 ps). ``u_code_copy`` now has +813.9 ps. The stores still fail on their read addresses,
+which come from the issue logic one net per RAM copy (−402.3 ps in ``u_store1``, −8.5 ps in
+``u_store2``). The worst path runs from a pair register of ``u_pass2`` through the set-aside and
+release logic of ``u_sched`` into its replay queue (−661.1 ps, 56 endpoints). Yosys took 49
+minutes and 3.6 GB, and the whole target 53 minutes 29 seconds.
+
 Run times
 ~~~~~~~~~
 
