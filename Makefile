@@ -5,8 +5,10 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 # one generated file per compile job, so the C++ build spreads over the jobs and ccache can reuse
 # every file that a change leaves alone
-VFLAGS_SIM := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
-  -CFLAGS -O1 --output-split 5000 --output-split-cfuncs 1000 --output-groups 0
+# benches whose run is short against their C++ compile set SIM_CXX_OPT to -O0 in their fragment
+SIM_CXX_OPT ?= -O1
+VFLAGS_SIM = --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
+  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 0
 
 export TMPDIR := /tmp
 
@@ -88,7 +90,8 @@ test:
 
 # deliberate test bugs, applied to copies
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) dv/mutants/mutants.tsv
+	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --durations dv/test_durations.txt \
+	  dv/mutants/mutants.tsv
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw_mutants.py dv/mutants/mutants.tsv

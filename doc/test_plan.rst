@@ -57,7 +57,7 @@ Unit tests
      - output checker
      - clean frames, syndrome and CRC failures, miscorrection on the twin code, ECC flag, write
        error, drops with writes outstanding
-   * - ``unit-regs-*``, ``unit-code-table-*``, ``unit-top-regs-*``
+   * - ``unit-regs-*``, ``unit-code-table-*``
      - registers and code table
      - reset values, access types, PSLVERR cases, each refusal reason, enable only after every
        acknowledgement, in-use counting
@@ -105,6 +105,14 @@ Top-level tests
        every job completes once after the ring resumes
    * - ``tb-nand-model``
      - the NAND die model alone: programming, drift and quantization at read offsets
+   * - ``tb-regs``
+     - the register file and code table through ``cel_top`` with no job submitted: outputs in
+       reset, ``ID``, ``BUILD`` (the exact value of the build), ``STATUS``, ``CHAN_CREDITS``,
+       ``T1_CTRL`` and ``SKIP_THRESHOLD`` after reset, a code loaded and enabled through the
+       encoder's copy, a code refused for an entry in row 15 (``o_irq`` high with the refusal
+       enabled, low after its ``IRQ_STATUS`` bit is cleared, the enabled code untouched), and 40
+       entry reads of an enabled code while a third code is broadcast. Every access must end
+       without ``PSLVERR`` after exactly one wait state, and more than 100 checks must run.
    * - ``tb-read-all``
      - pages written on every channel and die with every code and metadata length, read back in a
        shuffled order from both rings at four drift levels (0, 50, 100 and 160 mV of retention
@@ -174,11 +182,56 @@ Small-build bench
 
 The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
-``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr`` and ``read-ecc``. The bench
+``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc`` and ``regs``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
 read model reads the build from the ``build`` line of the job log.
+
+Short runs
+----------
+
+The longest top-level tests run in ``make test`` with fewer pages, set by the plusarg
+``+SECTORS`` in ``dv/tb/tb.mk`` on the seed ``TB_SEED`` (1). Each also runs at its full length as
+``tb-<test>-full`` (``tb-small-<test>-full`` in the small build), outside ``make test``. A short
+run keeps every phase and every check of its test, and is sized so that each check still sees the
+fault it is written for:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - short run
+     - what it still sees
+   * - ``write-all``
+     - 36 write jobs instead of 56
+     - job i uses code i mod 4 and metadata length 8·((i/4) mod 9), so the first 36 jobs hold
+       every pair of code and metadata length, and the 16-entry completion ring still fills
+   * - ``read-all``
+     - 32 pages instead of 64
+     - every code eight times and every channel eight times (16 in the small build) on both rings,
+       with dies drawn at random over the four drift levels and read back shuffled, which is the
+       mix of the full run
+   * - ``read-reset``
+     - 24 pages instead of 40
+     - the reset still falls once six reads have completed and the others are outstanding, and
+       every page is read again after it
+   * - ``read-abort``
+     - 48 pages instead of 64
+     - 30 reads for the tag and channel aborts, 9 for the flush pair and 9 for the timeouts, with
+       host reads on the slow channel in both builds. Channel 0 still holds more than four pages
+       for the ``CHAN_CREDITS`` burst, and the stale drop cases are unchanged.
+   * - ``read-codes``
+     - 16 pages instead of 12 per channel before the timed groups
+     - the codes still alternate on every channel, and code 0 still has reads in flight during
+       the rewrite. The timed groups keep 16 pages per channel, so the switch-cost bound and its
+       sensitivity check are those of the full run.
+   * - ``gc-guard``
+     - host and GC rings of 8 and 16 entries instead of 16 and 32
+     - each phase still fills both rings, wraps them and ends on a GC descriptor, and
+       ``GC_GUARD`` 3 still shows its three-host run twice before the host ring empties
+
+No row of ``dv/mutants/mutants.tsv`` names a top-level test.
 
 Fault hooks
 -----------

@@ -15,7 +15,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run_tests import judge  # noqa: E402
+from run_tests import judge, read_durations  # noqa: E402
 
 WALL_LIMIT = 900
 RUNTIME_FAILURE = ("FAIL:", "Assertion failed", "watchdog", "$fatal")
@@ -86,6 +86,7 @@ def main():
     parser.add_argument("table")
     parser.add_argument("-j", type=int, default=os.cpu_count())
     parser.add_argument("--root", default="build/mutants")
+    parser.add_argument("--durations", help="table of target and seconds, read for the order")
     args = parser.parse_args()
     rows = load(args.table)
     if not rows:
@@ -101,9 +102,12 @@ def main():
     # files that its changed line alters and spends most of its time in one-thread verilation
     # and simulation. One row per job therefore keeps the cores busy.
     os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
+    # rows on the longest tests start first, so that no long row is left to run alone at the end
+    durations = read_durations(args.durations)
+    order = sorted(rows, key=lambda r: -durations.get(r["test"], 0.0))
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
-        for row, result, secs in pool.map(lambda r: run(r, args.root, 2), rows):
+        for row, result, secs in pool.map(lambda r: run(r, args.root, 2), order):
             ok = result == "KILLED" or (result == "SURVIVED" and row["id"] in waived)
             bad += 0 if ok else 1
             print("%s: mutant %s %s:%s %s (%s, %.0f s)" % ("PASS" if ok else "FAIL", row["id"],

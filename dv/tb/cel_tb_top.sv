@@ -722,6 +722,13 @@ module cel_tb_top;
     end
   endtask
 
+  // page count of a long test, lowered by +SECTORS for its short run
+  function automatic int sectors(int full);
+    int count;
+    if ($value$plusargs("SECTORS=%d", count) && count > 0 && count < full) return count;
+    return full;
+  endfunction
+
   // common start: reset from random state, identity, rings
   task automatic start_test(int host_log2 = 4, int gc_log2 = 3, int cpl_log2 = 5);
     apply_reset(20);
@@ -751,6 +758,7 @@ module cel_tb_top;
   `include "tests/tb_read_buserr.sv"
   `include "tests/tb_read_ecc.sv"
   `include "tests/tb_read_throughput.sv"
+  `include "tests/tb_regs.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -936,6 +944,14 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_read_throughput();
+      finish_test();
+    end
+
+  initial
+    if (selected("regs")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_regs();
       finish_test();
     end
 

@@ -30,7 +30,28 @@ TB_SMALL_READ_TESTS := read-all read-special read-abort read-reset read-codes re
 TB_SMALL_WRITE_TARGETS := $(addprefix tb-small-,$(TB_SMALL_WRITE_TESTS))
 TB_SMALL_READ_TARGETS := $(addprefix tb-small-,$(TB_SMALL_READ_TESTS))
 TB_SMALL_TARGETS := $(TB_SMALL_WRITE_TARGETS) $(TB_SMALL_READ_TARGETS)
-TB_TESTS += $(TB_TARGETS) $(TB_SMALL_TARGETS)
+
+# register file and code table through the top, no job submitted
+TB_REGS_TARGETS := tb-regs tb-small-regs
+TB_TESTS += $(TB_TARGETS) $(TB_SMALL_TARGETS) $(TB_REGS_TARGETS)
+
+# make test runs the long tests short, with the plusargs below on seed TB_SEED, and the full runs
+# are tb-<test>-full and tb-small-<test>-full (the test plan gives what each short run still finds)
+TB_LONG_TESTS := gc-guard read-abort read-codes read-all read-reset write-all
+TB_SHORT_gc-guard := +SECTORS=22
+TB_SHORT_read-abort := +SECTORS=48
+TB_SHORT_read-codes := +SECTORS=16
+TB_SHORT_read-all := +SECTORS=32
+TB_SHORT_read-reset := +SECTORS=24
+TB_SHORT_write-all := +SECTORS=36
+TB_FULL_WRITE_TARGETS := $(patsubst %,tb-%-full,$(filter $(TB_WRITE_TESTS),$(TB_LONG_TESTS)))
+TB_FULL_READ_TARGETS := $(patsubst %,tb-%-full,$(filter $(TB_READ_TESTS),$(TB_LONG_TESTS)))
+TB_SMALL_FULL_WRITE_TARGETS := \
+	$(patsubst %,tb-small-%-full,$(filter $(TB_SMALL_WRITE_TESTS),$(TB_LONG_TESTS)))
+TB_SMALL_FULL_READ_TARGETS := \
+	$(patsubst %,tb-small-%-full,$(filter $(TB_SMALL_READ_TESTS),$(TB_LONG_TESTS)))
+TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
+	$(TB_SMALL_FULL_WRITE_TARGETS) $(TB_SMALL_FULL_READ_TARGETS)
 
 # lint belongs to its own target, so only lint and style warnings are off here
 # the generated code is compiled at -O1, because -O0 simulated the read path five times slower
@@ -40,7 +61,8 @@ TB_VFLAGS := --binary --timing --assert -Wno-lint -Wno-style --x-assign unique \
 	--x-initial unique --top-module cel_tb_top -Idv/tb -j $(TB_JOBS) --output-split 5000 \
 	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
 
-.PHONY: tb-build tb-small-build tb-build-all $(TB_TARGETS) $(TB_SMALL_TARGETS) tb-read-throughput
+.PHONY: tb-build tb-small-build tb-build-all $(TB_TARGETS) $(TB_SMALL_TARGETS) tb-read-throughput \
+	$(TB_REGS_TARGETS) $(TB_FULL_TARGETS)
 
 tb-build: $(TB_BIN)
 
@@ -62,11 +84,11 @@ $(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
 $(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
 	$(call TB_COMPILE,$(TB_SMALL_DIR),$(TB_SMALL_RTL_LIST))
 
-# one test run: $(1) bench folder, $(2) target name, $(3) test name
+# one test run: $(1) bench folder, $(2) target name, $(3) test name, $(4) set for the full length
 TB_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log +LADDER=$(TB_LADDER) > $(1)/$(2).log 2>&1; \
-	status=$$?; cat $(1)/$(2).log; exit $$status
+	+JOB_LOG=$(1)/$(2).job.log +LADDER=$(TB_LADDER) $(if $(4),,$(TB_SHORT_$(3))) \
+	> $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # read tests check the codewords they programmed, then every read job against the read-path model
 TB_READ_MODEL_IN = $(PYTHON) dv/model/read_model.py \
@@ -97,6 +119,31 @@ $(TB_SMALL_READ_TARGETS): tb-small-%: $(TB_SMALL_BIN)
 	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
 	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log
 	$(call TB_READ_MODEL_IN,$(TB_SMALL_DIR),tb-small-$*)
+
+tb-regs: $(TB_BIN)
+	$(call TB_RUN_IN,$(TB_DIR),tb-regs,regs)
+
+tb-small-regs: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-regs,regs)
+
+# full-length runs, kept out of make test
+$(TB_FULL_WRITE_TARGETS): tb-%-full: $(TB_BIN)
+	$(call TB_RUN_IN,$(TB_DIR),tb-$*-full,$*,full)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-$*-full.enc.log
+
+$(TB_FULL_READ_TARGETS): tb-%-full: $(TB_BIN)
+	$(call TB_RUN_IN,$(TB_DIR),tb-$*-full,$*,full)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-$*-full.enc.log
+	$(call TB_READ_MODEL_IN,$(TB_DIR),tb-$*-full)
+
+$(TB_SMALL_FULL_WRITE_TARGETS): tb-small-%-full: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*-full,$*,full)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*-full.enc.log
+
+$(TB_SMALL_FULL_READ_TARGETS): tb-small-%-full: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*-full,$*,full)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*-full.enc.log
+	$(call TB_READ_MODEL_IN,$(TB_SMALL_DIR),tb-small-$*-full)
 
 # long run, kept out of make test
 tb-read-throughput: tb-%: $(TB_BIN)

@@ -103,10 +103,12 @@ endtask
 
 task automatic test_gc_guard();
   int guards[3] = '{0, 1, 3};
-  start_test(4, 5, 6);
+  int host_log2 = sectors(46) < 46 ? 3 : 4;
+  start_test(host_log2, host_log2 + 1, 6);
   fw_load_code(0, code_file("code_mb9.txt"));
   u_apb.expect_read(REG_GC_GUARD, 32'hFF, 32'd8, "GC_GUARD after reset");
 
-  // more gc than host work, so every phase ends on a gc descriptor and the next starts afresh
+  // more gc than host work, so every phase ends on a gc descriptor and the next starts afresh; a
+  // short run fills rings of 8 and 16 entries instead of 16 and 32
   foreach (guards[p]) guard_phase(guards[p]);
 endtask

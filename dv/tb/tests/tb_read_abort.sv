@@ -153,12 +153,15 @@ task automatic test_read_abort();
   int ticks = 120;
   int chan_mask = NUM_CHANNELS > 2 ? 'b0101 : 'b01;
   int slow = NUM_CHANNELS / 2;
+  int pages = sectors(64);
+  int aborted_end = pages * 5 / 8;
+  int flushed_end = pages * 13 / 16;
   reads_watched = 1;
   start_test(7, 5, 7);
   fw_load_code(0, code_file("code_mb9.txt"));
   fw_load_code(1, code_file("code_mb8.txt"));
   fw_read_tables();
-  fw_write_pages(64, code_ids, 0, DIES_PER_CHANNEL - 1, written);
+  fw_write_pages(pages, code_ids, 0, DIES_PER_CHANNEL - 1, written);
 
   // pairs of pages on one channel and two dies for the stale drop cases
   for (int i = 0; i < 4; i++) begin
@@ -170,7 +173,8 @@ task automatic test_read_abort();
 
   // long sensing times keep reads outstanding when the aborts arrive
   foreach (cfg.tr_cycles[c, d]) cfg.tr_cycles[c][d] = 2500 + 300 * d;
-  for (int i = 0; i < 40; i++) reads.push_back(new_read(i % 5 == 4 ? RING_GC : RING_HOST, written[i]));
+  for (int i = 0; i < aborted_end; i++)
+    reads.push_back(new_read(i % 5 == 4 ? RING_GC : RING_HOST, written[i]));
   fw_submit_reads(reads, 8);
   wait_cycles(rng.range(1500, 3000));
 
@@ -190,13 +194,13 @@ task automatic test_read_abort();
   hit = mark_read_abort(reads, 2, 0, 0);
   u_apb.write_ok(REG_FLUSH, 1);
   if (hit == 0) tb_error("flush reached no read in flight");
-  for (int i = 40; i < 52; i++)
+  for (int i = aborted_end; i < flushed_end; i++)
     reads.push_back(new_read(RING_HOST, written[i]));
-  for (int i = 40; i < 52; i++) fw_place(reads[i]);
+  for (int i = aborted_end; i < flushed_end; i++) fw_place(reads[i]);
   fw_doorbell(RING_HOST);
   wait_cycles(rng.range(1000, 2500));
   hit = mark_read_abort(reads, 2, 0, 0);
-  u_apb.write_ok(REG_ABORT_TAG, reads[45].tag);
+  u_apb.write_ok(REG_ABORT_TAG, reads[aborted_end + 5].tag);
   u_apb.write_ok(REG_FLUSH, 1);
   fw_drain(300_000);
 
@@ -205,12 +209,12 @@ task automatic test_read_abort();
   u_apb.write_ok(REG_TIMEOUT_HOST, ticks);
   u_apb.write_ok(REG_TIMEOUT_GC, 0);
   foreach (cfg.tr_cycles[c, d]) cfg.tr_cycles[c][d] = c == slow ? 6000 : 500;
-  for (int i = 52; i < 64; i++) begin
+  for (int i = flushed_end; i < pages; i++) begin
     cel_tb_job job = new_read(i % 4 == 0 ? RING_GC : RING_HOST, written[i]);
     if (job.ring == RING_HOST) job.allowed |= mask_of(ST_TIMEOUT);
     reads.push_back(job);
   end
-  for (int i = 52; i < 64; i++) fw_place(reads[i]);
+  for (int i = flushed_end; i < pages; i++) fw_place(reads[i]);
   fw_doorbell(RING_HOST);
   fw_doorbell(RING_GC);
   fw_drain(400_000);
@@ -244,7 +248,7 @@ task automatic test_read_abort();
 
   // stale drop: a read aborted before its data and one aborted in its first plane
   for (int i = 0; i < 2; i++) begin
-    stale_drop_case(written[64 + 2 * i], written[65 + 2 * i], i == 1, reads);
+    stale_drop_case(written[pages + 2 * i], written[pages + 1 + 2 * i], i == 1, reads);
     wait_cycles(rng.range(0, 300));
   end
 
@@ -254,7 +258,7 @@ task automatic test_read_abort();
   foreach (cfg.tr_cycles[c, d]) cfg.tr_cycles[c][d] = 3000;
   burst.delete();
   foreach (written[i])
-    if (i < 64 && written[i].channel == 0 && burst.size() < 8)
+    if (i < pages && written[i].channel == 0 && burst.size() < 8)
       burst.push_back(new_read(RING_HOST, written[i]));
   foreach (burst[i]) fw_place(burst[i]);
   fw_doorbell(RING_HOST);

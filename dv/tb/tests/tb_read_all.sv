@@ -20,7 +20,7 @@ task automatic test_read_all();
   cq_lag = 200;
 
   // program pages on every channel and die
-  fw_write_pages(64, code_ids, 0, DIES_PER_CHANNEL - 1, written);
+  fw_write_pages(sectors(64), code_ids, 0, DIES_PER_CHANNEL - 1, written);
 
   // read them back in a shuffled order, at four drift levels
   for (int c = 0; c < NUM_CHANNELS; c++)

@@ -63,7 +63,7 @@ task automatic test_read_codes();
 
   // page i goes to channel i mod NUM_CHANNELS, so the codes alternate on every channel
   for (int i = 0; i < 2 * NUM_CHANNELS; i++) code_ids.push_back(i / NUM_CHANNELS);
-  fw_write_pages(12 * NUM_CHANNELS, code_ids, 0, DIES_PER_CHANNEL - 1, written);
+  fw_write_pages(sectors(12 * NUM_CHANNELS), code_ids, 0, DIES_PER_CHANNEL - 1, written);
 
   // reads alternate between the two codes, back to back on every channel
   foreach (cfg.tr_cycles[c, d]) cfg.tr_cycles[c][d] = 300;

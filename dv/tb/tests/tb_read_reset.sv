@@ -11,7 +11,7 @@ task automatic test_read_reset();
   fw_load_code(0, code_file("code_mb9.txt"));
   fw_load_code(1, code_file("code_mb16.txt"));
   fw_read_tables();
-  fw_write_pages(40, code_ids, 0, DIES_PER_CHANNEL - 1, written);
+  fw_write_pages(sectors(40), code_ids, 0, DIES_PER_CHANNEL - 1, written);
 
   // reads in flight on every channel, some done
   foreach (cfg.tr_cycles[c, d]) cfg.tr_cycles[c][d] = 1200 + 100 * d;

@@ -1,6 +1,6 @@
 task automatic test_write_all();
   string files[4] = '{"code_mb8.txt", "code_mb9.txt", "code_mb16.txt", "code_w5.txt"};
-  int jobs = 56;
+  int jobs = sectors(56);
   start_test(3, 2, 4);
   for (int id = 0; id < 4; id++) fw_load_code(id, code_file(files[id]));
   u_apb.write_ok(REG_GC_GUARD, 3);

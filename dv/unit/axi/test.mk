@@ -9,6 +9,9 @@ UNIT_TESTS += unit-axi-large unit-axi-small
 
 .PHONY: unit-axi-large unit-axi-small
 
+# the run is short against the C++ compile, so the bench is compiled at -O0
+unit-axi-large unit-axi-small: SIM_CXX_OPT := -O0
+
 # random initial state, fixed seed
 unit-axi-large unit-axi-small: unit-axi-%:
 	@mkdir -p $(BUILD)/unit-axi-$*

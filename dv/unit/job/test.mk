@@ -11,6 +11,9 @@ UNIT_TESTS += unit-job-large unit-job-small
 
 .PHONY: unit-job-large unit-job-small
 
+# the run is short against the C++ compile, so the bench is compiled at -O0
+unit-job-large unit-job-small: SIM_CXX_OPT := -O0
+
 # random initial state, fixed seed
 unit-job-large unit-job-small: unit-job-%:
 	@mkdir -p $(BUILD)/unit-job-$*

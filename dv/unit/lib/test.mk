@@ -12,6 +12,9 @@ UNIT_TESTS += $(LIB_TARGETS)
 
 .PHONY: $(LIB_TARGETS)
 
+# the runs are short against the C++ compile, so these benches are compiled at -O0
+$(LIB_TARGETS): SIM_CXX_OPT := -O0
+
 # random initial state, fixed seed
 $(addprefix unit-lib-,$(LIB_UNIT_TESTS)): unit-lib-%:
 	@mkdir -p $(BUILD)/unit-lib-$*

@@ -15,6 +15,10 @@ OC_SEED ?= 3
 UNIT_TESTS += test-oc-large test-oc-small
 
 .PHONY: test-oc-large test-oc-small
+
+# the run is short against the C++ compile, so the bench is compiled at -O0
+test-oc-large test-oc-small: SIM_CXX_OPT := -O0
+
 test-oc-large test-oc-small: test-oc-%: $(OC_RTL) dv/unit/oc/tb_cel_out_check.sv
 	@mkdir -p $(BUILD)/oc/$*
 	$(PYTHON) dv/unit/oc/gen_oc_vectors.py --z $(OC_Z_$*) --out $(BUILD)/oc/$*/vectors.txt

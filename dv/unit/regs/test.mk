@@ -1,24 +1,24 @@
-# register file alone, code table behind the register file, and both through the top
-REGS_UNITS := regs code-table top-regs
+# register file alone and code table behind the register file; both through the top are tb-regs
+REGS_UNITS := regs code-table
 REGS_BUILDS := large small
 REGS_SEED ?= 5
 
 REGS_TOP_regs := tb_cel_regs
 REGS_TOP_code-table := tb_cel_code_table
-REGS_TOP_top-regs := tb_cel_top_regs
 
 REGS_SRC_regs_large := rtl/cel_pkg.sv rtl/regs/cel_regs.sv
 REGS_SRC_regs_small := -DCEL_SMALL rtl/cel_pkg.sv rtl/regs/cel_regs.sv
 REGS_SRC_code-table_large := -f rtl/cel_large.f
 REGS_SRC_code-table_small := -f rtl/cel_small.f
-REGS_SRC_top-regs_large := -f rtl/cel_large.f
-REGS_SRC_top-regs_small := -f rtl/cel_small.f
 
 REGS_TARGETS := $(foreach u,$(REGS_UNITS),$(addprefix unit-$(u)-,$(REGS_BUILDS)))
 
 UNIT_TESTS += $(REGS_TARGETS)
 
 .PHONY: $(REGS_TARGETS)
+
+# the run is short against the C++ compile, so these benches are compiled at -O0
+$(REGS_TARGETS): SIM_CXX_OPT := -O0
 
 # random initial state, fixed seed
 define REGS_RULE

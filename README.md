@@ -67,22 +67,86 @@ It runs `lint` (Verilator `-Wall` and slang on both builds and on the tier-2 fil
 (Yosys: no latch, loop, undriven or multiply driven net; the tier-1 engine is elaborated once on
 its own and `cel_top` with its engines as black boxes), `test` (every model, unit and top-level
 test of both builds, each with a 20-minute wall-clock limit, longest first from
-`dv/test_durations.txt`) and `mutants`. Tools: Verilator 5, slang, Yosys with `read_slang`,
+`dv/test_durations.txt`) and `mutants` (every row of `dv/mutants/mutants.tsv` on a copy of the
+tree, rows on the longest tests first). Tools: Verilator 5, slang, Yosys with `read_slang`,
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
 util-linux (apt) and NumPy and galois (pip); it fails when Verilator, slang or Yosys is missing.
-Targets kept out of `make ci` because of their run time: `make t2-target`,
+
+Each top-level bench is built once per run, before its own tests and while the model and unit
+tests run. The register cases through `cel_top` run on it as `tb-regs` and `tb-small-regs`. Every
+mutant row builds only the unit bench its test names, through the compile cache that `test` has
+filled, so it compiles only the C++ files that its changed line alters. `dv/run_tests.py` writes
+the wall time of every target of a run to `durations.txt` in its log folder, and
+`dv/test_durations.txt` is a copy of that file from a `.ci/run`.
+
+Six of the longest top-level tests run in `make test` with fewer pages on seed `TB_SEED` (1). Their
+full-length runs have their own targets and are kept out of `make ci` for their run time. The
+section Short runs of `doc/test_plan.rst` gives each short run and what it still finds.
+
+| in `make ci` | full length, outside `make ci` |
+| --- | --- |
+| `tb-write-all`, `tb-small-write-all` | `tb-write-all-full`, `tb-small-write-all-full` |
+| `tb-read-all`, `tb-small-read-all` | `tb-read-all-full`, `tb-small-read-all-full` |
+| `tb-read-reset`, `tb-small-read-reset` | `tb-read-reset-full`, `tb-small-read-reset-full` |
+| `tb-read-abort`, `tb-small-read-abort` | `tb-read-abort-full`, `tb-small-read-abort-full` |
+| `tb-read-codes`, `tb-small-read-codes` | `tb-read-codes-full`, `tb-small-read-codes-full` |
+| `tb-gc-guard` | `tb-gc-guard-full` |
+
+Other targets kept out of `make ci` because of their run time: `make t2-target`,
 `make tb-read-throughput`, `make synth`, `make -C syn synth-top`, `synth-t1` and `synth-t2`.
+
+Unit benches whose run is short against their C++ compile (`unit-lib-*`, `unit-job-*`,
+`unit-axi-*`, `unit-regs-*`, `unit-code-table-*` and `test-oc-*`) are compiled at -O0, the other
+unit benches at -O1. The top-level benches compile their evaluation code at -O1 and the rest at
+-O0, because -O0 simulated the read path five times slower.
+
+Bench builds from a cold compile cache (`taskset -c 0,1`, `JOBS=2`, `nice -n 5`, empty HOME). Other
+builds kept the load average of this 8-core machine between 20 and 40 while they ran, so the wall
+times are far above those of an idle pair of cores, and the CPU time (user and system) is the
+better guide. The flags of these benches are the same before and after the short runs and
+`tb-regs` were added.
+
+| bench | make target | wall | CPU |
+| --- | --- | --- | --- |
+| large top-level bench | `make tb-build` | 1,475 s | 1,296 s, of which 128 s Verilator |
+| small top-level bench | `make tb-small-build` | 959 s | 650 s |
+| tier-1 engine, small build | `make build/t1-small/obj/tb` | 284 s | 181 s |
+| tier-2 engine, small build | `make build/t2-small/obj/tb` | 323 s | 247 s |
+
+Unit benches built and run at both levels (`SIM_CXX_OPT`, compile cache off, `JOBS=2`, load
+average 18 to 41), CPU seconds of build and run:
+
+| target | -O0 | -O1 | used |
+| --- | --- | --- | --- |
+| `unit-job-large` | 167 s | 214 s | -O0 |
+| `unit-axi-large` | 39 s | 46 s | -O0 |
+| `unit-regs-large` | 41 s | 73 s | -O0 |
+| `unit-code-table-large` | 46 s | 70 s | -O0 |
+| `test-oc-large` | 64 s | 72 s | -O0 |
+| `unit-lib-qc_accum` | 56 s | 67 s | -O0 |
+| `unit-lib-circ_shift` | 45 s | 52 s | -O0 |
+| `unit-lib-sram` | 36 s | 50 s | -O0 |
+| `test-enc-large` | 194 s | 200 s | -O1 |
+| `unit-fb-large` | 94 s | 97 s | -O1 |
+| `unit-pc-large` | 44 s | 42 s | -O1 |
+| `test-seq-large` | 100 s | 67 s | -O1 |
+| `unit-chan-port-large` | 93 s | 56 s | -O1 |
+
+Where the two are within a few seconds, -O1 is kept, because every mutant row on the bench runs the
+simulation again. `unit-top-regs-large` and `unit-top-regs-small`, which compiled the whole
+`cel_top` again (705 s and 216 s in the earlier 2-core run), are replaced by `tb-regs` (15 s of
+simulation) and `tb-small-regs` (3 s) on the benches already built. The short runs against the
+full ones, in CPU seconds of simulation on the same load: `tb-gc-guard` 121 s against 245 s,
+`tb-read-all` 77 s against 132 s. Mutant row 19 (`test-t1-small`) took 54 s (36 CPU seconds) on
+the cache filled by the tier-1 build above, and rows 2 and 13 took 18 s and 19 s, with 32 of
+their 38 C++ compiles taken from the cache.
 
 Measured times of `.ci/run`:
 
 | run | lint | elab | test | mutants | total |
 | --- | --- | --- | --- | --- | --- |
 | 2 cores (`taskset -c 6,7`, `JOBS=2`, empty HOME, clean clone), before the small-build bench was added, other builds on the remaining cores | 146 s | 171 s | 4,591 s, of which about 1,490 s waiting for a bench lock held by other builds | 1,625 s | 6,536 s |
-| 8 cores, `JOBS=4`, empty HOME, clean clone of this release's RTL and tests, a synthesis run beside it | 77 s | 123 s | 1,705 s (75 targets pass; `tb-small-read-codes` fails as listed) | 396 s | 2,303 s |
-
-The large top-level bench takes about 930 s to build on 2 cores (821 s of it C++), and
-`unit-top-regs-large` compiles the whole `cel_top` again for its register cases (605 s of its
-705 s).
+| 8 cores, `JOBS=4`, empty HOME, clean clone, before the short runs and `tb-regs`, a synthesis run beside it | 77 s | 123 s | 1,705 s (75 targets pass; `tb-small-read-codes` fails as listed) | 396 s | 2,303 s |
 
 ## Measured results
 
@@ -135,5 +199,7 @@ The tracker target (95% within one step) has not been measured, because the trac
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | Tier-2 mutant 31 is waived as equivalent without a tool proof | eqy and `equiv_simple` did not finish on the full module; the reason is in `dv/mutants/waivers.txt` |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
-| CI is far above the ten-minute aim of the requirements, and this release has not been timed on 2 cores | see Running: the 2-core run predates the small-build bench (a build of about 5 minutes and nine tests on this machine); most of the test stage is C++ compilation from a cold compile cache (the top-level benches, `unit-top-regs-*` and the tier-1 and tier-2 benches). Verilator's hierarchical build of the tier-1 engine cut `unit-top-regs-large` from 669 s to 436 s with the cache off, but raced in parallel builds with the cache on, so it is not used |
+| CI is far above the ten-minute aim of the requirements, and a whole `.ci/run` on 2 idle cores has not been measured since `tb-regs`, the short runs and the -O0 unit benches | the machine stayed loaded (load average 20 to 40) while they were measured, so only the bench builds and single targets were timed (see Running). By their CPU times the test stage needs about 7,000 CPU seconds and the mutants stage about 3,200, so a 2-core run is still above 60 minutes. Most of it is the two top-level bench builds (about 1,950 CPU seconds), the tier-1 and tier-2 tests, and the tier-1 and tier-2 mutant rows, which verilate and simulate their bench again for every row |
+| `tb-read-dead` runs at full length in CI | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
+| `dv/test_durations.txt` predates `tb-regs`, the short runs and the small-build bench | no whole `make test` ran on this tree to refresh it, so targets missing from it start first among the ready ones |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
