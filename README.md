@@ -110,11 +110,13 @@ better guide. The flags of these benches are the same before and after the short
 | --- | --- | --- | --- |
 | large top-level bench | `make tb-build` | 1,475 s | 1,296 s, of which 128 s Verilator |
 | small top-level bench | `make tb-small-build` | 959 s | 650 s |
+| tier-1 engine, large build | `make build/t1-large/obj/tb` | 270 s | 224 s |
 | tier-1 engine, small build | `make build/t1-small/obj/tb` | 284 s | 181 s |
+| tier-2 engine, large build | `make build/t2-large/obj/tb` | 572 s | 422 s |
 | tier-2 engine, small build | `make build/t2-small/obj/tb` | 323 s | 247 s |
 
-Unit benches built and run at both levels (`SIM_CXX_OPT`, compile cache off, `JOBS=2`, load
-average 18 to 41), CPU seconds of build and run:
+Unit benches built and run at both levels (`make SIM_CXX_OPT=-O0 <target>` and `-O1` from an empty
+build folder, `CCACHE_DISABLE=1`, `JOBS=2`, load average 18 to 41), CPU seconds of build and run:
 
 | target | -O0 | -O1 | used |
 | --- | --- | --- | --- |
@@ -136,10 +138,13 @@ Where the two are within a few seconds, -O1 is kept, because every mutant row on
 simulation again. `unit-top-regs-large` and `unit-top-regs-small`, which compiled the whole
 `cel_top` again (705 s and 216 s in the earlier 2-core run), are replaced by `tb-regs` (15 s of
 simulation) and `tb-small-regs` (3 s) on the benches already built. The short runs against the
-full ones, in CPU seconds of simulation on the same load: `tb-gc-guard` 121 s against 245 s,
-`tb-read-all` 77 s against 132 s. Mutant row 19 (`test-t1-small`) took 54 s (36 CPU seconds) on
-the cache filled by the tier-1 build above, and rows 2 and 13 took 18 s and 19 s, with 32 of
-their 38 C++ compiles taken from the cache.
+full ones (`make tb-<test>` and `make tb-<test>-full`), in CPU seconds of simulation on the same
+load: `tb-gc-guard` 121 s against 245 s, `tb-read-all` 77 s against 132 s, `tb-read-abort` 212 s
+against 341 s, `tb-read-reset` 71 s against 143 s and `tb-write-all` 86 s against 126 s. Each
+read test then spends another 50 to 140 s of wall time in `check_encoded.py` and `read_model.py`. Mutant row 19 (`test-t1-small`) took 54 s (36 CPU seconds) in
+`dv/mutants/run_mutants.py` on the cache filled by the tier-1 build above, and rows 2 and 13 took
+18 s and 19 s in `make mutants` after `make unit-regs-large unit-lib-fifo`, with 32 of their 38
+C++ compiles taken from the cache.
 
 Measured times of `.ci/run`:
 
@@ -199,7 +204,7 @@ The tracker target (95% within one step) has not been measured, because the trac
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | Tier-2 mutant 31 is waived as equivalent without a tool proof | eqy and `equiv_simple` did not finish on the full module; the reason is in `dv/mutants/waivers.txt` |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
-| CI is far above the ten-minute aim of the requirements, and a whole `.ci/run` on 2 idle cores has not been measured since `tb-regs`, the short runs and the -O0 unit benches | the machine stayed loaded (load average 20 to 40) while they were measured, so only the bench builds and single targets were timed (see Running). By their CPU times the test stage needs about 7,000 CPU seconds and the mutants stage about 3,200, so a 2-core run is still above 60 minutes. Most of it is the two top-level bench builds (about 1,950 CPU seconds), the tier-1 and tier-2 tests, and the tier-1 and tier-2 mutant rows, which verilate and simulate their bench again for every row |
+| CI is far above the ten-minute aim of the requirements, and a whole `.ci/run` on 2 idle cores has not been measured since `tb-regs`, the short runs and the -O0 unit benches | the machine stayed loaded (load average 20 to 40) while they were measured, so only the bench builds and single targets were timed (see Running). The two top-level benches and the four tier-1 and tier-2 benches alone take 3,020 CPU seconds to build (about 25 minutes of two cores), so with lint and elab (317 s in the earlier run), the mutants stage (1,625 s in the earlier run), the simulations and the model checks of the read tests (50 to 140 s each), a 2-core run is still expected to take more than 60 minutes. In the large bench, Verilator generates the tier-1 engine's functions once per engine instance, and the engine's files are 82 MB of its 129 MB of C++. A hierarchical block would compile the engine once, but it raced in parallel builds with the cache on |
 | `tb-read-dead` runs at full length in CI | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
 | `dv/test_durations.txt` predates `tb-regs`, the short runs and the small-build bench | no whole `make test` ran on this tree to refresh it, so targets missing from it start first among the ready ones |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
