@@ -137,15 +137,15 @@ build folder, `CCACHE_DISABLE=1`, `JOBS=2`, load average 18 to 41), CPU seconds 
 Where the two are within a few seconds, -O1 is kept, because every mutant row on the bench runs the
 simulation again. `unit-top-regs-large` and `unit-top-regs-small`, which compiled the whole
 `cel_top` again (705 s and 216 s in the earlier 2-core run), are replaced by `tb-regs` (15 s of
-simulation) and `tb-small-regs` (3 s) on the benches already built. The short runs against the
-full ones (`make tb-<test>` and `make tb-<test>-full`), in CPU seconds of simulation on the same
-load: `tb-gc-guard` 121 s against 245 s, `tb-read-all` 77 s against 132 s, `tb-read-abort` 212 s
-against 341 s, `tb-read-reset` 71 s against 143 s, `tb-read-codes` 242 s against 414 s and `tb-write-all` 86 s
-against 126 s. Each
-read test then spends another 50 to 140 s of wall time in `check_encoded.py` and `read_model.py`. Mutant row 19 (`test-t1-small`) took 54 s (36 CPU seconds) in
+simulation) and `tb-small-regs` (3 s) on the benches already built. The short runs against the full
+ones (`make tb-<test>` and `make tb-<test>-full`), in CPU seconds of simulation on the same load:
+`tb-gc-guard` 121 s against 245 s, `tb-read-all` 77 s against 132 s, `tb-read-abort` 212 s against
+341 s, `tb-read-reset` 71 s against 143 s, `tb-read-codes` 242 s against 414 s and `tb-write-all`
+86 s against 126 s. Each read test then spends another 50 to 140 s of wall time in `check_encoded.py`
+and `read_model.py`. Mutant row 19 (`test-t1-small`) took 54 s (36 CPU seconds) in
 `dv/mutants/run_mutants.py` on the cache filled by the tier-1 build above, and rows 2 and 13 took
-18 s and 19 s in `make mutants` after `make unit-regs-large unit-lib-fifo`, with 32 of their 38
-C++ compiles taken from the cache.
+18 s and 19 s in `make mutants` after `make unit-regs-large unit-lib-fifo`, with 32 of their 38 C++
+compiles taken from the cache.
 
 Measured times of `.ci/run`:
 
