@@ -128,6 +128,7 @@ build folder, `CCACHE_DISABLE=1`, `JOBS=2`, load average 18 to 41), CPU seconds 
 | `unit-lib-qc_accum` | 56 s | 67 s | -O0 |
 | `unit-lib-circ_shift` | 45 s | 52 s | -O0 |
 | `unit-lib-sram` | 36 s | 50 s | -O0 |
+| `unit-lib-crc32c` | 49 s | 61 s | -O0 |
 | `test-enc-large` | 194 s | 200 s | -O1 |
 | `unit-fb-large` | 94 s | 97 s | -O1 |
 | `unit-pc-large` | 44 s | 42 s | -O1 |
