@@ -231,7 +231,9 @@ fault it is written for:
      - each phase still fills both rings, wraps them and ends on a GC descriptor, and
        ``GC_GUARD`` 3 still shows its three-host run twice before the host ring empties
 
-No row of ``dv/mutants/mutants.tsv`` names a top-level test.
+``tb-read-dead`` keeps its full length, because its cycles are spent waiting for the dead
+channel's timeouts and not on its pages. No row of ``dv/mutants/mutants.tsv`` names a top-level
+test.
 
 Fault hooks
 -----------
