@@ -5,9 +5,10 @@ The tier-2 engine (``cel_t2_engine``) decodes one frame of 4-bit LLRs with layer
 min-sum. A layer is one block row of the code. Each layer is processed in two passes over its
 circulants, two circulants per cycle. Pass 1 reads the a-posteriori values (APP) and the stored
 check-to-variable messages of the row and finds, for every check, the two smallest magnitudes,
-the position of the smallest and the product of the signs. Pass 2 reads the same values again,
-forms the new messages and writes the new APP values and messages back. In relaxed mode each
-message moves only part of the way towards its new value, with β = 2^−m.
+the position of the smallest and the product of the signs. It hands the variable-to-check value
+and the stored message of every edge to pass 2 through the edge FIFO. Pass 2 forms the new
+messages from them and writes the new APP values and messages back. In relaxed mode each message
+moves only part of the way towards its new value, with β = 2^−m.
 
 Every value in this chapter is an integer, and every rounding and saturation is fixed, so the
 engine and the bit-exact model produce the same messages, APP values and decisions after every
@@ -136,8 +137,8 @@ The row then yields, per check:
 * S = XOR of σ_e over the active edges;
 * the syndrome bit, the XOR of (a_e < 0) over the active edges.
 
-Pass 2, for every active edge e of the row, with a_e, Q_e and σ_e formed again from the same
-values:
+Pass 2, for every active edge e of the row, with Q_e, σ_e and R_e as pass 1 found them and
+a_e = Q_e + msg(R_e):
 
 1. μ* = min2 when e is at position idx, else min1.
 2. ρ = min(31, (μ*·(16 − n) + 8) >> 4), the normalized magnitude rounded to nearest with ties
@@ -219,10 +220,11 @@ lanes, lane l in bit l. Shortened lanes read as 0.
 Memory errors
 -------------
 
-The APP, message and hard-decision memories are protected by SECDED on every 64-bit group
-(``cel_secded_enc`` and ``cel_secded_dec``). A single error is corrected on the read and not written back. A double
-error in a read of an active slot of layer ℓ ends the frame with ``ecc_fail`` set, at the latest
-when layer ℓ completes, and nothing of a later layer is written. A frame that ends by convergence
+The APP, message and hard-decision memories and the edge FIFO are protected by SECDED on every
+64-bit group (``cel_secded_enc`` and ``cel_secded_dec``). A single error is corrected on the read
+and not written back. A double error in a read of an active slot of layer ℓ, by pass 1 from the
+APP or message memory or by pass 2 from the edge FIFO, ends the frame with ``ecc_fail`` set, at
+the latest when layer ℓ completes, and nothing of a later layer is written. A frame that ends by convergence
 or by the limit at a layer before ℓ is not affected. Message reads of iteration 1 are ignored with
 their ECC result, since the memory holds no value of the frame yet. A double error in an APP or a
 hard-decision word of an active column read by the count scan also sets ``ecc_fail``. A double
@@ -325,7 +327,8 @@ Pass 1 and pass 2 each issue at most one pair per cycle, layer after layer, and 
 ℓ + 1 may run while pass 2 of layer ℓ runs. Pass 1 issues the pairs of a layer in schedule order,
 except for one pair that rule 4 sets aside, and pass 2 issues them in the order that pass 1 did.
 The flags of the first and the last pair of a layer follow that issue order. Stage numbers count
-cycles from the issue of a pair.
+cycles from the memory read of a pass-1 pair and from the issue of a pass-2 pair. A pass-1 pair is
+issued in the cycle before its stage 0, in which the memories load their address registers.
 
 .. list-table:: Pipeline of one pair
    :header-rows: 1
@@ -333,30 +336,33 @@ cycles from the issue of a pair.
    * - stage
      - pass 1
      - pass 2
+   * - −1
+     - pair issued, read addresses registered
+     -
    * - 0
-     - APP and message reads issued
-     - APP and message reads issued
+     - APP and message reads
+     - pair issued from the replay queue
    * - 1
      - SECDED correction
-     - SECDED correction
+     -
    * - 2, 3
      - APP bypass, shift of APP into check order (``cel_circ_shift``, two stages)
-     - APP bypass, shift of APP into check order
+     - edge FIFO read requested at stage 3
    * - 4
-     - msg(R_e) and Q_e
-     - msg(R_e) and Q_e
+     - msg(R_e) and Q_e, Q_e and R_e written to the edge FIFO
+     - edge FIFO read
    * - 5
      - σ_e, μ_e, pair sorted, decision parity
-     - σ_e and μ_e
+     - SECDED correction of the FIFO word
    * - 6
      - min1, min2, idx, S and syndrome bits updated
-     - μ*, normalization, sign
+     - μ*, normalization, sign, FIFO ECC result
    * - 7, 8
      -
-     - relaxed update, R'_e
+     - relaxed update, R'_e, and a_e = Q_e + msg(R_e) at stage 8, columns released at stage 8
    * - 9
      -
-     - r' and A', columns released
+     - r' and A'
    * - 10
      -
      - shift of A' into column order starts (``cel_circ_shift``, inverse, two stages)
@@ -372,20 +378,20 @@ cycles from the issue of a pair.
 
 A write in cycle t is seen by every memory read issued in cycle t + 1 and later. The APP bypass
 (``cel_t2_bypass``) keeps the pass-2 writes of the last two cycles and sees the write of the next
-cycle at stage 12. At stage 2 it replaces the memory word of a read issued in cycle t by the
+cycle at stage 12. At stage 2 it replaces the memory word of a pass-1 read made in cycle t by the
 youngest pass-2 write of its column made in cycles t to t + 3. The SECDED result of the memory
 word still counts for the read. The hazard rules are:
 
-1. Pending writes. A column becomes pending in the cycle after pass 1 issues its read, and stops
-   being pending in the cycle after the pass-2 pair that writes it reaches stage 9. A pass-1 pair
+1. Pending writes. A column becomes pending in the cycle after pass 1 issues its pair, and stops
+   being pending in the cycle after the pass-2 pair that writes it reaches stage 8. A pass-1 pair
    is not issued while one of its active columns is pending, and the pairs behind it wait too
    unless rule 4 sets it aside. Columns that the two layers do not share are read without
    waiting.
-2. Row results. Pass 1 of layer ℓ + 1 issues its last pair only after pass 2 of layer ℓ has issued
-   its last pair, because the row results of layer ℓ are held until pass 2 has used them in stage
-   6.
-3. Pass 2 of layer ℓ issues its first pair in the cycle after pass 1 of layer ℓ issued its last
-   one, and then one pair per cycle without waiting.
+2. Row results. Pass 1 of layer ℓ + 1 issues its last pair no earlier than the cycle in which pass
+   2 of layer ℓ issues its last pair, because the row results of layer ℓ are held until pass 2 has
+   used them in stage 6.
+3. Pass 2 of layer ℓ issues its first pair in the cycle after stage 0 of the last pass-1 pair of
+   layer ℓ, and then one pair per cycle without waiting.
 4. Set aside. When the next pair of pass 1 waits on a pending column, is not the last pair of its
    layer and no pair is set aside, it is set aside in that cycle, in which no pair is issued, and
    the pair behind it becomes the next one. A pair set aside is issued in the first cycle in which
@@ -398,9 +404,9 @@ therefore read as follows.
 .. list-table:: Reads of a shared column by layer ℓ + 1
    :header-rows: 1
 
-   * - read issued in cycle
+   * - read (stage 0) in cycle
      - value taken at stage 2
-   * - u to u + 9
+   * - u + 1 to u + 9
      - none, the column is pending and pass 1 waits
    * - u + 10
      - from stage 12 of pass 2, in cycle u + 12, one cycle before the write
@@ -413,18 +419,27 @@ therefore read as follows.
    * - u + 14 and later
      - from the memory
 
-Pass 2 re-reads values that no write can have changed since pass 1 read them. Pass 2 of layer
-ℓ + 1 reads a column at least one cycle after pass 1 of that layer did, through the same bypass,
-and the next write of the column is its own. The engine therefore computes exactly the
-layer-by-layer sequence above. A layer of p pairs that shares no column with the layer before it
-takes p cycles of pass-1 issue. A shared column read early in the row costs a stall of up to
-10 cycles, and less when its pair can be set aside while the pairs behind it are issued.
+Pass 2 reads no memory. It takes Q_e and R_e of each edge from the edge FIFO, as pass 1 formed
+them, and no write can reach a column of the layer between its two passes, because the column is
+pending from its pass-1 issue to its pass-2 write. The engine therefore computes exactly the
+layer-by-layer sequence above. Pass 1 writes a pair into the FIFO at its stage 4 and pass 2 reads
+it at its own stage 4, at least one cycle later. A FIFO word holds both slots of a pair, with the
+stored value R_e taken as 0 in iteration 1.
+
+By rules 2 and 3, the FIFO holds at most the pairs of one layer and one pair of the next. A row
+has at most NB_MAX = 160 entries, that is 80 pairs, so the FIFO has 81 words.
+
+A layer of p pairs that shares no column with the layer before it takes p cycles of pass-1 issue.
+A shared column read early in the row costs a stall of up to 10 cycles, and less when its pair can
+be set aside while the pairs behind it are issued.
 
 The stop flags of layer ℓ are complete when its last pair reaches stage 11. Then the frame either
-goes on or ends. When it ends, the pairs of later layers that are in flight are discarded, none of
-them having reached stage 13, and the last writes of layer ℓ complete. After the frame ends, the
-count scan reads the decisions and the hard decisions of the load at two columns per cycle and the
-result is offered.
+goes on or ends. The scheduler registers the end of the frame before it stops the passes, so that
+no path runs from the layer flags of pass 2 into its issue logic. The pairs issued in the cycle of
+the decision are discarded with the other pairs of later layers in flight, none of which has
+reached stage 13, and the last writes of layer ℓ complete. This costs one cycle per frame and
+nothing per iteration. After the frame ends, the count scan reads the decisions and the hard
+decisions of the load at two columns per cycle and the result is offered.
 
 Cycle budget
 ------------
@@ -450,20 +465,28 @@ Microarchitecture
      - one RAM per code and column parity, 16 rows × 80 entries of column and shift
      - written by the broadcast, read once per pair
    * - APP
-     - 2 banks by column parity × 80 words of Z·8 bits and SECDED, held twice
-     - one copy read by pass 1, the count scan and the unload, one by pass 2, both written by
-       the load and pass 2
+     - 2 banks by column parity × 80 words of Z·8 bits and SECDED
+     - read by pass 1, the count scan and the unload, written by the load and pass 2
    * - messages
-     - 2 banks by slot × 400 words of Z·9 bits and SECDED, held twice
-     - one copy read by pass 1, one by pass 2, both written by pass 2
+     - 2 banks × 352 words of Z·9 bits and SECDED
+     - read by pass 1, written by pass 2
+   * - edge FIFO
+     - 2 slots × 81 words of Z·18 bits (Q_e and R_e of every lane) and SECDED
+     - written by pass 1 at stage 4, read by pass 2 at stage 4
    * - hard decisions
      - 2 banks by column parity × 80 words of Z bits and SECDED
      - written by the load, read by the count scan
 
-The APP and message memories are held twice, once per pass, so that pass 2 of one layer and
-pass 1 of the next read them in the same cycle. A message bank has 400 words because a code has
-at most 80 block columns of one parity, each of weight 5 or less. The edges of each bank are
-numbered in schedule order, rows in turn, so the words of a row follow one another.
+Every memory is held once and sees at most one read and one write per cycle, so each is a
+1R1W register file (``cel_sram_1r1w``). Pass 1 reads the APP and message memories, pass 2 writes
+them, and pass 2 reads only the edge FIFO.
+
+A code has at most 704 circulants, and both edges of a pair are read in the same cycle, so the
+message memory has two banks of 352 words. A pair with both slots takes the next word of each
+bank. The edge of a pair with one slot takes the next word of the two banks in turn, so every bank
+holds at most half the edges of the code, rounded up. The flag ``mswap`` of the pair tells when
+its edge sits in the bank of the other slot. The fetch assigns the words in schedule order from
+word 0 at the start of every iteration, so an edge has the same word in every iteration.
 
 Each row takes 80 words of a row-list RAM. The broadcast holds every entry until the next entry
 or the commit arrives, which tells whether its column goes on into the next row (for row mb − 1,
@@ -475,7 +498,45 @@ list order of the schedule.
 The row-list counts (e_r, o_r and the number of leading entries of each list, for every code and
 row) and the code dimensions are flops. Every row-list RAM has its own address registers, and a
 list read takes two cycles. The schedule of a frame is read ahead of its issue through a short
-queue, so a stall on a pending column costs no extra cycle when it ends. The second copies of the
-APP and message memories take their write addresses from a second register in pass 2. The
-bypass holds the writes of the last two cycles of both slots in 2 × 2 × Z·8 bits of flops, and
-its data multiplexer at stage 2 has five inputs per slot and pass.
+queue, so a stall on a pending column costs no extra cycle when it ends.
+
+Every APP, message, FIFO and hard-decision memory is built of parts of eight SECDED groups (576
+stored bits), each a module of its own (``cel_t2_ram_part``) with its own read and write address
+registers, so no address net drives more than the register files of one part. The registers are
+loaded in the cycle before the port is used: from the issue decision of pass 1, from the pass-2
+write of the next cycle, from the load, from the count scan and the unload, or from the FIFO
+pointers. The load data waits one cycle in a register, and the count scan and the unload see
+their words three cycles after the request.
+
+The bypass serves the pass-1 reads only. It holds the writes of the last two cycles of both slots
+in 2 × 2 × Z·8 bits of flops, which the reads made in cycles u + 12 and u + 13 of the table
+above need, and its data multiplexer at stage 2 has five inputs per slot.
+
+The table gives the RAM bits (data and SECDED, row lists and the replay queue included) and the
+flip-flop bits of the engine as written against a design that holds the APP and message memories
+once per pass, with message banks of 400 words. The flip-flops are counted by
+``make -C syn flops-t2`` before synthesis.
+
+.. list-table:: Storage of the engine against a copy of each memory per pass
+   :header-rows: 1
+
+   * - build
+     - RAM bits, one copy and edge FIFO
+     - RAM bits, copy per pass
+     - flip-flop bits, one copy and edge FIFO
+     - flip-flop bits, copy per pass
+   * - small (Z = 128)
+     - 1,859,223
+     - 2,784,690
+     - 84,421
+     - 99,902
+   * - large (Z = 256)
+     - 3,399,201
+     - 5,250,300
+     - 161,815
+     - 192,928
+
+Of the 1,859,223 RAM bits of the small build, 912,384 are messages, 419,904 the edge FIFO and
+184,320 APP values. A copy per pass would hold 2,073,600 bits of messages and 368,640 of APP
+values. Pass 1 keeps the stored value R_e of each edge for two more stages to write it into the
+FIFO, and pass 2 has no shifter into check order, because it takes Q_e from the FIFO.

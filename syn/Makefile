@@ -23,7 +23,7 @@ TOP_ENGINES := $(foreach engine,0 1 2 3,g_t1[$(engine)].u_t1_engine)
 
 export TMPDIR := /tmp
 
-.PHONY: synth synth-top top-netlist synth-engine synth-t1 synth-t1-units synth-t2 check-flow
+.PHONY: synth synth-top top-netlist synth-engine synth-t1 synth-t1-units synth-t2 flops-t2 check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
@@ -58,6 +58,19 @@ synth-t1: check-flow
 synth-t2: check-flow
 	$(call ORFS,t2) synth
 	$(call ORFS,t2) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta
+
+# flip-flop bits of the tier-2 engine as written, before synthesis merges or removes any; the
+# register files come in as Liberty black boxes
+T2_FILES := $(addprefix $(ROOT)/,$(filter-out rtl/lib/macro/%,$(shell cat $(ROOT)/rtl/t2/cel_t2.f)))
+T2_FLOPS := $(WORK)/t2/flops_$(T2_BUILD).txt
+flops-t2: check-flow
+	mkdir -p $(dir $(T2_FLOPS))
+	yosys -q -p "$(foreach lib,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib),\
+	  read_liberty -lib $(lib);) read_slang --ignore-assertions $(if $(filter small,$(T2_BUILD)),-D CEL_SMALL) \
+	  --top cel_t2_engine $(T2_FILES); proc; opt_clean; memory; opt_clean; tee -q -o $(T2_FLOPS) stat -width"
+	awk '$$2 ~ /^\$$.*dff.*_[0-9]+$$/ { n = split($$2, w, "_"); bits += $$1 * w[n] } \
+	  END { if (bits == 0) { print "FAIL: flops-t2: no flip-flop in $(T2_FLOPS)"; exit 1 } \
+	  print "cel_t2_engine $(T2_BUILD): " bits " flip-flop bits" }' $(T2_FLOPS)
 
 synth-t1-units: check-flow
 	for unit in $(T1_UNITS); do $(MAKE) synth-t1 T1_UNIT=$$unit || exit 1; done

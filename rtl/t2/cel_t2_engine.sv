@@ -83,6 +83,8 @@ module cel_t2_engine
   logic                                                               ecc_fail;
   logic           [     ITER_W-1:0]                                   iterations;
   logic                                                               sched_busy;
+  logic                                                               p1_request;
+  cel_t2_pair_t                                                       p1_request_pair;
   logic                                                               p1_issue;
   cel_t2_pair_t                                                       p1_pair;
   logic                                                               p1_kill;
@@ -107,8 +109,6 @@ module cel_t2_engine
   cel_t2_pair_t                                                       next_write_pair;
   logic                                                               write;
   cel_t2_pair_t                                                       write_pair;
-  logic           [      SLOTS-1:0][       COL_W-1:0]                 write_copy_col;
-  logic           [      SLOTS-1:0][  MSG_ADDR_W-1:0]                 write_copy_maddr;
   logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 write_app;
   logic           [      SLOTS-1:0][STORE_WORD_W-1:0]                 write_store;
   logic                                                               row_valid;
@@ -116,29 +116,29 @@ module cel_t2_engine
   cel_t2_row_t    [          Z-1:0]                                   row;
   logic                                                               row_ok;
 
-  // memories
+  // memories, requested a cycle ahead of their ports
+  logic                                                               load_write_r;
+  logic           [ APP_WORD_W-1:0]                                   load_app_r;
+  logic           [          Z-1:0]                                   load_hard_r;
   logic           [      SLOTS-1:0]                                   app_we;
   logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app_waddr;
-  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app2_waddr;
   logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 app_wdata;
-  logic           [      SLOTS-1:0]                                   app1_re;
-  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app1_raddr;
-  logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 app1_rdata;
-  logic           [      SLOTS-1:0]                                   app1_double;
-  logic           [      SLOTS-1:0]                                   app2_re;
-  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app2_raddr;
-  logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 app2_rdata;
-  logic           [      SLOTS-1:0]                                   app2_double;
-  logic           [            1:0][       SLOTS-1:0][APP_WORD_W-1:0] bypass_app;
+  logic           [      SLOTS-1:0]                                   app_re;
+  logic           [      SLOTS-1:0][ BANK_ADDR_W-1:0]                 app_raddr;
+  logic           [      SLOTS-1:0][  APP_WORD_W-1:0]                 app_rdata;
+  logic           [      SLOTS-1:0]                                   app_double;
+  logic           [            0:0][       SLOTS-1:0][APP_WORD_W-1:0] bypass_app;
   logic           [      SLOTS-1:0]                                   store_we;
-  logic           [      SLOTS-1:0]                                   store1_re;
-  logic           [      SLOTS-1:0][STORE_WORD_W-1:0]                 store1_rdata;
-  logic           [      SLOTS-1:0]                                   store1_double;
-  logic           [      SLOTS-1:0]                                   store2_re;
-  logic           [      SLOTS-1:0][STORE_WORD_W-1:0]                 store2_rdata;
-  logic           [      SLOTS-1:0]                                   store2_double;
-  logic           [      SLOTS-1:0][             3:0]                 unused_ram_flags;
-  logic           [      SLOTS-1:0][             3:0]                 unused_store_flags;
+  logic           [      SLOTS-1:0]                                   store_re;
+  logic           [      SLOTS-1:0][STORE_WORD_W-1:0]                 store_rdata;
+  logic           [      SLOTS-1:0]                                   store_double;
+  logic                                                               push_next;
+  logic           [      SLOTS-1:0][    Z*EDGE_W-1:0]                 push_data;
+  logic                                                               pop_next;
+  logic           [      SLOTS-1:0][    Z*EDGE_W-1:0]                 edge_data;
+  logic           [      SLOTS-1:0]                                   edge_double;
+  logic           [      SLOTS-1:0][             1:0]                 unused_ram_flags;
+  logic           [      SLOTS-1:0][             1:0]                 unused_store_flags;
   logic                                                               unused_row;
   logic                                                               unused_pairs;
 
@@ -209,54 +209,56 @@ module cel_t2_engine
       .o_load_hard      (load_hard),
       .o_app_re         (frame_app_re),
       .o_app_raddr      (frame_app_raddr),
-      .i_app_rdata      (app1_rdata),
-      .i_app_double     (app1_double),
+      .i_app_rdata      (app_rdata),
+      .i_app_double     (app_double),
       .o_hard_re        (hard_re),
       .i_hard_rdata     (hard_rdata),
       .i_hard_double    (hard_double)
   );
 
   cel_t2_sched u_sched (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_start         (start),
-      .i_mb            (mb),
-      .i_kb            (kb),
-      .i_pc            (pc),
-      .i_tail          (tail),
-      .i_limit         (limit),
-      .i_stop          (stop_decode),
-      .o_list_re       (list_re),
-      .o_list_row      (list_row),
-      .o_list_pair     (list_pair),
-      .i_list_col      (list_col),
-      .i_list_shift    (list_shift),
-      .o_count_row     (count_row),
-      .i_count         (count),
-      .o_p1_issue      (p1_issue),
-      .o_p1_pair       (p1_pair),
-      .o_p1_kill       (p1_kill),
-      .o_p2_issue      (p2_issue),
-      .o_p2_pair       (p2_pair),
-      .o_p2_kill_all   (p2_kill_all),
-      .o_p2_kill_young (p2_kill_young),
-      .i_p1_ecc_valid  (p1_ecc_valid),
-      .i_p1_ecc_layer  (p1_ecc_layer),
-      .i_p2_ecc_valid  (p2_ecc_valid),
-      .i_p2_ecc_layer  (p2_ecc_layer),
-      .i_layer_valid   (layer_valid),
-      .i_layer         (layer),
-      .i_layer_ok      (layer_ok),
-      .i_layer_flip    (layer_flip),
-      .i_release       (release_valid),
-      .i_release_active(release_pair.active),
-      .i_release_col   (release_pair.col),
-      .o_done          (done),
-      .o_converged     (converged),
-      .o_stopped       (stopped),
-      .o_ecc_fail      (ecc_fail),
-      .o_iterations    (iterations),
-      .o_busy          (sched_busy)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (start),
+      .i_mb             (mb),
+      .i_kb             (kb),
+      .i_pc             (pc),
+      .i_tail           (tail),
+      .i_limit          (limit),
+      .i_stop           (stop_decode),
+      .o_list_re        (list_re),
+      .o_list_row       (list_row),
+      .o_list_pair      (list_pair),
+      .i_list_col       (list_col),
+      .i_list_shift     (list_shift),
+      .o_count_row      (count_row),
+      .i_count          (count),
+      .o_p1_request     (p1_request),
+      .o_p1_request_pair(p1_request_pair),
+      .o_p1_issue       (p1_issue),
+      .o_p1_pair        (p1_pair),
+      .o_p1_kill        (p1_kill),
+      .o_p2_issue       (p2_issue),
+      .o_p2_pair        (p2_pair),
+      .o_p2_kill_all    (p2_kill_all),
+      .o_p2_kill_young  (p2_kill_young),
+      .i_p1_ecc_valid   (p1_ecc_valid),
+      .i_p1_ecc_layer   (p1_ecc_layer),
+      .i_p2_ecc_valid   (p2_ecc_valid),
+      .i_p2_ecc_layer   (p2_ecc_layer),
+      .i_layer_valid    (layer_valid),
+      .i_layer          (layer),
+      .i_layer_ok       (layer_ok),
+      .i_layer_flip     (layer_flip),
+      .i_release        (release_valid),
+      .i_release_active (release_pair.active),
+      .i_release_col    (release_pair.col),
+      .o_done           (done),
+      .o_converged      (converged),
+      .o_stopped        (stopped),
+      .o_ecc_fail       (ecc_fail),
+      .o_iterations     (iterations),
+      .o_busy           (sched_busy)
   );
 
   cel_t2_pass1 u_pass1 (
@@ -266,11 +268,13 @@ module cel_t2_engine
       .i_pair        (p1_pair),
       .i_kill        (p1_kill),
       .i_app         (bypass_app[0]),
-      .i_app_double  (app1_double),
-      .i_store       (store1_rdata),
-      .i_store_double(store1_double),
+      .i_app_double  (app_double),
+      .i_store       (store_rdata),
+      .i_store_double(store_double),
       .o_ecc_valid   (p1_ecc_valid),
       .o_ecc_layer   (p1_ecc_layer),
+      .o_push_next   (push_next),
+      .o_push_data   (push_data),
       .o_row_valid   (row_valid),
       .o_row_layer   (row_layer),
       .o_row         (row),
@@ -288,10 +292,9 @@ module cel_t2_engine
       .i_relax_m         (relax_m),
       .i_norm            (norm),
       .i_tail_mask       (tail_mask),
-      .i_app             (bypass_app[1]),
-      .i_app_double      (app2_double),
-      .i_store           (store2_rdata),
-      .i_store_double    (store2_double),
+      .o_pop_next        (pop_next),
+      .i_edge            (edge_data),
+      .i_edge_double     (edge_double),
       .i_row             (row),
       .i_row_ok          (row_ok),
       .o_ecc_valid       (p2_ecc_valid),
@@ -309,24 +312,33 @@ module cel_t2_engine
       .o_next_write_pair (next_write_pair),
       .o_write           (write),
       .o_write_pair      (write_pair),
-      .o_write_copy_col  (write_copy_col),
-      .o_write_copy_maddr(write_copy_maddr),
       .o_write_app       (write_app),
       .o_write_store     (write_store)
   );
 
-  assign unused_row   = row_valid ^ (^row_layer);
-  assign unused_pairs = ^{write_pair, release_pair, early_write_pair, next_write_pair};
+  assign unused_row = row_valid ^ (^row_layer);
+  assign unused_pairs = ^{write_pair, release_pair, early_write_pair, next_write_pair, p1_request_pair};
 
-  // pass reads see the pass-2 writes of the two cycles after them
+  cel_t2_edge_fifo u_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (start),
+      .i_push_next(push_next),
+      .i_push_data(push_data),
+      .i_pop_next (pop_next),
+      .o_data     (edge_data),
+      .o_double   (edge_double)
+  );
+
+  // pass-1 reads see the pass-2 writes of the three cycles after them
   cel_t2_bypass #(
-      .READERS(2)
+      .READERS(1)
   ) u_bypass (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_read              ({p2_issue, p1_issue}),
-      .i_read_active       ({p2_pair.active, p1_pair.active}),
-      .i_read_col          ({p2_pair.col, p1_pair.col}),
+      .i_read              (p1_issue),
+      .i_read_active       (p1_pair.active),
+      .i_read_col          (p1_pair.col),
       .i_early_write       (early_write),
       .i_early_write_active(early_write_pair.active),
       .i_early_write_col   (early_write_pair.col),
@@ -338,109 +350,89 @@ module cel_t2_engine
       .i_write_active      (write_pair.active),
       .i_write_col         (write_pair.col),
       .i_write_app         (write_app),
-      .i_app               ({app2_rdata, app1_rdata}),
+      .i_app               (app_rdata),
       .o_app               (bypass_app)
   );
 
+  // load words are written a cycle after their request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_write_r <= 1'b0;
+    end else begin
+      load_write_r <= load_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_we) begin
+      load_app_r  <= load_app;
+      load_hard_r <= load_hard;
+    end
+  end
+
   // app writes come from the load or from pass 2, slot s always on bank s
   for (genvar s = 0; s < SLOTS; s++) begin : g_bank
-    assign app_we[s] = decoding ? (write && write_pair.active[s]) : (load_we && (load_bank == 1'(s)));
-    assign app_waddr[s] = decoding ? BANK_ADDR_W'(write_pair.col[s] >> 1) : load_addr;
-    assign app2_waddr[s] = decoding ? BANK_ADDR_W'(write_copy_col[s] >> 1) : load_addr;
-    assign app_wdata[s] = decoding ? write_app[s] : load_app;
+    assign app_we[s] = decoding ? (next_write && next_write_pair.active[s]) :
+        (load_we && (load_bank == 1'(s)));
+    assign app_waddr[s] = decoding ? BANK_ADDR_W'(next_write_pair.col[s] >> 1) : load_addr;
+    assign app_wdata[s] = load_write_r ? load_app_r : write_app[s];
+    assign app_re[s] = decoding ? (p1_request && p1_request_pair.active[s]) : frame_app_re[s];
+    assign app_raddr[s] = decoding ? BANK_ADDR_W'(p1_request_pair.col[s] >> 1) : frame_app_raddr;
 
-    assign app1_re[s] = decoding ? (p1_issue && p1_pair.active[s]) : frame_app_re[s];
-    assign app1_raddr[s] = decoding ? BANK_ADDR_W'(p1_pair.col[s] >> 1) : frame_app_raddr;
-    assign app2_re[s] = p2_issue && p2_pair.active[s];
-    assign app2_raddr[s] = BANK_ADDR_W'(p2_pair.col[s] >> 1);
-
-    assign store_we[s] = write && write_pair.active[s];
-    assign store1_re[s] = p1_issue && p1_pair.active[s] && !p1_pair.first_iter;
-    assign store2_re[s] = p2_issue && p2_pair.active[s] && !p2_pair.first_iter;
+    // message bank s holds the slot that mswap sends to it
+    assign store_we[s] = next_write && next_write_pair.active[1'(s)^next_write_pair.mswap];
+    assign store_re[s] = p1_request && p1_request_pair.active[1'(s)^p1_request_pair.mswap] &&
+        !p1_request_pair.first_iter;
 
     cel_t2_ecc_ram #(
         .WIDTH(APP_WORD_W),
         .DEPTH(BANK_WORDS)
-    ) u_app1 (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_we    (app_we[s]),
-        .i_waddr (app_waddr[s]),
-        .i_wdata (app_wdata[s]),
-        .i_re    (app1_re[s]),
-        .i_raddr (app1_raddr[s]),
-        .o_valid (unused_ram_flags[s][0]),
-        .o_rdata (app1_rdata[s]),
-        .o_single(unused_ram_flags[s][1]),
-        .o_double(app1_double[s])
-    );
-
-    cel_t2_ecc_ram #(
-        .WIDTH(APP_WORD_W),
-        .DEPTH(BANK_WORDS)
-    ) u_app2 (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_we    (app_we[s]),
-        .i_waddr (app2_waddr[s]),
-        .i_wdata (app_wdata[s]),
-        .i_re    (app2_re[s]),
-        .i_raddr (app2_raddr[s]),
-        .o_valid (unused_ram_flags[s][2]),
-        .o_rdata (app2_rdata[s]),
-        .o_single(unused_ram_flags[s][3]),
-        .o_double(app2_double[s])
+    ) u_app (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_we_next   (app_we[s]),
+        .i_waddr_next(app_waddr[s]),
+        .i_wdata     (app_wdata[s]),
+        .i_re_next   (app_re[s]),
+        .i_raddr_next(app_raddr[s]),
+        .o_valid     (unused_ram_flags[s][0]),
+        .o_rdata     (app_rdata[s]),
+        .o_single    (unused_ram_flags[s][1]),
+        .o_double    (app_double[s])
     );
 
     cel_t2_ecc_ram #(
         .WIDTH(STORE_WORD_W),
         .DEPTH(MSG_WORDS)
-    ) u_store1 (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_we    (store_we[s]),
-        .i_waddr (write_pair.maddr[s]),
-        .i_wdata (write_store[s]),
-        .i_re    (store1_re[s]),
-        .i_raddr (p1_pair.maddr[s]),
-        .o_valid (unused_store_flags[s][0]),
-        .o_rdata (store1_rdata[s]),
-        .o_single(unused_store_flags[s][1]),
-        .o_double(store1_double[s])
-    );
-
-    cel_t2_ecc_ram #(
-        .WIDTH(STORE_WORD_W),
-        .DEPTH(MSG_WORDS)
-    ) u_store2 (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_we    (store_we[s]),
-        .i_waddr (write_copy_maddr[s]),
-        .i_wdata (write_store[s]),
-        .i_re    (store2_re[s]),
-        .i_raddr (p2_pair.maddr[s]),
-        .o_valid (unused_store_flags[s][2]),
-        .o_rdata (store2_rdata[s]),
-        .o_single(unused_store_flags[s][3]),
-        .o_double(store2_double[s])
+    ) u_store (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_we_next   (store_we[s]),
+        .i_waddr_next(next_write_pair.maddr[s]),
+        .i_wdata     (write_store[s]),
+        .i_re_next   (store_re[s]),
+        .i_raddr_next(p1_request_pair.maddr[s]),
+        .o_valid     (unused_store_flags[s][0]),
+        .o_rdata     (store_rdata[s]),
+        .o_single    (unused_store_flags[s][1]),
+        .o_double    (store_double[s])
     );
 
     cel_t2_ecc_ram #(
         .WIDTH(Z),
         .DEPTH(BANK_WORDS)
     ) u_hard (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_we    (load_we && (load_bank == 1'(s))),
-        .i_waddr (load_addr),
-        .i_wdata (load_hard),
-        .i_re    (hard_re),
-        .i_raddr (frame_app_raddr),
-        .o_valid (unused_hard_flags[s][0]),
-        .o_rdata (hard_rdata[s]),
-        .o_single(unused_hard_flags[s][1]),
-        .o_double(hard_double[s])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_we_next   (load_we && (load_bank == 1'(s))),
+        .i_waddr_next(load_addr),
+        .i_wdata     (load_hard_r),
+        .i_re_next   (hard_re),
+        .i_raddr_next(frame_app_raddr),
+        .o_valid     (unused_hard_flags[s][0]),
+        .o_rdata     (hard_rdata[s]),
+        .o_single    (unused_hard_flags[s][1]),
+        .o_double    (hard_double[s])
     );
   end
 

@@ -71,9 +71,9 @@ module cel_t2_frame
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned CHUNKS = Z / CHUNK_W;
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_W + 1);
-  localparam int unsigned SCAN_TAIL = 4;
-  localparam int unsigned UNLOAD_DEPTH = 4;
-  localparam int unsigned UNLOAD_LATENCY = 2;
+  localparam int unsigned SCAN_TAIL = 5;
+  localparam int unsigned UNLOAD_DEPTH = 5;
+  localparam int unsigned UNLOAD_LATENCY = 3;
   localparam int unsigned UNLOAD_W = COL_W + Z + 2;
   localparam int unsigned UNLOAD_COUNT_W = $clog2(UNLOAD_DEPTH + 1);
 
@@ -120,6 +120,7 @@ module cel_t2_frame
   logic           [     SCAN_TAIL-1:0]                                scan_valid_r;
   logic           [   BANK_ADDR_W-1:0]                                scan_addr_d1_r;
   logic           [   BANK_ADDR_W-1:0]                                scan_addr_d2_r;
+  logic           [   BANK_ADDR_W-1:0]                                scan_addr_d3_r;
   logic           [         SLOTS-1:0]                                scan_active;
   logic           [         SLOTS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] up_chunk_r;
   logic           [         SLOTS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] down_chunk_r;
@@ -364,15 +365,16 @@ module cel_t2_frame
   always_ff @(posedge i_clk) begin
     scan_addr_d1_r <= scan_addr_r;
     scan_addr_d2_r <= scan_addr_d1_r;
+    scan_addr_d3_r <= scan_addr_d2_r;
   end
 
-  // stage 2: active columns, ones counted per chunk
+  // stage 3: active columns, ones counted per chunk
   for (genvar s = 0; s < SLOTS; s++) begin : g_scan
     logic [COL_W-1:0] col;
     logic [    Z-1:0] decision;
 
-    assign col            = {scan_addr_d2_r, 1'(s)};
-    assign scan_active[s] = scan_valid_r[1] && ((col < pc) || ((col >= kb) && (col < nb)));
+    assign col            = {scan_addr_d3_r, 1'(s)};
+    assign scan_active[s] = scan_valid_r[2] && ((col < pc) || ((col >= kb) && (col < nb)));
 
     for (genvar l = 0; l < Z; l++) begin : g_bit
       assign decision[l] = i_app_rdata[s][l*APP_W+APP_W-1];
@@ -390,7 +392,7 @@ module cel_t2_frame
     end
   end
 
-  // stage 3: sums into the counts
+  // stage 4: sums into the counts
   always_comb begin
     up_sum   = '0;
     down_sum = '0;
@@ -406,7 +408,7 @@ module cel_t2_frame
     if (state_r == ST_DECODE) begin
       count_up_r   <= '0;
       count_down_r <= '0;
-    end else if (scan_valid_r[2]) begin
+    end else if (scan_valid_r[3]) begin
       count_up_r   <= count_up_r + up_sum;
       count_down_r <= count_down_r + down_sum;
     end

@@ -17,37 +17,44 @@ module cel_t2_pass1
     output logic               o_ecc_valid,
     output logic [LAYER_W-1:0] o_ecc_layer,
 
+    output logic                           o_push_next,
+    output logic [SLOTS-1:0][Z*EDGE_W-1:0] o_push_data,
+
     output logic                      o_row_valid,
     output logic        [LAYER_W-1:0] o_row_layer,
     output cel_t2_row_t [      Z-1:0] o_row,
     output logic                      o_row_ok
 );
 
-  logic         [P1_STAGES-1:1]                         valid_r;
-  cel_t2_pair_t [P1_STAGES-1:1]                         pair_r;
+  logic         [P1_STAGES-1:1]                             valid_r;
+  cel_t2_pair_t [P1_STAGES-1:1]                             pair_r;
 
-  logic         [    SLOTS-1:0][Z*APP_W-1:0]            app_check;
-  logic         [    SLOTS-1:0]                         unused_shift_valid;
-  logic         [    SLOTS-1:0][      Z-1:0][MSG_W-1:0] old_msg_r;
-  logic         [    SLOTS-1:0][      Z-1:0][MSG_W-1:0] old_msg_d_r;
-  logic         [    SLOTS-1:0][      Z-1:0][  Q_W-1:0] q_r;
-  logic         [    SLOTS-1:0][      Z-1:0]            negative_r;
+  logic         [    SLOTS-1:0][  Z*APP_W-1:0]              app_check;
+  logic         [    SLOTS-1:0][Z*STORE_W-1:0]              store;
+  logic         [    SLOTS-1:0]                             store_double;
+  logic         [    SLOTS-1:0][        Z-1:0][STORE_W-1:0] old_store_r;
+  logic         [    SLOTS-1:0][        Z-1:0][STORE_W-1:0] old_store_d_r;
+  logic         [    SLOTS-1:0]                             unused_shift_valid;
+  logic         [    SLOTS-1:0][        Z-1:0][  MSG_W-1:0] old_msg_r;
+  logic         [    SLOTS-1:0][        Z-1:0][  MSG_W-1:0] old_msg_d_r;
+  logic         [    SLOTS-1:0][        Z-1:0][    Q_W-1:0] q_r;
+  logic         [    SLOTS-1:0][        Z-1:0]              negative_r;
 
-  logic         [        Z-1:0][  MAG_W-1:0]            low_r;
-  logic         [        Z-1:0][  MAG_W-1:0]            high_r;
-  logic         [        Z-1:0]                         low_slot_r;
-  logic         [        Z-1:0]                         sign_r;
-  logic         [        Z-1:0]                         parity_r;
+  logic         [        Z-1:0][    MAG_W-1:0]              low_r;
+  logic         [        Z-1:0][    MAG_W-1:0]              high_r;
+  logic         [        Z-1:0]                             low_slot_r;
+  logic         [        Z-1:0]                             sign_r;
+  logic         [        Z-1:0]                             parity_r;
 
-  cel_t2_row_t  [        Z-1:0]                         acc_r;
-  logic         [        Z-1:0]                         acc_parity_r;
-  cel_t2_row_t  [        Z-1:0]                         merged;
-  logic         [        Z-1:0]                         merged_parity;
-  cel_t2_row_t  [        Z-1:0]                         row_r;
-  logic                                                 row_ok_r;
-  logic                                                 row_valid_r;
-  logic         [  LAYER_W-1:0]                         acc_layer_r;
-  logic         [  LAYER_W-1:0]                         row_layer_r;
+  cel_t2_row_t  [        Z-1:0]                             acc_r;
+  logic         [        Z-1:0]                             acc_parity_r;
+  cel_t2_row_t  [        Z-1:0]                             merged;
+  logic         [        Z-1:0]                             merged_parity;
+  cel_t2_row_t  [        Z-1:0]                             row_r;
+  logic                                                     row_ok_r;
+  logic                                                     row_valid_r;
+  logic         [  LAYER_W-1:0]                             acc_layer_r;
+  logic         [  LAYER_W-1:0]                             row_layer_r;
 
   // pair pipeline
   always_ff @(posedge i_clk) begin
@@ -62,12 +69,18 @@ module cel_t2_pass1
     pair_r <= {pair_r[P1_STAGES-2:1], i_pair};
   end
 
+  // messages from their banks into slot order, stage 2
+  for (genvar s = 0; s < SLOTS; s++) begin : g_bank
+    assign store[s] = i_store[1'(s)^pair_r[2].mswap];
+    assign store_double[s] = i_store_double[1'(s)^pair_r[2].mswap];
+  end
+
   // ecc events of the reads, stage 2
   always_comb begin
     o_ecc_valid = 1'b0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       if (valid_r[2] && pair_r[2].active[s]) begin
-        o_ecc_valid |= i_app_double[s] || (i_store_double[s] && !pair_r[2].first_iter);
+        o_ecc_valid |= i_app_double[s] || (store_double[s] && !pair_r[2].first_iter);
       end
     end
   end
@@ -96,18 +109,25 @@ module cel_t2_pass1
       logic [  APP_W-1:0] app;
       logic [    Q_W-1:0] q;
 
-      assign stored = i_store[s][l*STORE_W+:STORE_W];
+      assign stored = pair_r[2].first_iter ? '0 : store[s][l*STORE_W+:STORE_W];
       assign app    = app_check[s][l*APP_W+:APP_W];
       assign q      = Q_W'(signed'(app)) - Q_W'(signed'(old_msg_d_r[s][l]));
 
       always_ff @(posedge i_clk) begin
-        old_msg_r[s][l]   <= pair_r[2].first_iter ? '0 : message_of(stored);
-        old_msg_d_r[s][l] <= old_msg_r[s][l];
-        q_r[s][l]         <= q;
-        negative_r[s][l]  <= app[APP_W-1];
+        old_msg_r[s][l]     <= message_of(stored);
+        old_msg_d_r[s][l]   <= old_msg_r[s][l];
+        old_store_r[s][l]   <= stored;
+        old_store_d_r[s][l] <= old_store_r[s][l];
+        q_r[s][l]           <= q;
+        negative_r[s][l]    <= app[APP_W-1];
       end
+
+      // Q and the old stored value of every edge go to pass 2 through the edge fifo, stage 4
+      assign o_push_data[s][l*EDGE_W+:EDGE_W] = {old_store_d_r[s][l], q};
     end
   end
+
+  assign o_push_next = valid_r[FIFO_STAGE-1];
 
   // magnitudes and pair order, stage 5
   for (genvar l = 0; l < Z; l++) begin : g_sort

@@ -22,10 +22,15 @@ package cel_t2_pkg;
   localparam int unsigned POS_W = PAIR_W + 1;
   localparam int unsigned BANK_WORDS = NB_MAX / SLOTS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
-  localparam int unsigned MSG_WORDS = BANK_WORDS * COL_WEIGHT_MAX;
+  localparam int unsigned MSG_WORDS = (MAX_CIRC + 1) / SLOTS;
   localparam int unsigned MSG_ADDR_W = $clog2(MSG_WORDS);
   localparam int unsigned LIST_ENTRY_W = (COL_W - 1) + SHIFT_W;
   localparam int unsigned ROWS_W = $clog2(MB_MAX);
+
+  // pass-1 values of one edge kept for pass 2, a row and one pair of the next layer
+  localparam int unsigned EDGE_W = Q_W + STORE_W;
+  localparam int unsigned FIFO_DEPTH = LIST_LEN + 1;
+  localparam int unsigned FIFO_ADDR_W = $clog2(FIFO_DEPTH);
 
   // layer and iteration counters
   localparam int unsigned ITER_W = 8;
@@ -38,9 +43,12 @@ package cel_t2_pkg;
   localparam int unsigned P2_DECIDE = 11;
   localparam int unsigned P2_WRITE = 13;
   localparam int unsigned READ_STAGE = 2;
+  localparam int unsigned FIFO_STAGE = 4;
+  localparam int unsigned FIFO_DATA_STAGE = 5;
 
-  // a column is released four stages before its write, which the bypass covers
-  localparam int unsigned P2_RELEASE = P2_WRITE - READ_STAGE - 2;
+  // The read of a pass-1 pair follows its issue by a cycle, so a column is released five stages
+  // before its write and read no earlier than three cycles before it, which the bypass covers.
+  localparam int unsigned P2_RELEASE = P2_WRITE - READ_STAGE - 3;
   localparam int unsigned PREFETCH_DEPTH = 5;
   localparam int unsigned REPLAY_DEPTH = 2 * LIST_LEN + PREFETCH_DEPTH;
 
@@ -63,7 +71,8 @@ package cel_t2_pkg;
     logic [15:0]       corrected_1to0;
   } cel_t2_result_t;
 
-  // one issued pair, slot 0 on an even column and slot 1 on an odd one
+  // One issued pair, slot 0 on an even column and slot 1 on an odd one. The message of slot s
+  // sits in bank s, or in bank 1 - s when mswap is set, at maddr of its bank.
   typedef struct packed {
     logic [LAYER_W-1:0]               layer;
     logic                             first_iter;
@@ -74,6 +83,7 @@ package cel_t2_pkg;
     logic [SLOTS-1:0]                 tail;
     logic [SLOTS-1:0][COL_W-1:0]      col;
     logic [SLOTS-1:0][Z_W-1:0]        shift;
+    logic                             mswap;
     logic [SLOTS-1:0][MSG_ADDR_W-1:0] maddr;
   } cel_t2_pair_t;
 

@@ -21,6 +21,8 @@ module cel_t2_sched
     output logic [ROWS_W-1:0]                   o_count_row,
     input  logic [ SLOTS-1:0][LIST_COUNT_W-1:0] i_count,
 
+    output logic         o_p1_request,
+    output cel_t2_pair_t o_p1_request_pair,
     output logic         o_p1_issue,
     output cel_t2_pair_t o_p1_pair,
     output logic         o_p1_kill,
@@ -75,8 +77,13 @@ module cel_t2_sched
   logic         [          ITER_W-1:0]                 fetch_iter_nxt;
   logic         [         LAYER_W-1:0]                 fetch_layer_r;
   logic         [         LAYER_W-1:0]                 fetch_layer_nxt;
-  logic         [           SLOTS-1:0][MSG_ADDR_W-1:0] fetch_base_r;
-  logic         [           SLOTS-1:0][MSG_ADDR_W-1:0] fetch_base_nxt;
+  logic         [           SLOTS-1:0][MSG_ADDR_W-1:0] fetch_next_r;
+  logic         [           SLOTS-1:0][MSG_ADDR_W-1:0] fetch_next_nxt;
+  logic                                                fetch_toggle_r;
+  logic                                                fetch_toggle_nxt;
+  logic         [           SLOTS-1:0]                 fetch_present;
+  logic                                                fetch_single;
+  logic                                                fetch_mswap;
   logic                                                fetch_done_r;
   logic                                                fetch_done_nxt;
   logic                                                fetch;
@@ -124,6 +131,9 @@ module cel_t2_sched
   logic                                                move;
   logic                                                issue1;
   cel_t2_pair_t                                        issued;
+  logic                                                issue1_r;
+  cel_t2_pair_t                                        issued_r;
+  logic                                                last_allowed;
   logic                                                issue2;
 
   // layer decisions
@@ -139,6 +149,8 @@ module cel_t2_sched
   logic         [         LAYER_W-1:0]                 ecc_layer_nxt;
   logic                                                end_young;
   logic                                                end_all;
+  logic                                                kill_young_r;
+  logic                                                kill_all_r;
   logic                                                converged_r;
   logic                                                converged_nxt;
   logic                                                stopped_r;
@@ -171,41 +183,59 @@ module cel_t2_sched
   assign o_count_row = fetch_row_r;
   assign row_pairs = (i_count[0] > i_count[1]) ? i_count[0] : i_count[1];
   assign row_last = (LIST_COUNT_W'(fetch_pair_r) + 1'b1 >= row_pairs);
-  assign fetch = (state_r == ST_RUN) && !end_all && !end_young && !fetch_done_r &&
+  assign fetch = (state_r == ST_RUN) && !fetch_done_r &&
       (32'(prefetch_count) + 32'(request_valid_r) + 32'(meta_valid_r) + 1 < PREFETCH_DEPTH);
+
+  // A pair with both slots takes a word of each message bank. The edge of a pair with one slot
+  // goes to the two banks in turn, so each bank needs at most half the edges of a code.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_present
+    assign fetch_present[s] = (LIST_COUNT_W'(fetch_pair_r) < i_count[s]);
+  end
+
+  assign fetch_single = (fetch_present != '1);
+  assign fetch_mswap = fetch_single && (fetch_present[1] != fetch_toggle_r);
 
   assign o_list_re = fetch;
   assign o_list_row = fetch_row_r;
   assign o_list_pair = fetch_pair_r;
 
   always_comb begin
-    fetch_row_nxt   = fetch_row_r;
-    fetch_pair_nxt  = fetch_pair_r;
-    fetch_iter_nxt  = fetch_iter_r;
+    fetch_row_nxt = fetch_row_r;
+    fetch_pair_nxt = fetch_pair_r;
+    fetch_iter_nxt = fetch_iter_r;
     fetch_layer_nxt = fetch_layer_r;
-    fetch_base_nxt  = fetch_base_r;
-    fetch_done_nxt  = fetch_done_r;
+    fetch_next_nxt = fetch_next_r;
+    fetch_toggle_nxt = fetch_toggle_r;
+    fetch_done_nxt = fetch_done_r;
+
+    if (fetch && fetch_single) begin
+      fetch_next_nxt[fetch_toggle_r] = fetch_next_r[fetch_toggle_r] + 1'b1;
+      fetch_toggle_nxt = !fetch_toggle_r;
+    end else if (fetch) begin
+      for (int unsigned b = 0; b < SLOTS; b++) begin
+        fetch_next_nxt[b] = fetch_next_r[b] + 1'b1;
+      end
+    end
 
     if (i_start) begin
-      fetch_row_nxt   = '0;
-      fetch_pair_nxt  = '0;
-      fetch_iter_nxt  = ITER_W'(1);
+      fetch_row_nxt = '0;
+      fetch_pair_nxt = '0;
+      fetch_iter_nxt = ITER_W'(1);
       fetch_layer_nxt = '0;
-      fetch_base_nxt  = '0;
-      fetch_done_nxt  = 1'b0;
+      fetch_next_nxt = '0;
+      fetch_toggle_nxt = 1'b0;
+      fetch_done_nxt = 1'b0;
     end else if (fetch && row_last) begin
       fetch_pair_nxt  = '0;
       fetch_layer_nxt = fetch_layer_r + 1'b1;
       if (MB_W'(fetch_row_r) + 1'b1 == mb_r) begin
-        fetch_row_nxt  = '0;
-        fetch_base_nxt = '0;
+        fetch_row_nxt = '0;
+        fetch_next_nxt = '0;
+        fetch_toggle_nxt = 1'b0;
         fetch_iter_nxt = fetch_iter_r + 1'b1;
         fetch_done_nxt = (fetch_iter_r == limit_r);
       end else begin
         fetch_row_nxt = fetch_row_r + 1'b1;
-        for (int unsigned s = 0; s < SLOTS; s++) begin
-          fetch_base_nxt[s] = fetch_base_r[s] + MSG_ADDR_W'(i_count[s]);
-        end
       end
     end else if (fetch) begin
       fetch_pair_nxt = fetch_pair_r + 1'b1;
@@ -233,10 +263,9 @@ module cel_t2_sched
       request_r.tail       <= '0;
       request_r.col        <= '0;
       request_r.shift      <= '0;
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        request_present_r[s] <= (LIST_COUNT_W'(fetch_pair_r) < i_count[s]);
-        request_r.maddr[s]   <= fetch_base_r[s] + MSG_ADDR_W'(fetch_pair_r);
-      end
+      request_r.mswap      <= fetch_mswap;
+      request_r.maddr      <= fetch_next_r;
+      request_present_r    <= fetch_present;
     end
     meta_r         <= request_r;
     meta_present_r <= request_present_r;
@@ -285,8 +314,8 @@ module cel_t2_sched
   end
 
   // a waiting pair other than the last of its layer is set aside once, and goes first when free
-  assign head_blocked = head_waits || (head.last && (open_r != '0 || set_aside_r));
-  assign issue_run = (state_r == ST_RUN) && !end_all && !end_young && replay_ready;
+  assign head_blocked = head_waits || (head.last && (!last_allowed || set_aside_r));
+  assign issue_run = (state_r == ST_RUN);
   assign issue_set_aside = issue_run && set_aside_r && !set_aside_waits;
   assign issue_head = issue_run && prefetch_valid && !head_blocked && !issue_set_aside;
   assign move = issue_run && prefetch_valid && head_waits && !head.last && !set_aside_r;
@@ -323,26 +352,46 @@ module cel_t2_sched
     end
   end
 
+  // The memories read an issued pair a cycle later from their own address registers, and the
+  // replay queue takes it then. Neither sees the decision logic of this cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue1_r <= 1'b0;
+    end else begin
+      issue1_r <= issue1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issued_r <= issued;
+  end
+
   cel_fifo #(
       .WIDTH(PAIR_BITS),
       .DEPTH(REPLAY_DEPTH)
   ) u_replay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(issue1),
+      .i_valid(issue1_r),
       .o_ready(replay_ready),
-      .i_data (issued),
+      .i_data (issued_r),
       .o_valid(replay_valid),
       .i_ready(replay_pop),
       .o_data (replay_data),
       .o_count(unused_replay_count)
   );
 
-  assign issue2 = (state_r == ST_RUN) && !end_all && !end_young && replay_valid && open_r != '0;
+  // Pass 2 starts a layer once its last pair is in the queue. The last pair of the next layer
+  // may be issued in the cycle in which pass 2 takes the last pair of the open layer.
+  assign issue2 = (state_r == ST_RUN) && replay_valid && open_r != '0;
   assign replay_pop = issue2 || ((state_r == ST_DRAIN) && replay_valid);
+  assign last_allowed = !(issue1_r && issued_r.last) &&
+      (open_r == '0 || (issue2 && replay_data.last));
 
-  assign o_p1_issue = issue1;
-  assign o_p1_pair = issued;
+  assign o_p1_request = issue1;
+  assign o_p1_request_pair = issued;
+  assign o_p1_issue = issue1_r;
+  assign o_p1_pair = issued_r;
   assign o_p2_issue = issue2;
   assign o_p2_pair = replay_data;
 
@@ -368,7 +417,7 @@ module cel_t2_sched
     end
 
     open_nxt = open_r;
-    if (issue1 && issued.last) begin
+    if (issue1_r && issued_r.last) begin
       open_nxt = open_nxt + 1'b1;
     end
     if (issue2 && replay_data.last) begin
@@ -462,55 +511,68 @@ module cel_t2_sched
     endcase
   end
 
-  assign o_p1_kill       = end_all || end_young;
-  assign o_p2_kill_all   = end_all;
-  assign o_p2_kill_young = end_young;
+  // the kills are registered, and the pairs issued in the cycle of the decision die with them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_young_r <= 1'b0;
+      kill_all_r   <= 1'b0;
+    end else begin
+      kill_young_r <= end_young && !end_all;
+      kill_all_r   <= end_all;
+    end
+  end
+
+  assign o_p1_kill       = kill_young_r || kill_all_r;
+  assign o_p2_kill_all   = kill_all_r;
+  assign o_p2_kill_young = kill_young_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_IDLE;
-      set_aside_r   <= 1'b0;
-      started_r     <= 1'b0;
-      fetch_done_r  <= 1'b1;
-      pending_r     <= '0;
-      open_r        <= '0;
-      ecc_r         <= 1'b0;
-      good_r        <= '0;
-      drain_r       <= '0;
-      done_r        <= 1'b0;
-      converged_r   <= 1'b0;
-      stopped_r     <= 1'b0;
-      ecc_fail_r    <= 1'b0;
-      fetch_row_r   <= '0;
-      fetch_pair_r  <= '0;
-      fetch_iter_r  <= '0;
-      fetch_layer_r <= '0;
-      fetch_base_r  <= '0;
-      decide_row_r  <= '0;
-      decide_iter_r <= '0;
-      ecc_layer_r   <= '0;
+      state_r        <= ST_IDLE;
+      set_aside_r    <= 1'b0;
+      started_r      <= 1'b0;
+      fetch_done_r   <= 1'b1;
+      pending_r      <= '0;
+      open_r         <= '0;
+      ecc_r          <= 1'b0;
+      good_r         <= '0;
+      drain_r        <= '0;
+      done_r         <= 1'b0;
+      converged_r    <= 1'b0;
+      stopped_r      <= 1'b0;
+      ecc_fail_r     <= 1'b0;
+      fetch_row_r    <= '0;
+      fetch_pair_r   <= '0;
+      fetch_iter_r   <= '0;
+      fetch_layer_r  <= '0;
+      fetch_next_r   <= '0;
+      fetch_toggle_r <= 1'b0;
+      decide_row_r   <= '0;
+      decide_iter_r  <= '0;
+      ecc_layer_r    <= '0;
     end else begin
-      state_r       <= state_nxt;
-      set_aside_r   <= set_aside_nxt;
-      started_r     <= started_nxt;
-      fetch_done_r  <= fetch_done_nxt;
-      pending_r     <= pending_nxt;
-      open_r        <= open_nxt;
-      ecc_r         <= ecc_nxt;
-      good_r        <= good_nxt;
-      drain_r       <= drain_nxt;
-      done_r        <= done_nxt;
-      converged_r   <= converged_nxt;
-      stopped_r     <= stopped_nxt;
-      ecc_fail_r    <= ecc_fail_nxt;
-      fetch_row_r   <= fetch_row_nxt;
-      fetch_pair_r  <= fetch_pair_nxt;
-      fetch_iter_r  <= fetch_iter_nxt;
-      fetch_layer_r <= fetch_layer_nxt;
-      fetch_base_r  <= fetch_base_nxt;
-      decide_row_r  <= decide_row_nxt;
-      decide_iter_r <= decide_iter_nxt;
-      ecc_layer_r   <= ecc_layer_nxt;
+      state_r        <= state_nxt;
+      set_aside_r    <= set_aside_nxt;
+      started_r      <= started_nxt;
+      fetch_done_r   <= fetch_done_nxt;
+      pending_r      <= pending_nxt;
+      open_r         <= open_nxt;
+      ecc_r          <= ecc_nxt;
+      good_r         <= good_nxt;
+      drain_r        <= drain_nxt;
+      done_r         <= done_nxt;
+      converged_r    <= converged_nxt;
+      stopped_r      <= stopped_nxt;
+      ecc_fail_r     <= ecc_fail_nxt;
+      fetch_row_r    <= fetch_row_nxt;
+      fetch_pair_r   <= fetch_pair_nxt;
+      fetch_iter_r   <= fetch_iter_nxt;
+      fetch_layer_r  <= fetch_layer_nxt;
+      fetch_next_r   <= fetch_next_nxt;
+      fetch_toggle_r <= fetch_toggle_nxt;
+      decide_row_r   <= decide_row_nxt;
+      decide_iter_r  <= decide_iter_nxt;
+      ecc_layer_r    <= ecc_layer_nxt;
     end
   end
 
@@ -546,6 +608,13 @@ module cel_t2_sched
 
   a_set_aside_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_aside_r |-> !set_aside_pair_r.last);
+
+  a_replay_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue1_r |-> replay_ready);
+
+  a_message_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch |-> 32'(fetch_next_r[0]) < MSG_WORDS && 32'(fetch_next_r[1]) < MSG_WORDS);
 
   a_open_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r <= OPEN_W'(1));

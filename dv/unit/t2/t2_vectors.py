@@ -30,6 +30,7 @@ RELEASE_STAGE = 9
 # own slot after the result
 STOP_NONE, STOP_DECODE, STOP_OTHER, STOP_LOAD, STOP_LATE = range(5)
 FAULT_NONE, FAULT_SINGLE, FAULT_DOUBLE, FAULT_HARD_SINGLE, FAULT_HARD_DOUBLE = range(5)
+FAULT_FIFO_SINGLE, FAULT_FIFO_DOUBLE = 5, 6
 
 
 class Spec:
@@ -177,7 +178,7 @@ class Builder:
             word = spec.word.reshape(code.nb, z)
             out += [f"c {c} {bits_hex(word[c])}" for c in cols]
             stopped = spec.stop in (STOP_DECODE, STOP_LOAD)
-            ecc = spec.fault in (FAULT_DOUBLE, FAULT_HARD_DOUBLE)
+            ecc = spec.fault in (FAULT_DOUBLE, FAULT_HARD_DOUBLE, FAULT_FIFO_DOUBLE)
             load_ecc = spec.load_ecc_col >= 0
             defined = not (stopped or ecc or load_ecc or spec.reset_at >= 0)
             x = res.xhat.reshape(code.nb, z)
@@ -320,6 +321,11 @@ def build(b):
     b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_HARD_SINGLE, fault_at=100, isolated=True))
     b.add(Spec(1, noise=1.6, limit=30, fault=FAULT_HARD_DOUBLE, fault_at=100, isolated=True))
     b.add(Spec(2, noise=1.3))
+
+    # edge fifo faults, met by pass 2 in the words written before them
+    b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_FIFO_SINGLE, fault_at=300, isolated=True))
+    b.add(Spec(2, noise=2.6, limit=30, fault=FAULT_FIFO_DOUBLE, fault_at=900, isolated=True))
+    b.add(Spec(1, noise=1.3))
 
 
 def main():

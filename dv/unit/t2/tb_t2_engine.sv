@@ -13,6 +13,8 @@ module tb_t2_engine;
   localparam int FAULT_DOUBLE = 2;
   localparam int FAULT_HARD_SINGLE = 3;
   localparam int FAULT_HARD_DOUBLE = 4;
+  localparam int FAULT_FIFO_SINGLE = 5;
+  localparam int FAULT_FIFO_DOUBLE = 6;
   localparam int unsigned HARD_STORED_W = Z + Z / 64 * 8;
 
   class t2_code;
@@ -166,9 +168,8 @@ module tb_t2_engine;
   int frame_errors[int];
 
   // pass-1 reads served by each bypass source (the write of the next cycle, the write port, the
-  // writes of one and two cycles before), pass-2 reads served by the bypass, and pairs set aside
+  // writes of one and two cycles before) and pairs set aside
   longint bypass_reads[4];
-  longint pass2_bypass_reads = 0;
   longint set_aside_moves = 0;
 
   always @(posedge clk) begin
@@ -176,7 +177,6 @@ module tb_t2_engine;
       for (int s = 0; s < 2; s++) begin
         automatic int source = int'(dut.u_bypass.source_r[0][s]);
         if (source != 0) bypass_reads[source-1]++;
-        if (dut.u_bypass.source_r[1][s] != 0) pass2_bypass_reads++;
       end
       if (dut.u_sched.move) set_aside_moves++;
     end
@@ -464,14 +464,18 @@ module tb_t2_engine;
         end
         if (f.fault != FAULT_NONE) begin
           wait_cycles(f.load_done + longint'(f.fault_at));
-          if (f.fault >= FAULT_HARD_SINGLE) begin
+          if (f.fault >= FAULT_FIFO_SINGLE) begin
+            tb_t2_fault_pkg::depth = FIFO_DEPTH;
+            tb_t2_fault_pkg::width = 0;
+          end else if (f.fault >= FAULT_HARD_SINGLE) begin
             tb_t2_fault_pkg::depth = BANK_WORDS;
             tb_t2_fault_pkg::width = HARD_STORED_W;
           end else begin
             tb_t2_fault_pkg::depth = MSG_WORDS;
             tb_t2_fault_pkg::width = 0;
           end
-          tb_t2_fault_pkg::double_bit = (f.fault == FAULT_DOUBLE || f.fault == FAULT_HARD_DOUBLE);
+          tb_t2_fault_pkg::double_bit = (f.fault == FAULT_DOUBLE || f.fault == FAULT_HARD_DOUBLE ||
+                                         f.fault == FAULT_FIFO_DOUBLE);
           tb_t2_fault_pkg::request++;
           if (verbose) $display("%0d: faults placed, kind %0d", cycle, f.fault);
         end
@@ -689,11 +693,9 @@ module tb_t2_engine;
     if (planted_miscorrections == 0) fail("no frame converges to a wrong codeword");
     foreach (bypass_reads[k])
       if (bypass_reads[k] == 0) fail($sformatf("no pass-1 read took bypass source %0d", k + 1));
-    if (pass2_bypass_reads == 0) fail("no pass-2 read took a bypass source");
     if (set_aside_moves == 0) fail("no pass-1 pair was set aside");
-    $display("pass-1 reads from the bypass: %0d, %0d, %0d and %0d; pass-2 reads: %0d; pairs set aside: %0d",
-             bypass_reads[0], bypass_reads[1], bypass_reads[2], bypass_reads[3],
-             pass2_bypass_reads, set_aside_moves);
+    $display("pass-1 reads from the bypass: %0d, %0d, %0d and %0d; pairs set aside: %0d",
+             bypass_reads[0], bypass_reads[1], bypass_reads[2], bypass_reads[3], set_aside_moves);
     if (busy) fail("busy after the last frame");
     foreach (frame_errors[tag]) if (tag >= 0) $display("frame %0d: %0d errors", tag, frame_errors[tag]);
   endfunction

@@ -42,8 +42,9 @@ correct or flagged.
   with SECDED, precheck (erased page, zero-syndrome bypass), tier-1 RHS decode, output checker
   with an independent H·x̂ re-check, descrambling and CRC-32C, data and metadata writes.
 - Tier-2 engine (unit level): layered normalized min-sum, two circulants per cycle, relaxed mode
-  with β = 2^−m and sign-symmetric rounding, a pass-2 bypass for columns shared by consecutive
-  layers, SECDED on its APP, message and hard-decision memories.
+  with β = 2^−m and sign-symmetric rounding, one copy of every memory with an edge FIFO from
+  pass 1 to pass 2, an APP bypass for columns shared by consecutive layers, SECDED on its APP,
+  message, edge FIFO and hard-decision memories.
 
 ## Layout
 
@@ -125,9 +126,7 @@ The tracker target (95% within one step) has not been measured, because the trac
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write may end `UNCORRECTABLE` or `BUS_ERROR`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| Tier-2 message and APP memories are held twice, and a message bank has 400 words | about four times the plan's 704 × Z × 9 bits of message storage, so that pass 1 of one layer and pass 2 of the next read in the same cycle; the bypass adds 2 × 2 × Z·8 history flip-flops per slot and pass |
 | Tier 2's corrected single-bit errors are not reported | there is no error log |
-| The bypass of tier-2 pass 2 is reached only by rows of one or two pairs | only the derived test code of `dv/unit/t2` has them (16 to 19 reads per run), and the bench's cycle check covers one frame pair on `code_mb9` |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines misses by 460.7 ps in the frame-buffer banks (`make -C syn synth-top`): about 1,160 ps of logic from the channel port's read side through the write port's slot address and the bank arbitration, then one gate driving the enables of the bank's 35 macros, so the bank request needs a register stage before the RAM. The whole large-build tier-1 engine run (`make -C syn synth-t1 T1_BUILD=large`, the first step of `make synth`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks` with `cel_t1_front` and `cel_t1_vn` still ahead, so `make synth` has not linked and timed the engines, and the in-context edge-memory figure, the large `cel_t1_checks` figure and the whole small-build engine are missing. Linking four large engines flat in OpenSTA may not fit in 23 GB. The tier-2 engine (small build) missed by 591.3 ps on address nets into macros; with those nets registered it misses by 661.1 ps, now on the path from pass 2 through the scheduler's set-aside and release logic into its replay queue, and by 402.3 ps on the store read addresses, which still come straight from the issue logic, one net per RAM copy (84 tiles per message store). The large build has not been synthesized |
 | Code copies, the tier-1 edge and frame memories, the encoder output buffers and the checker's own path have no parity or SECDED | only the frame buffer and tier 2 have SECDED |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
