@@ -37,6 +37,9 @@ writes its logs, reports and netlist under ``build/syn/<design>/``.
    * - ``make -C syn synth-t2``
      - ``cel_t2_engine``
      - ``T2_BUILD``: large (default) or small
+   * - ``make -C syn flops-t2``
+     - flip-flop bits of ``cel_t2_engine`` as written, counted by Yosys before mapping
+     - ``T2_BUILD``: large (default) or small
 
 ``make synth`` runs three steps. The first writes the large-build engine netlist, the same file
 that ``make -C syn synth-t1 T1_BUILD=large`` writes, and is skipped while that netlist is newer

@@ -437,8 +437,10 @@ The stop flags of layer ℓ are complete when its last pair reaches stage 11. Th
 goes on or ends. The scheduler registers the end of the frame before it stops the passes, so that
 no path runs from the layer flags of pass 2 into its issue logic. The pairs issued in the cycle of
 the decision are discarded with the other pairs of later layers in flight, none of which has
-reached stage 13, and the last writes of layer ℓ complete. This costs one cycle per frame and
-nothing per iteration. After the frame ends, the count scan reads the decisions and the hard
+reached stage 13, and the last writes of layer ℓ complete. The register stage between the issue
+of a pass-1 pair and its read is matched by the release at stage 8 and the start of pass 2 one
+cycle later, so the cycles per iteration are those of the rules above, and a frame ends one cycle
+later than it would without the stage. After the frame ends, the count scan reads the decisions and the hard
 decisions of the load at two columns per cycle and the result is offered.
 
 Cycle budget

@@ -23,7 +23,9 @@ TWIN_COLUMNS = (5, 69)
 # block rows of code_mb9 left with their two parity entries, one pair each, in the derived code
 SHORT_ROWS = (2, 3)
 SHORT_SLOT = 6
-# pass 1 may read a column from the cycle after pass 2's pair that writes it reaches this stage
+# Pass 1 may issue a pair on a column from the cycle after pass 2's pair that writes it reaches
+# this stage. The model starts pass 2 in the cycle after the last pass-1 issue, one cycle ahead of
+# the engine, whose release at stage 8 is stage 9 here.
 RELEASE_STAGE = 9
 
 # stop requests: none, own slot in decode, other slot in decode, own slot while loading,

@@ -102,7 +102,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`), in the mutants stage of `.ci/run` on this release | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`), in the mutants stage of `.ci/run`; rows 31 to 34 run again on the tier-2 engine with one copy of each memory (32 to 34 killed, 31 survived as waived) | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | −460.7 ps in the frame-buffer banks (759 endpoints), every other unit +700.9 ps or more; 939,957 instances | `make -C syn synth-top` |
@@ -122,7 +122,7 @@ The tracker target (95% within one step) has not been measured, because the trac
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
 | No chapter gives a bound on how soon an aborted or timed-out job completes | `tb-read-abort` uses 4,000 cycles of its own choosing |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
-| The channel port's early release of drop entries has no mutant row, and neither do the tier-2 bypass and the shared CRC-32C | rows are added only by a new draw of `make mutants-draw` |
+| The channel port's early release of drop entries has no mutant row, and neither do the tier-2 bypass, edge FIFO and message bank assignment and the shared CRC-32C | rows are added only by a new draw of `make mutants-draw` |
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write may end `UNCORRECTABLE` or `BUS_ERROR`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
