@@ -92,9 +92,9 @@ module cel_tb_fb_fault
     int second = (first + rng.range(1, 63)) % 64;
     string positions = $sformatf("%0d", first);
     if (armed_bits[channel] == 2) positions = $sformatf("%0d %0d", first, second);
-    // cycle advances on this edge, so the flip is due at the value it takes
+    // cycle advances on this edge, and the RAM writes on the edge after
     for (int i = 0; i < armed_bits[channel]; i++) begin
-      flip_due[channel][i] = cycle + 1;
+      flip_due[channel][i] = cycle + 2;
       flip_bank[channel][i] = bank;
       flip_row[channel][i] = row;
       flip_bit[channel][i] = 64 * group + (i == 0 ? first : second);
@@ -142,8 +142,9 @@ module cel_tb_fb_fault
     end
   end
 
-  // The word is written on the rising edge of its grant, so its bits are flipped in the RAM
-  // model's array on the falling edge after, before any read of the plane.
+  // The bank registers its request, so the word is written on the rising edge after its grant. Its
+  // bits are flipped in the RAM model's array on the falling edge after that write, before any
+  // read of the plane.
   for (genvar b = 0; b < FB_BANKS; b++) begin : g_bank
     if (FLOPS) begin : g_flops
       always @(negedge i_clk)

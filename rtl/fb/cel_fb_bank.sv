@@ -28,6 +28,7 @@ module cel_fb_bank
   logic [BANK_ROW_W-1:0] ram_row;
   logic [    SRAM_W-1:0] ram_wdata;
   logic [    SRAM_W-1:0] ram_rdata;
+  logic                  read_req_r;
   logic                  read_r;
   logic [ECC_GROUPS-1:0] group_valid;
   logic [ECC_GROUPS-1:0] group_single;
@@ -63,9 +64,13 @@ module cel_fb_bank
 
   assign ram_en = (o_grant != '0);
 
+  // The RAM registers the request, one address copy per row of tiles, because the arbitration
+  // leaves no time to drive the enables of every macro of the bank in the grant cycle. The
+  // correction moves after the RAM to keep the read latency at two cycles.
   cel_sram_1rw #(
-      .WIDTH(SRAM_W),
-      .DEPTH(DEPTH)
+      .WIDTH     (SRAM_W),
+      .DEPTH     (DEPTH),
+      .GROUP_ROWS(1)
   ) u_ram (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -78,16 +83,18 @@ module cel_fb_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_r <= 1'b0;
+      read_req_r <= 1'b0;
+      read_r     <= 1'b0;
     end else begin
-      read_r <= ram_en && !ram_we;
+      read_req_r <= ram_en && !ram_we;
+      read_r     <= read_req_r;
     end
   end
 
-  // correct on the way out, registered
+  // correct on the way out
   for (genvar g = 0; g < ECC_GROUPS; g++) begin : g_ecc
     cel_secded_dec #(
-        .OUT_REG(1'b1)
+        .OUT_REG(1'b0)
     ) u_dec (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),

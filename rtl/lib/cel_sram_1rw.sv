@@ -1,8 +1,9 @@
 module cel_sram_1rw
   import cel_macro_pkg::*;
 #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 1024,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned GROUP_ROWS = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -28,16 +29,51 @@ module cel_sram_1rw
 `endif
 
   if (BEHAVIOURAL || WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flops
-    logic [WIDTH-1:0] mem_r[DEPTH];
-    logic [WIDTH-1:0] rdata_r;
+    logic [ WIDTH-1:0] mem_r   [DEPTH];
+    logic [ WIDTH-1:0] rdata_r;
+    logic              en;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+    logic [ WIDTH-1:0] wdata;
+
+    if (GROUP_ROWS != 0) begin : g_req
+      logic              en_r;
+      logic              we_r;
+      logic [ADDR_W-1:0] addr_r;
+      logic [ WIDTH-1:0] wdata_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          en_r <= 1'b0;
+        end else begin
+          en_r <= i_en;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        we_r    <= i_we;
+        addr_r  <= i_addr;
+        wdata_r <= i_wdata;
+      end
+
+      assign en    = en_r;
+      assign we    = we_r;
+      assign addr  = addr_r;
+      assign wdata = wdata_r;
+    end else begin : g_direct
+      assign en    = i_en;
+      assign we    = i_we;
+      assign addr  = i_addr;
+      assign wdata = i_wdata;
+    end
 
     // contents and read data are not reset
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
-        mem_r[i_addr] <= i_wdata;
+      if (en && we) begin
+        mem_r[addr] <= wdata;
       end
-      if (i_en && !i_we) begin
-        rdata_r <= mem_r[i_addr];
+      if (en && !we) begin
+        rdata_r <= mem_r[addr];
       end
     end
 
@@ -53,20 +89,87 @@ module cel_sram_1rw
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE_W = COLS * TILE_W;
 
-    logic [TILE_ADDR_W-1:0]             tile_addr;
-    logic [      ROW_W-1:0]             row;
-    logic [      ROW_W-1:0]             read_row_r;
-    logic [     WIDE_W-1:0]             wdata_wide;
-    logic [       ROWS-1:0][WIDE_W-1:0] rdata_wide;
+    localparam int unsigned GROUPS = (GROUP_ROWS == 0) ? 1 : (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+
+    logic [TILE_ADDR_W-1:0]                  tile_addr;
+    logic [      ROW_W-1:0]                  row;
+    logic [      ROW_W-1:0]                  read_row_r;
+    logic [     WIDE_W-1:0]                  wdata_wide;
+    logic [       ROWS-1:0][     WIDE_W-1:0] rdata_wide;
+    logic [       ROWS-1:0]                  row_ce;
+    logic [       ROWS-1:0]                  row_we;
+    logic [       ROWS-1:0][TILE_ADDR_W-1:0] row_addr;
+    logic [     WIDE_W-1:0]                  row_wdata;
+    logic                                    read;
+    logic [      ROW_W-1:0]                  read_row;
 
     assign tile_addr  = TILE_ADDR_W'(i_addr);
     assign row        = ROW_W'(32'(i_addr) >> TILE_ADDR_W);
     assign wdata_wide = WIDE_W'(i_wdata);
 
+    // Each group of tile rows gets its own copy of the address and write enable, loaded only
+    // when the group is addressed, so no net drives more than one group and synthesis cannot
+    // merge the copies. The chip enables are decoded ahead of their registers.
+    if (GROUP_ROWS != 0) begin : g_req
+      logic [  ROWS-1:0]                  ce_r;
+      logic [GROUPS-1:0]                  we_r;
+      logic [GROUPS-1:0][TILE_ADDR_W-1:0] addr_r;
+      logic [WIDE_W-1:0]                  wdata_r;
+      logic                               read_r;
+      logic [ ROW_W-1:0]                  row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          ce_r   <= '0;
+          read_r <= 1'b0;
+        end else begin
+          for (int unsigned r = 0; r < ROWS; r++) begin
+            ce_r[r] <= i_en && (32'(row) == r);
+          end
+          read_r <= i_en && !i_we;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          if (i_en && (32'(row) >= g * GROUP_ROWS) && (32'(row) < (g + 1) * GROUP_ROWS)) begin
+            we_r[g]   <= i_we;
+            addr_r[g] <= tile_addr;
+          end
+        end
+        if (i_en && i_we) begin
+          wdata_r <= wdata_wide;
+        end
+        if (i_en && !i_we) begin
+          row_r <= row;
+        end
+      end
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_fan
+        assign row_ce[r]   = ce_r[r];
+        assign row_we[r]   = we_r[r/GROUP_ROWS];
+        assign row_addr[r] = addr_r[r/GROUP_ROWS];
+      end
+
+      assign row_wdata = wdata_r;
+      assign read      = read_r;
+      assign read_row  = row_r;
+    end else begin : g_direct
+      for (genvar r = 0; r < ROWS; r++) begin : g_fan
+        assign row_ce[r]   = i_en && (row == ROW_W'(r));
+        assign row_we[r]   = i_we;
+        assign row_addr[r] = tile_addr;
+      end
+
+      assign row_wdata = wdata_wide;
+      assign read      = i_en && !i_we;
+      assign read_row  = row;
+    end
+
     // the row of the last read picks the macro outputs, which hold between reads
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        read_row_r <= row;
+      if (read) begin
+        read_row_r <= read_row;
       end
     end
 
@@ -79,15 +182,19 @@ module cel_sram_1rw
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic ce;
+      logic                   ce;
+      logic                   we;
+      logic [TILE_ADDR_W-1:0] macro_addr;
 
-      assign ce = i_en && (row == ROW_W'(r));
+      assign ce         = row_ce[r];
+      assign we         = row_we[r];
+      assign macro_addr = row_addr[r];
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         logic [TILE_W-1:0] wd;
         logic [TILE_W-1:0] rd;
 
-        assign wd = wdata_wide[c*TILE_W+:TILE_W];
+        assign wd = row_wdata[c*TILE_W+:TILE_W];
         assign rdata_wide[r][c*TILE_W+:TILE_W] = rd;
 
         case (MACRO)
@@ -95,8 +202,8 @@ module cel_sram_1rw
             fakeram7_64x21 u_macro (
                 .clk    (i_clk),
                 .ce_in  (ce),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(macro_addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -105,8 +212,8 @@ module cel_sram_1rw
             fakeram7_64x25 u_macro (
                 .clk    (i_clk),
                 .ce_in  (ce),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(macro_addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -115,8 +222,8 @@ module cel_sram_1rw
             fakeram7_64x28 u_macro (
                 .clk    (i_clk),
                 .ce_in  (ce),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(macro_addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -125,8 +232,8 @@ module cel_sram_1rw
             fakeram7_128x64 u_macro (
                 .clk    (i_clk),
                 .ce_in  (ce),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(macro_addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -135,8 +242,8 @@ module cel_sram_1rw
             fakeram7_256x32 u_macro (
                 .clk    (i_clk),
                 .ce_in  (ce),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(macro_addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -145,8 +252,8 @@ module cel_sram_1rw
             fakeram7_256x34 u_macro (
                 .clk    (i_clk),
                 .ce_in  (ce),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(macro_addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -155,8 +262,8 @@ module cel_sram_1rw
             fakeram7_256x256 u_macro (
                 .clk    (i_clk),
                 .ce_in  (ce),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(macro_addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -165,8 +272,8 @@ module cel_sram_1rw
             fakeram7_2048x39 u_macro (
                 .clk    (i_clk),
                 .ce_in  (ce),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(macro_addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );

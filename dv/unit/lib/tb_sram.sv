@@ -39,12 +39,18 @@ module tb_sram;
     logic        [ADDR_W-1:0] addr;
     logic        [ WIDTH-1:0] rw_wdata;
     logic        [ WIDTH-1:0] rw_rdata;
-    logic        [ WIDTH-1:0] model_2p   [DEPTH];
-    logic        [ WIDTH-1:0] model_1p   [DEPTH];
+    logic        [ WIDTH-1:0] rdata_reg;
+    logic        [ WIDTH-1:0] rw_rdata_reg;
+    logic        [ WIDTH-1:0] model_2p      [DEPTH];
+    logic        [ WIDTH-1:0] model_1p      [DEPTH];
     logic        [ WIDTH-1:0] expect_2p;
     logic        [ WIDTH-1:0] expect_1p;
     logic                     check_2p;
     logic                     check_1p;
+    logic        [ WIDTH-1:0] expect_2p_reg;
+    logic        [ WIDTH-1:0] expect_1p_reg;
+    logic                     check_2p_reg;
+    logic                     check_1p_reg;
     logic                     case_done;
     int unsigned              rng;
     int                       mismatches;
@@ -78,6 +84,36 @@ module tb_sram;
         .o_rdata(rw_rdata)
     );
 
+    // the same traffic into wrappers with a registered request, one cycle later
+    cel_sram_1r1w #(
+        .WIDTH     (WIDTH),
+        .DEPTH     (DEPTH),
+        .GROUP_ROWS(2)
+    ) u_2p_reg (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (we),
+        .i_waddr(waddr),
+        .i_wdata(wdata),
+        .i_re   (re),
+        .i_raddr(raddr),
+        .o_rdata(rdata_reg)
+    );
+
+    cel_sram_1rw #(
+        .WIDTH     (WIDTH),
+        .DEPTH     (DEPTH),
+        .GROUP_ROWS(2)
+    ) u_1p_reg (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (en),
+        .i_we   (rw_we),
+        .i_addr (addr),
+        .i_wdata(rw_wdata),
+        .o_rdata(rw_rdata_reg)
+    );
+
     // words wider than one random draw take several
     function automatic logic [WIDTH-1:0] random_word(ref int unsigned s);
       logic [WIDTH+31:0] word;
@@ -100,6 +136,8 @@ module tb_sram;
       rw_we = 1'b0;
       check_2p = 1'b0;
       check_1p = 1'b0;
+      check_2p_reg = 1'b0;
+      check_1p_reg = 1'b0;
       wait (i_rst_n);
 
       // fill both, then random traffic
@@ -130,6 +168,20 @@ module tb_sram;
           end
           mismatches++;
         end
+        if (check_2p_reg && rdata_reg !== expect_2p_reg) begin
+          if (mismatches < 5) begin
+            $display("%0dx%0d registered 1r1w read %h expected %h", WIDTH, DEPTH, rdata_reg,
+                     expect_2p_reg);
+          end
+          mismatches++;
+        end
+        if (check_1p_reg && rw_rdata_reg !== expect_1p_reg) begin
+          if (mismatches < 5) begin
+            $display("%0dx%0d registered 1rw read %h expected %h", WIDTH, DEPTH, rw_rdata_reg,
+                     expect_1p_reg);
+          end
+          mismatches++;
+        end
         we = next_rand(rng) % 2 == 0;
         re = next_rand(rng) % 3 != 0;
         waddr = ADDR_W'(next_rand(rng) % DEPTH);
@@ -141,6 +193,10 @@ module tb_sram;
         addr = ADDR_W'(next_rand(rng) % DEPTH);
         rw_wdata = random_word(rng);
         @(posedge i_clk);
+        expect_2p_reg = expect_2p;
+        expect_1p_reg = expect_1p;
+        check_2p_reg  = check_2p;
+        check_1p_reg  = check_1p;
         // the old word is returned when read and write meet
         if (re) begin
           expect_2p = model_2p[raddr];
