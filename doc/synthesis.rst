@@ -105,6 +105,14 @@ write enables (1R1W) are the only ones asserted. The row of the last read is reg
 selects the read data, so the read latency stays one cycle and the output holds between reads,
 as in the flip-flop version. Unused high data bits of the last column are tied to zero on write.
 
+Before placement a net that drives many macro pins has no buffer tree, so its load alone can use
+most of the clock period. A wrapper with ``GROUP_ROWS`` set registers its request in front of the
+macros: the chip enables (1RW) or read and write enables (1R1W) are decoded before one register
+per tile row, and every group of ``GROUP_ROWS`` tile rows has its own address and write-enable
+register. Each copy is loaded only when its group is addressed, which also keeps Yosys from merging
+the copies. The frame-buffer banks use ``GROUP_ROWS`` = 1, so each register drives the five tiles
+of one row.
+
 The macro type is chosen at elaboration as the one with the smallest total footprint, counting
 each tile's outline plus the 2 µm placement halo on each side. Single-port wrappers use the
 ``fakeram7`` macros, and 1R1W wrappers use the ``fakeregfile`` macros with the write mask tied
@@ -144,7 +152,8 @@ the wrapper before it is used.
 
 ``dv/unit/lib/tb_sram.sv`` runs nine sizes through both wrappers against a reference model, one
 in flip-flops and the others chosen so that every candidate macro is selected at least once, with
-several rows and columns of tiles and padded widths.
+several rows and columns of tiles and padded widths. Each size also runs through both wrappers
+with ``GROUP_ROWS`` = 2, checked against the same model one cycle later.
 
 .. list-table:: Mapped memories of the large build (``make synth``)
    :header-rows: 1

@@ -916,10 +916,10 @@ state.
      - parameters
      - ports after the clock and reset
    * - ``cel_sram_1rw``
-     - ``WIDTH``, ``DEPTH``
+     - ``WIDTH``, ``DEPTH``, ``GROUP_ROWS`` (0)
      - ``i_en``, ``i_we``, ``i_addr``, ``i_wdata``, ``o_rdata``
    * - ``cel_sram_1r1w``
-     - ``WIDTH``, ``DEPTH``
+     - ``WIDTH``, ``DEPTH``, ``GROUP_ROWS`` (0)
      - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_re``, ``i_raddr``, ``o_rdata``
    * - ``cel_fifo``
      - ``WIDTH``, ``DEPTH`` (2 or more), ``FLOP_MAX_BITS`` (4,096)
@@ -961,6 +961,14 @@ the address written in the same cycle returns the old word. Contents are not res
 (single-port RAMs for ``cel_sram_1rw``, register files for ``cel_sram_1r1w``), and
 ``cel_macro_pkg`` picks the macro whose tiling has the smallest area, halo included. Benches that
 place faults in stored words build with ``CEL_SRAM_BEHAVIOURAL``, which keeps every array in flops.
+
+With ``GROUP_ROWS`` = 0 the request goes straight to the RAM. A wrapper whose request drives many
+macros sets ``GROUP_ROWS`` to a number of tile rows, and then registers the request before the RAM,
+so read data comes two cycles after the read and a write takes effect one cycle later. Accesses
+keep their order, and a read and a write in the same cycle still return the old word. Each group
+of ``GROUP_ROWS`` tile rows has its own copy of the address and write enable, loaded only when
+the group is addressed, and each tile row has its own enable register, so every register drives
+the tiles of one group only. The flop version registers the request once and has the same latency.
 
 FIFO
 ^^^^
@@ -1247,7 +1255,7 @@ same cycle.
    * - ``cel_fb_soft``
      - soft combiner over three lanes
    * - ``cel_fb_bank``
-     - one bank: round-robin arbiter, RAM, registered correction
+     - one bank: round-robin arbiter, RAM with a registered request, correction
    * - ``cel_fb_addr``
      - word address of word k of plane q
    * - ``cel_fb_rr_arb``

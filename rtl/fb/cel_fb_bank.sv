@@ -66,7 +66,8 @@ module cel_fb_bank
 
   // The RAM registers the request, one address copy per row of tiles, because the arbitration
   // leaves no time to drive the enables of every macro of the bank in the grant cycle. The
-  // correction moves after the RAM to keep the read latency at two cycles.
+  // correction is then left unregistered, so read data still reaches the lanes two cycles after
+  // the grant.
   cel_sram_1rw #(
       .WIDTH     (SRAM_W),
       .DEPTH     (DEPTH),
