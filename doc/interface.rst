@@ -273,7 +273,8 @@ W1C clear and a new event meet on one ``IRQ_STATUS`` bit in the same cycle, the 
      - W1C
      - 0
      - [0] completion posted, [1] host ring fatal, [2] GC ring fatal, [3] completion ring fatal,
-       [4] code refused, [5] ECC corrected, [6] ECC uncorrectable, [7] miscorrection detected
+       [4] code refused, [5] ECC corrected, [6] ECC uncorrectable, [7] miscorrection detected,
+       [8] error log not empty, [9] error log overflow
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -327,6 +328,8 @@ W1C clear and a new event meet on one ``IRQ_STATUS`` bit in the same cycle, the 
      - [5:0] read requests outstanding per channel, 1 to 63
 
 ``STATUS.idle`` is set when no job is active and no AXI transaction is outstanding.
+``IRQ_STATUS`` bit 8 is set in every cycle in which the error log holds an entry, so clearing it
+takes effect only once the log has been emptied. Bit 9 is set whenever an event is dropped.
 
 .. list-table:: Ring registers
    :header-rows: 1
@@ -437,8 +440,9 @@ bit set, so firmware resumes it by writing 0 and then 1.
    * - 0x21C
      - ``TRACKER``
      - RW
-     - 0x0000_0100
-     - [15:0] disparity threshold; [16] tracker enable
+     - 0x0126_0040
+     - [15:0] disparity threshold T; [16] tracker enable; [19:17] corrected-bit weight shift c;
+       [23:20] ones-count shift s; [24] ones-count term enable
    * - 0x400 + 4·(8·ch + die)
      - ``LLR_TABLE``
      - RW
@@ -453,7 +457,7 @@ bit set, so firmware resumes it by writing 0 and then 1.
      - ``RL_OFFSET``
      - RW
      - 0
-     - [7:0] signed tracked read-level offset of the die
+     - [7:0] signed tracked read-level offset of the die; a write also clears its disparity
 
 Code table
 ----------
@@ -763,8 +767,188 @@ sector, so the frames of two sectors can never hold each other's slots.
 
 ``corrected`` is ``corrected_0to1`` + ``corrected_1to0``, saturated at 0xFFFF.
 
-The read-level tracker is updated from hard reads after their precheck verdict. Reads judged
-erased and reads with a read error never update it.
+The ``refresh hint`` flag of a completion is set when the sector ends ``OK`` and either its
+corrected bits are at or above ``REFRESH.corrected`` or its rung is at or above ``REFRESH.rung``.
+A field of 0 takes no part in the rule, so the flag stays clear after reset.
+
+Read-level tracker
+------------------
+
+Each die has a signed read-level offset (``RL_OFFSET``) and a signed disparity D, both 0 after
+reset. Rung 0 of a read job reads at the die's offset, which is latched as the job's base. The
+tracker moves the offset from the reads that rung 0 makes, so that it follows retention drift.
+
+Only page types read at an odd number of levels move it. The lower, middle and upper pages of a
+TLC wordline are read at one, two and four levels, so only the lower page (``page_type`` 0) does.
+On the middle and upper pages a uniform drift pushes the errors of their levels in opposite
+directions, so their disparities carry no sign. Lower-page cells below the read level read 1, so
+a surplus of ones or of 1-to-0 corrections means the level is too high, and the polarity of the
+lower page is +1.
+
+Two events update the disparity of a die, both only while ``TRACKER.enable`` is set and only when
+the offset that the read used equals the die's offset at the time of the update:
+
+.. list-table:: Tracker terms
+   :header-rows: 1
+
+   * - event
+     - term added to D
+     - condition
+   * - hard read with its precheck verdict
+     - polarity × sign(2·ones − n) × (|2·ones − n| >> s), where n is the transmitted bit count of
+       the frame and ones its ones count
+     - ``TRACKER.ones enable`` set, verdict not erased, no read error, wrong length or
+       uncorrectable buffer word
+   * - successful decode of that read
+     - polarity × (``corrected_1to0`` − ``corrected_0to1``) × 2^c
+     - the frame ends ``OK`` at that rung
+
+The shift of the ones term rounds toward zero for either sign. Both events of one die in one cycle
+add both terms. After an update, when |D| > T the offset moves one step, down for a positive D and
+up for a negative one, and D returns to 0. Otherwise D keeps its new value. The offset saturates
+at −128 and 127 (D still returns to 0). Reads that were judged erased, failed, or never reached a
+verdict never update the tracker, and neither do reads at an offset other than the die's current
+one, such as retry rungs and reads issued before the offset last moved.
+
+A firmware write of ``RL_OFFSET`` sets the offset and clears D, and wins over an update of the same
+die in the same cycle. Clearing ``TRACKER.enable`` freezes every offset and disparity, while
+firmware writes still apply. Because |D| never exceeds T after an update, D fits in 17 bits and
+needs no saturation.
+
+The model of the tracker is ``dv/model/rl_tracker.py``. Its target is an offset within one step of
+the best level on 95% of drifted pages. The best level of a page is the offset with the fewest raw
+bit errors for that page, found by sweeping every offset on the NAND model. On a tie any offset
+with the fewest errors counts. Every read after the first 16 of its die counts.
+
+Error log and statistics
+------------------------
+
+The error log is a FIFO of 32 events. Firmware reads the oldest entry from ``LOG_HEAD`` and
+removes it by writing ``LOG_CTRL.pop``. A full log keeps its entries and drops new events, and
+every dropped event is counted in ``LOG_DROPPED`` and raises ``IRQ_STATUS`` bit 9.
+
+.. list-table:: Error log and statistics registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x700
+     - ``LOG_STATUS``
+     - RO
+     - 0
+     - [15:0] entries held, 0 to 32; [16] an event was dropped since the last clear
+   * - 0x704
+     - ``LOG_DROPPED``
+     - RO
+     - 0
+     - [31:0] events dropped since the last clear, saturating
+   * - 0x708
+     - ``LOG_CTRL``
+     - WO
+     - 
+     - [0] pop the oldest entry (no effect on an empty log); [1] clear ``LOG_DROPPED`` and
+       ``LOG_STATUS[16]``
+   * - 0x70C
+     - ``REFRESH``
+     - RW
+     - 0
+     - [15:0] corrected-bit threshold of the refresh hint; [23:16] rung threshold; 0 disables
+       either
+   * - 0x710
+     - ``HIST_CLEAR``
+     - WO
+     - 
+     - [0] clear the corrected-bit histograms; [1] clear the rung counts; [2] clear the refresh
+       hint counts
+   * - 0x720
+     - ``LOG_HEAD0``
+     - RO
+     - 0
+     - [3:0] kind, [7:4] detail, [9:8] tier, [12:10] channel, [15:13] die, [23:16] rung,
+       [31] valid; zero when the log is empty
+   * - 0x724
+     - ``LOG_HEAD1``
+     - RO
+     - 0
+     - [15:0] tag
+   * - 0x728
+     - ``LOG_HEAD2``
+     - RO
+     - 0
+     - [31:0] page, ``cel_page_t``
+   * - 0x740 + 4·r, r = 0 to 17
+     - ``RUNG_COUNT``
+     - RO
+     - 0
+     - [31:0] read results that ended at rung r, rung 17 also counting any higher rung
+   * - 0x800 + 4·(16·t + b), t = 0, 1
+     - ``HIST_CORRECTED``
+     - RO
+     - 0
+     - [31:0] sectors ending ``OK`` after a decode by tier t + 1 whose corrected bits fall in bin b
+   * - 0x880 + 4·(8·ch + die)
+     - ``REFRESH_COUNT``
+     - RO
+     - 0
+     - [31:0] completions of the die with the refresh hint set
+
+Counters saturate at 0xFFFF_FFFF. A clear and a count in the same cycle leave the counter at 1,
+so no sector is lost to a clear. Bin 0 holds sectors with no corrected bit, and bin b from 1 to 15
+holds 2^(b−1) to 2^b − 1 corrected bits, bin 15 also holding every larger count. A sector read
+without a decode (zero-syndrome bypass) is counted in ``RUNG_COUNT`` only. Words of the window
+0x700 to 0x8FF not listed above are unmapped.
+
+.. list-table:: Log entry kinds
+   :header-rows: 1
+
+   * - kind
+     - event
+     - detail
+     - source
+   * - 1
+     - detected miscorrection: a decode that converged but failed the re-check or the CRC
+     - 0
+     - output checker
+   * - 2
+     - sector ``UNCORRECTABLE``
+     - 0
+     - sequencer result
+   * - 3
+     - corrected ECC error
+     - memory
+     - frame buffer, tier 2
+   * - 4
+     - uncorrectable ECC error
+     - memory
+     - frame buffer, tier 2
+   * - 5
+     - read error of a plane
+     - 1 read-error bit, 2 wrong length
+     - channel port
+   * - 6
+     - ``BUS_ERROR``
+     - 0
+     - sequencer result, job manager
+   * - 7
+     - ``TIMEOUT``
+     - 0
+     - job manager
+   * - 8
+     - ``ABORTED``
+     - 0
+     - job manager
+   * - 9
+     - sector ``ECC_ERROR``
+     - 0
+     - sequencer result
+
+The memory of an ECC event is the frame-buffer read stream that found it (0 precheck, 1 output
+checker, 2 soft combiner, 3 + i tier-1 engine i), or 12, 13 and 14 for the tier-2 APP, message and
+hard-decision memories. Tier is 0 when nothing was decoded, 1 or 2 for the tier that decoded the
+frame. Fields that a source does not know are zero.
 
 Errors, aborts and timeouts
 ---------------------------

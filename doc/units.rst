@@ -20,8 +20,9 @@ The small list adds ``+define+CEL_SMALL``.
      - connected to
    * - ``u_regs``
      - ``cel_regs``
-     - APB ports, ``o_irq``, code table window, job manager settings and status, channel resets
-       and credits, tier-1 settings, precheck thresholds, LLR tables and ``RL_OFFSET``
+     - APB ports, ``o_irq``, code table and error log windows, job manager settings and status,
+       channel resets and credits, tier-1 settings, precheck thresholds, LLR tables, ``TRACKER``
+       and ``RL_OFFSET`` writes and reads
    * - ``u_code_table``
      - ``cel_code_table``
      - broadcast to every reader, enables, dimensions and in-use counts to the job manager,
@@ -57,6 +58,14 @@ The small list adds ``+define+CEL_SMALL``.
    * - ``g_chan[ch].u_chan_port``
      - ``cel_chan_port``
      - per-channel request, read-data and encoded-data ports
+   * - ``u_rl_tracker``
+     - ``cel_rl_tracker``
+     - ``TRACKER`` settings and ``RL_OFFSET`` writes, offsets to the register file and the
+       sequencer
+   * - ``u_err_log``
+     - ``cel_err_log``
+     - error log window, read-job handshake, results between the sequencer and the job manager,
+       checker results, frame-buffer ECC reports and channel port plane reports
 
 Every unit that keeps its own copy of the codes acknowledges the broadcast on its own bit of
 ``i_bcast_ack``, and a code is enabled only after every bit has acknowledged its commit.
@@ -112,10 +121,19 @@ answered in order within each class only.
 ``IRQ_STATUS`` bits 0 to 3 come from the job manager and bit 4 from the code table. Bits 5 and 6
 are set in every cycle in which any frame-buffer read stream reports a word with a corrected, or
 an uncorrectable, 64-bit group. Bit 7 is set when the sequencer takes a checker result with
-``miscorrection``.
+``miscorrection``. Bits 8 and 9 come from the error log.
+
+The error log has one event source per frame-buffer read stream, one for the checker and one per
+channel port. A checker result with ``miscorrection`` gives kind 1 with the result's slot and
+attempt. A stream's corrected or uncorrectable report gives kind 3 or 4 with the stream as its
+memory. A plane report with ``PLANE_READ_ERR`` or ``PLANE_LEN_ERR`` gives kind 5 with the
+report's slot. Results reach the job manager through the error log, which sets their refresh
+hint, and their tier is 1 when the last rung decoded (``iterations`` non-zero) and 0 otherwise,
+because no tier-2 engine is instantiated. The tracker's event inputs are tied low, because the
+sequencer has no tracker ports.
 
 The soft stream of the frame buffer is never requested, and its outputs are left open. The
-``T2_CTRL``, ``LADDER``, ``TRACKER`` and ``RETRY_TABLE`` outputs of ``cel_regs``, and the
+``T2_CTRL``, ``LADDER`` and ``RETRY_TABLE`` outputs of ``cel_regs``, and the
 wait-limit field of ``SKIP_THRESHOLD``, have no reader in ``cel_top``. The ``o_unload_col`` and
 ``o_busy`` outputs of the engines are open too, because the sequencer counts each engine's frames
 and the checker counts the columns of a frame itself.
@@ -126,8 +144,10 @@ ports and the encoded-data streams stays asserted with a stable payload until it
 Registers
 ---------
 
-``cel_regs`` is the APB4 completer and holds every register of the interface chapter except the
-code table, whose window it forwards to ``cel_code_table``. The request is latched in the setup
+``cel_regs`` is the APB4 completer and holds every register of the interface chapter except the code
+table, the error log window (0x700 to 0x8FF) and the read-level offsets. It forwards the two windows
+to ``cel_code_table`` and ``cel_err_log``, and passes each ``RL_OFFSET`` write to ``cel_rl_tracker``
+one cycle after the access, reading the offsets back from it. The request is latched in the setup
 phase and decoded in the first access cycle. A write to a local register takes effect at the end of
 that cycle, and ``o_pready`` is asserted in the second access cycle with the registered read data
 and error.
@@ -151,6 +171,14 @@ and error.
      - in
      - 1, 32, 1
      - one-cycle answer, passed to ``o_pready``, ``o_prdata`` and ``o_pslverr``
+   * - ``o_log_valid``, ``o_log_write``, ``o_log_addr``, ``o_log_wdata``
+     - out
+     - 1, 1, 16, 32
+     - error log request, held from the first access cycle until ``i_log_ready``
+   * - ``i_log_ready``, ``i_log_rdata``, ``i_log_err``
+     - in
+     - 1, 32, 1
+     - one-cycle answer, as for the code table
    * - ``o_job_cfg``, ``i_job_status``
      - out, in
      - ``cel_job_cfg_t``, ``cel_job_status_t``
@@ -175,30 +203,42 @@ and error.
      - out
      - 3, 2, 3, 8, 32
      - ``T1_CTRL`` fields, ``T1_ITER_CAP``, ``T1_SEED``
-   * - ``o_t2_ctrl``, ``o_erased_threshold``, ``o_skip_threshold``, ``o_ladder``, ``o_tracker``
+   * - ``o_t2_ctrl``, ``o_erased_threshold``, ``o_skip_threshold``, ``o_ladder``
      - out
-     - 16, 16, 16, 16, 17
+     - 16, 16, 16, 16
      - register contents
+   * - ``o_tracker``
+     - out
+     - ``cel_trk_cfg_t``
+     - ``TRACKER`` fields
    * - ``o_t2_wait_limit``
      - out
      - 5
      - ``SKIP_THRESHOLD[20:16]``, 1 to ``HARD_SLOTS``
-   * - ``o_llr_table``, ``o_retry_table``, ``o_rl_offset``
+   * - ``o_llr_table``, ``o_retry_table``
      - out
-     - [ch][die] 32, [16] 8, [ch][die] 8
+     - [ch][die] 32, [16] 8
      - table contents, held in flops
+   * - ``i_rl_offset``
+     - in
+     - [ch][die] 8
+     - offsets held by the tracker, read as ``RL_OFFSET``
+   * - ``o_rl_write_valid``, ``o_rl_write_channel``, ``o_rl_write_die``, ``o_rl_write_offset``
+     - out
+     - 1, ``CHAN_W``, 3, 8
+     - one-cycle pulse with the die and value of an ``RL_OFFSET`` write
    * - ``i_irq_events``
      - in
-     - 8
+     - 10
      - a pulse on bit n sets ``IRQ_STATUS`` bit n
    * - ``o_irq``
      - out
      - 1
      - ``IRQ_STATUS & IRQ_ENABLE`` non-zero
 
-The code table must answer the cycle after ``o_ct_valid`` rises, which keeps the single wait state
-on every address. A request in the window with a partial strobe or a misaligned address is refused
-here and never forwarded.
+The code table and the error log must answer the cycle after their valid rises, which keeps the
+single wait state on every address. A request in either window with a partial strobe or a
+misaligned address is refused here and never forwarded.
 
 The following rules are not spelled out in the interface chapter:
 
@@ -211,6 +251,8 @@ The following rules are not spelled out in the interface chapter:
   in the large build and 0x0000_2224 in the small build, so that every field starts inside its
   range.
 - ``STATUS`` reads 0x0000_0008 after reset, because the idle block reports ``idle``.
+- ``TRACKER`` resets to 0x0126_0040 (T = 64, c = 3, s = 2, ones term on) with the tracker
+  disabled.
 - An ``i_irq_events`` pulse and a write-one-to-clear of the same bit in one cycle leave the bit set.
 - ``ABORT_CHAN`` pulses ``o_abort.abort_chan`` on every write, with the mask as written.
   ``FLUSH`` and ``CHAN_RESET`` pulse only for bits written as 1.
@@ -1757,6 +1799,146 @@ state with assertions on.
      - 230, of which 229 report (one is cut by the reset)
      - pass; back to back 2,240 words of 16 frames with no stall cycle
 
+Error log
+---------
+
+``cel_err_log`` (``rtl/oc/cel_err_log.sv``) holds the error log, the corrected-bit histograms, the
+rung counts and the refresh-hint counts of the interface chapter, and sets the refresh hint of
+each read result on its way from the sequencer to the job manager. Its types are in
+``cel_log_pkg``. It is built from ``cel_log_merge``, which takes the events of every source, and
+``cel_log_stats``, which holds the counters.
+
+.. list-table:: cel_err_log ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_reg_valid``, ``i_reg_write``, ``i_reg_addr``, ``i_reg_wdata``
+     - in
+     - 1, 1, 16, 32
+     - register request of the window 0x700 to 0x8FF, held until ``o_reg_ready``
+   * - ``o_reg_ready``, ``o_reg_rdata``, ``o_reg_err``
+     - out
+     - 1, 32, 1
+     - answer in the cycle after the request rises
+   * - ``i_job_valid``, ``i_job_ready``, ``i_job_slot``, ``i_job_channel``, ``i_job_die``
+     - in
+     - 1, 1, ``SLOT_W``, ``CHAN_W``, 3
+     - read jobs handed to the sequencer, so that a slot can be turned into its channel and die
+   * - ``i_result_valid``, ``o_result_ready``, ``i_result``
+     - in, out, in
+     - 1, 1, ``cel_log_result_t``
+     - result of the sequencer with the tier that decoded it
+   * - ``o_result_valid``, ``i_result_ready``, ``o_result``
+     - out, in, out
+     - 1, 1, ``cel_result_t``
+     - the same result with the refresh hint set, to the job manager
+   * - ``i_event_valid``, ``i_event``
+     - in
+     - ``SOURCES``, ``cel_log_event_t`` [``SOURCES``]
+     - one event per source and cycle at most, no backpressure
+   * - ``o_irq_events``
+     - out
+     - 2
+     - [0] log not empty, in every cycle, [1] an event dropped
+
+An event carries a log entry and, when ``slot_valid`` is set, the job slot whose channel and die
+are filled in as the event leaves the merge. The slot table holds ``CHAN_W`` + 3 bits for each of
+the ``JOB_SLOTS`` slots in flops and is written on the read-job handshake. A source reports while
+its job is in flight, so the slot cannot be reused before its event leaves the merge. Results are
+the exception, because their handshake ends the job, so they are located in the cycle they pass.
+
+The result passes combinationally. The hint rule of the interface chapter is evaluated on it, the
+refresh hint is ORed into the flag, and valid and ready are passed through unchanged. A result with
+status ``UNCORRECTABLE``, ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` also becomes an
+event on the merge's source 0, ahead of the ``SOURCES`` inputs.
+
+Merge
+^^^^^
+
+Each source has a queue of two events (``cel_fifo``). One event per cycle leaves the merge, taken
+round robin from the source after the one served last, and is registered. Events of several sources
+in one cycle are therefore all kept and enter the log over the following cycles in round-robin
+order. An event that finds its source's queue full is dropped and counted, which takes a source
+reporting on more than two cycles while its queue waits its turn. The log itself is a 32-entry
+``cel_fifo`` of 72-bit entries (2,304 bits, so it is held in flops), written one cycle after the
+merge. When it is full the event is dropped and counted, and the log keeps its oldest entries. Up
+to ``SOURCES`` + 2 drops are added to ``LOG_DROPPED`` in one cycle.
+
+.. list-table:: Log entry, ``cel_log_entry_t``
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [3:0]
+     - kind
+   * - [7:4]
+     - detail (memory of an ECC event, plane status of a read error)
+   * - [9:8]
+     - tier
+   * - [12:10], [15:13]
+     - channel, die
+   * - [23:16]
+     - rung
+   * - [39:24]
+     - tag
+   * - [71:40]
+     - page
+
+Counters
+^^^^^^^^
+
+A result's tier, corrected-bit bin, rung (capped at 17), hint and location are registered in the
+cycle it passes, and ``cel_log_stats`` counts them in the next. Every counter is 32 bits and
+saturates. Its next value is the old value, or 0 in the cycle of a clear, plus its increment, so a
+clear and a count in one cycle leave 1. The register reads are registered from a multiplexer over
+every counter.
+
+Tests
+^^^^^
+
+``make unit-log-large`` and ``make unit-log-small`` run ``dv/unit/log/tb_err_log.sv`` with four
+sources from random initial state with assertions on. The testbench keeps its own record of every
+event it sends, the slot table, the hint rule and every counter, pops every entry over the register
+port and matches it against the oldest unmatched event of its source.
+
+.. list-table:: Error log unit tests
+   :header-rows: 1
+
+   * - phase
+     - checks
+   * - registers
+     - writes to read-only words, unmapped and misaligned words refused, an empty head, a pop of an
+       empty log
+   * - simultaneous
+     - every source in one cycle on two cycles in a row: all eight kept, no overflow, the
+       not-empty cause while entries are held and not after draining
+   * - overflow
+     - 39 events into the 32-entry log: exactly 7 dropped and counted with 7 overflow pulses,
+       ``LOG_STATUS`` full with its overflow bit, the clear; every source on three cycles in a row:
+       logged plus dropped equals sent, and the refused events are third events of a source
+   * - clear race
+     - a histogram clear one cycle before, in and one cycle after the cycle that counts a sector
+   * - random
+     - 600 results of random status, counts, rung and tier through the pass with the hint checked
+       combinationally, ``REFRESH`` rewritten every 50 results, random events with and without
+       slots, every counter compared at the end
+
+.. list-table:: Last results
+   :header-rows: 1
+
+   * - target
+     - checks
+     - outcome
+   * - ``unit-log-large``
+     - 6,247
+     - pass; 673 entries popped and matched
+   * - ``unit-log-small``
+     - 5,974
+     - pass; 644 entries popped and matched
+
 Recovery sequencer
 ------------------
 
@@ -2109,3 +2291,111 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
    * - ``test-seq-small``, seed 11
      - 573 jobs, 75 aborted, 4 dispatches ordered
      - pass; 17 withdrawn requests, 25 dropped reads ended by their report, 101 re-reads
+
+Read-level tracker
+------------------
+
+``cel_rl_tracker`` (``rtl/trk/cel_rl_tracker.sv``, types in ``cel_trk_pkg``) holds the offset and
+the disparity of every die and applies the rule of the interface chapter. Its events are given
+below. The sequencer is their source, because only it knows the die, page type and offset of a
+read.
+
+.. list-table:: cel_rl_tracker ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type or width
+     - description
+   * - ``i_cfg``
+     - in
+     - ``cel_trk_cfg_t``
+     - ``TRACKER`` fields
+   * - ``i_write_valid``, ``i_write_channel``, ``i_write_die``, ``i_write_offset``
+     - in
+     - 1, ``CHAN_W``, 3, 8
+     - firmware write of ``RL_OFFSET``
+   * - ``i_read_valid``, ``i_read``
+     - in
+     - 1, ``cel_trk_read_t``
+     - hard read with its precheck verdict: channel, die, page type, offset used, ones count,
+       transmitted bit count, erased and failed flags
+   * - ``i_success_valid``, ``i_success``
+     - in
+     - 1, ``cel_trk_success_t``
+     - successful decode of a hard read: channel, die, page type, offset used and the two
+       corrected-bit counts
+   * - ``o_rl_offset``
+     - out
+     - [ch][die] 8
+     - offsets, from flops
+
+Every input is registered in the first stage, where each event's term is formed (the ones term as
+an 18-bit difference, its magnitude shifted and the sign restored; the corrected-bit difference
+shifted left). The page types that move the tracker and their polarity are the constants
+``TRK_PAGE_ODD`` and ``TRK_PAGE_INVERTED``. In the second stage each die has its own comparators
+and 26-bit three-input adder, so a read and a success on two dies, or on one, are applied in the
+same cycle and no event waits. The die compares the event's offset with its own offset in that
+stage, which makes a move and a following event of the same die see each other. An offset changes
+two cycles after its event. The offset saturates and D is 17 bits, as the interface chapter
+explains.
+
+Assertions check that D stays within ±0xFFFF, that an offset moves at most one step in a cycle
+unless it is written, and that a disabled tracker changes nothing but written offsets.
+
+Tests
+^^^^^
+
+``make unit-trk-large`` and ``make unit-trk-small`` run ``dv/unit/trk/gen_trk_vectors.py``, which
+drives the model ``dv/model/rl_tracker.py`` cycle by cycle and writes each cycle's inputs with the
+offsets and disparities that the model holds after them. ``dv/unit/trk/tb_rl_tracker.sv`` applies
+the inputs and compares every offset and disparity of every die two cycles later. It runs from
+random initial state with assertions on.
+
+.. list-table:: Tracker unit tests
+   :header-rows: 1
+
+   * - phase
+     - checks
+   * - page types
+     - both terms on page types 1, 2 and 3 ignored and on page type 0 taken, with both signs
+   * - ignored reads
+     - erased and failed reads, a read and a success at an offset other than the die's
+   * - threshold
+     - a disparity equal to T holds, one above moves, in both directions
+   * - rounding
+     - ones terms of odd negative and positive differences at shifts 0 to 3, the largest
+       difference and corrected-bit weight
+   * - freeze and writes
+     - events while disabled, a write alone, a write and an event of the same die in one cycle,
+       an event at the old offset after a write
+   * - saturation
+     - offsets driven to −128 and 127 and held there
+   * - same cycle
+     - a read and a success of one die in one cycle, of two dies, back to back on one die
+   * - every die
+     - each die of every channel moved down and up
+   * - random
+     - 20,000 cycles of reads and successes near each die's offset, 20% at a random offset,
+       10% erased and 10% failed, random page types, occasional writes, settings redrawn every
+       400 cycles
+
+.. list-table:: Last results
+   :header-rows: 1
+
+   * - target
+     - cycles
+     - outcome
+   * - ``unit-trk-large``
+     - 20,184
+     - pass; 645,952 offset and disparity checks, 1,748 offset changes
+   * - ``unit-trk-small``
+     - 20,136
+     - pass; 322,208 offset and disparity checks, 1,696 offset changes
+
+``make model-rl-tracker`` checks the model's page-type table against the NAND model's Gray code
+and a few hand-computed updates. ``make rl-tracker-drift`` measures the model on
+``dv/model/tlc_channel.py``: one channel at each of four retention levels (60, 120, 180 and
+240 mV), 64 reads per die of random page type and wordline, every die starting at offset 0, with
+``TRACKER`` at its reset value plus the enable. A read decodes when its raw errors are at most
+2·10^−3 of its 35,616 bits, about where the tier-1 model starts to fail in the tier-1 chapter.

@@ -1,4 +1,6 @@
 rtl/cel_pkg.sv
+rtl/trk/cel_trk_pkg.sv
+rtl/oc/cel_log_pkg.sv
 rtl/lib/cel_macro_pkg.sv
 rtl/lib/cel_sram_1rw.sv
 rtl/lib/cel_sram_1r1w.sv
@@ -83,6 +85,10 @@ rtl/oc/cel_oc_payload.sv
 rtl/oc/cel_oc_syndrome.sv
 rtl/oc/cel_oc_writer.sv
 rtl/oc/cel_out_check.sv
+rtl/oc/cel_log_merge.sv
+rtl/oc/cel_log_stats.sv
+rtl/oc/cel_err_log.sv
+rtl/trk/cel_rl_tracker.sv
 rtl/seq/cel_seq_pkg.sv
 rtl/seq/cel_seq_slots.sv
 rtl/seq/cel_seq_events.sv

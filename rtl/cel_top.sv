@@ -1,6 +1,8 @@
 module cel_top
   import cel_pkg::*;
   import cel_oc_pkg::*;
+  import cel_trk_pkg::*;
+  import cel_log_pkg::*;
 (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -87,6 +89,12 @@ module cel_top
   localparam int unsigned WR_CPL = 32'(WR_CLIENT_CPL);
   localparam int unsigned WR_DATA = 32'(WR_CLIENT_DATA);
 
+  // error log sources: the checker, each frame-buffer reader, each channel port
+  localparam int unsigned LOG_SRC_CHECK = 0;
+  localparam int unsigned LOG_SRC_FB = 1;
+  localparam int unsigned LOG_SRC_CHAN = LOG_SRC_FB + FB_STREAMS;
+  localparam int unsigned LOG_SOURCES = LOG_SRC_CHAN + NUM_CHANNELS;
+
   // register file
   logic                                                      ct_valid;
   logic                                                      ct_write;
@@ -100,7 +108,7 @@ module cel_top
   cel_abort_cmd_t                                            abort;
   logic            [       NUM_CHANNELS-1:0]                 chan_reset;
   logic            [                    5:0]                 chan_credits;
-  logic            [                    7:0]                 irq_events;
+  logic            [                    9:0]                 irq_events;
   logic            [                    3:0]                 job_irq_events;
 
   // decode settings
@@ -258,6 +266,26 @@ module cel_top
   cel_oc_result_t                                            oc_result;
   logic                                                      miscorrection;
 
+  // read-level tracker and error log
+  cel_trk_cfg_t                                              tracker_cfg;
+  logic                                                      rl_write;
+  logic            [             CHAN_W-1:0]                 rl_channel;
+  logic            [              DIE_W-1:0]                 rl_die;
+  logic            [           OFFSET_W-1:0]                 rl_value;
+  logic                                                      log_reg_valid;
+  logic                                                      log_reg_write;
+  logic            [         APB_ADDR_W-1:0]                 log_reg_addr;
+  logic            [         APB_DATA_W-1:0]                 log_reg_wdata;
+  logic                                                      log_reg_ready;
+  logic            [         APB_DATA_W-1:0]                 log_reg_rdata;
+  logic                                                      log_reg_err;
+  logic                                                      seq_valid;
+  logic                                                      seq_ready;
+  cel_log_result_t                                           seq_result;
+  logic            [        LOG_SOURCES-1:0]                 log_valid;
+  cel_log_event_t                                            log_event      [LOG_SOURCES];
+  logic            [                    1:0]                 log_irq_events;
+
   // external handshakes, checked for stability
   logic            [AXI_ID_W+AXI_ADDR_W+7:0]                 aw_payload;
   logic            [AXI_DATA_W+AXI_STRB_W:0]                 w_payload;
@@ -270,7 +298,7 @@ module cel_top
   // interrupt causes
   assign miscorrection = oc_result_valid && oc_result_ready && oc_result.miscorrection;
   assign irq_events = {
-    miscorrection, |ecc_uncorrectable, |ecc_corrected, code_refused, job_irq_events
+    log_irq_events, miscorrection, |ecc_uncorrectable, |ecc_corrected, code_refused, job_irq_events
   };
 
   cel_regs u_regs (
@@ -293,6 +321,13 @@ module cel_top
       .i_ct_ready        (ct_ready),
       .i_ct_rdata        (ct_rdata),
       .i_ct_err          (ct_err),
+      .o_log_valid       (log_reg_valid),
+      .o_log_write       (log_reg_write),
+      .o_log_addr        (log_reg_addr),
+      .o_log_wdata       (log_reg_wdata),
+      .i_log_ready       (log_reg_ready),
+      .i_log_rdata       (log_reg_rdata),
+      .i_log_err         (log_reg_err),
       .o_job_cfg         (job_cfg),
       .i_job_status      (job_status),
       .i_axi_busy        (axi_busy),
@@ -307,14 +342,18 @@ module cel_top
       .o_erased_threshold(erased_threshold),
       .o_skip_threshold  (skip_threshold),
       .o_llr_table       (llr_table),
-      .o_rl_offset       (rl_offset),
-      // The sequencer runs rung 0 only and there is no tier 2 or tracker, so these settings
-      // have no reader. They are kept in the register file to hold the documented map.
+      .o_tracker         (tracker_cfg),
+      .i_rl_offset       (rl_offset),
+      .o_rl_write_valid  (rl_write),
+      .o_rl_write_channel(rl_channel),
+      .o_rl_write_die    (rl_die),
+      .o_rl_write_offset (rl_value),
+      // The sequencer runs rung 0 only and there is no tier 2, so these settings have no reader.
+      // They are kept in the register file to hold the documented map.
       /* verilator lint_off PINCONNECTEMPTY */
       .o_t2_ctrl         (),
       .o_t2_wait_limit   (),
       .o_ladder          (),
-      .o_tracker         (),
       .o_retry_table     (),
       /* verilator lint_on PINCONNECTEMPTY */
       .i_irq_events      (irq_events),
@@ -494,9 +533,9 @@ module cel_top
       .i_rd_job            (rd_job),
       .i_rd_drop           (rd_drop),
       .i_rd_drop_slot      (rd_drop_slot),
-      .o_rd_result_valid   (rd_result_valid),
-      .i_rd_result_ready   (rd_result_ready),
-      .o_rd_result         (rd_result),
+      .o_rd_result_valid   (seq_valid),
+      .i_rd_result_ready   (seq_ready),
+      .o_rd_result         (seq_result.result),
       .o_req_valid         (chan_req_valid),
       .i_req_ready         (chan_req_ready),
       .o_req               (chan_req),
@@ -775,6 +814,84 @@ module cel_top
         o_wr_tuser[ch]
     ));
   end
+
+  // read-level tracker and error log
+  // The sequencer has no tracker event outputs yet, so the offsets move only by firmware writes.
+  cel_rl_tracker u_rl_tracker (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (tracker_cfg),
+      .i_write_valid  (rl_write),
+      .i_write_channel(rl_channel),
+      .i_write_die    (rl_die),
+      .i_write_offset (rl_value),
+      .i_read_valid   (1'b0),
+      .i_read         ('0),
+      .i_success_valid(1'b0),
+      .i_success      ('0),
+      .o_rl_offset    (rl_offset)
+  );
+
+  // tier 2 is not wired, so every decode of a result is tier 1's
+  assign seq_result.tier = (seq_result.result.iterations != '0) ? LOG_TIER_1 : LOG_TIER_NONE;
+
+  always_comb begin
+    log_valid = '0;
+    for (int s = 0; s < LOG_SOURCES; s++) begin
+      log_event[s] = '0;
+    end
+
+    log_valid[LOG_SRC_CHECK] = miscorrection;
+    log_event[LOG_SRC_CHECK].entry.kind = LOG_MISCORRECTION;
+    log_event[LOG_SRC_CHECK].entry.tier = LOG_TIER_1;
+    log_event[LOG_SRC_CHECK].entry.rung = oc_result.attempt;
+    log_event[LOG_SRC_CHECK].slot_valid = 1'b1;
+    log_event[LOG_SRC_CHECK].slot = oc_result.slot;
+
+    for (int f = 0; f < FB_STREAMS; f++) begin
+      log_valid[LOG_SRC_FB+f] = ecc_corrected[f] || ecc_uncorrectable[f];
+      log_event[LOG_SRC_FB+f].entry.kind = ecc_uncorrectable[f] ? LOG_ECC_FAILED
+                                                                : LOG_ECC_CORRECTED;
+      log_event[LOG_SRC_FB+f].entry.detail = 4'(f);
+    end
+
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      log_valid[LOG_SRC_CHAN+c] = port_done_valid[c] && port_done_ready[c]
+          && (port_done[c].status inside {PLANE_READ_ERR, PLANE_LEN_ERR});
+      log_event[LOG_SRC_CHAN+c].entry.kind = LOG_READ_ERROR;
+      log_event[LOG_SRC_CHAN+c].entry.detail = 4'(port_done[c].status);
+      log_event[LOG_SRC_CHAN+c].slot_valid = 1'b1;
+      log_event[LOG_SRC_CHAN+c].slot = port_done[c].slot;
+    end
+  end
+
+  cel_err_log #(
+      .SOURCES(LOG_SOURCES)
+  ) u_err_log (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg_valid   (log_reg_valid),
+      .i_reg_write   (log_reg_write),
+      .i_reg_addr    (log_reg_addr),
+      .i_reg_wdata   (log_reg_wdata),
+      .o_reg_ready   (log_reg_ready),
+      .o_reg_rdata   (log_reg_rdata),
+      .o_reg_err     (log_reg_err),
+      .i_job_valid   (rd_job_valid),
+      .i_job_ready   (rd_job_ready),
+      .i_job_slot    (rd_job.slot),
+      .i_job_channel (rd_job.channel),
+      .i_job_die     (rd_job.die),
+      .i_result_valid(seq_valid),
+      .o_result_ready(seq_ready),
+      .i_result      (seq_result),
+      .o_result_valid(rd_result_valid),
+      .i_result_ready(rd_result_ready),
+      .o_result      (rd_result),
+      .i_event_valid (log_valid),
+      .i_event       (log_event),
+      .o_irq_events  (log_irq_events)
+  );
 
   a_aw_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -69,7 +69,9 @@
 #define CEL_IRQ_ECC_CORRECTED     (1u << 5)
 #define CEL_IRQ_ECC_UNCORRECTABLE (1u << 6)
 #define CEL_IRQ_MISCORRECTION     (1u << 7)
-#define CEL_IRQ_ALL               0x000000FFu
+#define CEL_IRQ_LOG_NOT_EMPTY     (1u << 8)
+#define CEL_IRQ_LOG_OVERFLOW      (1u << 9)
+#define CEL_IRQ_ALL               0x000003FFu
 
 /* command registers */
 #define CEL_ABORT_TAG_MASK        0x0000FFFFu
@@ -147,6 +149,12 @@
 
 #define CEL_TRACKER_THRESHOLD_MASK 0x0000FFFFu
 #define CEL_TRACKER_ENABLE        (1u << 16)
+#define CEL_TRACKER_CORR_SHIFT_SHIFT 17
+#define CEL_TRACKER_CORR_SHIFT_MASK 0x000E0000u
+#define CEL_TRACKER_ONES_SHIFT_SHIFT 20
+#define CEL_TRACKER_ONES_SHIFT_MASK 0x00F00000u
+#define CEL_TRACKER_ONES_ENABLE   (1u << 24)
+#define CEL_TRACKER_RESET         0x01260040u
 
 /* per-die tables, ch below the channel count of the build */
 #define CEL_DIES_PER_CHANNEL      8u
@@ -157,6 +165,58 @@
 #define CEL_LLR_SHIFT(i)          (4u * (i))
 #define CEL_LLR_MASK(i)           (0xFu << (4u * (i)))
 #define CEL_OFFSET_MASK           0x000000FFu
+
+/* error log, corrected-bit histograms and refresh hints */
+#define CEL_LOG_STATUS            0x700u
+#define CEL_LOG_DROPPED           0x704u
+#define CEL_LOG_CTRL              0x708u
+#define CEL_REFRESH               0x70Cu
+#define CEL_HIST_CLEAR            0x710u
+#define CEL_LOG_HEAD(w)           (0x720u + 4u * (w))
+#define CEL_RUNG_COUNT(r)         (0x740u + 4u * (r))
+#define CEL_HIST_CORRECTED(t, b)  (0x800u + 4u * (16u * (t) + (b)))
+#define CEL_REFRESH_COUNT(ch, die) (0x880u + 4u * (8u * (ch) + (die)))
+#define CEL_LOG_DEPTH             32u
+#define CEL_RUNG_COUNTS           18u
+#define CEL_HIST_TIERS            2u
+#define CEL_HIST_BINS             16u
+#define CEL_LOG_STATUS_COUNT_MASK 0x0000FFFFu
+#define CEL_LOG_STATUS_OVERFLOW   (1u << 16)
+#define CEL_LOG_CTRL_POP          (1u << 0)
+#define CEL_LOG_CTRL_CLEAR_DROPPED (1u << 1)
+#define CEL_REFRESH_CORRECTED_SHIFT 0
+#define CEL_REFRESH_CORRECTED_MASK 0x0000FFFFu
+#define CEL_REFRESH_RUNG_SHIFT    16
+#define CEL_REFRESH_RUNG_MASK     0x00FF0000u
+#define CEL_HIST_CLEAR_CORRECTED  (1u << 0)
+#define CEL_HIST_CLEAR_RUNGS      (1u << 1)
+#define CEL_HIST_CLEAR_HINTS      (1u << 2)
+#define CEL_LOG_HEAD0_KIND_SHIFT  0
+#define CEL_LOG_HEAD0_KIND_MASK   0x0000000Fu
+#define CEL_LOG_HEAD0_DETAIL_SHIFT 4
+#define CEL_LOG_HEAD0_DETAIL_MASK 0x000000F0u
+#define CEL_LOG_HEAD0_TIER_SHIFT  8
+#define CEL_LOG_HEAD0_TIER_MASK   0x00000300u
+#define CEL_LOG_HEAD0_CHAN_SHIFT  10
+#define CEL_LOG_HEAD0_CHAN_MASK   0x00001C00u
+#define CEL_LOG_HEAD0_DIE_SHIFT   13
+#define CEL_LOG_HEAD0_DIE_MASK    0x0000E000u
+#define CEL_LOG_HEAD0_RUNG_SHIFT  16
+#define CEL_LOG_HEAD0_RUNG_MASK   0x00FF0000u
+#define CEL_LOG_HEAD0_VALID       (1u << 31)
+#define CEL_LOG_HEAD1_TAG_MASK    0x0000FFFFu
+
+enum cel_log_kind {
+  CEL_LOG_MISCORRECTION = 1,
+  CEL_LOG_UNCORRECTABLE = 2,
+  CEL_LOG_ECC_CORRECTED = 3,
+  CEL_LOG_ECC_FAILED = 4,
+  CEL_LOG_READ_ERROR = 5,
+  CEL_LOG_BUS_ERROR = 6,
+  CEL_LOG_TIMEOUT = 7,
+  CEL_LOG_ABORT = 8,
+  CEL_LOG_ECC_ERROR = 9
+};
 
 /* code table */
 #define CEL_NUM_CODES             8u

@@ -1,5 +1,6 @@
 module cel_regs
   import cel_pkg::*;
+  import cel_trk_pkg::*;
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -22,6 +23,14 @@ module cel_regs
     input  logic [APB_DATA_W-1:0] i_ct_rdata,
     input  logic                  i_ct_err,
 
+    output logic                  o_log_valid,
+    output logic                  o_log_write,
+    output logic [APB_ADDR_W-1:0] o_log_addr,
+    output logic [APB_DATA_W-1:0] o_log_wdata,
+    input  logic                  i_log_ready,
+    input  logic [APB_DATA_W-1:0] i_log_rdata,
+    input  logic                  i_log_err,
+
     output cel_job_cfg_t    o_job_cfg,
     input  cel_job_status_t i_job_status,
     input  logic            i_axi_busy,
@@ -30,22 +39,27 @@ module cel_regs
     output logic [NUM_CHANNELS-1:0] o_chan_reset,
     output logic [             5:0] o_chan_credits,
 
-    output logic [ 2:0] o_t1_k,
-    output logic [ 1:0] o_t1_beta,
-    output logic [ 2:0] o_t1_alpha,
-    output logic [ 7:0] o_t1_iter_cap,
-    output logic [31:0] o_t1_seed,
-    output logic [15:0] o_t2_ctrl,
-    output logic [15:0] o_erased_threshold,
-    output logic [15:0] o_skip_threshold,
-    output logic [ 4:0] o_t2_wait_limit,
-    output logic [15:0] o_ladder,
-    output logic [16:0] o_tracker,
-    output logic [31:0] o_llr_table       [NUM_CHANNELS][8],
-    output logic [ 7:0] o_retry_table     [          16],
-    output logic [ 7:0] o_rl_offset       [NUM_CHANNELS][8],
+    output logic         [ 2:0] o_t1_k,
+    output logic         [ 1:0] o_t1_beta,
+    output logic         [ 2:0] o_t1_alpha,
+    output logic         [ 7:0] o_t1_iter_cap,
+    output logic         [31:0] o_t1_seed,
+    output logic         [15:0] o_t2_ctrl,
+    output logic         [15:0] o_erased_threshold,
+    output logic         [15:0] o_skip_threshold,
+    output logic         [ 4:0] o_t2_wait_limit,
+    output logic         [15:0] o_ladder,
+    output cel_trk_cfg_t        o_tracker,
+    output logic         [31:0] o_llr_table       [NUM_CHANNELS][8],
+    output logic         [ 7:0] o_retry_table     [          16],
 
-    input  logic [7:0] i_irq_events,
+    input  logic [       7:0] i_rl_offset       [NUM_CHANNELS][8],
+    output logic              o_rl_write_valid,
+    output logic [CHAN_W-1:0] o_rl_write_channel,
+    output logic [ DIE_W-1:0] o_rl_write_die,
+    output logic [       7:0] o_rl_write_offset,
+
+    input  logic [9:0] i_irq_events,
     output logic       o_irq
 );
 
@@ -55,6 +69,8 @@ module cel_regs
   localparam int unsigned RING_CPL = 2;
   localparam int unsigned IDX_W = 12;
   localparam int unsigned RETRY_ENTRIES = 16;
+  localparam int unsigned IRQ_W = 10;
+  localparam int unsigned TRACKER_W = $bits(cel_trk_cfg_t);
 
   localparam logic [31:0] ID_VALUE = 32'h4345_4C31;
   localparam logic [31:0] BUILD_VALUE = {
@@ -80,7 +96,7 @@ module cel_regs
   localparam logic [4:0] T2_WAIT_RESET = 5'd2;
   localparam logic [3:0] RECOVERY_FLIGHT_RESET = 4'((RECOVERY_SLOTS < 4) ? RECOVERY_SLOTS : 4);
   localparam logic [15:0] LADDER_RESET = {4'd2, RECOVERY_FLIGHT_RESET, 2'd0, 2'd2, 4'd4};
-  localparam logic [16:0] TRACKER_RESET = 17'h0_0100;
+  localparam logic [TRACKER_W-1:0] TRACKER_RESET = TRACKER_W'(32'h0126_0040);
 
   // field masks
   localparam logic [10:0] T1_CTRL_MASK = 11'h733;
@@ -123,6 +139,8 @@ module cel_regs
   localparam logic [7:0] PAGE_LLR = 8'h04;
   localparam logic [7:0] PAGE_RETRY = 8'h05;
   localparam logic [7:0] PAGE_RL_OFFSET = 8'h06;
+  localparam logic [7:0] PAGE_LOG = 8'h07;
+  localparam logic [7:0] PAGE_LOG_COUNTS = 8'h08;
   localparam logic [7:0] PAGE_CODE_REGS = 8'h10;
 
   typedef enum logic [1:0] {
@@ -147,6 +165,9 @@ module cel_regs
   logic           [  APB_DATA_W-1:0] prdata_nxt;
   logic                              pslverr_r;
   logic                              pslverr_nxt;
+  logic                              log_sel_r;
+  logic                              log_sel_nxt;
+  logic                              table_ready;
 
   logic                              setup;
   logic                              setup_table;
@@ -171,10 +192,10 @@ module cel_regs
   // register state
   logic           [   NUM_RINGS-1:0] ctrl_r;
   logic           [   NUM_RINGS-1:0] ctrl_nxt;
-  logic           [             7:0] irq_status_r;
-  logic           [             7:0] irq_status_nxt;
-  logic           [             7:0] irq_enable_r;
-  logic           [             7:0] irq_enable_nxt;
+  logic           [       IRQ_W-1:0] irq_status_r;
+  logic           [       IRQ_W-1:0] irq_status_nxt;
+  logic           [       IRQ_W-1:0] irq_enable_r;
+  logic           [       IRQ_W-1:0] irq_enable_nxt;
   logic           [            15:0] prescale_r;
   logic           [            15:0] prescale_nxt;
   logic           [            15:0] timeout_host_r;
@@ -208,14 +229,17 @@ module cel_regs
   logic           [             4:0] t2_wait_nxt;
   logic           [            15:0] ladder_r;
   logic           [            15:0] ladder_nxt;
-  logic           [            16:0] tracker_r;
-  logic           [            16:0] tracker_nxt;
+  logic           [   TRACKER_W-1:0] tracker_r;
+  logic           [   TRACKER_W-1:0] tracker_nxt;
   logic           [            31:0] llr_r            [ NUM_CHANNELS] [8];
   logic           [            31:0] llr_nxt          [ NUM_CHANNELS] [8];
   logic           [             7:0] retry_r          [RETRY_ENTRIES];
   logic           [             7:0] retry_nxt        [RETRY_ENTRIES];
-  logic           [             7:0] rl_offset_r      [ NUM_CHANNELS] [8];
-  logic           [             7:0] rl_offset_nxt    [ NUM_CHANNELS] [8];
+  logic                              rl_write_r;
+  logic                              rl_write_nxt;
+  logic           [      CHAN_W-1:0] rl_channel_r;
+  logic           [       DIE_W-1:0] rl_die_r;
+  logic           [             7:0] rl_value_r;
 
   // command pulses
   cel_abort_cmd_t                    abort_r;
@@ -231,8 +255,10 @@ module cel_regs
 
   // apb handshake
   assign setup = i_psel && !i_penable && (state_r == ST_IDLE);
-  assign setup_table = (i_paddr[15] || (i_paddr[15:8] == PAGE_CODE_REGS)) && (i_paddr[1:0] == 2'b00)
-      && (!i_pwrite || (i_pstrb == 4'hF));
+  assign setup_table = (i_paddr[15] || (i_paddr[15:8] == PAGE_CODE_REGS)
+      || (i_paddr[15:8] == PAGE_LOG) || (i_paddr[15:8] == PAGE_LOG_COUNTS))
+      && (i_paddr[1:0] == 2'b00) && (!i_pwrite || (i_pstrb == 4'hF));
+  assign table_ready = log_sel_r ? i_log_ready : i_ct_ready;
   assign access = (state_r == ST_ACCESS);
   assign wr = access && write_r && !error;
 
@@ -242,6 +268,7 @@ module cel_regs
     wdata_nxt = wdata_r;
     write_nxt = write_r;
     strb_full_nxt = strb_full_r;
+    log_sel_nxt = log_sel_r;
     unique case (state_r)
       ST_IDLE: begin
         if (setup) begin
@@ -249,13 +276,14 @@ module cel_regs
           wdata_nxt = i_pwdata;
           write_nxt = i_pwrite;
           strb_full_nxt = (i_pstrb == 4'hF);
+          log_sel_nxt = (i_paddr[15:8] == PAGE_LOG) || (i_paddr[15:8] == PAGE_LOG_COUNTS);
           state_nxt = setup_table ? ST_TABLE : ST_ACCESS;
         end
       end
       ST_ACCESS: state_nxt = ST_DONE;
       ST_DONE:   state_nxt = ST_IDLE;
       ST_TABLE: begin
-        if (i_ct_ready) begin
+        if (table_ready) begin
           state_nxt = ST_IDLE;
         end
       end
@@ -263,14 +291,19 @@ module cel_regs
     endcase
   end
 
-  assign o_pready = i_rst_n && ((state_r == ST_DONE) || ((state_r == ST_TABLE) && i_ct_ready));
-  assign o_prdata = (state_r == ST_TABLE) ? i_ct_rdata : prdata_r;
-  assign o_pslverr = (state_r == ST_TABLE) ? i_ct_err : pslverr_r;
+  assign o_pready = i_rst_n && ((state_r == ST_DONE) || ((state_r == ST_TABLE) && table_ready));
+  assign o_prdata = (state_r != ST_TABLE) ? prdata_r : (log_sel_r ? i_log_rdata : i_ct_rdata);
+  assign o_pslverr = (state_r != ST_TABLE) ? pslverr_r : (log_sel_r ? i_log_err : i_ct_err);
 
-  assign o_ct_valid = (state_r == ST_TABLE);
+  // code table and error log windows
+  assign o_ct_valid = (state_r == ST_TABLE) && !log_sel_r;
   assign o_ct_write = write_r;
   assign o_ct_addr = addr_r;
   assign o_ct_wdata = wdata_r;
+  assign o_log_valid = (state_r == ST_TABLE) && log_sel_r;
+  assign o_log_write = write_r;
+  assign o_log_addr = addr_r;
+  assign o_log_wdata = wdata_r;
 
   // address decode
   assign page = addr_r[15:8];
@@ -393,7 +426,7 @@ module cel_regs
         rdata = 32'(retry_r[retry_index]);
       end else if ((page == PAGE_RL_OFFSET) && die_chan_valid) begin
         hit   = 1'b1;
-        rdata = 32'(rl_offset_r[die_chan][die]);
+        rdata = 32'(i_rl_offset[die_chan][die]);
       end
     end
   end
@@ -432,7 +465,7 @@ module cel_regs
     ring_index_nxt = ring_index_r;
     llr_nxt = llr_r;
     retry_nxt = retry_r;
-    rl_offset_nxt = rl_offset_r;
+    rl_write_nxt = 1'b0;
     abort_nxt = abort_r;
     abort_nxt.abort_tag = 1'b0;
     abort_nxt.abort_chan = 1'b0;
@@ -443,7 +476,7 @@ module cel_regs
       if (page == 8'h00) begin
         unique case (addr_r)
           A_CTRL: ctrl_nxt = wdata_r[NUM_RINGS-1:0];
-          A_IRQ_ENABLE: irq_enable_nxt = wdata_r[7:0];
+          A_IRQ_ENABLE: irq_enable_nxt = wdata_r[IRQ_W-1:0];
           A_ABORT_TAG: begin
             abort_nxt.abort_tag = 1'b1;
             abort_nxt.tag = wdata_r[15:0];
@@ -488,7 +521,7 @@ module cel_regs
             t2_wait_nxt = wdata_r[20:16];
           end
           A_LADDER: ladder_nxt = wdata_r[15:0] & LADDER_MASK;
-          A_TRACKER: tracker_nxt = wdata_r[16:0];
+          A_TRACKER: tracker_nxt = wdata_r[TRACKER_W-1:0];
           default: ;
         endcase
       end else if (page == PAGE_LLR) begin
@@ -496,7 +529,7 @@ module cel_regs
       end else if (page == PAGE_RETRY) begin
         retry_nxt[retry_index] = wdata_r[7:0];
       end else if (page == PAGE_RL_OFFSET) begin
-        rl_offset_nxt[die_chan][die] = wdata_r[7:0];
+        rl_write_nxt = 1'b1;
       end
     end
   end
@@ -505,7 +538,7 @@ module cel_regs
   always_comb begin
     irq_status_nxt = irq_status_r;
     if (wr && (addr_r == A_IRQ_STATUS)) begin
-      irq_status_nxt = irq_status_r & ~wdata_r[7:0];
+      irq_status_nxt = irq_status_r & ~wdata_r[IRQ_W-1:0];
     end
     irq_status_nxt = irq_status_nxt | i_irq_events;
   end
@@ -519,6 +552,7 @@ module cel_regs
       wdata_r <= '0;
       write_r <= 1'b0;
       strb_full_r <= 1'b0;
+      log_sel_r <= 1'b0;
       prdata_r <= '0;
       pslverr_r <= 1'b0;
       ctrl_r <= '0;
@@ -543,11 +577,7 @@ module cel_regs
         ring_size_r[r]  <= RING_SIZE_RESET;
         ring_index_r[r] <= '0;
       end
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        for (int d = 0; d < 8; d++) begin
-          rl_offset_r[c][d] <= '0;
-        end
-      end
+      rl_write_r <= 1'b0;
       abort_r <= '0;
       chan_reset_r <= '0;
     end else begin
@@ -556,6 +586,7 @@ module cel_regs
       wdata_r <= wdata_nxt;
       write_r <= write_nxt;
       strb_full_r <= strb_full_nxt;
+      log_sel_r <= log_sel_nxt;
       prdata_r <= prdata_nxt;
       pslverr_r <= pslverr_nxt;
       ctrl_r <= ctrl_nxt;
@@ -578,7 +609,7 @@ module cel_regs
       ring_base_r <= ring_base_nxt;
       ring_size_r <= ring_size_nxt;
       ring_index_r <= ring_index_nxt;
-      rl_offset_r <= rl_offset_nxt;
+      rl_write_r <= rl_write_nxt;
       abort_r <= abort_nxt;
       chan_reset_r <= chan_reset_nxt;
     end
@@ -588,6 +619,13 @@ module cel_regs
   always_ff @(posedge i_clk) begin
     llr_r   <= llr_nxt;
     retry_r <= retry_nxt;
+  end
+
+  // offsets live in the tracker, which takes every write
+  always_ff @(posedge i_clk) begin
+    rl_channel_r <= die_chan;
+    rl_die_r <= die;
+    rl_value_r <= wdata_r[7:0];
   end
 
   // outputs
@@ -627,7 +665,10 @@ module cel_regs
   assign o_tracker = tracker_r;
   assign o_llr_table = llr_r;
   assign o_retry_table = retry_r;
-  assign o_rl_offset = rl_offset_r;
+  assign o_rl_write_valid = rl_write_r;
+  assign o_rl_write_channel = rl_channel_r;
+  assign o_rl_write_die = rl_die_r;
+  assign o_rl_write_offset = rl_value_r;
 
   a_pready_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
@@ -640,6 +681,12 @@ module cel_regs
 
   a_ct_ready_with_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ct_ready |-> o_ct_valid);
+
+  a_log_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_log_valid) |=> i_log_ready);
+
+  a_log_ready_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_log_ready |-> o_log_valid);
 
   a_t2_wait_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -66,16 +66,29 @@ module tb_cel_regs;
   logic [15:0] skip_threshold;
   logic [4:0] t2_wait_limit;
   logic [15:0] ladder;
-  logic [16:0] tracker;
+  cel_trk_pkg::cel_trk_cfg_t tracker;
   logic [31:0] llr_table[NUM_CHANNELS][8];
   logic [7:0] retry_table[16];
   logic [7:0] rl_offset[NUM_CHANNELS][8];
-  logic [7:0] irq_events = '0;
+  logic rl_write_valid;
+  logic [CHAN_W-1:0] rl_write_channel;
+  logic [DIE_W-1:0] rl_write_die;
+  logic [7:0] rl_write_offset;
+  logic log_valid;
+  logic log_write;
+  logic [15:0] log_addr;
+  logic [31:0] log_wdata;
+  logic log_ready = 1'b0;
+  logic [31:0] log_rdata = '0;
+  logic log_err = 1'b0;
+  logic [9:0] irq_events = '0;
   logic irq;
 
   int errors = 0;
   int checks = 0;
   int ct_requests = 0;
+  int log_requests = 0;
+  int rl_writes = 0;
   reg_t regs[$];
 
   always #5 clk = ~clk;
@@ -100,6 +113,13 @@ module tb_cel_regs;
       .i_ct_ready        (ct_ready),
       .i_ct_rdata        (ct_rdata),
       .i_ct_err          (ct_err),
+      .o_log_valid       (log_valid),
+      .o_log_write       (log_write),
+      .o_log_addr        (log_addr),
+      .o_log_wdata       (log_wdata),
+      .i_log_ready       (log_ready),
+      .i_log_rdata       (log_rdata),
+      .i_log_err         (log_err),
       .o_job_cfg         (job_cfg),
       .i_job_status      (job_status),
       .i_axi_busy        (axi_busy),
@@ -119,7 +139,11 @@ module tb_cel_regs;
       .o_tracker         (tracker),
       .o_llr_table       (llr_table),
       .o_retry_table     (retry_table),
-      .o_rl_offset       (rl_offset),
+      .i_rl_offset       (rl_offset),
+      .o_rl_write_valid  (rl_write_valid),
+      .o_rl_write_channel(rl_write_channel),
+      .o_rl_write_die    (rl_write_die),
+      .o_rl_write_offset (rl_write_offset),
       .i_irq_events      (irq_events),
       .o_irq             (irq)
   );
@@ -141,6 +165,36 @@ module tb_cel_regs;
       ct_last_wdata <= ct_wdata;
       ct_last_write <= ct_write;
       ct_requests <= ct_requests + 1;
+    end
+  end
+
+  // error log stand-in: answers one cycle after the request, refuses offsets ending in 0xC
+  logic [15:0] log_last_addr;
+  logic [31:0] log_last_wdata;
+  logic log_last_write;
+
+  always @(posedge clk) begin
+    log_ready <= 1'b0;
+    log_rdata <= '0;
+    log_err   <= 1'b0;
+    if (log_valid && !log_ready) begin
+      log_ready <= 1'b1;
+      log_rdata <= (log_write || (log_addr[3:2] == 2'b11)) ? 32'h0 : {16'h106C, log_addr};
+      log_err <= (log_addr[3:2] == 2'b11);
+      log_last_addr <= log_addr;
+      log_last_wdata <= log_wdata;
+      log_last_write <= log_write;
+      log_requests <= log_requests + 1;
+    end
+  end
+
+  // tracker stand-in: holds the offsets that the register file writes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (rl_offset[c, d]) rl_offset[c][d] <= '0;
+    end else if (rl_write_valid) begin
+      rl_offset[rl_write_channel][rl_write_die] <= rl_write_offset;
+      rl_writes <= rl_writes + 1;
     end
   end
 
@@ -221,8 +275,8 @@ module tb_cel_regs;
     add("BUILD", 16'h004, RO, 1, BUILD_EXPECTED, '0);
     add("CTRL", 16'h008, RW, 1, 0, 32'h7);
     add("STATUS", 16'h00C, RO, 1, 32'h8, '0);
-    add("IRQ_STATUS", 16'h010, W1C, 1, 0, 32'hFF);
-    add("IRQ_ENABLE", 16'h014, RW, 1, 0, 32'hFF);
+    add("IRQ_STATUS", 16'h010, W1C, 1, 0, 32'h3FF);
+    add("IRQ_ENABLE", 16'h014, RW, 1, 0, 32'h3FF);
     add("ABORT_TAG", 16'h018, WO, 1, 0, '0);
     add("ABORT_CHAN", 16'h01C, WO, 1, 0, '0);
     add("FLUSH", 16'h020, WO, 1, 0, '0);
@@ -252,7 +306,7 @@ module tb_cel_regs;
     add("ERASED_THRESHOLD", 16'h210, RW, 1, 0, 32'hFFFF);
     add("SKIP_THRESHOLD", 16'h214, RW, 1, 32'h2_0000, 32'h1F_FFFF);
     add("LADDER", 16'h218, RW, 1, ladder_reset(), 32'hFF3F);
-    add("TRACKER", 16'h21C, RW, 1, 32'h100, 32'h1_FFFF);
+    add("TRACKER", 16'h21C, RW, 1, 32'h0126_0040, 32'h01FF_FFFF);
     for (int i = 0; i < NUM_CHANNELS * 8; i++) begin
       add($sformatf("LLR_TABLE[%0d]", i), 16'h400 + 16'(4 * i), RW, 0, 0, 32'hFFFF_FFFF);
       add($sformatf("RL_OFFSET[%0d]", i), 16'h600 + 16'(4 * i), RW, 1, 0, 32'hFF);
@@ -373,7 +427,8 @@ module tb_cel_regs;
         16'h5FC,
         16'h600 + 16'(32 * NUM_CHANNELS),
         16'h6FC,
-        16'h700,
+        16'h900,
+        16'h9FC,
         16'h0FFC,
         16'h1100,
         16'h4000,
@@ -546,20 +601,20 @@ module tb_cel_regs;
   task automatic test_irq();
     // events set bits, write-one-to-clear, an event beats a clear
     @(negedge clk);
-    irq_events = 8'hA5;
+    irq_events = 10'h2A5;
     @(negedge clk);
-    irq_events = 8'h00;
-    rd_check(16'h010, 32'hA5);
+    irq_events = 10'h000;
+    rd_check(16'h010, 32'h2A5);
     check(!irq, "irq with IRQ_ENABLE zero");
     wr(16'h014, 32'h04, 1'b0);
     @(negedge clk);
     check(irq, "irq low with status and enable bit 2");
     wr(16'h010, 32'h24, 1'b0);
-    rd_check(16'h010, 32'h81);
+    rd_check(16'h010, 32'h281);
     @(negedge clk);
     check(!irq, "irq high after the clear");
     wr(16'h010, 32'h00, 1'b0);
-    rd_check(16'h010, 32'h81);
+    rd_check(16'h010, 32'h281);
 
     // clear and event of the same bit in one cycle
     fork
@@ -568,20 +623,20 @@ module tb_cel_regs;
         // the write takes effect at the end of the first access cycle
         @(negedge clk);
         @(negedge clk);
-        irq_events = 8'h01;
+        irq_events = 10'h001;
         @(negedge clk);
-        irq_events = 8'h00;
+        irq_events = 10'h000;
       end
     join
-    rd_check(16'h010, 32'h81);
-    wr(16'h010, 32'hFF, 1'b0);
+    rd_check(16'h010, 32'h281);
+    wr(16'h010, 32'h3FF, 1'b0);
     rd_check(16'h010, 32'h00);
-    wr(16'h014, 32'hFF, 1'b0);
-    for (int b = 0; b < 8; b++) begin
+    wr(16'h014, 32'h3FF, 1'b0);
+    for (int b = 0; b < 10; b++) begin
       @(negedge clk);
-      irq_events = 8'(1 << b);
+      irq_events = 10'(1 << b);
       @(negedge clk);
-      irq_events = 8'h00;
+      irq_events = 10'h000;
       check(irq, $sformatf("irq low after event %0d", b));
       wr(16'h010, 32'(1 << b), 1'b0);
       @(negedge clk);
@@ -669,7 +724,7 @@ module tb_cel_regs;
     wr(16'h210, 32'h0000_7777, 1'b0);
     wr(16'h214, 32'h0003_8888, 1'b0);
     wr(16'h218, 32'h0000_1117, 1'b0);
-    wr(16'h21C, 32'h0001_4321, 1'b0);
+    wr(16'h21C, 32'hFFAB_4321, 1'b0);
     check(job_cfg.host.base == 64'h9ABC_DEF0_1234_5640, "host base");
     check(job_cfg.host.size_log2 == 5 && job_cfg.host.tail == 16'h1F && job_cfg.host.enable,
           "host size, tail or enable");
@@ -687,7 +742,10 @@ module tb_cel_regs;
     check(t2_ctrl == 16'hA3C8 && erased_threshold == 16'h7777 && skip_threshold == 16'h8888,
           "t2 ctrl or thresholds");
     check(t2_wait_limit == 4'd3, "t2 wait limit");
-    check(ladder == 16'h1117 && tracker == 17'h1_4321, "ladder or tracker");
+    check(ladder == 16'h1117, "ladder");
+    check(tracker.threshold == 16'h4321 && tracker.enable && tracker.corrected_shift == 3'd5
+          && tracker.ones_shift == 4'hA && tracker.ones_enable, "tracker fields");
+    rl_writes = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int d = 0; d < 8; d++) begin
         wr(16'h400 + 16'(4 * (8 * c + d)), 32'h1000_0000 * c + 32'h0101_0101 * d, 1'b0);
@@ -702,11 +760,17 @@ module tb_cel_regs;
         check(llr_table[c][d] == 32'h1000_0000 * c + 32'h0101_0101 * d, $sformatf(
               "llr table %0d %0d", c, d));
         check(rl_offset[c][d] == 8'(8 * c + d + 100), $sformatf("rl offset %0d %0d", c, d));
+        rd_check(16'h600 + 16'(4 * (8 * c + d)), 32'(8 * c + d + 100));
       end
     end
     for (int i = 0; i < 16; i++) begin
       check(retry_table[i] == 8'(i * 7 + 3), $sformatf("retry table %0d", i));
     end
+    check(rl_writes == NUM_CHANNELS * 8, $sformatf("%0d offset writes passed on", rl_writes));
+
+    // an offset that the tracker moves is read back from it
+    rl_offset[NUM_CHANNELS-1][7] = 8'hC3;
+    rd_check(16'h600 + 16'(4 * (8 * NUM_CHANNELS - 1)), 32'hC3);
     wr(16'h008, 32'h0, 1'b0);
   endtask
 
@@ -751,6 +815,28 @@ module tb_cel_regs;
           $sformatf("table write %h not forwarded", addrs[i]));
     end
 
+    // the error log window goes to its own port
+    begin
+      logic [15:0] log_addrs[] = '{16'h0700, 16'h0720, 16'h074C, 16'h07F0, 16'h0800, 16'h08FC};
+      foreach (log_addrs[i]) begin
+        int prior_log = log_requests;
+        prior = ct_requests;
+        rd(log_addrs[i], data, log_addrs[i][3:2] == 2'b11);
+        check(log_requests == prior_log + 1 && ct_requests == prior && log_last_addr == log_addrs[i]
+              && !log_last_write, $sformatf("log read %h not forwarded", log_addrs[i]));
+        check(data == (log_addrs[i][3:2] == 2'b11 ? 32'h0 : {16'h106C, log_addrs[i]}),
+              $sformatf("log read %h data %h", log_addrs[i], data));
+        wr(log_addrs[i], 32'h0F0F_0000 | 32'(i), log_addrs[i][3:2] == 2'b11);
+        check(log_requests == prior_log + 2 && log_last_write
+              && log_last_wdata == (32'h0F0F_0000 | 32'(i)), $sformatf(
+              "log write %h not forwarded", log_addrs[i]));
+      end
+      prior = log_requests;
+      rd(16'h0702, data, 1'b1);
+      apb(1'b1, 16'h0708, 32'h1, 4'h1, data, err);
+      check(err && log_requests == prior, "refused log access forwarded");
+    end
+
     // refused here, never forwarded
     prior = ct_requests;
     apb(1'b1, 16'h8004, 32'h1, 4'h3, data, err);
@@ -789,9 +875,9 @@ module tb_cel_regs;
     // reset in the middle of an access, then an access in the first cycle after reset
     wr(16'h014, 32'h01, 1'b0);
     @(negedge clk);
-    irq_events = 8'h01;
+    irq_events = 10'h001;
     @(negedge clk);
-    irq_events = 8'h00;
+    irq_events = 10'h000;
     check(irq, "irq prior reset");
     @(negedge clk);
     psel = 1'b1;

@@ -7,8 +7,8 @@ REGS_TOP_regs := tb_cel_regs
 REGS_TOP_code-table := tb_cel_code_table
 REGS_TOP_top-regs := tb_cel_top_regs
 
-REGS_SRC_regs_large := rtl/cel_pkg.sv rtl/regs/cel_regs.sv
-REGS_SRC_regs_small := -DCEL_SMALL rtl/cel_pkg.sv rtl/regs/cel_regs.sv
+REGS_SRC_regs_large := rtl/cel_pkg.sv rtl/trk/cel_trk_pkg.sv rtl/regs/cel_regs.sv
+REGS_SRC_regs_small := -DCEL_SMALL rtl/cel_pkg.sv rtl/trk/cel_trk_pkg.sv rtl/regs/cel_regs.sv
 REGS_SRC_code-table_large := -f rtl/cel_large.f
 REGS_SRC_code-table_small := -f rtl/cel_small.f
 REGS_SRC_top-regs_large := -f rtl/cel_large.f

@@ -1,0 +1,431 @@
+module tb_err_log;
+  import cel_pkg::*;
+  import cel_log_pkg::*;
+
+  localparam int unsigned SOURCES = 4;
+  localparam int unsigned MERGED = SOURCES + 1;
+`ifdef CEL_SMALL
+  localparam string TEST_NAME = "unit-log-small";
+`else
+  localparam string TEST_NAME = "unit-log-large";
+`endif
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic reg_valid = 1'b0;
+  logic reg_write = 1'b0;
+  logic [APB_ADDR_W-1:0] reg_addr = '0;
+  logic [APB_DATA_W-1:0] reg_wdata = '0;
+  logic reg_ready;
+  logic [APB_DATA_W-1:0] reg_rdata;
+  logic reg_err;
+
+  logic job_valid = 1'b0;
+  logic [SLOT_W-1:0] job_slot = '0;
+  logic [CHAN_W-1:0] job_channel = '0;
+  logic [DIE_W-1:0] job_die = '0;
+
+  logic result_valid = 1'b0;
+  logic result_ready_out;
+  cel_log_result_t result_in = '0;
+  logic result_valid_out;
+  logic result_ready = 1'b1;
+  cel_result_t result_out;
+
+  logic [SOURCES-1:0] event_valid = '0;
+  cel_log_event_t events[SOURCES];
+  logic [1:0] irq_events;
+
+  // reference state
+  int unsigned location[JOB_SLOTS];
+  cel_log_entry_t sent[MERGED][$];
+  longint unsigned hist_expected[LOG_TIERS][LOG_BINS];
+  longint unsigned rungs_expected[LOG_RUNGS];
+  longint unsigned hints_expected[LOG_DIES];
+  int refresh_corrected = 0;
+  int refresh_rung = 0;
+  int overflow_pulses = 0;
+  int errors = 0;
+  int checks = 0;
+  int logged = 0;
+
+  always #5 clk = ~clk;
+
+  cel_err_log #(
+      .SOURCES(SOURCES)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_reg_valid   (reg_valid),
+      .i_reg_write   (reg_write),
+      .i_reg_addr    (reg_addr),
+      .i_reg_wdata   (reg_wdata),
+      .o_reg_ready   (reg_ready),
+      .o_reg_rdata   (reg_rdata),
+      .o_reg_err     (reg_err),
+      .i_job_valid   (job_valid),
+      .i_job_ready   (1'b1),
+      .i_job_slot    (job_slot),
+      .i_job_channel (job_channel),
+      .i_job_die     (job_die),
+      .i_result_valid(result_valid),
+      .o_result_ready(result_ready_out),
+      .i_result      (result_in),
+      .o_result_valid(result_valid_out),
+      .i_result_ready(result_ready),
+      .o_result      (result_out),
+      .i_event_valid (event_valid),
+      .i_event       (events),
+      .o_irq_events  (irq_events)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && irq_events[1]) overflow_pulses++;
+  end
+
+  task automatic check(input bit cond, input string what);
+    checks++;
+    if (!cond) begin
+      errors++;
+      if (errors < 20) $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                            output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    reg_valid = 1'b1;
+    reg_write = write;
+    reg_addr  = addr;
+    reg_wdata = data;
+    do @(posedge clk); while (!reg_ready);
+    rdata = reg_rdata;
+    err   = reg_err;
+    #1 reg_valid = 1'b0;
+  endtask
+
+  task automatic reg_wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 0);
+    logic [31:0] rdata;
+    logic err;
+    reg_access(1'b1, addr, data, rdata, err);
+    check(err == expect_err, $sformatf("write %h: error %0b", addr, err));
+  endtask
+
+  task automatic reg_rd(input logic [15:0] addr, output logic [31:0] data);
+    logic err;
+    reg_access(1'b0, addr, '0, data, err);
+    check(!err, $sformatf("read %h refused", addr));
+  endtask
+
+  function automatic cel_log_entry_t random_entry(int source);
+    cel_log_entry_t e;
+    e = cel_log_entry_t'({$urandom(), $urandom(), $urandom()});
+    e.kind = cel_log_kind_e'(4'($urandom_range(1, 9)));
+    e.tier = cel_log_tier_e'(2'($urandom_range(0, 2)));
+    e.detail = 4'(source);
+    return e;
+  endfunction
+
+  task automatic new_job(int slot);
+    @(negedge clk);
+    job_valid = 1'b1;
+    job_slot = SLOT_W'(slot);
+    job_channel = CHAN_W'($urandom_range(0, NUM_CHANNELS - 1));
+    job_die = DIE_W'($urandom_range(0, DIES_PER_CHANNEL - 1));
+    location[slot] = {job_channel, job_die};
+    @(negedge clk);
+    job_valid = 1'b0;
+  endtask
+
+  // an event on each source set in the mask, all in one cycle
+  task automatic report(logic [SOURCES-1:0] mask, bit with_slot = 0);
+    @(negedge clk);
+    for (int s = 0; s < SOURCES; s++) begin
+      cel_log_entry_t e = random_entry(s + 1);
+      events[s].entry = e;
+      events[s].slot_valid = with_slot;
+      events[s].slot = SLOT_W'($urandom_range(0, JOB_SLOTS / 2 - 1));
+      if (with_slot) {e.channel, e.die} = 6'(location[events[s].slot]);
+      if (mask[s]) sent[s+1].push_back(e);
+    end
+    event_valid = mask;
+    @(negedge clk);
+    event_valid = '0;
+  endtask
+
+  function automatic int bin_of(int corrected);
+    int b = 0;
+    while (b < LOG_BINS - 1 && corrected >= (1 << b)) b++;
+    return b;
+  endfunction
+
+  // a result through the pass, with the hint rule of the specification
+  task automatic send_result(int slot, cel_status_e status, int c01, int c10, int rung,
+                             cel_log_tier_e tier, bit hint_in = 0);
+    bit ok = (status == ST_OK);
+    int corrected = c01 + c10;
+    bit hint = ok && ((refresh_corrected != 0 && corrected >= refresh_corrected)
+                      || (refresh_rung != 0 && rung >= refresh_rung));
+    @(negedge clk);
+    result_in = '0;
+    result_in.result.slot = SLOT_W'(slot);
+    result_in.result.status = status;
+    result_in.result.corrected_0to1 = 16'(c01);
+    result_in.result.corrected_1to0 = 16'(c10);
+    result_in.result.rung = 8'(rung);
+    result_in.result.refresh_hint = hint_in;
+    result_in.tier = tier;
+    result_valid = 1'b1;
+    result_ready = 1'b0;
+    #1;
+    check(result_valid_out && !result_ready_out, "valid or ready not passed through");
+    check(result_out.refresh_hint == (hint || hint_in), $sformatf(
+          "hint %0b for %0d corrected at rung %0d, thresholds %0d %0d", result_out.refresh_hint,
+          corrected, rung, refresh_corrected, refresh_rung));
+    check(result_out.slot == SLOT_W'(slot) && result_out.corrected_0to1 == 16'(c01)
+          && result_out.rung == 8'(rung) && result_out.status == status, "result changed");
+    @(negedge clk);
+    result_ready = 1'b1;
+    @(negedge clk);
+    result_valid = 1'b0;
+    if (ok && tier != LOG_TIER_NONE) hist_expected[tier == LOG_TIER_2][bin_of(corrected)]++;
+    rungs_expected[rung < LOG_RUNGS ? rung : LOG_RUNGS - 1]++;
+    if (hint) hints_expected[location[slot]]++;
+    if (status inside {ST_UNCORRECTABLE, ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_ECC_ERROR}) begin
+      cel_log_entry_t e = '0;
+      e.kind = status == ST_UNCORRECTABLE ? LOG_UNCORRECTABLE : status == ST_BUS_ERROR
+          ? LOG_BUS_ERROR : status == ST_TIMEOUT ? LOG_TIMEOUT : status == ST_ABORTED ? LOG_ABORT
+          : LOG_ECC_ERROR;
+      e.tier = tier;
+      e.rung = 8'(rung);
+      {e.channel, e.die} = 6'(location[slot]);
+      sent[0].push_back(e);
+    end
+  endtask
+
+  // pops every entry and matches it against the oldest unmatched event of its source; with
+  // tail_optional the last event of a source may be missing, and those are counted in tails
+  int tails;
+
+  task automatic drain(input int expected_count, input bit tail_optional = 0);
+    logic [31:0] status;
+    logic [31:0] word[3];
+    int count = 0;
+    // let the queues and the merge settle first
+    repeat (2 * MERGED + 4) @(negedge clk);
+    reg_rd(LOG_A_STATUS, status);
+    if (expected_count >= 0)
+      check(int'(status[15:0]) == expected_count, $sformatf(
+            "log holds %0d entries, expected %0d", status[15:0], expected_count));
+    else expected_count = int'(status[15:0]);
+    forever begin
+      cel_log_entry_t got;
+      int source;
+      for (int i = 0; i < 3; i++) reg_rd(LOG_A_HEAD + 16'(4 * i), word[i]);
+      if (!word[0][31]) break;
+      got = '0;
+      {got.rung, got.die, got.channel, got.tier, got.detail, got.kind} = word[0][23:0];
+      got.tag = word[1][15:0];
+      got.page = word[2];
+      source = int'(got.detail);
+      if (source >= MERGED || sent[source].size() == 0) begin
+        check(1'b0, $sformatf("entry %h of no waiting event", got));
+      end else begin
+        check(got == sent[source][0], $sformatf(
+              "source %0d entry %h, expected %h", source, got, sent[source][0]));
+        void'(sent[source].pop_front());
+      end
+      reg_wr(LOG_A_CTRL, 32'h1);
+      count++;
+      logged++;
+    end
+    check(count == expected_count, $sformatf("popped %0d, expected %0d", count, expected_count));
+    tails = 0;
+    for (int s = 0; s < MERGED; s++) begin
+      if (tail_optional && sent[s].size() == 1) begin
+        void'(sent[s].pop_front());
+        tails++;
+      end
+      check(sent[s].size() == 0, $sformatf("%0d events of source %0d lost", sent[s].size(), s));
+      sent[s].delete();
+    end
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] data;
+    for (int t = 0; t < LOG_TIERS; t++) begin
+      for (int b = 0; b < LOG_BINS; b++) begin
+        reg_rd(LOG_A_HIST + 16'(4 * (LOG_BINS * t + b)), data);
+        check(data == 32'(hist_expected[t][b]), $sformatf(
+              "tier %0d bin %0d: %0d, expected %0d", t + 1, b, data, hist_expected[t][b]));
+      end
+    end
+    for (int r = 0; r < LOG_RUNGS; r++) begin
+      reg_rd(LOG_A_RUNG + 16'(4 * r), data);
+      check(data == 32'(rungs_expected[r]), $sformatf(
+            "rung %0d: %0d, expected %0d", r, data, rungs_expected[r]));
+    end
+    for (int d = 0; d < LOG_DIES; d++) begin
+      reg_rd(LOG_A_HINTS + 16'(4 * d), data);
+      check(data == 32'(hints_expected[d]), $sformatf(
+            "hints of die %0d: %0d, expected %0d", d, data, hints_expected[d]));
+    end
+  endtask
+
+  task automatic test_simultaneous();
+    // every source in one cycle, twice in a row: each queue holds two
+    report('1);
+    report('1);
+    repeat (3 * MERGED) @(negedge clk);
+    check(irq_events[0], "not-empty cause low with entries held");
+    check(overflow_pulses == 0, "overflow with every event kept");
+    drain(2 * SOURCES);
+    @(negedge clk);
+    check(!irq_events[0], "not-empty cause high after draining");
+  endtask
+
+  task automatic test_overflow();
+    logic [31:0] data;
+    int extra = 7;
+    for (int i = 0; i < LOG_DEPTH + extra; i++) begin
+      logic [SOURCES-1:0] mask = SOURCES'(1) << (i % SOURCES);
+      report(mask);
+      if (i >= LOG_DEPTH) void'(sent[i % SOURCES + 1].pop_back());
+      repeat (2) @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    reg_rd(LOG_A_DROPPED, data);
+    check(data == 32'(extra), $sformatf("dropped %0d, expected %0d", data, extra));
+    check(overflow_pulses == extra, $sformatf("%0d overflow pulses", overflow_pulses));
+    reg_rd(LOG_A_STATUS, data);
+    check(data[16] && data[15:0] == LOG_DEPTH, $sformatf("status %h when full", data));
+    drain(LOG_DEPTH);
+    reg_wr(LOG_A_CTRL, 32'h2);
+    reg_rd(LOG_A_DROPPED, data);
+    check(data == 0, "dropped count not cleared");
+    reg_rd(LOG_A_STATUS, data);
+    check(data == 0, $sformatf("status %h after clearing", data));
+    overflow_pulses = 0;
+
+    // a source reporting in three cycles in a row while the others keep the merge busy
+    report('1);
+    report('1);
+    report('1);
+    repeat (3 * MERGED) @(negedge clk);
+    reg_rd(LOG_A_STATUS, data);
+    begin
+      logic [31:0] dropped;
+      reg_rd(LOG_A_DROPPED, dropped);
+      check(dropped != 0 && int'(data[15:0]) + int'(dropped) == 3 * SOURCES, $sformatf(
+            "%0d logged and %0d dropped of %0d", data[15:0], dropped, 3 * SOURCES));
+      check(overflow_pulses != 0, "no overflow cause for a refused event");
+      drain(int'(data[15:0]), 1'b1);
+      check(tails == int'(dropped), $sformatf(
+            "%0d third events missing, %0d counted as dropped", tails, dropped));
+    end
+    reg_wr(LOG_A_CTRL, 32'h2);
+    overflow_pulses = 0;
+  endtask
+
+  // clear in the cycle before, in and after the cycle that counts a sector
+  task automatic test_clear_race();
+    logic [31:0] data;
+    for (int when = -1; when <= 1; when++) begin
+      fork
+        send_result(3, ST_OK, 2, 1, 5, LOG_TIER_1);
+        begin
+          // the result is taken at the end of the second cycle of send_result and counted at the
+          // end of the third
+          repeat (3 + when) @(negedge clk);
+          reg_valid = 1'b1;
+          reg_write = 1'b1;
+          reg_addr  = LOG_A_HIST_CLEAR;
+          reg_wdata = 32'h7;
+          do @(posedge clk); while (!reg_ready);
+          #1 reg_valid = 1'b0;
+        end
+      join
+      repeat (2) @(negedge clk);
+      foreach (hist_expected[t, b]) hist_expected[t][b] = 0;
+      foreach (rungs_expected[r]) rungs_expected[r] = 0;
+      foreach (hints_expected[d]) hints_expected[d] = 0;
+      if (when <= 0) begin
+        hist_expected[0][bin_of(3)] = 1;
+        rungs_expected[5] = 1;
+      end
+      reg_rd(LOG_A_HIST + 16'(4 * bin_of(3)), data);
+      check(data == 32'(hist_expected[0][bin_of(3)]), $sformatf(
+            "clear %0d cycles from the increment: count %0d", when, data));
+      check_counters();
+    end
+  endtask
+
+  task automatic test_results(int count);
+    cel_status_e statuses[6] = '{ST_OK, ST_OK, ST_OK, ST_ERASED, ST_UNCORRECTABLE, ST_BUS_ERROR};
+    for (int i = 0; i < count; i++) begin
+      int slot = $urandom_range(0, JOB_SLOTS - 1);
+      int c01 = $urandom_range(0, 3) == 0 ? $urandom_range(0, 65535) : $urandom_range(0, 40);
+      int c10 = $urandom_range(0, 40);
+      if (i % 50 == 0) begin
+        refresh_corrected = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 60);
+        refresh_rung = $urandom_range(0, 2) == 0 ? 0 : $urandom_range(1, 17);
+        reg_wr(LOG_A_REFRESH, 32'(refresh_rung << 16 | refresh_corrected) | 32'hAB00_0000);
+        begin
+          logic [31:0] data;
+          reg_rd(LOG_A_REFRESH, data);
+          check(data == 32'(refresh_rung << 16 | refresh_corrected), "REFRESH read back");
+        end
+      end
+      // slots of the lower half keep their jobs while their events wait in the merge
+      if (i % 7 == 0 && slot >= JOB_SLOTS / 2) new_job(slot);
+      send_result(slot, statuses[$urandom_range(0, 5)], c01, c10, $urandom_range(0, 20),
+                  cel_log_tier_e'(2'($urandom_range(0, 2))), $urandom_range(0, 9) == 0);
+      if (i % 3 == 0) report(SOURCES'($urandom()), $urandom_range(0, 1));
+      if (i % 20 == 19) drain(-1);
+    end
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] data;
+    reg_wr(LOG_A_STATUS, 0, 1);
+    reg_wr(LOG_A_HEAD, 0, 1);
+    reg_wr(LOG_A_RUNG, 0, 1);
+    reg_wr(16'h0714, 0, 1);
+    reg_wr(LOG_A_HINTS + 16'(4 * LOG_DIES), 0, 1);
+    reg_wr(16'h0702, 0, 1);
+    reg_rd(LOG_A_CTRL, data);
+    check(data == 0, "LOG_CTRL reads zero");
+    reg_rd(LOG_A_HEAD, data);
+    check(data == 0, "head of an empty log");
+    reg_wr(LOG_A_CTRL, 1);
+    reg_rd(LOG_A_STATUS, data);
+    check(data == 0, "pop of an empty log");
+  endtask
+
+  initial begin
+    foreach (location[i]) location[i] = 0;
+    foreach (events[s]) events[s] = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) new_job(slot);
+    test_registers();
+    test_simultaneous();
+    test_overflow();
+    test_clear_race();
+    test_results(600);
+    drain(-1);
+    check_counters();
+    if (checks < 1000 || logged < 100) begin
+      $display("FAIL: %s: only %0d checks and %0d entries", TEST_NAME, checks, logged);
+      $fatal(1);
+    end
+    if (errors != 0) begin
+      $display("FAIL: %s: %0d of %0d checks", TEST_NAME, errors, checks);
+      $fatal(1);
+    end
+    $display("PASS: %s: %0d checks, %0d entries", TEST_NAME, checks, logged);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,370 @@
+module cel_err_log
+  import cel_pkg::*;
+  import cel_log_pkg::*;
+#(
+    parameter int unsigned SOURCES = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                  i_reg_valid,
+    input  logic                  i_reg_write,
+    input  logic [APB_ADDR_W-1:0] i_reg_addr,
+    input  logic [APB_DATA_W-1:0] i_reg_wdata,
+    output logic                  o_reg_ready,
+    output logic [APB_DATA_W-1:0] o_reg_rdata,
+    output logic                  o_reg_err,
+
+    input logic              i_job_valid,
+    input logic              i_job_ready,
+    input logic [SLOT_W-1:0] i_job_slot,
+    input logic [CHAN_W-1:0] i_job_channel,
+    input logic [ DIE_W-1:0] i_job_die,
+
+    input  logic            i_result_valid,
+    output logic            o_result_ready,
+    input  cel_log_result_t i_result,
+    output logic            o_result_valid,
+    input  logic            i_result_ready,
+    output cel_result_t     o_result,
+
+    input logic           [SOURCES-1:0] i_event_valid,
+    input cel_log_event_t               i_event      [SOURCES],
+
+    output logic [1:0] o_irq_events
+);
+
+  localparam int unsigned MERGED = SOURCES + 1;
+  localparam int unsigned DROP_W = $clog2(MERGED + 1);
+  localparam int unsigned LOC_W = CHAN_W + DIE_W;
+  localparam int unsigned CORRECTED_W = 17;
+
+  // registers
+  logic           [             15:0] refresh_corrected_r;
+  logic           [             15:0] refresh_corrected_nxt;
+  logic           [              7:0] refresh_rung_r;
+  logic           [              7:0] refresh_rung_nxt;
+  logic           [LOG_COUNTER_W-1:0] dropped_r;
+  logic           [LOG_COUNTER_W-1:0] dropped_nxt;
+  logic                               overflow_r;
+  logic                               overflow_nxt;
+  logic                               reg_ready_r;
+  logic           [   APB_DATA_W-1:0] reg_rdata_r;
+  logic           [   APB_DATA_W-1:0] reg_rdata_nxt;
+  logic                               reg_err_r;
+  logic                               reg_err_nxt;
+  logic                               reg_access;
+  logic                               reg_hit;
+  logic                               reg_read_only;
+  logic                               reg_wr;
+  logic                               pop;
+  logic                               clear_dropped;
+  logic                               clear_hist;
+  logic                               clear_rungs;
+  logic                               clear_hints;
+
+  // slot table
+  logic           [        LOC_W-1:0] location_r            [JOB_SLOTS];
+
+  // results
+  logic           [  CORRECTED_W-1:0] corrected;
+  logic                               result_ok;
+  logic                               hint;
+  logic                               result_taken;
+  logic                               result_event_valid;
+  cel_log_event_t                     result_event;
+  logic                               stats_valid_r;
+  logic                               stats_decoded_r;
+  logic                               stats_tier2_r;
+  logic           [    LOG_BIN_W-1:0] stats_bin_r;
+  logic           [   LOG_RUNG_W-1:0] stats_rung_r;
+  logic                               stats_hint_r;
+  logic           [        LOC_W-1:0] stats_location_r;
+  logic           [        LOC_W-1:0] result_location;
+  logic           [    LOG_BIN_W-1:0] bin;
+
+  // events
+  logic           [       MERGED-1:0] merge_valid;
+  cel_log_event_t                     merge_event           [   MERGED];
+  logic                               merged_valid;
+  cel_log_event_t                     merged_event;
+  logic           [       DROP_W-1:0] merge_dropped;
+  logic                               push_valid_r;
+  cel_log_entry_t                     push_entry_r;
+  cel_log_entry_t                     push_entry;
+  logic                               log_ready;
+  logic                               log_valid;
+  cel_log_entry_t                     head;
+  logic           [  LOG_COUNT_W-1:0] log_count;
+  logic                               log_refused;
+
+  // statistics
+  logic           [LOG_COUNTER_W-1:0] hist                  [LOG_TIERS] [LOG_BINS];
+  logic           [LOG_COUNTER_W-1:0] rungs                 [LOG_RUNGS];
+  logic           [LOG_COUNTER_W-1:0] hints                 [ LOG_DIES];
+
+  logic                               unused_inputs;
+
+  assign unused_inputs = ^i_reg_wdata[31:24];
+
+  // channel and die of every job slot
+  always_ff @(posedge i_clk) begin
+    if (i_job_valid && i_job_ready) begin
+      location_r[i_job_slot] <= {i_job_channel, i_job_die};
+    end
+  end
+
+  // refresh hint on the way to the job manager
+  assign corrected = CORRECTED_W'(i_result.result.corrected_0to1)
+      + CORRECTED_W'(i_result.result.corrected_1to0);
+  assign result_ok = (i_result.result.status == ST_OK);
+  assign hint = result_ok
+      && (((refresh_corrected_r != '0) && (corrected >= CORRECTED_W'(refresh_corrected_r)))
+      || ((refresh_rung_r != '0) && (i_result.result.rung >= refresh_rung_r)));
+
+  always_comb begin
+    o_result = i_result.result;
+    o_result.refresh_hint = i_result.result.refresh_hint || hint;
+  end
+
+  assign o_result_valid = i_result_valid;
+  assign o_result_ready = i_result_ready;
+  assign result_taken   = i_result_valid && i_result_ready;
+
+  // corrected-bit bin: 0, then one bin per power of two, the last one open
+  always_comb begin
+    bin = '0;
+    for (int b = 1; b < LOG_BINS; b++) begin
+      if (corrected >= CORRECTED_W'(1 << (b - 1))) begin
+        bin = LOG_BIN_W'(b);
+      end
+    end
+  end
+
+  // sector outcomes that the log records, located now because the completion frees the slot
+  assign result_location = location_r[i_result.result.slot];
+
+  always_comb begin
+    result_event = '0;
+    {result_event.entry.channel, result_event.entry.die} = 6'(result_location);
+    result_event.entry.tier = i_result.tier;
+    result_event.entry.rung = i_result.result.rung;
+    result_event_valid = result_taken;
+    unique case (i_result.result.status)
+      ST_UNCORRECTABLE: result_event.entry.kind = LOG_UNCORRECTABLE;
+      ST_BUS_ERROR: result_event.entry.kind = LOG_BUS_ERROR;
+      ST_TIMEOUT: result_event.entry.kind = LOG_TIMEOUT;
+      ST_ABORTED: result_event.entry.kind = LOG_ABORT;
+      ST_ECC_ERROR: result_event.entry.kind = LOG_ECC_ERROR;
+      default: result_event_valid = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stats_valid_r <= 1'b0;
+    end else begin
+      stats_valid_r <= result_taken;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stats_decoded_r <= result_ok && (i_result.tier != LOG_TIER_NONE);
+    stats_tier2_r <= (i_result.tier == LOG_TIER_2);
+    stats_bin_r <= bin;
+    stats_rung_r <= (32'(i_result.result.rung) >= LOG_RUNGS) ? LOG_RUNG_W'(LOG_RUNGS - 1)
+                                                             : LOG_RUNG_W'(i_result.result.rung);
+    stats_hint_r <= hint;
+    stats_location_r <= result_location;
+  end
+
+  cel_log_stats u_stats (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (stats_valid_r),
+      .i_decoded    (stats_decoded_r),
+      .i_tier2      (stats_tier2_r),
+      .i_bin        (stats_bin_r),
+      .i_rung       (stats_rung_r),
+      .i_hint       (stats_hint_r),
+      .i_die        (LOG_DIE_W'(stats_location_r)),
+      .i_clear_hist (clear_hist),
+      .i_clear_rungs(clear_rungs),
+      .i_clear_hints(clear_hints),
+      .o_hist       (hist),
+      .o_rungs      (rungs),
+      .o_hints      (hints)
+  );
+
+  // event merge, the result outcomes first
+  assign merge_valid = {i_event_valid, result_event_valid};
+  assign merge_event[0] = result_event;
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source
+    assign merge_event[s+1] = i_event[s];
+  end
+
+  cel_log_merge #(
+      .SOURCES(MERGED)
+  ) u_merge (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (merge_valid),
+      .i_event  (merge_event),
+      .o_valid  (merged_valid),
+      .o_event  (merged_event),
+      .o_dropped(merge_dropped)
+  );
+
+  // other sources report while their job is still in flight, so its slot holds until they leave
+  // the merge
+  always_comb begin
+    push_entry = merged_event.entry;
+    if (merged_event.slot_valid) begin
+      {push_entry.channel, push_entry.die} = 6'(location_r[merged_event.slot]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_valid_r <= 1'b0;
+    end else begin
+      push_valid_r <= merged_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_entry_r <= push_entry;
+  end
+
+  cel_fifo #(
+      .WIDTH(LOG_ENTRY_W),
+      .DEPTH(LOG_DEPTH)
+  ) u_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push_valid_r),
+      .o_ready(log_ready),
+      .i_data (push_entry_r),
+      .o_valid(log_valid),
+      .i_ready(pop),
+      .o_data (head),
+      .o_count(log_count)
+  );
+
+  // a full log keeps its oldest entries
+  assign log_refused = push_valid_r && !log_ready;
+
+  always_comb begin
+    dropped_nxt  = clear_dropped ? '0 : dropped_r;
+    overflow_nxt = overflow_r && !clear_dropped;
+    if ((merge_dropped != '0) || log_refused) begin
+      overflow_nxt = 1'b1;
+      if (dropped_nxt <= ~LOG_COUNTER_W'(MERGED + 1)) begin
+        dropped_nxt = dropped_nxt + LOG_COUNTER_W'(merge_dropped) + LOG_COUNTER_W'(log_refused);
+      end else begin
+        dropped_nxt = '1;
+      end
+    end
+  end
+
+  assign o_irq_events[0] = log_valid;
+  assign o_irq_events[1] = (merge_dropped != '0) || log_refused;
+
+  // register window, answered one cycle after the request
+  assign reg_access = i_reg_valid && !reg_ready_r;
+
+  always_comb begin
+    reg_rdata_nxt = '0;
+    reg_hit = 1'b1;
+    reg_read_only = 1'b1;
+    if (i_reg_addr[1:0] != 2'b00) begin
+      reg_hit = 1'b0;
+    end else if ((i_reg_addr >= LOG_A_RUNG) && (i_reg_addr < LOG_A_RUNG + 16'(4 * LOG_RUNGS))) begin
+      reg_rdata_nxt = rungs[LOG_RUNG_W'((i_reg_addr-LOG_A_RUNG)>>2)];
+    end else if ((i_reg_addr >= LOG_A_HIST)
+        && (i_reg_addr < LOG_A_HIST + 16'(4 * LOG_TIERS * LOG_BINS))) begin
+      reg_rdata_nxt = hist[i_reg_addr[2+LOG_BIN_W]][i_reg_addr[2+:LOG_BIN_W]];
+    end else if ((i_reg_addr >= LOG_A_HINTS) && (i_reg_addr < LOG_A_HINTS + 16'(4 * LOG_DIES))) begin
+      reg_rdata_nxt = hints[i_reg_addr[2+:LOG_DIE_W]];
+    end else begin
+      unique case (i_reg_addr)
+        LOG_A_STATUS: reg_rdata_nxt = {15'h0, overflow_r, 16'(log_count)};
+        LOG_A_DROPPED: reg_rdata_nxt = dropped_r;
+        LOG_A_CTRL, LOG_A_HIST_CLEAR: reg_read_only = 1'b0;
+        LOG_A_REFRESH: begin
+          reg_rdata_nxt = {8'h00, refresh_rung_r, refresh_corrected_r};
+          reg_read_only = 1'b0;
+        end
+        LOG_A_HEAD: begin
+          reg_rdata_nxt = {
+            log_valid, 7'h00, head.rung, head.die, head.channel, head.tier, head.detail, head.kind
+          };
+        end
+        LOG_A_HEAD + 16'h4: reg_rdata_nxt = {16'h0000, head.tag};
+        LOG_A_HEAD + 16'h8: reg_rdata_nxt = head.page;
+        default: reg_hit = 1'b0;
+      endcase
+    end
+    if (!log_valid && (i_reg_addr >= LOG_A_HEAD) && (i_reg_addr < LOG_A_HEAD + 16'hC)) begin
+      reg_rdata_nxt = '0;
+    end
+  end
+
+  assign reg_err_nxt = !reg_hit || (i_reg_write && reg_read_only);
+  assign reg_wr = reg_access && i_reg_write && !reg_err_nxt;
+  assign pop = reg_wr && (i_reg_addr == LOG_A_CTRL) && i_reg_wdata[0] && log_valid;
+  assign clear_dropped = reg_wr && (i_reg_addr == LOG_A_CTRL) && i_reg_wdata[1];
+  assign clear_hist = reg_wr && (i_reg_addr == LOG_A_HIST_CLEAR) && i_reg_wdata[0];
+  assign clear_rungs = reg_wr && (i_reg_addr == LOG_A_HIST_CLEAR) && i_reg_wdata[1];
+  assign clear_hints = reg_wr && (i_reg_addr == LOG_A_HIST_CLEAR) && i_reg_wdata[2];
+
+  always_comb begin
+    refresh_corrected_nxt = refresh_corrected_r;
+    refresh_rung_nxt = refresh_rung_r;
+    if (reg_wr && (i_reg_addr == LOG_A_REFRESH)) begin
+      refresh_corrected_nxt = i_reg_wdata[15:0];
+      refresh_rung_nxt = i_reg_wdata[23:16];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refresh_corrected_r <= '0;
+      refresh_rung_r <= '0;
+      dropped_r <= '0;
+      overflow_r <= 1'b0;
+      reg_ready_r <= 1'b0;
+      reg_rdata_r <= '0;
+      reg_err_r <= 1'b0;
+    end else begin
+      refresh_corrected_r <= refresh_corrected_nxt;
+      refresh_rung_r <= refresh_rung_nxt;
+      dropped_r <= dropped_nxt;
+      overflow_r <= overflow_nxt;
+      reg_ready_r <= reg_access;
+      reg_rdata_r <= (reg_access && !i_reg_write && !reg_err_nxt) ? reg_rdata_nxt : '0;
+      reg_err_r <= reg_access && reg_err_nxt;
+    end
+  end
+
+  assign o_reg_ready = reg_ready_r;
+  assign o_reg_rdata = reg_rdata_r;
+  assign o_reg_err   = reg_err_r;
+
+  a_reg_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_reg_valid) |=> o_reg_ready);
+
+  a_ready_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_ready |-> i_reg_valid);
+
+  a_result_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_result_valid && !i_result_ready |=> i_result_valid && $stable(
+      i_result
+  ));
+
+  a_overflow_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (merge_dropped != '0) || log_refused |=> overflow_r);
+
+endmodule

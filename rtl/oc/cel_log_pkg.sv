@@ -1,0 +1,75 @@
+package cel_log_pkg;
+
+  import cel_pkg::*;
+
+  localparam int unsigned LOG_DEPTH = 32;
+  localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+  localparam int unsigned LOG_QUEUE_DEPTH = 2;
+  localparam int unsigned LOG_TIERS = 2;
+  localparam int unsigned LOG_BINS = 16;
+  localparam int unsigned LOG_BIN_W = $clog2(LOG_BINS);
+  localparam int unsigned LOG_RUNGS = 18;
+  localparam int unsigned LOG_RUNG_W = $clog2(LOG_RUNGS);
+  localparam int unsigned LOG_DIES = NUM_CHANNELS * DIES_PER_CHANNEL;
+  localparam int unsigned LOG_DIE_W = $clog2(LOG_DIES);
+  localparam int unsigned LOG_COUNTER_W = 32;
+
+  typedef enum logic [3:0] {
+    LOG_NONE          = 4'd0,
+    LOG_MISCORRECTION = 4'd1,
+    LOG_UNCORRECTABLE = 4'd2,
+    LOG_ECC_CORRECTED = 4'd3,
+    LOG_ECC_FAILED    = 4'd4,
+    LOG_READ_ERROR    = 4'd5,
+    LOG_BUS_ERROR     = 4'd6,
+    LOG_TIMEOUT       = 4'd7,
+    LOG_ABORT         = 4'd8,
+    LOG_ECC_ERROR     = 4'd9
+  } cel_log_kind_e;
+
+  // tier of a result or an event: 0 when nothing was decoded
+  typedef enum logic [1:0] {
+    LOG_TIER_NONE = 2'd0,
+    LOG_TIER_1    = 2'd1,
+    LOG_TIER_2    = 2'd2
+  } cel_log_tier_e;
+
+  // one log entry, three register words
+  typedef struct packed {
+    cel_page_t     page;
+    logic [15:0]   tag;
+    logic [7:0]    rung;
+    logic [2:0]    die;
+    logic [2:0]    channel;
+    cel_log_tier_e tier;
+    logic [3:0]    detail;
+    cel_log_kind_e kind;
+  } cel_log_entry_t;
+
+  localparam int unsigned LOG_ENTRY_W = $bits(cel_log_entry_t);
+
+  // event of a source; with slot_valid the channel and die are looked up from the job's slot
+  typedef struct packed {
+    cel_log_entry_t    entry;
+    logic              slot_valid;
+    logic [SLOT_W-1:0] slot;
+  } cel_log_event_t;
+
+  // result as the sequencer hands it to the job manager, with the tier that decoded it
+  typedef struct packed {
+    cel_result_t   result;
+    cel_log_tier_e tier;
+  } cel_log_result_t;
+
+  // register window, offsets within 0x700 to 0x8FF
+  localparam logic [APB_ADDR_W-1:0] LOG_A_STATUS = 16'h0700;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_DROPPED = 16'h0704;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_CTRL = 16'h0708;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_REFRESH = 16'h070C;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_HIST_CLEAR = 16'h0710;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_HEAD = 16'h0720;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_RUNG = 16'h0740;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_HIST = 16'h0800;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_HINTS = 16'h0880;
+
+endpackage

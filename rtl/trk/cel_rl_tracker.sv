@@ -1,0 +1,189 @@
+module cel_rl_tracker
+  import cel_pkg::*;
+  import cel_trk_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input cel_trk_cfg_t i_cfg,
+
+    input logic                i_write_valid,
+    input logic [  CHAN_W-1:0] i_write_channel,
+    input logic [   DIE_W-1:0] i_write_die,
+    input logic [OFFSET_W-1:0] i_write_offset,
+
+    input logic          i_read_valid,
+    input cel_trk_read_t i_read,
+
+    input logic             i_success_valid,
+    input cel_trk_success_t i_success,
+
+    output logic [OFFSET_W-1:0] o_rl_offset[NUM_CHANNELS][DIES_PER_CHANNEL]
+);
+
+  localparam logic signed [OFFSET_W-1:0] OFFSET_MAX = {1'b0, {(OFFSET_W - 1) {1'b1}}};
+  localparam logic signed [OFFSET_W-1:0] OFFSET_MIN = {1'b1, {(OFFSET_W - 1) {1'b0}}};
+
+  // event stage
+  logic                              write_valid_r;
+  logic        [         CHAN_W-1:0] write_channel_r;
+  logic        [          DIE_W-1:0] write_die_r;
+  logic        [       OFFSET_W-1:0] write_offset_r;
+  logic                              enable_r;
+  logic        [TRK_THRESHOLD_W-1:0] threshold_r;
+
+  logic                              read_moves;
+  logic signed [    TRK_COUNT_W+1:0] imbalance;
+  logic        [    TRK_COUNT_W+1:0] imbalance_magnitude;
+  logic        [    TRK_COUNT_W+1:0] imbalance_shifted;
+  logic signed [     TRK_TERM_W-1:0] read_magnitude;
+  logic signed [     TRK_TERM_W-1:0] read_term;
+  logic                              read_negative;
+  logic                              read_hit_r;
+  logic        [         CHAN_W-1:0] read_channel_r;
+  logic        [          DIE_W-1:0] read_die_r;
+  logic        [       OFFSET_W-1:0] read_offset_r;
+  logic signed [     TRK_TERM_W-1:0] read_term_r;
+
+  logic                              success_moves;
+  logic signed [      TRK_COUNT_W:0] to_zero;
+  logic signed [      TRK_COUNT_W:0] to_one;
+  logic signed [      TRK_COUNT_W:0] difference;
+  logic signed [     TRK_TERM_W-1:0] success_term;
+  logic                              success_hit_r;
+  logic        [         CHAN_W-1:0] success_channel_r;
+  logic        [          DIE_W-1:0] success_die_r;
+  logic        [       OFFSET_W-1:0] success_offset_r;
+  logic signed [     TRK_TERM_W-1:0] success_term_r;
+
+  // per-die state
+  logic signed [       OFFSET_W-1:0] offset_r            [NUM_CHANNELS][DIES_PER_CHANNEL];
+  logic signed [       OFFSET_W-1:0] offset_nxt          [NUM_CHANNELS][DIES_PER_CHANNEL];
+  logic signed [TRK_DISPARITY_W-1:0] disparity_r         [NUM_CHANNELS][DIES_PER_CHANNEL];
+  logic signed [TRK_DISPARITY_W-1:0] disparity_nxt       [NUM_CHANNELS][DIES_PER_CHANNEL];
+
+  // read term: ones minus zeros, shifted toward zero
+  assign read_moves = i_read_valid && !i_read.erased && !i_read.failed && i_cfg.ones_enable
+      && TRK_PAGE_ODD[i_read.page_type];
+  assign imbalance = $signed({1'b0, i_read.ones, 1'b0}) - $signed({2'b00, i_read.bits});
+  assign imbalance_magnitude = imbalance[TRK_COUNT_W+1] ? -imbalance : imbalance;
+  assign imbalance_shifted = imbalance_magnitude >> i_cfg.ones_shift;
+  assign read_negative = imbalance[TRK_COUNT_W+1] ^ TRK_PAGE_INVERTED[i_read.page_type];
+  assign read_magnitude = TRK_TERM_W'(imbalance_shifted);
+  assign read_term = read_negative ? -read_magnitude : read_magnitude;
+
+  // success term: 1-to-0 corrections minus 0-to-1 corrections, weighted
+  assign success_moves = i_success_valid && TRK_PAGE_ODD[i_success.page_type];
+  assign to_zero = {1'b0, i_success.corrected_1to0};
+  assign to_one = {1'b0, i_success.corrected_0to1};
+  assign difference = to_zero - to_one;
+  always_comb begin
+    success_term = TRK_TERM_W'(difference) <<< i_cfg.corrected_shift;
+    if (TRK_PAGE_INVERTED[i_success.page_type]) begin
+      success_term = -success_term;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+      enable_r <= 1'b0;
+      read_hit_r <= 1'b0;
+      success_hit_r <= 1'b0;
+    end else begin
+      write_valid_r <= i_write_valid;
+      enable_r <= i_cfg.enable;
+      read_hit_r <= read_moves;
+      success_hit_r <= success_moves;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_channel_r <= i_write_channel;
+    write_die_r <= i_write_die;
+    write_offset_r <= i_write_offset;
+    threshold_r <= i_cfg.threshold;
+    read_channel_r <= i_read.channel;
+    read_die_r <= i_read.die;
+    read_offset_r <= i_read.offset;
+    read_term_r <= read_term;
+    success_channel_r <= i_success.channel;
+    success_die_r <= i_success.die;
+    success_offset_r <= i_success.offset;
+    success_term_r <= success_term;
+  end
+
+  // update stage, one adder per die so that events on two dies never wait
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    for (genvar d = 0; d < DIES_PER_CHANNEL; d++) begin : g_die
+      logic                        written;
+      logic                        read_taken;
+      logic                        success_taken;
+      logic signed [TRK_SUM_W-1:0] sum;
+      logic                        above;
+      logic                        below;
+
+      assign written = write_valid_r && (32'(write_channel_r) == c) && (32'(write_die_r) == d);
+      assign read_taken = read_hit_r && (32'(read_channel_r) == c) && (32'(read_die_r) == d)
+          && (read_offset_r == offset_r[c][d]);
+      assign success_taken = success_hit_r && (32'(success_channel_r) == c)
+          && (32'(success_die_r) == d) && (success_offset_r == offset_r[c][d]);
+      assign sum = TRK_SUM_W'(disparity_r[c][d])
+          + (read_taken ? TRK_SUM_W'(read_term_r) : '0)
+          + (success_taken ? TRK_SUM_W'(success_term_r) : '0);
+      assign above = sum > $signed(TRK_SUM_W'(threshold_r));
+      assign below = sum < -$signed(TRK_SUM_W'(threshold_r));
+
+      always_comb begin
+        offset_nxt[c][d] = offset_r[c][d];
+        disparity_nxt[c][d] = disparity_r[c][d];
+        if (written) begin
+          offset_nxt[c][d] = write_offset_r;
+          disparity_nxt[c][d] = '0;
+        end else if (enable_r && (read_taken || success_taken)) begin
+          disparity_nxt[c][d] = TRK_DISPARITY_W'(sum);
+          if (above || below) begin
+            disparity_nxt[c][d] = '0;
+          end
+          if (above && (offset_r[c][d] != OFFSET_MIN)) begin
+            offset_nxt[c][d] = offset_r[c][d] - 1'b1;
+          end
+          if (below && (offset_r[c][d] != OFFSET_MAX)) begin
+            offset_nxt[c][d] = offset_r[c][d] + 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          offset_r[c][d] <= '0;
+          disparity_r[c][d] <= '0;
+        end else begin
+          offset_r[c][d] <= offset_nxt[c][d];
+          disparity_r[c][d] <= disparity_nxt[c][d];
+        end
+      end
+
+      assign o_rl_offset[c][d] = offset_r[c][d];
+
+      a_disparity_in_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (disparity_r[c][d] <= $signed(
+          TRK_DISPARITY_W'({TRK_THRESHOLD_W{1'b1}})
+      )) && (disparity_r[c][d] >= -$signed(
+          TRK_DISPARITY_W'({TRK_THRESHOLD_W{1'b1}})
+      )));
+
+      a_one_step :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !written |-> (offset_nxt[c][d] == offset_r[c][d])
+          || (offset_nxt[c][d] == offset_r[c][d] + 1'b1)
+          || (offset_nxt[c][d] == offset_r[c][d] - 1'b1));
+
+      a_frozen :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !written && !enable_r |-> (offset_nxt[c][d] == offset_r[c][d])
+          && (disparity_nxt[c][d] == disparity_r[c][d]));
+    end
+  end
+
+endmodule

@@ -44,6 +44,10 @@ correct or flagged.
 - Tier-2 engine (unit level): layered normalized min-sum, two circulants per cycle, relaxed mode
   with β = 2^−m and sign-symmetric rounding, a pass-2 bypass for columns shared by consecutive
   layers, SECDED on its APP, message and hard-decision memories.
+- Read-level tracker: one offset per die, moved one step at a time from the lower-page ones count
+  and corrected-bit disparity, readable, writable and frozen by firmware.
+- Error log of 32 events over APB with a drop count, corrected-bit histograms per tier, sector
+  counts per rung, and refresh hints with a per-die count.
 
 ## Layout
 
@@ -98,6 +102,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | tier-2 cycles per iteration, 9-row code | 220 (two circulants per cycle) | 297 in both builds | `make test-t2-large`, `make test-t2-small` |
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
+| read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 84.6% (1,299 of 1,536; 96.4%, 94.8%, 82.0% and 65.1% by retention level) | `make rl-tracker-drift` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
@@ -107,7 +112,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | −460.7 ps in the frame-buffer banks (759 endpoints), every other unit +700.9 ps or more; 939,957 instances | `make -C syn synth-top` |
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | −661.1 ps (1,358 endpoints: the set-aside and release path of the scheduler, and the store read addresses); 646,725 instances | `make -C syn synth-t2 T2_BUILD=small` |
 
-The tracker target (95% within one step) has not been measured, because the tracker is not built.
 `doc/synthesis.rst` has every synthesis figure and how it was taken.
 
 ## Known issues
@@ -115,8 +119,11 @@ The tracker target (95% within one step) has not been measured, because the trac
 | item | reason |
 | --- | --- |
 | The ladder past rung 0 is not built: no retry rungs, recovery slots or recovery queue, soft reads, tier-2 rungs or soft-data write | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`). At raw BER 1e-3, 3 of 400 sectors of `tb-read-throughput` end this way and are left out of its rate |
-| Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER`, `RETRY_TABLE` and `TRACKER` have no consumer |
-| The read-level tracker, the error log, corrected-bit histograms and refresh hints are not built | the refresh-hint flag of a completion is always 0 and has no rule, the soft-data layout is not specified, and the tracker's 95% target is not measured |
+| Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
+| The tracker is not driven in `cel_top`, and its 95% target is not measured at the top level | the sequencer has no outputs for a hard read's verdict (die, page type, offset used, ones count, transmitted bits, erased and failed) or for a success's corrected-bit counts, so the tracker's event inputs are tied low and offsets move only by firmware writes |
+| The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
+| Some error-log sources are not connected | tier 2's SECDED (tier 2 is not wired), the job manager (timeouts, aborts, write-job bus errors) and per-rung events of the sequencer have no event outputs; no source gives a tag or page, so those fields are 0, and a result's tier is taken as 1 when its last rung decoded |
+| The soft-data layout is not specified | the soft rung and its write are not built |
 | Review findings 4 (weak die) and 10 (tracker moving mid-ladder) have no test | they need the recovery slots and the tracker |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
 | No chapter gives a bound on how soon an aborted or timed-out job completes | `tb-read-abort` uses 4,000 cycles of its own choosing |
@@ -126,7 +133,7 @@ The tracker target (95% within one step) has not been measured, because the trac
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
 | Tier-2 message and APP memories are held twice, and a message bank has 400 words | about four times the plan's 704 × Z × 9 bits of message storage, so that pass 1 of one layer and pass 2 of the next read in the same cycle; the bypass adds 2 × 2 × Z·8 history flip-flops per slot and pass |
-| Tier 2's corrected single-bit errors are not reported | there is no error log |
+| Tier 2's corrected single-bit errors are not reported | tier 2 is not wired, so its SECDED reports do not reach the error log |
 | The bypass of tier-2 pass 2 is reached only by rows of one or two pairs | only the derived test code of `dv/unit/t2` has them (16 to 19 reads per run), and the bench's cycle check covers one frame pair on `code_mb9` |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines misses by 460.7 ps in the frame-buffer banks (`make -C syn synth-top`): about 1,160 ps of logic from the channel port's read side through the write port's slot address and the bank arbitration, then one gate driving the enables of the bank's 35 macros, so the bank request needs a register stage before the RAM. The whole large-build tier-1 engine run (`make -C syn synth-t1 T1_BUILD=large`, the first step of `make synth`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks` with `cel_t1_front` and `cel_t1_vn` still ahead, so `make synth` has not linked and timed the engines, and the in-context edge-memory figure, the large `cel_t1_checks` figure and the whole small-build engine are missing. Linking four large engines flat in OpenSTA may not fit in 23 GB. The tier-2 engine (small build) missed by 591.3 ps on address nets into macros; with those nets registered it misses by 661.1 ps, now on the path from pass 2 through the scheduler's set-aside and release logic into its replay queue, and by 402.3 ps on the store read addresses, which still come straight from the issue logic, one net per RAM copy (84 tiles per message store). The large build has not been synthesized |
 | Code copies, the tier-1 edge and frame memories, the encoder output buffers and the checker's own path have no parity or SECDED | only the frame buffer and tier 2 have SECDED |
