@@ -25,6 +25,12 @@ Models
        and a comparison with floating-point sum-product
    * - ``model-read``
      - the read-path model on hand-built logs, see `Read-path model`_
+   * - ``model-rl-tracker``
+     - the tracker model's page-type table against the NAND model's Gray code, hand-computed
+       updates
+   * - ``rl-tracker-drift``
+     - the tracker model on the NAND channel model against the 95% target of the interface
+       chapter
 
 Unit tests
 ----------
@@ -65,6 +71,14 @@ Unit tests
      - job manager and AXI manager
      - ring fetch and priority, descriptor checks, aborts, timeouts, exactly-once completion,
        burst splitting, error routing
+   * - ``unit-trk-*``
+     - read-level tracker
+     - every offset and disparity of every die against the model in every cycle: odd and even page
+       types, polarity, ignored reads, threshold, rounding, freeze, writes, saturation, random
+   * - ``unit-log-*``
+     - error log
+     - simultaneous events, overflow and drop count, interrupt causes, a clear in the cycle of a
+       count, the refresh-hint rule, every histogram and count against the bench's record
    * - ``test-t1``
      - tier-1 engine
      - every pass against the bit-exact model, every k and β, shortened lanes, early stop,
