@@ -57,6 +57,8 @@ rtl/pc/cel_pc_popcount.sv
 rtl/pc/cel_pc_weight.sv
 rtl/pc/cel_precheck.sv
 rtl/t1/cel_t1_back.sv
+rtl/t1/cel_t1_check_read.sv
+rtl/t1/cel_t1_check_row.sv
 rtl/t1/cel_t1_checks.sv
 rtl/t1/cel_t1_code_copy.sv
 rtl/t1/cel_t1_count.sv
@@ -65,6 +67,7 @@ rtl/t1/cel_t1_engine.sv
 rtl/t1/cel_t1_frame_ctrl.sv
 rtl/t1/cel_t1_frame_mem.sv
 rtl/t1/cel_t1_front.sv
+rtl/t1/cel_t1_front_slot.sv
 rtl/t1/cel_t1_lfsr_bank.sv
 rtl/t1/cel_t1_popcount.sv
 rtl/t1/cel_t1_prep.sv
@@ -74,6 +77,7 @@ rtl/t1/cel_t1_seed_gen.sv
 rtl/t1/cel_t1_thr_rom.sv
 rtl/t1/cel_t1_unload.sv
 rtl/t1/cel_t1_vn.sv
+rtl/t1/cel_t1_vn_lanes.sv
 rtl/t1/cel_t1_word_pipe.sv
 rtl/t1/cel_t1_xfer_rom.sv
 rtl/oc/cel_oc_pkg.sv

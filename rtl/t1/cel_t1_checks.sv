@@ -23,62 +23,36 @@ module cel_t1_checks
     output logic o_zero
 );
 
-  logic [MB_MAX-1:0][TOTAL_W-1:0] total_r;
-  logic [MB_MAX-1:0][TOTAL_W-1:0] total_nxt;
-  logic [MB_MAX-1:0][      Z-1:0] syndrome_r;
-  logic [MB_MAX-1:0][      Z-1:0] syndrome_nxt;
-  logic [MB_MAX-1:0][SOURCES-1:0] hit;
+  logic [MB_MAX-1:0][TOTAL_W-1:0] total;
+  logic [MB_MAX-1:0]              row_zero;
 
-  always_comb begin
-    for (int unsigned r = 0; r < MB_MAX; r++) begin
-      for (int unsigned s = 0; s < SOURCES; s++) begin
-        hit[r][s] = i_up_valid[s] && (i_up_row[s] == ROW_W'(r));
-      end
-    end
-  end
-
-  // each row merges the deltas that hit it before they meet its running total
+  // One module per row and one per read slot, so that hierarchical synthesis maps them one at a
+  // time. Every row merges every source because any slot and any held part can reach any row.
   for (genvar r = 0; r < MB_MAX; r++) begin : g_row
-    logic [SOURCES-1:0][DELTA_W-1:0] masked;
-    logic [DELTA_W-1:0]              merged;
-
-    for (genvar q = 0; q < SOURCES; q++) begin : g_source
-      assign masked[q] = hit[r][q] ? i_up_delta[q] : '0;
-    end
-
-    always_comb begin
-      merged = '0;
-      for (int unsigned q = 0; q < SOURCES; q++) begin
-        merged = merged ^ masked[q];
-      end
-    end
-
-    always_comb begin
-      for (int unsigned l = 0; l < Z; l++) begin
-        total_nxt[r][l*KMAX+:KMAX] = total_r[r][l*KMAX+:KMAX] ^ merged[l*LANE_W+:KMAX];
-        syndrome_nxt[r][l] = syndrome_r[r][l] ^ merged[l*LANE_W+KMAX];
-      end
-      if (i_clear) begin
-        total_nxt[r]    = '0;
-        syndrome_nxt[r] = '0;
-      end
-    end
+    cel_t1_check_row #(
+        .SOURCES(SOURCES),
+        .ROW    (r)
+    ) u_row (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_clear   (i_clear),
+        .i_up_valid(i_up_valid),
+        .i_up_row  (i_up_row),
+        .i_up_delta(i_up_delta),
+        .o_total   (total[r]),
+        .o_zero    (row_zero[r])
+    );
   end
 
-  // data state, cleared when a frame starts
-  always_ff @(posedge i_clk) begin
-    total_r    <= total_nxt;
-    syndrome_r <= syndrome_nxt;
+  for (genvar j = 0; j < SLOTS; j++) begin : g_read
+    cel_t1_check_read u_read (
+        .i_row  (i_rd_row[j]),
+        .i_total(total),
+        .o_total(o_rd_total[j])
+    );
   end
 
-  // row read ports
-  always_comb begin
-    for (int unsigned j = 0; j < SLOTS; j++) begin
-      o_rd_total[j] = total_r[i_rd_row[j]];
-    end
-  end
-
-  assign o_zero = ~|syndrome_r;
+  assign o_zero = &row_zero;
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_up_valid));

@@ -42,58 +42,18 @@ module cel_t1_front
     output logic [SLOTS-1:0][TOTAL_W-1:0] o_msg4
 );
 
-  localparam int unsigned ROW_SEL_W = 2;
+  logic [SLOTS-1:0][TOTAL_W-1:0] total_r;
 
-  logic [SLOTS-1:0][    TOTAL_W-1:0] total_r;
-  logic [SLOTS-1:0][    TOTAL_W-1:0] gathered;
-  logic [SLOTS-1:0]                  unused_gather_valid;
-
-  logic [ ROWS-1:0]                  relax_rom;
-  logic [ ROWS-1:0][    PARAM_W-1:0] add_rom;
-  logic [ ROWS-1:0][    PARAM_W-1:0] upper_rom;
-  logic [ ROWS-1:0][    PARAM_W-1:0] lower_rom;
-  logic [ ROWS-1:0]                  relax_r;
-  logic [ ROWS-1:0][    PARAM_W-1:0] add_r;
-  logic [ ROWS-1:0][    PARAM_W-1:0] upper_r;
-  logic [ ROWS-1:0][    PARAM_W-1:0] lower_r;
-  logic [ KMAX-1:0]                  kmask;
-
-  logic [SLOTS-1:0][      Z*S_W-1:0] pre_nxt;
-  logic [SLOTS-1:0][      Z*S_W-1:0] pre_r;
-  logic [SLOTS-1:0][Z*ROW_SEL_W-1:0] row_nxt;
-  logic [SLOTS-1:0][Z*ROW_SEL_W-1:0] row_r;
-  logic [SLOTS-1:0][          Z-1:0] sym_nxt;
-  logic [SLOTS-1:0][          Z-1:0] sym_r;
-  logic [SLOTS-1:0][    TOTAL_W-1:0] msg_nxt;
-  logic [SLOTS-1:0][    TOTAL_W-1:0] msg_r;
-  logic [SLOTS-1:0][      Z*S_W-1:0] state_nxt;
-  logic [SLOTS-1:0][      Z*S_W-1:0] state_r;
-  logic [SLOTS-1:0][    TOTAL_W-1:0] msg4_r;
-  logic [SLOTS-1:0][     WORD_W-1:0] raddr_r;
-
-  // x minus x / 2^(beta + 1), the quotient rounded half away from zero
-  //
-  // The fixed shift by one comes first so that the variable shift is by beta alone. A shift by
-  // beta + 1 in every lane makes the Yosys peephole pass rescan the module once per lane.
-  function automatic logic [S_W-1:0] relax(input logic [S_W-1:0] x, input logic [1:0] beta);
-    logic [S_W-1:0] mag;
-    logic [S_W-1:0] half;
-    logic [S_W-1:0] step;
-    mag  = x[S_W-1] ? -x : x;
-    half = {{(S_W - 1) {1'b0}}, 1'b1} << beta;
-    step = ((mag + half) >> 1) >> beta;
-    return x[S_W-1] ? x + step : x - step;
-  endfunction
-
-  // number of ones among the k message bits
-  function automatic logic [2:0] ones(input logic [KMAX-1:0] y);
-    logic [2:0] count;
-    count = '0;
-    for (int unsigned i = 0; i < KMAX; i++) begin
-      count = count + 3'(y[i]);
-    end
-    return count;
-  endfunction
+  logic [ ROWS-1:0]              relax_rom;
+  logic [ ROWS-1:0][PARAM_W-1:0] add_rom;
+  logic [ ROWS-1:0][PARAM_W-1:0] upper_rom;
+  logic [ ROWS-1:0][PARAM_W-1:0] lower_rom;
+  logic [ ROWS-1:0]              relax_r;
+  logic [ ROWS-1:0][PARAM_W-1:0] add_r;
+  logic [ ROWS-1:0][PARAM_W-1:0] upper_r;
+  logic [ ROWS-1:0][PARAM_W-1:0] lower_r;
+  logic [ KMAX-1:0]              kmask;
+  logic [SLOTS-1:0][ WORD_W-1:0] raddr_r;
 
   cel_t1_xfer_rom u_xfer (
       .i_beta (i_beta),
@@ -133,88 +93,31 @@ module cel_t1_front
     end
   end
 
-  // stage 1
-  for (genvar j = 0; j < SLOTS; j++) begin : g_gather
-    cel_circ_shift #(
-        .LANES  (Z),
-        .LANE_W (KMAX),
-        .STAGES (1),
-        .INVERSE(1'b1)
-    ) u_gather (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_valid1),
-        .i_shift(i_shift1[j]),
-        .i_data (total_r[j]),
-        .o_valid(unused_gather_valid[j]),
-        .o_data (gathered[j])
-    );
-  end
-
   assign o_edge_re    = i_valid1 ? i_live1 : '0;
   assign o_edge_raddr = raddr_r;
 
-  // one block per slot keeps the lane loops short for elaboration
+  // stages 1 to 3, one module per slot so that synthesis maps the slots one at a time
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot
-    logic        [      S_W-1:0] s_old;
-    logic        [     KMAX-1:0] x_old;
-    logic        [          2:0] value;
-    logic                        flip;
-    logic        [ROW_SEL_W-1:0] row;
-    logic        [      S_W-1:0] base;
-    logic        [ROW_SEL_W-1:0] row3;
-    logic signed [  PARAM_W-1:0] sum;
-    logic signed [  PARAM_W-1:0] upper;
-    logic signed [  PARAM_W-1:0] lower;
-    logic signed [  PARAM_W-1:0] clamped;
-
-    // stage 2: message value j, row and orientation of the transfer function
-    always_comb begin
-      for (int unsigned l = 0; l < Z; l++) begin
-        s_old = i_edge_rdata[j][l*EDGE_W+KMAX+:S_W];
-        x_old = i_pass0_2 ? '0 : i_edge_rdata[j][l*EDGE_W+:KMAX];
-        value = ones((gathered[j][l*KMAX+:KMAX] ^ x_old) & kmask);
-        flip = ({value, 1'b0} > {1'b0, i_k});
-        row = flip ? ROW_SEL_W'(i_k - value) : ROW_SEL_W'(value);
-        base = relax_r[row] ? relax(s_old, i_beta) : s_old;
-
-        pre_nxt[j][l*S_W+:S_W] = flip ? -base : base;
-        row_nxt[j][l*ROW_SEL_W+:ROW_SEL_W] = row;
-        sym_nxt[j][l] = flip;
-        msg_nxt[j][l*KMAX+:KMAX] = x_old;
-      end
-    end
-
-    // stage 3: add, clamp to the row's range, restore the orientation
-    always_comb begin
-      for (int unsigned l = 0; l < Z; l++) begin
-        row3    = row_r[j][l*ROW_SEL_W+:ROW_SEL_W];
-        upper   = $signed(upper_r[row3]);
-        lower   = $signed(lower_r[row3]);
-        sum     = $signed(PARAM_W'($signed(pre_r[j][l*S_W+:S_W]))) + $signed(add_r[row3]);
-        clamped = (sum > upper) ? upper : (sum < lower) ? lower : sum;
-        if (sym_r[j][l]) begin
-          clamped = -clamped;
-        end
-        state_nxt[j][l*S_W+:S_W] = i_pass0_3 ? '0 : unsigned'(clamped[S_W-1:0]);
-      end
-    end
+    cel_t1_front_slot u_slot (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_k         (i_k),
+        .i_beta      (i_beta),
+        .i_kmask     (kmask),
+        .i_relax     (relax_r),
+        .i_add       (add_r),
+        .i_upper     (upper_r),
+        .i_lower     (lower_r),
+        .i_valid1    (i_valid1),
+        .i_shift1    (i_shift1[j]),
+        .i_total1    (total_r[j]),
+        .i_pass0_2   (i_pass0_2),
+        .i_edge_rdata(i_edge_rdata[j]),
+        .i_pass0_3   (i_pass0_3),
+        .o_state4    (o_state4[j]),
+        .o_msg4      (o_msg4[j])
+    );
   end
-
-  always_ff @(posedge i_clk) begin
-    pre_r <= pre_nxt;
-    row_r <= row_nxt;
-    sym_r <= sym_nxt;
-    msg_r <= msg_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    state_r <= state_nxt;
-    msg4_r  <= msg_r;
-  end
-
-  assign o_state4 = state_r;
-  assign o_msg4   = msg4_r;
 
   a_k_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid1 |-> i_k >= 3'd1 && i_k <= 3'(KMAX));

@@ -56,7 +56,9 @@ module cel_t1_vn
 );
 
   localparam int unsigned WINDOW = SLOTS + 2 * REACH;
-  localparam int unsigned ETA_W = 9;
+  localparam int unsigned TERMS = 2 * REACH + 1;
+  localparam int unsigned GROUP_LANES = 64;
+  localparam int unsigned GROUPS = Z / GROUP_LANES;
 
   logic [ SLOTS-1:0][   Z*S_W-1:0] state5_r;
   logic [ SLOTS-1:0][ TOTAL_W-1:0] msg5_r;
@@ -133,71 +135,37 @@ module cel_t1_vn
     end
   end
 
-  // lambda, eta, decisions and new messages
+  // lambda, eta, decisions and new messages, one module per slot and group of lanes so that
+  // synthesis maps them one at a time
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot
-    localparam int unsigned TERMS = 2 * REACH + 1;
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      localparam int unsigned L0 = g * GROUP_LANES;
 
-    logic signed [ETA_W-1:0] term     [TERMS];
-    logic signed [ETA_W-1:0] prior;
-    logic signed [ETA_W-1:0] own;
-    logic signed [ETA_W-1:0] pair     [    5];
-    logic signed [ETA_W-1:0] quad     [    2];
-    logic signed [ETA_W-1:0] rest;
-    logic signed [ETA_W-1:0] rest_own;
-    logic signed [ETA_W-1:0] eta;
-    logic signed [ETA_W-1:0] lambda;
-    logic        [ KMAX-1:0] x_new;
-    logic                    x_hat;
-    logic                    lane_ok;
+      logic [TERMS-1:0][GROUP_LANES*S_W-1:0] state;
 
-    if (TERMS != 9) begin : g_tree_size
-      $error("the column sum tree is laid out for a window of nine slots");
-    end
-
-    // The column sum is a balanced tree rather than a chain, so that eta and lambda each take
-    // four adder levels. The prior and the own state join at the shallow end of the tree. The
-    // terms are written out so that the lane loop has no inner loop over the window.
-    always_comb begin
-      for (int unsigned l = 0; l < Z; l++) begin
-        lane_ok = !tail_col[j] || tail_mask_r[l];
-        prior   = $signed({3'b000, i_prior});
-        if (i_hard5[j][l]) begin
-          prior = -prior;
-        end
-        term[0] = same[j][j] ? ETA_W'($signed(win_state[j][l*S_W+:S_W])) : '0;
-        term[1] = same[j][j+1] ? ETA_W'($signed(win_state[j+1][l*S_W+:S_W])) : '0;
-        term[2] = same[j][j+2] ? ETA_W'($signed(win_state[j+2][l*S_W+:S_W])) : '0;
-        term[3] = same[j][j+3] ? ETA_W'($signed(win_state[j+3][l*S_W+:S_W])) : '0;
-        term[4] = same[j][j+4] ? ETA_W'($signed(win_state[j+4][l*S_W+:S_W])) : '0;
-        term[5] = same[j][j+5] ? ETA_W'($signed(win_state[j+5][l*S_W+:S_W])) : '0;
-        term[6] = same[j][j+6] ? ETA_W'($signed(win_state[j+6][l*S_W+:S_W])) : '0;
-        term[7] = same[j][j+7] ? ETA_W'($signed(win_state[j+7][l*S_W+:S_W])) : '0;
-        term[8] = same[j][j+8] ? ETA_W'($signed(win_state[j+8][l*S_W+:S_W])) : '0;
-        own = ETA_W'($signed(state5_r[j][l*S_W+:S_W]));
-
-        pair[0] = term[0] + term[1];
-        pair[1] = term[2] + term[3];
-        pair[2] = term[4] + term[5];
-        pair[3] = term[6] + term[7];
-        pair[4] = term[8] + prior;
-        quad[0] = pair[0] + pair[1];
-        quad[1] = pair[2] + pair[3];
-        rest = quad[0] + quad[1];
-        rest_own = pair[4] + own;
-        eta = rest + pair[4];
-        lambda = rest + rest_own;
-
-        x_hat = lane_ok && (lambda < 0 || (lambda == 0 && i_hard5[j][l]));
-        for (int unsigned i = 0; i < KMAX; i++) begin
-          x_new[i] = kmask[i] && lane_ok && (eta <= ETA_W'($signed(i_thr5[j][i])));
-        end
-
-        o_edge_wdata[j][l*EDGE_W+:KMAX] = x_new;
-        o_edge_wdata[j][l*EDGE_W+KMAX+:S_W] = state5_r[j][l*S_W+:S_W];
-        delta_nxt[j][l*LANE_W+:KMAX] = x_new ^ msg5_r[j][l*KMAX+:KMAX];
-        delta_nxt[j][l*LANE_W+KMAX] = x_hat ^ (i_dec_old5[j][l] && !i_pass0_5);
-        dec_nxt[j][l] = x_hat;
+      for (genvar t = 0; t < TERMS; t++) begin : g_term
+        assign state[t] = win_state[j+t][L0*S_W+:GROUP_LANES*S_W];
       end
+
+      cel_t1_vn_lanes #(
+          .LANES(GROUP_LANES)
+      ) u_lanes (
+          .i_kmask     (kmask),
+          .i_prior     (i_prior),
+          .i_pass0     (i_pass0_5),
+          .i_tail_col  (tail_col[j]),
+          .i_tail_mask (tail_mask_r[L0+:GROUP_LANES]),
+          .i_same      (same[j][j+:TERMS]),
+          .i_state     (state),
+          .i_own       (state5_r[j][L0*S_W+:GROUP_LANES*S_W]),
+          .i_msg       (msg5_r[j][L0*KMAX+:GROUP_LANES*KMAX]),
+          .i_hard      (i_hard5[j][L0+:GROUP_LANES]),
+          .i_dec_old   (i_dec_old5[j][L0+:GROUP_LANES]),
+          .i_thr       (i_thr5[j]),
+          .o_edge_wdata(o_edge_wdata[j][L0*EDGE_W+:GROUP_LANES*EDGE_W]),
+          .o_delta     (delta_nxt[j][L0*LANE_W+:GROUP_LANES*LANE_W]),
+          .o_dec       (dec_nxt[j][L0+:GROUP_LANES])
+      );
     end
   end
 
