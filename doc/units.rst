@@ -1375,12 +1375,18 @@ The soft stream is requested with a ``cel_fb_soft_req_t``. It reads planes 0 to 
 a recovery slot (``planes`` = 1 to 3), or plane 0 of a hard-read slot (``planes`` = 1, the tier-2
 skip), on three lanes in step. ``i_llr_table[channel][die]`` is taken with the request. The LLR of
 a lane is bits [4i+3:4i] of that table, where i holds the read bit of plane 0 in bit 0, of plane
-1 in bit 1 and of plane 2 in bit 2, and a plane that was not read counts as 0. The columns leave
-through a registered output. The next soft request is taken once the last column of the previous
-one has left the combiner.
+1 in bit 1 and of plane 2 in bit 2, and a plane that was not read counts as 0. With one plane
+only entries 0 and 1 are used, and with two planes entries 0 to 3. The entry is passed on
+unchanged, −8 included, which tier 2 takes as −7. The columns leave through a registered output.
+The next soft request is taken once the last column of the previous one has left the combiner.
+The one stream serves three readers, and the sequencer forwards each stream to the one it
+requested it for: tier 2 on a soft rung (1 + soft count planes of the recovery slot), tier 2 on a
+skip verdict (one plane of the hard-read or recovery slot that holds the read), and the soft-data
+dump of an uncorrectable frame, which goes to the checker's ``i_dump``.
 
 A word whose bank read found a double error has ``ecc_fail`` set, and the consumer must fail the
-attempt. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` pulse once for each word read with at
+attempt. A soft column has ``ecc_fail`` set when the word of any plane it folds has, so a double
+error in a soft plane fails the rung as one in the hard plane does. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` pulse once for each word read with at
 least one corrected, or one uncorrectable, 64-bit group, in the cycle in which the word enters
 the lane queue. The soft stream pulses once per cycle for its three lanes together. Corrected
 data is not written back.
@@ -1585,6 +1591,28 @@ The beats of each request follow its request in order, with ``o_wr_dlast`` on it
 CRC bytes and the shortened lanes are never written. In the small build the metadata beat of
 frame 1 can share a bus word with that of frame 0, and the strobes keep the two apart.
 
+A frame whose first word comes with ``i_dump_job.dump`` set is a soft-data dump. Its words are
+the frame buffer's soft columns on ``i_dump``, with their own ``last`` and ``ecc_fail``, and
+``i_word`` is ignored. Words are counted and ``last`` is checked as for a decoded frame, and there
+is no syndrome or CRC check. The columns are written in the layout of the interface chapter, so
+the LLRs of the shortened lanes of column pc − 1 are left out, and in the large build the parity
+columns move down by half a bus word. ``cel_oc_dump`` takes a column when it can send it and
+sends it as up to four beats, one per cycle, with a held half beat carried to the next column. A
+dump takes its first word only once every beat of the frames before it has left the beat FIFO,
+and the frame after a dump waits until the packer is empty, so the beats of the two never meet.
+A dump issues exactly one write request:
+
+.. list-table:: Write request of a dump
+   :header-rows: 1
+
+   * - address
+     - beats
+     - strobes
+   * - ``soft_addr`` + f·S, with S = n_tx/2 = 4·(``FRAME_DATA_BYTES`` + M_f + 4) + mb·Z/2
+     - ⌈S/B⌉
+     - all bytes, except the upper half of the last beat when S is an odd multiple of B/2, which
+       is always the case in the large build
+
 .. list-table:: cel_out_check ports
    :header-rows: 1
 
@@ -1600,6 +1628,16 @@ frame 1 can share a bus word with that of frame 0, and the strobes keep the two 
      - in
      - ``cel_oc_job_t``
      - frame context, sampled with the first word of a frame only
+   * - ``i_dump_job``
+     - in
+     - ``cel_oc_dump_job_t``
+     - dump flag and ``soft_addr``, sampled with the first word of a frame only; zero when left
+       unconnected, which makes every frame a decoded one
+   * - ``i_dump``
+     - in
+     - ``cel_fb_llr_word_t``
+     - soft column of a dump, taken on ``i_word_valid`` and ``o_word_ready``; zero when left
+       unconnected
    * - ``i_drop``, ``i_drop_slot``
      - in
      - 1, ``SLOT_W``
@@ -1650,6 +1688,19 @@ frame 1 can share a bus word with that of frame 0, and the strobes keep the two 
      - 64, 64
      - descriptor addresses of the sector, 32-byte aligned
 
+.. list-table:: cel_oc_dump_job_t
+   :header-rows: 1
+
+   * - field
+     - width
+     - description
+   * - ``dump``
+     - 1
+     - the frame is a soft-data dump
+   * - ``soft_addr``
+     - 64
+     - descriptor ``soft_addr`` of the sector, 32-byte aligned
+
 .. list-table:: cel_oc_result_t
    :header-rows: 1
 
@@ -1674,6 +1725,11 @@ frame 1 can share a bus word with that of frame 0, and the strobes keep the two 
    * - ``dropped``
      - the frame was dropped; every other flag is then zero
 
+A dump reports through the same result, and the sender tells it apart by its slot, frame and
+``attempt``. Its ``success`` means that every response was OKAY, no column carried ``ecc_fail``
+and the ``last`` flags were as counted. ``syndrome_fail`` then stands only for a ``last`` flag
+that disagrees with the count, and ``crc_fail`` and ``miscorrection`` are zero.
+
 The following rules hold at the ports.
 
 - Every word of a frame is taken, whatever its checks find. Data written for a frame that fails
@@ -1684,8 +1740,8 @@ The following rules hold at the ports.
   that takes one beat per cycle the checker takes one word per cycle across back-to-back frames.
 - The code of a frame must have been broadcast and acknowledged before its first word is
   offered, and the context must follow the interface chapter (addresses 32-byte aligned,
-  ``meta_len`` a multiple of 8 up to 64, ``frame`` zero in the large build). Assertions check
-  both.
+  ``meta_len`` a multiple of 8 up to 64, ``frame`` zero in the large build, ``soft_addr`` of a
+  dump 32-byte aligned). Assertions check both.
 - ``o_wr_req_valid`` is asserted only in a cycle in which ``i_wr_req_ready`` is high, so a
   request never waits at the port.
 - Results come in the order in which the frames' first words were taken. A result is offered two
@@ -1714,7 +1770,8 @@ Tests
 
 ``make test-oc-large`` and ``make test-oc-small`` run ``dv/unit/oc/gen_oc_vectors.py``, which
 encodes sectors with the codec model, corrupts some of them and writes the words with the model's
-verdicts and the bytes that must reach memory. The testbench broadcasts the five test codes,
+verdicts and the bytes that must reach memory. For a dump it draws a random LLR for every
+transmitted bit and packs the expected bytes straight from the interface chapter's layout. The testbench broadcasts the five test codes,
 feeds the words with the context of each frame only on its first word, and models write client 1
 with a byte memory. It checks every request against the table above, every beat's ``dlast`` and
 strobe, every byte written against the frame's data and metadata ranges, the memory contents at
@@ -1731,10 +1788,16 @@ state with assertions on.
    * - errors
      - a flipped payload bit, a flipped parity bit, ``twin`` codewords plus a planted weight-2
        codeword (converged and not), ``ecc_fail`` on one word, a misplaced ``last``, ones in the
-       shortened lanes, an error response
+       shortened lanes, an error response, and a correct converged codeword with ``ecc_fail`` on
+       its first, last or a middle word, as a tier-2 unload brings an uncorrectable APP word
    * - drop
      - drops after 1, 2, 40, 120 and 128 words, one word before the end, after the last word
        and 30 cycles later, in the cycle of the first word and in the cycle the result is taken
+   * - dump
+     - dumps of every frame of a sector at every metadata length, some between decoded sectors,
+       with junk LLRs in the shortened lanes and a junk ``i_word``; a refused write, ``ecc_fail``
+       on one column, a misplaced ``last`` and drops after 3 words and after the last; the
+       request, every strobe and every byte against the layout
    * - stress
      - words offered half of the time, requests, beats and results taken 30% of the time,
        response latency 1 to 120 cycles, drops of slots with no frame
@@ -1751,10 +1814,11 @@ state with assertions on.
      - frames
      - outcome
    * - ``test-oc-large``
-     - 115, of which 114 report (one is cut by the reset)
+     - 151, of which 150 report (one is cut by the reset); 26 dumps, every one ending in half a
+       beat
      - pass; back to back 1,120 words of 8 frames with no stall cycle
    * - ``test-oc-small``
-     - 230, of which 229 report (one is cut by the reset)
+     - 302, of which 301 report (one is cut by the reset); 52 dumps
      - pass; back to back 2,240 words of 16 frames with no stall cycle
 
 Recovery sequencer

@@ -2,35 +2,37 @@ module cel_oc_frames
   import cel_pkg::*;
   import cel_oc_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_alloc,
-    input  cel_oc_job_t                     i_job,
-    output logic                            o_alloc_ready,
-    output logic           [OC_FRAME_W-1:0] o_alloc_frame,
-    input  logic                            i_col_valid,
-    input  cel_oc_tag_t                     i_col_tag,
-    input  logic                            i_crc_valid,
-    input  logic           [OC_FRAME_W-1:0] i_crc_frame,
-    input  logic                            i_crc_ok,
-    input  logic                            i_syndrome_valid,
-    input  logic           [OC_FRAME_W-1:0] i_syndrome_frame,
-    input  logic                            i_syndrome_zero,
-    output logic           [ OC_FRAMES-1:0] o_req_open,
-    output logic           [ OC_FRAMES-1:0] o_dropped,
-    output cel_oc_wr_ctx_t [ OC_FRAMES-1:0] o_wr_ctx,
-    input  logic                            i_issue,
-    input  logic           [OC_FRAME_W-1:0] i_issue_frame,
-    input  logic                            i_req_done,
-    input  logic           [OC_FRAME_W-1:0] i_req_done_frame,
-    input  logic                            i_resp,
-    input  logic           [OC_FRAME_W-1:0] i_resp_frame,
-    input  logic                            i_resp_err,
-    input  logic                            i_drop,
-    input  logic           [    SLOT_W-1:0] i_drop_slot,
-    output logic                            o_result_valid,
-    input  logic                            i_result_ready,
-    output cel_oc_result_t                  o_result
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_alloc,
+    input  cel_oc_job_t                            i_job,
+    input  cel_oc_dump_job_t                       i_dump_job,
+    input  logic             [OC_SOFT_BYTES_W-1:0] i_soft_bytes,
+    output logic                                   o_alloc_ready,
+    output logic             [     OC_FRAME_W-1:0] o_alloc_frame,
+    input  logic                                   i_col_valid,
+    input  cel_oc_tag_t                            i_col_tag,
+    input  logic                                   i_crc_valid,
+    input  logic             [     OC_FRAME_W-1:0] i_crc_frame,
+    input  logic                                   i_crc_ok,
+    input  logic                                   i_syndrome_valid,
+    input  logic             [     OC_FRAME_W-1:0] i_syndrome_frame,
+    input  logic                                   i_syndrome_zero,
+    output logic             [      OC_FRAMES-1:0] o_req_open,
+    output logic             [      OC_FRAMES-1:0] o_dropped,
+    output cel_oc_wr_ctx_t   [      OC_FRAMES-1:0] o_wr_ctx,
+    input  logic                                   i_issue,
+    input  logic             [     OC_FRAME_W-1:0] i_issue_frame,
+    input  logic                                   i_req_done,
+    input  logic             [     OC_FRAME_W-1:0] i_req_done_frame,
+    input  logic                                   i_resp,
+    input  logic             [     OC_FRAME_W-1:0] i_resp_frame,
+    input  logic                                   i_resp_err,
+    input  logic                                   i_drop,
+    input  logic             [         SLOT_W-1:0] i_drop_slot,
+    output logic                                   o_result_valid,
+    input  logic                                   i_result_ready,
+    output cel_oc_result_t                         o_result
 );
 
   // status of each frame in flight
@@ -142,13 +144,16 @@ module cel_oc_frames
       head_nxt = head_r + 1'b1;
     end
 
-    // a new frame takes the entry at the tail, possibly dropped in its first cycle
+    // A new frame takes the entry at the tail, possibly dropped in its first cycle. A dump has
+    // no syndrome or crc to wait for.
     if (i_alloc) begin
       valid_nxt[tail_r]         = 1'b1;
       dropped_nxt[tail_r]       = i_drop && (i_job.slot == i_drop_slot);
       req_done_nxt[tail_r]      = 1'b0;
-      crc_done_nxt[tail_r]      = 1'b0;
-      syndrome_done_nxt[tail_r] = 1'b0;
+      crc_done_nxt[tail_r]      = i_dump_job.dump;
+      crc_ok_nxt[tail_r]        = i_dump_job.dump;
+      syndrome_done_nxt[tail_r] = i_dump_job.dump;
+      syndrome_zero_nxt[tail_r] = i_dump_job.dump;
       ecc_nxt[tail_r]           = 1'b0;
       bad_last_nxt[tail_r]      = 1'b0;
       bus_err_nxt[tail_r]       = 1'b0;
@@ -224,13 +229,16 @@ module cel_oc_frames
 
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      slot_r[tail_r]             <= i_job.slot;
-      attempt_r[tail_r]          <= i_job.attempt;
-      converged_r[tail_r]        <= i_job.converged;
-      wr_ctx_r[tail_r].data_addr <= i_job.data_addr;
-      wr_ctx_r[tail_r].meta_addr <= i_job.meta_addr;
-      wr_ctx_r[tail_r].meta_len  <= i_job.meta_len;
-      wr_ctx_r[tail_r].frame     <= i_job.page.frame;
+      slot_r[tail_r]              <= i_job.slot;
+      attempt_r[tail_r]           <= i_job.attempt;
+      converged_r[tail_r]         <= i_job.converged && !i_dump_job.dump;
+      wr_ctx_r[tail_r].data_addr  <= i_job.data_addr;
+      wr_ctx_r[tail_r].meta_addr  <= i_job.meta_addr;
+      wr_ctx_r[tail_r].meta_len   <= i_job.meta_len;
+      wr_ctx_r[tail_r].frame      <= i_job.page.frame;
+      wr_ctx_r[tail_r].dump       <= i_dump_job.dump;
+      wr_ctx_r[tail_r].soft_addr  <= i_dump_job.soft_addr;
+      wr_ctx_r[tail_r].soft_bytes <= i_soft_bytes;
     end
     if (report) begin
       result_r <= result_nxt;
@@ -270,7 +278,9 @@ module cel_oc_frames
 
   a_result_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_result_valid && !i_result_ready |=> o_result_valid && $stable(o_result));
+      o_result_valid && !i_result_ready |=> o_result_valid && $stable(
+      o_result
+  ));
 
   a_no_silent_success :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

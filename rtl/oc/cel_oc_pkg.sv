@@ -31,6 +31,11 @@ package cel_oc_pkg;
   localparam int unsigned OC_FATE_DEPTH = 8;
   localparam int unsigned OC_TAG_DEPTH = 16;
 
+  // soft-data dump: a column of Z 4-bit llrs leaves as eight half beats
+  localparam int unsigned OC_HALF_BEATS = 2 * FB_LLR_W;
+  localparam int unsigned OC_HALF_W = $clog2(OC_HALF_BEATS + 1);
+  localparam int unsigned OC_SOFT_BYTES_W = $clog2(FB_LLR_W * FRAME_MAX_BITS / 8 + 1);
+
   // syndrome pipeline
   localparam int unsigned OC_COLMEM_LATENCY = 2;
   localparam int unsigned OC_ACCUM_STAGES = 2;
@@ -47,6 +52,12 @@ package cel_oc_pkg;
     logic [AXI_ADDR_W-1:0] data_addr;
     logic [AXI_ADDR_W-1:0] meta_addr;
   } cel_oc_job_t;
+
+  // soft-data dump of a frame, taken with its first column; zero for a decoded frame
+  typedef struct packed {
+    logic                  dump;
+    logic [AXI_ADDR_W-1:0] soft_addr;
+  } cel_oc_dump_job_t;
 
   // one block column of the decoded codeword
   typedef struct packed {
@@ -113,10 +124,13 @@ package cel_oc_pkg;
 
   // ring entry fields the write side reads
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0] data_addr;
-    logic [AXI_ADDR_W-1:0] meta_addr;
-    logic [6:0]            meta_len;
-    logic                  frame;
+    logic [AXI_ADDR_W-1:0]      data_addr;
+    logic [AXI_ADDR_W-1:0]      meta_addr;
+    logic [6:0]                 meta_len;
+    logic                       frame;
+    logic                       dump;
+    logic [AXI_ADDR_W-1:0]      soft_addr;
+    logic [OC_SOFT_BYTES_W-1:0] soft_bytes;
   } cel_oc_wr_ctx_t;
 
   function automatic logic [OC_META_W-1:0] oc_frame_meta(logic [6:0] meta_len);
@@ -170,6 +184,20 @@ package cel_oc_pkg;
     geometry.meta_end = place.stop;
     geometry.meta_beats = place.beats;
     return geometry;
+  endfunction
+
+  // soft-data bytes of a frame: a 4-bit llr for each of its P + mb*Z transmitted bits
+  function automatic logic [OC_SOFT_BYTES_W-1:0] oc_soft_bytes(logic [6:0] meta_len,
+                                                               logic [MB_W-1:0] mb);
+    logic [OC_SOFT_BYTES_W-1:0] payload;
+    payload = OC_SOFT_BYTES_W'(FB_LLR_W) * (OC_SOFT_BYTES_W'(FRAME_DATA_BYTES + CRC_BYTES) +
+                                            OC_SOFT_BYTES_W'(oc_frame_meta(meta_len)));
+    return payload + OC_SOFT_BYTES_W'(mb) * OC_SOFT_BYTES_W'(Z * FB_LLR_W / 8);
+  endfunction
+
+  // half beats of soft data in the last payload column, whose payload ends with the crc quad
+  function automatic logic [OC_HALF_W-1:0] oc_soft_halves(logic [OC_QUAD_W-1:0] crc_quad);
+    return OC_HALF_W'(((32'(crc_quad) + 1) * 4 * FB_LLR_W) >> (OC_COL_BYTES_LOG2 - 1));
   endfunction
 
 endpackage

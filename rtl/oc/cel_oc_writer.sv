@@ -84,7 +84,12 @@ module cel_oc_writer
     req_ctx = i_wr_ctx[req_frame_r];
     req_place =
         oc_meta_place(req_ctx.meta_len, req_ctx.frame, req_ctx.meta_addr[OC_COL_BYTES_LOG2-1:0]);
-    if (req_index_r == META_REQ) begin
+    if (req_ctx.dump) begin
+      req_axi.addr = req_ctx.soft_addr +
+          AXI_ADDR_W'(((FRAMES_PER_SECTOR > 1) && req_ctx.frame) ? req_ctx.soft_bytes : '0);
+      req_axi.beats = AXI_LEN_W'((32'(req_ctx.soft_bytes) + OC_COL_BYTES - 1) >> OC_COL_BYTES_LOG2);
+      req_last = 1'b1;
+    end else if (req_index_r == META_REQ) begin
       req_axi.addr = req_ctx.meta_addr + AXI_ADDR_W'(oc_meta_rel(req_ctx.meta_len, req_ctx.frame));
       req_axi.addr[OC_COL_BYTES_LOG2-1:0] = '0;
       req_axi.beats = AXI_LEN_W'(req_place.beats);
@@ -248,7 +253,12 @@ module cel_oc_writer
 
   a_data_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_dvalid && !i_wr_dready |=> o_wr_dvalid && $stable(o_wr_data) && $stable(o_wr_strb)
-      && $stable(o_wr_dlast));
+      o_wr_dvalid && !i_wr_dready |=> o_wr_dvalid && $stable(
+      o_wr_data
+  ) && $stable(
+      o_wr_strb
+  ) && $stable(
+      o_wr_dlast
+  ));
 
 endmodule

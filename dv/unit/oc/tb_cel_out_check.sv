@@ -10,6 +10,8 @@ module tb_cel_out_check;
   localparam longint MEM_BASE = 64'h0000_0042_0000_0000;
   localparam longint REGION = 16384;
   localparam longint META_AREA = 8192;
+  localparam longint SOFT_BASE = 64'h0000_0043_0000_0000;
+  localparam longint SOFT_REGION = 65536;
   localparam int FRAME_SLOTS = JOB_SLOTS / 2;
   localparam int RESULT_AFTER_WORD = 8;
   localparam int RESULT_AFTER_RESPONSE = 2;
@@ -42,6 +44,9 @@ module tb_cel_out_check;
     byte unsigned body[];
     byte unsigned original[];
     logic [Z-1:0] words[$];
+    bit dump;
+    logic [FB_LLR_W*Z-1:0] llr_words[$];
+    longint soft_addr;
     bit ecc_flag[$];
     bit last_flag[$];
     int slot;
@@ -90,6 +95,8 @@ module tb_cel_out_check;
   logic word_ready;
   cel_oc_word_t word;
   cel_oc_job_t job;
+  cel_oc_dump_job_t dump_job;
+  cel_fb_llr_word_t dump_word;
   logic drop;
   logic [SLOT_W-1:0] drop_slot;
   logic result_valid;
@@ -117,6 +124,8 @@ module tb_cel_out_check;
       .o_word_ready   (word_ready),
       .i_word         (word),
       .i_job          (job),
+      .i_dump_job     (dump_job),
+      .i_dump         (dump_word),
       .i_drop         (drop),
       .i_drop_slot    (drop_slot),
       .o_result_valid (result_valid),
@@ -177,6 +186,10 @@ module tb_cel_out_check;
   int n_resets = 0;
   int n_drop_first = 0;
   int n_drop_load = 0;
+  int n_dump_success = 0;
+  int n_dump_bus = 0;
+  int n_dump_ecc = 0;
+  int n_dump_half = 0;
 
   // knobs
   int gap_pct = 0;
@@ -211,10 +224,24 @@ module tb_cel_out_check;
     return f.meta_addr + longint'(f.index) * frame_meta(f.meta);
   endfunction
 
+  // soft-data dump, from the interface chapter: n_tx/2 bytes a frame, frame 1 after frame 0
+  function automatic int soft_size(Frame f);
+    return 4 * (FRAME_DATA_BYTES + frame_meta(f.meta) + CRC_BYTES) + codes[f.code].mb * Z / 2;
+  endfunction
+
+  function automatic longint soft_base(Frame f);
+    return f.soft_addr + longint'(f.index) * longint'(soft_size(f));
+  endfunction
+
   function automatic void plan_requests(Frame f);
     longint start;
     longint aligned;
     int meta;
+    if (f.dump) begin
+      f.req_addr.push_back(soft_base(f));
+      f.req_beats.push_back((soft_size(f) + BEAT_BYTES - 1) / BEAT_BYTES);
+      return;
+    end
     for (int r = 0; r < DATA_REQS; r++) begin
       f.req_addr.push_back(data_base(f) + longint'(r * REQ_BEATS * BEAT_BYTES));
       f.req_beats.push_back(REQ_BEATS);
@@ -233,6 +260,10 @@ module tb_cel_out_check;
     longint lo;
     longint hi;
     longint at;
+    if (f.dump) begin
+      for (int p = 0; p < BEAT_BYTES; p++) strb[p] = beat * BEAT_BYTES + p < soft_size(f);
+      return strb;
+    end
     if (req < DATA_REQS) return '1;
     lo   = meta_start(f);
     hi   = lo + longint'(frame_meta(f.meta));
@@ -349,16 +380,28 @@ module tb_cel_out_check;
         hex_bytes(line, 9, f.original);
         void'($fgets(line, fd));
         void'($sscanf(line, "words %d", a));
+        f.dump = (kind.substr(0, 3) == "dump");
         for (int i = 0; i < a; i++) begin
           logic [Z-1:0] value;
+          logic [FB_LLR_W*Z-1:0] llr;
           void'($fgets(line, fd));
-          void'($sscanf(line, "%h %d %d", value, b, c));
-          f.words.push_back(value);
+          if (f.dump) begin
+            void'($sscanf(line, "%h %d %d", llr, b, c));
+            f.llr_words.push_back(llr);
+            f.words.push_back('0);
+          end else begin
+            void'($sscanf(line, "%h %d %d", value, b, c));
+            f.words.push_back(value);
+          end
           f.ecc_flag.push_back(b[0]);
           f.last_flag.push_back(c[0]);
         end
         void'($fgets(line, fd));
-        if (f.body.size() != FRAME_DATA_BYTES + frame_meta(f.meta)) begin
+        if (f.dump) begin
+          if (f.body.size() != soft_size(f)) begin
+            fail($sformatf("frame %0d: soft data of %0d bytes", f.id, f.body.size()));
+          end
+        end else if (f.body.size() != FRAME_DATA_BYTES + frame_meta(f.meta)) begin
           fail($sformatf("frame %0d: body of %0d bytes", f.id, f.body.size()));
         end
         phase_frames[phase].push_back(f);
@@ -391,9 +434,12 @@ module tb_cel_out_check;
         attempt = 8'($urandom);
         f.data_addr = base + 32 * longint'($urandom_range(127));
         f.meta_addr = base + META_AREA + 32 * longint'($urandom_range(63));
+        f.soft_addr = SOFT_BASE + longint'(sector) * SOFT_REGION +
+            32 * longint'($urandom_range(511));
       end else begin
         f.data_addr = phase_frames[phase][i-1].data_addr;
         f.meta_addr = phase_frames[phase][i-1].meta_addr;
+        f.soft_addr = phase_frames[phase][i-1].soft_addr;
       end
       f.slot = slot;
       f.attempt = attempt;
@@ -459,6 +505,32 @@ module tb_cel_out_check;
     return j;
   endfunction
 
+  function automatic cel_oc_dump_job_t junk_dump_job();
+    cel_oc_dump_job_t j;
+    j.dump = 1'($urandom);
+    j.soft_addr = {$urandom, $urandom};
+    return j;
+  endfunction
+
+  function automatic cel_oc_word_t junk_word();
+    cel_oc_word_t w;
+    for (int k = 0; k < $bits(w) / 32 + 1; k++) w = {w, $urandom};
+    return w;
+  endfunction
+
+  function automatic cel_fb_llr_word_t junk_dump_word();
+    cel_fb_llr_word_t w;
+    for (int k = 0; k < $bits(w) / 32 + 1; k++) w = {w, $urandom};
+    return w;
+  endfunction
+
+  function automatic cel_oc_dump_job_t frame_dump_job(Frame f);
+    cel_oc_dump_job_t j;
+    j.dump = f.dump;
+    j.soft_addr = f.dump ? f.soft_addr : {$urandom, $urandom};
+    return j;
+  endfunction
+
   function automatic cel_oc_job_t frame_job(Frame f);
     cel_oc_job_t j;
     j.slot = SLOT_W'(f.slot);
@@ -508,6 +580,7 @@ module tb_cel_out_check;
       if (!word_valid || word_ready) begin
         word_valid <= 1'b0;
         job <= junk_job();
+        dump_job <= junk_dump_job();
         if (source_q.size() != 0 && !source_hold && !pct(gap_pct)) begin
           Frame f;
           f = source_q[0];
@@ -515,11 +588,22 @@ module tb_cel_out_check;
           word.data <= f.words[word_index];
           word.ecc_fail <= f.ecc_flag[word_index];
           word.last <= f.last_flag[word_index];
-          if (word_index == 0) job <= frame_job(f);
+          dump_word <= junk_dump_word();
+          if (f.dump) begin
+            word <= junk_word();
+            dump_word.llr <= f.llr_words[word_index];
+            dump_word.ecc_fail <= f.ecc_flag[word_index];
+            dump_word.last <= f.last_flag[word_index];
+          end
+          if (word_index == 0) begin
+            job <= frame_job(f);
+            dump_job <= frame_dump_job(f);
+          end
           first_next = (word_index == 0);
         end
       end else if (word_index != 0) begin
         job <= junk_job();
+        dump_job <= junk_dump_job();
       end
       drive_drop(first_next && source_q[0].drop_at == DROP_WITH_FIRST,
                  first_next ? source_q[0].slot : 0);
@@ -643,7 +727,11 @@ module tb_cel_out_check;
       longint at;
       at = addr + longint'(p);
       if (!wr_strb[p]) continue;
-      if (!((at >= lo_data && at < lo_data + FRAME_DATA_BYTES) ||
+      if (f.dump) begin
+        if (at < soft_base(f) || at >= soft_base(f) + longint'(soft_size(f))) begin
+          fail($sformatf("frame %0d: soft write at %h outside its soft data", f.id, at));
+        end
+      end else if (!((at >= lo_data && at < lo_data + FRAME_DATA_BYTES) ||
             (at >= lo_meta && at < lo_meta + longint'(frame_meta(
               f.meta
           ))))) begin
@@ -722,6 +810,7 @@ module tb_cel_out_check;
       longint at;
       at = (i < FRAME_DATA_BYTES) ? lo_data + longint'(i) :
           lo_meta + longint'(i - FRAME_DATA_BYTES);
+      if (f.dump) at = soft_base(f) + longint'(i);
       if (!mem.exists(at) || mem[at] != want[i]) bad++;
     end
     if (bad != 0)
@@ -744,7 +833,7 @@ module tb_cel_out_check;
     if (f.t_present <= f.t_last_word || f.accepted != f.words.size()) begin
       fail($sformatf("frame %0d: result before its last word", f.id));
     end
-    if (f.t_present < f.t_last_word + RESULT_AFTER_WORD ||
+    if ((!f.dump && f.t_present < f.t_last_word + RESULT_AFTER_WORD) ||
         (f.t_last_resp >= 0 && f.t_present < f.t_last_resp + RESULT_AFTER_RESPONSE)) begin
       fail($sformatf(
            "frame %0d: result offered %0d cycles after its last word, %0d after its last response",
@@ -782,9 +871,9 @@ module tb_cel_out_check;
       n_dropped++;
       return;
     end
-    syndrome_fail = !f.syn_ok || (f.kind == "bad_last");
+    syndrome_fail = !f.syn_ok || (f.kind == "bad_last") || (f.kind == "dump_bad_last");
     crc_fail = !f.crc_ok;
-    misc = f.converged && !f.ecc && (syndrome_fail || crc_fail);
+    misc = f.converged && !f.ecc && (syndrome_fail || crc_fail) && !f.dump;
     success = !syndrome_fail && !crc_fail && !f.ecc && !f.err_sent;
     if (r.dropped || r.syndrome_fail != syndrome_fail || r.crc_fail != crc_fail ||
         r.ecc_fail != f.ecc || r.bus_error != f.err_sent || r.miscorrection != misc ||
@@ -804,8 +893,16 @@ module tb_cel_out_check;
       fail($sformatf("frame %0d: %0d of %0d requests", f.id, f.req_next, f.req_addr.size()));
     end
     if (f.bus_error && !f.err_sent) fail($sformatf("frame %0d: error not injected", f.id));
-    check_memory(f, f.body, "checked bytes");
-    if (success) check_memory(f, f.original, "original");
+    if (f.dump) begin
+      if (!f.err_sent) check_memory(f, f.body, "soft data");
+      n_dump_success += success;
+      n_dump_bus += f.err_sent;
+      n_dump_ecc += f.ecc;
+      n_dump_half += (soft_size(f) % BEAT_BYTES != 0);
+    end else begin
+      check_memory(f, f.body, "checked bytes");
+      if (success) check_memory(f, f.original, "original");
+    end
     n_success += success;
     n_syndrome += syndrome_fail;
     n_crc += crc_fail;
@@ -851,7 +948,7 @@ module tb_cel_out_check;
 
   task automatic set_knobs(string phase);
     case (phase)
-      "clean", "errors": begin
+      "clean", "errors", "dump": begin
         gap_pct = 20;
         req_pct = 70;
         dready_pct = 70;
@@ -972,6 +1069,8 @@ module tb_cel_out_check;
     drop = 1'b0;
     job = '0;
     word = '0;
+    dump_job = '0;
+    dump_word = '0;
     load_vectors(path);
     if (codes_loaded() != NUM_FILE_CODES || phase_order.size() == 0) begin
       $display("FAIL: %s: vectors incomplete", test_name);
@@ -1000,12 +1099,18 @@ module tb_cel_out_check;
     if (n_drop_first == 0) fail("no drop in the cycle of a first word");
     if (n_drop_load == 0) fail("no drop in the cycle a result is taken");
     if (n_resets != 2) fail($sformatf("%0d resets seen, expected 2", n_resets));
+    if (n_dump_success == 0) fail("no soft-data dump written");
+    if (n_dump_bus == 0) fail("no refused soft-data write");
+    if (n_dump_ecc == 0) fail("no soft-data dump with ecc_fail");
+    if (BEAT_BYTES == 32 && n_dump_half == 0) fail("no soft-data dump ending in half a beat");
     $display("results %0d: success %0d, syndrome %0d, crc %0d, miscorrection %0d", reported,
              n_success, n_syndrome, n_crc, n_miscorrection);
     $display("results: ecc %0d, bus error %0d, dropped %0d", n_ecc, n_bus, n_dropped);
     $display("drops with writes outstanding %0d, with a first word %0d, as a result is taken %0d",
              n_drop_outstanding, n_drop_first, n_drop_load);
     $display("zero-strobe beats %0d, junk drops %0d", n_zero_strobe, n_junk_drops);
+    $display("dumps: written %0d, refused %0d, ecc %0d, ending in half a beat %0d", n_dump_success,
+             n_dump_bus, n_dump_ecc, n_dump_half);
     if (errors == 0) begin
       $display("PASS: %s", test_name);
       $finish;

@@ -4,7 +4,8 @@ OC_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/l
   rtl/lib/cel_crc32c.sv \
   rtl/lib/cel_circ_shift.sv rtl/lib/cel_qc_accum.sv rtl/lib/cel_code_colmem.sv rtl/lib/cel_lfsr.sv \
   rtl/lib/cel_scrambler.sv rtl/oc/cel_oc_pkg.sv rtl/oc/cel_oc_input.sv rtl/oc/cel_oc_syndrome.sv \
-  rtl/oc/cel_oc_payload.sv rtl/oc/cel_oc_frames.sv rtl/oc/cel_oc_writer.sv rtl/oc/cel_out_check.sv \
+  rtl/oc/cel_oc_payload.sv rtl/oc/cel_oc_frames.sv rtl/oc/cel_oc_writer.sv rtl/oc/cel_oc_dump.sv \
+  rtl/oc/cel_out_check.sv \
   $(wildcard rtl/lib/macro/*.sv)
 OC_DEFINE_large :=
 OC_DEFINE_small := -DCEL_SMALL
