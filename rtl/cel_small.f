@@ -83,6 +83,7 @@ rtl/oc/cel_oc_input.sv
 rtl/oc/cel_oc_payload.sv
 rtl/oc/cel_oc_syndrome.sv
 rtl/oc/cel_oc_writer.sv
+rtl/oc/cel_oc_dump.sv
 rtl/oc/cel_out_check.sv
 rtl/seq/cel_seq_pkg.sv
 rtl/seq/cel_seq_slots.sv
