@@ -1436,11 +1436,16 @@ Tests
        and random initial state; data read back against the data written; binding with every
        slot bound (ready held low 214 and 209 cycles, then resumed); a plane cut by a channel
        reset; single errors in data and check bits corrected and counted per stream, double
-       errors flagged, against faults placed in the RAM model by the bank mapping above; soft
-       columns against a model of the table lookup; no bank wait above R − 1; precheck streams
-       back to back at one word per cycle; a block reset in mid-traffic with a write in the
-       first cycle after it
-     - pass; worst bank wait 6 of 12 cycles (large), 5 of 7 (small)
+       errors flagged, against faults placed in the RAM model by the bank mapping above, on
+       every plane of a recovery slot; soft columns against a model of the table lookup, also
+       as hard LLRs of hard-read slots; one recovery slot written as three planes whose lanes
+       cycle through every table index, so the soft planes disagree with the hard one, read
+       back plane by plane and as one, two and three soft planes through a table of distinct
+       entries with +7, −7 and −8, every entry of the planes read used and none beyond; on that
+       slot a single error in plane 1 and a double error in plane 2, which only the soft lanes
+       fold; no bank wait above R − 1; precheck streams back to back at one word per cycle; a
+       block reset in mid-traffic with a write in the first cycle after it
+     - pass; worst bank wait 7 of 12 cycles (large), 4 of 7 (small)
    * - ``unit-fb-arb``
      - round-robin arbiter against a model, at 13, 8 and 4 requesters, random and saturated
      - pass; worst wait R − 1 grants, reached under saturation

@@ -52,6 +52,8 @@ module tb_frame_buf;
     logic [31:0] table_value;
     logic [255:0] single;
     logic [255:0] double;
+    logic [255:0] lane_double;
+    bit ladder;
     cel_fb_soft_req_t req;
   } soft_t;
 
@@ -62,6 +64,7 @@ module tb_frame_buf;
     int held;
     int reads_left;
     int wpi[SOFT_LANES];
+    bit ladder;
   } rjob_t;
 
   // what to do once a stream has been read
@@ -217,6 +220,12 @@ module tb_frame_buf;
   int                  total_uncorrectable;
   int                  turn;
   int                  all_busy_cycles;
+  int                  ladder_hits         [  SOFT_LANES+1] [8];
+  int                  ladder_streams;
+  int                  ladder_plane_reads;
+  int                  hard_llr_streams;
+  int                  soft_lane_doubles;
+  int                  soft_lane_singles;
 
   function automatic int random(int range);
     rng = rng * 1103515245 + 12345;
@@ -280,6 +289,16 @@ module tb_frame_buf;
       int group;
       word = random(words);
       if (key_single[key][word] || key_double[key][word]) continue;
+      // the soft lanes of one slot report together, so one fault per word across its planes
+      if (key >= HARD_SLOTS) begin
+        int first_key;
+        bit taken;
+        first_key = key - (key - HARD_SLOTS) % 3;
+        taken = 1'b0;
+        for (int q = 0; q < 3; q++)
+        taken |= key_single[first_key+q][word] | key_double[first_key+q][word];
+        if (taken) continue;
+      end
       group = random(ECC_GROUPS);
       if (chance(70)) begin
         flip_bit(key, word, chance(80) ? 64 * group + random(64) : Z + 8 * group + random(8));
@@ -357,6 +376,7 @@ module tb_frame_buf;
       if (rslot >= 0) begin
         rjob_t r;
         r.rslot = rslot;
+        r.ladder = 1'b0;
         r.planes = 1 + random(3);
         r.reported = 0;
         r.held = 0;
@@ -532,8 +552,14 @@ module tb_frame_buf;
     s.kb = p.kb;
     s.follow = follow;
     s.table_value = llr_table[p.channel][p.die];
-    s.single = key_single[s.key0];
-    s.double = key_double[s.key0];
+    s.single = '0;
+    s.double = '0;
+    for (int q = 0; q < planes; q++) begin
+      s.single |= key_single[s.key0+q];
+      s.double |= key_double[s.key0+q];
+    end
+    s.lane_double = s.double & ~key_double[s.key0];
+    s.ladder = (follow >= 0) && rj[follow].ladder;
     s.req = '0;
     s.req.buffer.recovery = p.recovery;
     s.req.buffer.index = FB_SLOT_W'(p.recovery ? p.rslot : hard_slot);
@@ -584,10 +610,69 @@ module tb_frame_buf;
     int key0;
     r = rj[index];
     key0 = plane_key(1'b1, r.rslot, 0);
-    inject(key0, payload_cols_of(wp[r.wpi[0]].payload_bits) + wp[r.wpi[0]].mb);
+    if (r.ladder) begin
+      ladder_faults(key0);
+      rj[index].reads_left = 2 * SOFT_LANES;
+      for (int q = 1; q <= SOFT_LANES; q++) queue_soft(r.wpi, q, 0, 1'b0, index);
+      for (int q = 0; q < SOFT_LANES; q++) begin
+        queue_read(q == 0 ? PLAIN_CHECK : PLAIN_T1 + random(NUM_T1), r.wpi[q], key0 + q, 1'b0,
+                   index);
+      end
+      return;
+    end
+    for (int q = 0; q < r.planes; q++) begin
+      inject(key0 + q, payload_cols_of(wp[r.wpi[0]].payload_bits) + wp[r.wpi[0]].mb);
+    end
     rj[index].reads_left = 2;
     queue_soft(r.wpi, r.planes, 0, 1'b0, index);
     queue_read(chance(50) ? PLAIN_T1 + random(NUM_T1) : PLAIN_CHECK, r.wpi[0], key0, 1'b0, index);
+  endtask
+
+  // a single error on plane 1 and a double on plane 2, which only the soft lanes read together
+  task automatic ladder_faults(int key0);
+    flip_bit(key0 + 1, 7, 3);
+    key_single[key0+1][7] = 1'b1;
+    flip_bit(key0 + 2, 5, 64 * (ECC_GROUPS - 1) + 9);
+    flip_bit(key0 + 2, 5, Z + 8 * (ECC_GROUPS - 1) + 2);
+    key_double[key0+2][5] = 1'b1;
+    singles_injected++;
+    doubles_injected++;
+  endtask
+
+  // Three planes on one recovery slot whose lanes cycle through every table index, so the soft
+  // planes disagree with the hard plane on half of the lanes.
+  task automatic make_ladder_job(int channel);
+    int job;
+    int rslot;
+    rjob_t r;
+    job = job_free.pop_front();
+    rslot = RECOVERY_SLOTS - 1;
+    r.rslot = rslot;
+    r.ladder = 1'b1;
+    r.planes = SOFT_LANES;
+    r.reported = 0;
+    r.held = 0;
+    r.reads_left = 0;
+    rslot_busy[rslot] = 1;
+    rj.push_back(r);
+    for (int p = 0; p < SOFT_LANES; p++) begin
+      int index;
+      index = new_plane(job, 1'b1, rslot, p, channel, rj.size() - 1,
+                        (p == 0) ? -1 : rj[rj.size()-1].wpi[0]);
+      wp[index].status = PLANE_OK;
+      wp[index].words = payload_cols_of(wp[index].payload_bits) + wp[index].mb;
+      wp[index].sent = wp[index].words;
+      wp[index].data_base = pool.size();
+      for (int w = 0; w < wp[index].words; w++) begin
+        logic [Z-1:0] value;
+        for (int lane = 0; lane < Z; lane++) value[lane] = 1'(((lane + w) % 8) >> p);
+        pool.push_back(value);
+      end
+      rj[rj.size()-1].wpi[p] = index;
+      chan_q[channel].push_back(index);
+    end
+    job_plane[job] = -1;
+    jobs_made++;
   endtask
 
   task automatic stream_finished(int follow, int wpi);
@@ -838,6 +923,8 @@ module tb_frame_buf;
           if (s.single[w]) exp_corrected[FB_STREAM_SOFT]++;
           if (s.double[w]) exp_uncorrectable[FB_STREAM_SOFT]++;
           if (soft_word.ecc_fail != s.double[w]) fail("soft word: wrong ecc_fail");
+          if (s.lane_double[w] && soft_word.ecc_fail) soft_lane_doubles++;
+          if (s.ladder && s.planes > 1 && s.single[w]) soft_lane_singles++;
           if (int'(soft_word.col) != col_label(
                   w, s.payload_cols, s.kb
               ) || soft_word.last != (w == s.words - 1))
@@ -850,6 +937,7 @@ module tb_frame_buf;
               for (int p = 0; p < s.planes; p++)
               index |= int'(pool[wp[s.wpi[p]].data_base+w][lane]) << p;
               if (soft_word.llr[lane] != s.table_value[4*index+:4]) bad = 1'b1;
+              if (s.ladder) ladder_hits[s.planes][index]++;
             end
             llr_checked++;
           end
@@ -857,6 +945,8 @@ module tb_frame_buf;
           soft_word_index++;
           if (soft_word_index == s.words) begin
             soft_word_index = 0;
+            if (s.ladder) ladder_streams++;
+            if (!s.req.buffer.recovery) hard_llr_streams++;
             void'(soft_expect.pop_front());
             streams_done[NUM_PLAIN]++;
             stream_finished(s.follow, s.wpi[0]);
@@ -1021,6 +1111,30 @@ module tb_frame_buf;
     $display("random traffic: %0d planes reported, %0d words and %0d soft columns checked",
              planes_reported, words_checked, llr_checked);
 
+    // recovery slot read as one, two and three soft planes through a table with every entry
+    // distinct and saturated values, with a single error on plane 1 and a double on plane 2
+    begin
+      int die;
+      make_ladder_job(0);
+      die = wp[rj[rj.size()-1].wpi[0]].die;
+      llr_table[0][die] = 32'h80F1_D397;
+      run_jobs(0, 100000);
+      for (int q = 1; q <= SOFT_LANES; q++) begin
+        for (int i = 0; i < (1 << q); i++) begin
+          if (ladder_hits[q][i] == 0)
+            fail($sformatf("%0d soft planes: entry %0d never read", q, i));
+        end
+        for (int i = 1 << q; i < 8; i++) begin
+          if (ladder_hits[q][i] != 0) fail($sformatf("%0d soft planes: entry %0d read", q, i));
+        end
+      end
+      if (ladder_streams != SOFT_LANES) fail($sformatf("%0d ladder soft streams", ladder_streams));
+      if (soft_lane_doubles == 0) fail("no double error on a soft lane seen as ecc_fail");
+      if (soft_lane_singles == 0) fail("no single error on a soft lane corrected");
+      $display("ladder slot: %0d soft streams, every table entry read, %0d lane double errors",
+               ladder_streams, soft_lane_doubles);
+    end
+
 
     // every hard-read slot held: the next hard plane waits with ready low, then resumes
     hold_hard = 1'b1;
@@ -1160,6 +1274,7 @@ module tb_frame_buf;
       rjob_t r;
       job = job_free.pop_front();
       r.rslot = 0;
+      r.ladder = 1'b0;
       r.planes = 1;
       r.reported = 0;
       r.held = 0;
@@ -1245,6 +1360,7 @@ module tb_frame_buf;
       fail($sformatf(
            "only %0d single and %0d double errors injected", singles_injected, doubles_injected));
     if (llr_checked < 100) fail("too few soft columns checked");
+    if (hard_llr_streams == 0) fail("no hard-read slot read as hard llrs");
     begin
       int worst;
       worst = 0;
