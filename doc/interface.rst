@@ -770,9 +770,10 @@ Soft data
 ---------
 
 A frame that ends ``UNCORRECTABLE`` leaves its soft data at ``soft_addr``: one 4-bit LLR for each
-of its n_tx transmitted bits (codec chapter), n_tx/2 bytes in all. The LLR of a bit is the
-``LLR_TABLE`` entry of the job's channel and die that the bit's values in the planes of the
-frame's soft read (rung R + 1) select. Transmitted bit j, numbered as on the read-data stream, is
+of its n_tx transmitted bits (codec chapter), n_tx/2 bytes in all. The LLR of a bit is entry i
+of the ``LLR_TABLE`` of the job's channel and die, as written, where bit p of i is the bit as read
+in plane p of the frame's soft read (rung R + 1) and is 0 for a plane that the read did not
+return. Transmitted bit j, numbered as on the read-data stream, is
 placed in byte ⌊j/2⌋ from the start of the frame's soft data, in bits [3:0] when j is even and in
 bits [7:4] when j is odd. In the small build frame 0 is written at ``soft_addr`` and frame 1
 directly after it at ``soft_addr`` + n_tx/2, so a sector takes n_tx bytes. Every byte of that

@@ -1750,8 +1750,8 @@ The following rules hold at the ports.
 - ``o_wr_req_valid`` is asserted only in a cycle in which ``i_wr_req_ready`` is high, so a
   request never waits at the port.
 - Results come in the order in which the frames' first words were taken. A result is offered two
-  cycles after the last write response of its frame and at least eight cycles after its last
-  word, once the results before it have been taken. It holds until ``i_result_ready``.
+  cycles after the last write response of its frame and, for a decoded frame, at least eight
+  cycles after its last word, once the results before it have been taken. It holds until ``i_result_ready``.
 - Up to four frames are in flight from the first word to the result.
 - In reset the checker takes no word and no response, presents no request, beat or result, and
   forgets every frame. The dimensions of its code copies are cleared, so every code must be
