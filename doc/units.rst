@@ -1805,10 +1805,11 @@ state with assertions on.
        request, every strobe and every byte against the layout
    * - stress
      - words offered half of the time, requests, beats and results taken 30% of the time,
-       response latency 1 to 120 cycles, drops of slots with no frame
+       response latency 1 to 120 cycles, drops of slots with no frame, a third of the sectors
+       dumps
    * - reset
-     - a reset with frames and writes in flight, a broadcast beat in the first cycle after it,
-       then more frames
+     - a reset in the middle of a dump with frames and writes in flight, a broadcast beat in the
+       first cycle after it, then more frames
    * - throughput
      - back-to-back frames with the write side always ready and a response latency of 20 cycles
 
@@ -1819,11 +1820,11 @@ state with assertions on.
      - frames
      - outcome
    * - ``test-oc-large``
-     - 151, of which 150 report (one is cut by the reset); 26 dumps, every one ending in half a
+     - 151, of which 150 report (one is cut by the reset); 32 dumps, every one ending in half a
        beat
      - pass; back to back 1,120 words of 8 frames with no stall cycle
    * - ``test-oc-small``
-     - 302, of which 301 report (one is cut by the reset); 52 dumps
+     - 302, of which 301 report (one is cut by the reset); 64 dumps
      - pass; back to back 2,240 words of 16 frames with no stall cycle
 
 Recovery sequencer

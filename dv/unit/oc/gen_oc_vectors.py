@@ -268,11 +268,17 @@ def main():
     # heavy backpressure and junk drops on a random mix
     stress = [make_sector(codes, int(rng.integers(len(codes))), z, rng,
                           int(rng.choice(META_LENGTHS))) for _ in range(12)]
+    for sector in stress[1::3]:
+        for frame in sector:
+            frame.make_dump(rng)
     phases.append(("stress", stress))
 
-    # reset in mid-traffic, then frames from the first cycle after it
+    # reset in mid-traffic, then frames from the first cycle after it; the reset cuts a dump
     resets = [make_sector(codes, int(rng.integers(len(codes))), z, rng,
                           int(rng.choice(META_LENGTHS))) for _ in range(6)]
+    for sector in resets[:2]:
+        for frame in sector:
+            frame.make_dump(rng)
     phases.append(("reset", resets))
 
     # back to back with the write side always ready
