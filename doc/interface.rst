@@ -769,15 +769,14 @@ erased and reads with a read error never update it.
 Soft data
 ---------
 
-A frame that ends ``UNCORRECTABLE`` leaves its soft data at ``soft_addr``: one 4-bit LLR for each
-of its n_tx transmitted bits (codec chapter), n_tx/2 bytes in all. The LLR of a bit is entry i
-of the ``LLR_TABLE`` of the job's channel and die, as written, where bit p of i is the bit as read
-in plane p of the frame's soft read (rung R + 1) and is 0 for a plane that the read did not
-return. Transmitted bit j, numbered as on the read-data stream, is
-placed in byte ⌊j/2⌋ from the start of the frame's soft data, in bits [3:0] when j is even and in
-bits [7:4] when j is odd. In the small build frame 0 is written at ``soft_addr`` and frame 1
-directly after it at ``soft_addr`` + n_tx/2, so a sector takes n_tx bytes. Every byte of that
-range is written, and no byte outside it.
+A frame that ends ``UNCORRECTABLE`` leaves its soft data at ``soft_addr``, one 4-bit LLR for each of
+its n_tx transmitted bits (codec chapter), n_tx/2 bytes in all. The LLR of a bit is entry i of the
+``LLR_TABLE`` of the job's channel and die, unchanged, where bit p of i is the bit as read in plane
+p of the frame's soft read (rung R + 1), and 0 for a plane that the read did not return. Transmitted
+bit j, numbered as on the read-data stream, is placed in byte ⌊j/2⌋ from the start of the frame's
+soft data, in bits [3:0] when j is even and in bits [7:4] when j is odd. In the small build frame 0
+is written at ``soft_addr`` and frame 1 directly after it at ``soft_addr`` + n_tx/2, so a sector
+takes n_tx bytes. Every byte of that range is written, and no byte outside it.
 
 The frame ends ``UNCORRECTABLE`` with poison once every soft-data write has been answered OKAY.
 When any of them is answered SLVERR or DECERR, the frame ends ``BUS_ERROR`` instead, with poison
