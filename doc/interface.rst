@@ -480,6 +480,12 @@ entries, one circulant each.
      - 0
      - write: [0] enable. Read: [0] enabled, [1] loading, [2] refused, [7:4] refusal reason,
        [15:8] version, [24:16] in-use count
+   * - 0x1008 + 0x20·c
+     - ``CODE_ECC``
+     - RW
+     - 0
+     - read: [7:0] corrected and [15:8] uncorrectable reads of the code's entries, each
+       saturating at 255. Write: clears both counts
    * - 0x8000 + 0x1000·c + 4·e, e = 0 to 703
      - ``CODE_ENTRY``
      - RW
@@ -512,6 +518,8 @@ disabled, ``refused`` is set with its reason, and ``IRQ_STATUS.code refused`` is
      - the parity columns kb to nb − 1 do not have the dual-diagonal structure of the codec chapter
    * - 6
      - an information column with fewer than 3 or more than 5 circulants
+   * - 7
+     - an entry read from the table's own memory with an uncorrectable error
 
 Writing 0 to ``CODE_CTRL.enable`` disables the code: later descriptors on it complete
 ``BAD_CODE``, and jobs already accepted run on with their copies. Writing 0 while the code is
@@ -523,7 +531,8 @@ failure in entry order. Dimension failures (reasons 1 to 3) are found before any
 of accepted jobs on the code that have not completed. A write to ``CODE_DIMS`` or ``CODE_ENTRY``
 while the code is enabled, loading or in use, a write of 1 to ``enable`` while loading, and an
 entry index at or above 704 end with ``o_pslverr`` and change nothing. Reads of ``CODE_ENTRY``
-are always allowed. Jobs on other codes are never disturbed by a code's rewrite or enable.
+are always allowed, and one that finds an uncorrectable error ends with ``o_pslverr``. An entry
+that was never written may read that way. Jobs on other codes are never disturbed by a code's rewrite or enable.
 
 Rings
 -----
@@ -663,7 +672,7 @@ flight that carries the tag.
      - ``ABORT_TAG``, ``ABORT_CHAN`` or ``FLUSH``
    * - 8
      - ``ECC_ERROR``
-     - two uncorrectable frame-buffer errors on one rung
+     - two uncorrectable memory errors on one rung, see `Memory errors`_
 
 Write jobs
 ----------
@@ -783,6 +792,38 @@ When any of them is answered SLVERR or DECERR, the frame ends ``BUS_ERROR`` inst
 set and ``rung`` R + 2, and the bytes at ``soft_addr`` are undefined. A word of the soft data read
 with an uncorrectable frame-buffer error is written as it was read and raises the ECC
 uncorrectable bit of ``IRQ_STATUS``, and the frame still ends ``UNCORRECTABLE``.
+
+Memory errors
+-------------
+
+The frame buffer, the tier-2 memories, the code table's entries and the code copies of the
+encoder, the precheck and the output checker store SECDED check bits with every 64-bit group of
+a word. A single flipped bit in a group is corrected on every read and changes no result.
+
+An entry of the code table that cannot be corrected stops the broadcast that reads it. The code
+stays disabled and is refused with reason 7, which raises ``IRQ_STATUS`` bit 4, and no reader
+commits the partial list. A ``CODE_ENTRY`` read of the entry ends with ``o_pslverr``. Firmware
+repairs the entry by writing it again. ``CODE_ECC`` counts the corrected and the uncorrectable
+reads of each code's entries.
+
+A reader's copy of a code becomes bad at the first read of a word that cannot be corrected and
+stays bad until the code is broadcast again. Every frame that the precheck or the output checker
+checks against a bad copy fails, even one that does not read the damaged word:
+
+.. list-table:: Frames on a bad code copy
+   :header-rows: 1
+
+   * - copy
+     - outcome of the attempt
+   * - precheck
+     - fails as one with an uncorrectable frame-buffer word, so on rung 0 the rung is read again,
+       and a second failure ends the frame ``ECC_ERROR``
+   * - output checker
+     - the checker result has ``ecc_fail`` and never ``success``. A bypassed frame then follows
+       the rule of the precheck row, and a decoded frame moves on to its next rung
+
+The copy is repaired by the next broadcast of its code. Firmware starts it by writing 0 and then,
+once the in-use count of the code is zero, 1 to ``CODE_CTRL.enable``.
 
 Errors, aborts and timeouts
 ---------------------------

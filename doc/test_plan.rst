@@ -37,7 +37,8 @@ Unit tests
      - main cases
    * - ``unit-lib-*``
      - library
-     - each module against a bitwise or behavioural model
+     - each module against a bitwise or behavioural model; the protected RAMs in every tiling
+       either RAM can choose, with single and double flips placed by the bench
    * - ``unit-chan-port-*``
      - channel port
      - request ids and credits, id matching (older, newer, unmatched), plane checks, drops,
@@ -52,15 +53,16 @@ Unit tests
        double errors, soft combining
    * - ``unit-pc-*``
      - precheck
-     - ones count and syndrome weight against the model, each verdict at its threshold edges
+     - ones count and syndrome weight against the model, each verdict at its threshold edges,
+       single and double flips in the code copy
    * - ``test-oc-*``
      - output checker
      - clean frames, syndrome and CRC failures, miscorrection on the twin code, ECC flag, write
-       error, drops with writes outstanding
+       error, drops with writes outstanding, single and double flips in the code copy
    * - ``unit-regs-*``, ``unit-code-table-*``, ``unit-top-regs-*``
      - registers and code table
      - reset values, access types, PSLVERR cases, each refusal reason, enable only after every
-       acknowledgement, in-use counting
+       acknowledgement, in-use counting, single and double flips in the code table's entries
    * - ``unit-job-*``, ``unit-axi-*``
      - job manager and AXI manager
      - ring fetch and priority, descriptor checks, aborts, timeouts, exactly-once completion,

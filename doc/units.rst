@@ -221,8 +221,8 @@ Code table
 ----------
 
 ``cel_code_table`` holds the dimensions and control state of the eight codes in flops and the
-entries in one ``cel_sram_1rw`` of 8,192 words of 20 bits, addressed by code and entry index
-(entries 704 to 1023 of each code are unused). It answers a register access the cycle after
+entries in one ``cel_sram_secded_1rw`` of 8,192 words of 20 bits, addressed by code and entry
+index (entries 704 to 1023 of each code are unused). It answers a register access the cycle after
 ``i_ct_valid``. An entry access takes the RAM port ahead of the broadcast, which then waits one
 cycle.
 
@@ -297,6 +297,14 @@ first entry at which the list can no longer be valid:
    * - end of the list
      - the last column is complete and no column up to nb − 1 is missing
      - 6 or 5
+
+Every entry read of the master copy is checked. A single error is corrected, so the broadcast
+and an APB read carry the entry as written. An uncorrectable entry read by the broadcast is
+replaced by ``BC_CANCEL``, and the code is refused with reason 7. An uncorrectable entry read
+through the register window ends the access with ``o_ct_err`` and returns the word as read. Each
+code counts the corrected and the uncorrectable reads of its entries in ``CODE_ECC``, 8 bits
+each, saturating, and any write to ``CODE_ECC`` clears both counts of that code. The counts
+cover broadcast and APB reads alike.
 
 Writing 0 to ``CODE_CTRL.enable`` of a queued code removes it from the queue. During its
 broadcast the write ends it with ``BC_CANCEL``, or, once ``BC_COMMIT`` has been sent, lets the
@@ -921,6 +929,18 @@ state.
    * - ``cel_sram_1r1w``
      - ``WIDTH``, ``DEPTH``
      - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_re``, ``i_raddr``, ``o_rdata``
+   * - ``cel_sram_secded_1rw``
+     - ``WIDTH``, ``DEPTH``, ``OUT_REG`` (0)
+     - ``i_en``, ``i_we``, ``i_addr``, ``i_wdata``, ``o_rdata``, ``o_corrected``,
+       ``o_uncorrectable``
+   * - ``cel_sram_secded_1r1w``
+     - ``WIDTH``, ``DEPTH``, ``OUT_REG`` (0)
+     - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_re``, ``i_raddr``, ``o_rdata``, ``o_corrected``,
+       ``o_uncorrectable``
+   * - ``cel_secded_word``
+     - ``WIDTH``, ``OUT_REG`` (0)
+     - ``i_wdata``, ``o_wcheck``, ``i_rvalid``, ``i_rdata``, ``i_rcheck``, ``o_rdata``,
+       ``o_corrected``, ``o_uncorrectable``
    * - ``cel_fifo``
      - ``WIDTH``, ``DEPTH`` (2 or more), ``FLOP_MAX_BITS`` (4,096)
      - ``i_valid``, ``o_ready``, ``i_data``, ``o_valid``, ``i_ready``, ``o_data``, ``o_count``
@@ -930,6 +950,10 @@ state.
    * - ``cel_qc_accum``
      - ``Z``, ``MB_MAX``, ``WEIGHT``, ``SHIFT_STAGES`` (2)
      - ``i_clear``, ``i_valid``, ``i_data``, ``i_col``, ``o_rows``, ``o_busy``
+   * - ``cel_code_colmem_ecc``
+     - ``RD_LATENCY`` (1 or 2)
+     - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``, ``i_rd_valid``, ``i_rd_code``,
+       ``i_rd_col``, ``o_rd_word``, ``o_rd_error``, ``o_rd_corrected``, ``o_bad``, ``o_dims``
    * - ``cel_code_colmem``
      - ``RD_LATENCY`` (1 or 2)
      - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``, ``i_rd_valid``, ``i_rd_code``,
@@ -961,6 +985,27 @@ the address written in the same cycle returns the old word. Contents are not res
 (single-port RAMs for ``cel_sram_1rw``, register files for ``cel_sram_1r1w``), and
 ``cel_macro_pkg`` picks the macro whose tiling has the smallest area, halo included. Benches that
 place faults in stored words build with ``CEL_SRAM_BEHAVIOURAL``, which keeps every array in flops.
+
+Protected memories
+^^^^^^^^^^^^^^^^^^
+
+``cel_sram_secded_1rw`` and ``cel_sram_secded_1r1w`` have the ports and timing of the plain RAMs
+and add SECDED. A word of ``WIDTH`` bits is split into G = ⌈``WIDTH``/64⌉ groups of 64 bits, the
+last one padded with zeros, and each group has the 8 check bits of the Hsiao code below. The RAM
+underneath stores ``WIDTH`` + 8·G bits: the data in bits [``WIDTH`` − 1:0] and the check bits of
+group g in bits ``WIDTH`` + 8g to ``WIDTH`` + 8g + 7. It is a plain ``cel_sram_1rw`` or
+``cel_sram_1r1w`` of that width, so the flop limit and the choice of macro apply to the stored
+width. The padding is never stored. ``cel_secded_word`` holds the encoders and decoders of the
+groups and is shared by both RAMs.
+
+Each read is decoded group by group. ``o_rdata`` carries the corrected data, and for that read
+alone ``o_corrected`` is high when at least one group had a single error and none was
+uncorrectable, and ``o_uncorrectable`` is high when any group had a double error or a
+correction that would land in the padding, which takes three or more flipped bits. With
+``OUT_REG`` = 0 the data and flags come in the cycle after the read, like the data of the plain
+RAM. With ``OUT_REG`` = 1 they come one cycle later from registers, which gives the decode a
+stage of its own. The data then hold until the next read, and both flags are low in every other
+cycle. A word that was never written reads with random flags.
 
 FIFO
 ^^^^
@@ -1004,7 +1049,18 @@ every column is stored. ``o_dims`` of the code takes the HEADER values at COMMIT
 acknowledge and leaves ``o_dims`` alone. The entries of a cancelled code are left partly written,
 which is harmless because the code stays disabled. Entries with a column at or above ``NB_MAX``
 and the sixth and later entries of a column are ignored, so a broadcast never writes outside its
-own code. The copy has no SECDED.
+own code.
+
+The words are stored in a ``cel_sram_secded_1r1w`` of 65 data bits (two check groups), and
+``RD_LATENCY`` = 2 uses its output register. ``o_rd_corrected`` and ``o_rd_error`` come with
+``o_rd_word``. ``o_rd_corrected`` reports a corrected word. ``o_rd_error`` is high when the word
+read is uncorrectable or its code is marked bad, and the word must then not be used. The first
+uncorrectable word of a code sets its bit of ``o_bad`` in the next cycle, and only a
+``BC_COMMIT`` of that code clears it. A job that used the copy therefore fails, and so does every
+later job on the code, even if the failing word is never read again, until the code is broadcast
+anew. ``cel_code_colmem`` is the same copy without the three error outputs, for a reader that
+cannot yet take them. It still corrects single errors, but its uncorrectable words are not
+flagged.
 
 LFSR and scrambler
 ^^^^^^^^^^^^^^^^^^
@@ -1454,9 +1510,10 @@ Precheck
 --------
 
 ``cel_precheck`` reads a hard plane from the frame buffer at one column per cycle and judges it.
-It keeps its own copy of every code in a ``cel_code_colmem`` (read latency 1). Each word is
-masked, its code column is read in the same cycle, and the next cycle feeds the word and the
-column to a ``cel_qc_accum`` (two shift stages), which forms the syndrome rows, and to a
+It keeps its own copy of every code in a ``cel_code_colmem_ecc`` (read latency 2). Each word
+is masked and its code column is read in the same cycle. The word waits two cycles, so that the
+check of the code word has a stage of its own, and is then fed with the column to a
+``cel_qc_accum`` (two shift stages), which forms the syndrome rows, and to a
 two-stage popcount, which adds to the ones count. When a frame's last column has been folded in,
 its rows are copied to a 16-row shift register and the accumulator is cleared in the same cycle,
 so the next frame follows without a gap. The copied rows are counted one block row per cycle
@@ -1519,13 +1576,14 @@ The following rules hold at the ports.
   come from the precheck's copy of the code, whose broadcast must have been acknowledged. The
   thresholds are sampled when the job is taken.
 - Up to four jobs are held from acceptance to their result. Results come in job order, and a
-  result is offered 24 cycles after the last word of its frame is taken.
+  result is offered 25 cycles after the last word of its frame is taken.
 - ``o_fb_ready`` is high except for the last word of a frame while the previous frame is still
-  being counted, which a frame of 24 words or more never meets. Every frame of the codec chapter has
+  being counted, which a frame of 25 words or more never meets. Every frame of the codec chapter has
   at least 137 words, so the precheck takes one word per cycle across back-to-back frames on any
   mix of codes.
-- A word with ``ecc_fail`` sets ``ecc_fail`` in the frame's result. The verdict is still formed,
-  and the sequencer must treat the attempt as failed.
+- A word with ``ecc_fail`` sets ``ecc_fail`` in the frame's result. A code word read with
+  ``o_rd_error`` does the same, so a frame on a bad code always ends with ``ecc_fail``. The
+  verdict is still formed, and the sequencer must treat the attempt as failed.
 - The ones count covers payload and parity bits as transmitted, at most 37,408. The syndrome
   weight counts unsatisfied checks, at most mb·Z.
 
@@ -1543,8 +1601,12 @@ Tests
        lanes, ones count and syndrome weight against the codec model, every verdict and both
        thresholds at and one above their value, once with random stalls and once back to back
        on alternating codes; a reset in mid-traffic with a broadcast beat in the first cycle
-       after it
-     - pass; back to back 7,052 words in 7,052 cycles (large), 7,061 in 7,061 (small)
+       after it; one flipped bit in every column of every code copy (every result exact, every
+       word counted as corrected); two flipped bits in a parity column of one code (every frame
+       of that code ends with ``ecc_fail``, also after the bench repairs the word, and the other
+       codes stay exact), then a new broadcast that clears the mark
+     - pass; back to back 7,052 words in 7,052 cycles (large), 7,061 in 7,061 (small); 20
+       frames failed on the bad code in both builds
 
 Output checker
 --------------
@@ -1554,8 +1616,8 @@ again on its own, descrambles it and writes its data and metadata through AXI wr
 while the frame streams in. A word taken at the port is registered once and then feeds two paths
 in parallel. On the syndrome path, the lanes of the last payload column past the CRC are cleared,
 because they are shortened and taken as zero whatever the source holds there. The column's
-entries come from the checker's own ``cel_code_colmem`` (read latency 2), read in the cycle the
-word is taken, and a ``cel_qc_accum`` (two shift stages) folds the column into the syndrome rows.
+entries come from the checker's own ``cel_code_colmem_ecc`` (read latency 2), read in the cycle
+the word is taken, and a ``cel_qc_accum`` (two shift stages) folds the column into the syndrome rows.
 The rows are tested for zero in the cycle after the frame's last fold, which is the cycle in
 which the next frame's first column is folded into the cleared accumulator, so frames follow each
 other without a gap. On the payload path, ``cel_scrambler`` is seeded from die and page when the
@@ -1724,7 +1786,8 @@ A dump issues exactly one write request:
    * - ``miscorrection``
      - ``converged``, no ``ecc_fail``, and ``syndrome_fail`` or ``crc_fail``
    * - ``ecc_fail``
-     - a word of the frame carried ``ecc_fail``
+     - a word of the frame carried ``ecc_fail``, or a code word read for its syndrome had
+       ``o_rd_error``
    * - ``bus_error``
      - a write response of the frame was an error
    * - ``dropped``
@@ -1812,6 +1875,16 @@ state with assertions on.
        first cycle after it, then more frames
    * - throughput
      - back-to-back frames with the write side always ready and a response latency of 20 cycles
+   * - single_flip
+     - the clean frames again after one bit of every column word of every code in the checker's
+       copy has been flipped; every result and byte as in clean
+   * - double_flip, repaired
+     - the clean frames again after two bits of one group of the last parity column of a code
+       have been flipped, then again after the bench has restored the word; every frame of that
+       code has ``ecc_fail`` and neither ``success`` nor ``miscorrection``, its data are still
+       written, and the other codes are exact
+   * - rebroadcast
+     - the clean frames again after every code has been broadcast anew; every result exact
 
 .. list-table:: Last results
    :header-rows: 1
@@ -1821,11 +1894,14 @@ state with assertions on.
      - outcome
    * - ``test-oc-large``
      - 151, of which 150 report (one is cut by the reset); 32 dumps, every one ending in half a
-       beat
-     - pass; back to back 1,120 words of 8 frames with no stall cycle
+       beat; then 4 × 45 clean frames with code-copy faults
+     - pass; back to back 1,120 words of 8 frames with no stall cycle; 6,348 corrected code
+       words, 18 frames failed on the bad code
    * - ``test-oc-small``
-     - 302, of which 301 report (one is cut by the reset); 64 dumps
-     - pass; back to back 2,240 words of 16 frames with no stall cycle
+     - 302, of which 301 report (one is cut by the reset); 64 dumps; then 4 × 90 clean frames
+       with code-copy faults
+     - pass; back to back 2,240 words of 16 frames with no stall cycle; 12,696 corrected code
+       words, 36 frames failed on the bad code
 
 Recovery sequencer
 ------------------

@@ -18,11 +18,15 @@ rtl/lib/cel_fifo.sv
 rtl/lib/cel_hsiao_pkg.sv
 rtl/lib/cel_secded_enc.sv
 rtl/lib/cel_secded_dec.sv
+rtl/lib/cel_secded_word.sv
+rtl/lib/cel_sram_secded_1rw.sv
+rtl/lib/cel_sram_secded_1r1w.sv
 rtl/lib/cel_crc32c.sv
 rtl/lib/cel_lfsr.sv
 rtl/lib/cel_scrambler.sv
 rtl/lib/cel_circ_shift.sv
 rtl/lib/cel_qc_accum.sv
+rtl/lib/cel_code_colmem_ecc.sv
 rtl/lib/cel_code_colmem.sv
 rtl/regs/cel_code_check.sv
 rtl/regs/cel_code_table.sv

@@ -18,6 +18,7 @@ module cel_oc_frames
     input  logic                                   i_syndrome_valid,
     input  logic             [     OC_FRAME_W-1:0] i_syndrome_frame,
     input  logic                                   i_syndrome_zero,
+    input  logic                                   i_syndrome_ecc,
     output logic             [      OC_FRAMES-1:0] o_req_open,
     output logic             [      OC_FRAMES-1:0] o_dropped,
     output cel_oc_wr_ctx_t   [      OC_FRAMES-1:0] o_wr_ctx,
@@ -119,6 +120,7 @@ module cel_oc_frames
     if (i_syndrome_valid) begin
       syndrome_done_nxt[i_syndrome_frame] = 1'b1;
       syndrome_zero_nxt[i_syndrome_frame] = i_syndrome_zero;
+      ecc_nxt[i_syndrome_frame]           = ecc_nxt[i_syndrome_frame] || i_syndrome_ecc;
     end
     if (i_req_done) begin
       req_done_nxt[i_req_done_frame] = 1'b1;

@@ -16,7 +16,8 @@ module cel_oc_syndrome
     input  cel_oc_tag_t                     i_col_tag,
     output logic                            o_syndrome_valid,
     output logic           [OC_FRAME_W-1:0] o_syndrome_frame,
-    output logic                            o_syndrome_zero
+    output logic                            o_syndrome_zero,
+    output logic                            o_syndrome_ecc
 );
 
   localparam int unsigned QUAD_BITS = 32;
@@ -27,6 +28,11 @@ module cel_oc_syndrome
   logic          [         MB_MAX-1:0][Z-1:0] rows;
   logic                                       unused_busy;
   logic                                       unused_tag;
+  logic                                       col_error;
+  logic                                       unused_corrected;
+  logic          [      NUM_CODES-1:0]        unused_bad;
+  logic                                       frame_error;
+  logic                                       frame_error_r;
 
   // stage 2: column with its shortened lanes cleared
   logic                                       masked_valid_r;
@@ -38,26 +44,31 @@ module cel_oc_syndrome
   // markers travelling with the column through the accumulator
   logic          [OC_ACCUM_STAGES-1:0]        first_delay_r;
   logic          [     TAKE_DELAY-1:0]        last_delay_r;
-  logic          [     OC_FRAME_W-1:0]        frame_delay_r  [TAKE_DELAY];
+  logic          [     OC_FRAME_W-1:0]        frame_delay_r    [TAKE_DELAY];
+  logic          [     TAKE_DELAY-1:0]        error_delay_r;
 
   // rows taken after the last fold of a frame
   logic          [         MB_MAX-1:0]        row_set_r;
   logic                                       done_r;
   logic          [     OC_FRAME_W-1:0]        done_frame_r;
+  logic                                       done_error_r;
 
-  cel_code_colmem #(
+  cel_code_colmem_ecc #(
       .RD_LATENCY(OC_COLMEM_LATENCY)
   ) u_colmem (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_bcast_valid(i_bcast_valid),
-      .i_bcast      (i_bcast),
-      .o_bcast_ack  (o_bcast_ack),
-      .i_rd_valid   (i_col_rd_valid),
-      .i_rd_code    (i_col_rd_code),
-      .i_rd_col     (i_col_rd_col),
-      .o_rd_word    (col_word),
-      .o_dims       (o_dims)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bcast_valid (i_bcast_valid),
+      .i_bcast       (i_bcast),
+      .o_bcast_ack   (o_bcast_ack),
+      .i_rd_valid    (i_col_rd_valid),
+      .i_rd_code     (i_col_rd_code),
+      .i_rd_col      (i_col_rd_col),
+      .o_rd_word     (col_word),
+      .o_rd_error    (col_error),
+      .o_rd_corrected(unused_corrected),
+      .o_bad         (unused_bad),
+      .o_dims        (o_dims)
   );
 
   assign unused_tag = ^i_col_tag;
@@ -108,6 +119,15 @@ module cel_oc_syndrome
       .o_busy (unused_busy)
   );
 
+  // uncorrectable code words of the frame, in step with its last column
+  assign frame_error = (!masked_first_r && frame_error_r) || col_error;
+
+  always_ff @(posedge i_clk) begin
+    if (masked_valid_r) begin
+      frame_error_r <= frame_error;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_delay_r <= '0;
@@ -116,6 +136,7 @@ module cel_oc_syndrome
     end else begin
       first_delay_r <= {first_delay_r[OC_ACCUM_STAGES-2:0], masked_valid_r && masked_first_r};
       last_delay_r  <= {last_delay_r[TAKE_DELAY-2:0], masked_valid_r && masked_last_r};
+      error_delay_r <= {error_delay_r[TAKE_DELAY-2:0], frame_error};
       done_r        <= last_delay_r[TAKE_DELAY-1];
     end
   end
@@ -130,12 +151,14 @@ module cel_oc_syndrome
         row_set_r[r] <= |rows[r];
       end
       done_frame_r <= frame_delay_r[TAKE_DELAY-1];
+      done_error_r <= error_delay_r[TAKE_DELAY-1];
     end
   end
 
   assign o_syndrome_valid = done_r;
   assign o_syndrome_frame = done_frame_r;
   assign o_syndrome_zero  = (row_set_r == '0);
+  assign o_syndrome_ecc   = done_error_r;
 
   a_col_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) masked_valid_r |-> col_word[0].valid);

@@ -59,6 +59,7 @@ module cel_out_check
   logic                                 syndrome_valid;
   logic           [     OC_FRAME_W-1:0] syndrome_frame;
   logic                                 syndrome_zero;
+  logic                                 syndrome_ecc;
 
   // write side
   logic           [      OC_FRAMES-1:0] req_open;
@@ -148,7 +149,8 @@ module cel_out_check
       .i_col_tag       (col_tag),
       .o_syndrome_valid(syndrome_valid),
       .o_syndrome_frame(syndrome_frame),
-      .o_syndrome_zero (syndrome_zero)
+      .o_syndrome_zero (syndrome_zero),
+      .o_syndrome_ecc  (syndrome_ecc)
   );
 
   // descramble, crc and write beats
@@ -186,6 +188,7 @@ module cel_out_check
       .i_syndrome_valid(syndrome_valid),
       .i_syndrome_frame(syndrome_frame),
       .i_syndrome_zero (syndrome_zero),
+      .i_syndrome_ecc  (syndrome_ecc),
       .o_req_open      (req_open),
       .o_dropped       (dropped),
       .o_wr_ctx        (wr_ctx),

@@ -60,8 +60,8 @@ module cel_precheck
   } tag_t;
 
   // job contexts: allocated on accept, streamed in order, retired with the result
-  ctx_t                                     ctx_r            [CTX_DEPTH];
-  ctx_t                                     ctx_nxt          [CTX_DEPTH];
+  ctx_t                                     ctx_r                 [CTX_DEPTH];
+  ctx_t                                     ctx_nxt               [CTX_DEPTH];
   logic           [       CTX_W-1:0]        alloc_r;
   logic           [       CTX_W-1:0]        alloc_nxt;
   logic           [       CTX_W-1:0]        stream_r;
@@ -77,10 +77,14 @@ module cel_precheck
   logic                                     first_r;
   logic                                     first_nxt;
 
-  // word stage
+  // word stages, in step with the code copy
   logic                                     word_valid_r;
   logic           [           Z-1:0]        word_data_r;
   tag_t                                     word_tag_r;
+  logic                                     fold_valid_r;
+  logic           [           Z-1:0]        fold_data_r;
+  tag_t                                     fold_tag_r;
+  tag_t                                     fold_tag;
 
   // ones and frame totals
   logic           [   PC_ONES_W-1:0]        ones_r;
@@ -102,6 +106,9 @@ module cel_precheck
   logic                                     result_take;
   logic           [           Z-1:0]        lane_mask;
   cel_col_word_t                            col_word;
+  logic                                     code_error;
+  logic                                     unused_code_corrected;
+  logic           [   NUM_CODES-1:0]        unused_code_bad;
   logic                                     ones_valid;
   logic           [LANE_COUNT_W-1:0]        ones_count;
   tag_t                                     ones_tag;
@@ -224,27 +231,32 @@ module cel_precheck
     end
   end
 
-  // code column, one cycle behind the word
-  cel_code_colmem #(
-      .RD_LATENCY(1)
+  // code column, two cycles behind the word so that its check has a stage of its own
+  cel_code_colmem_ecc #(
+      .RD_LATENCY(2)
   ) u_code (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_bcast_valid(i_bcast_valid),
-      .i_bcast      (i_bcast),
-      .o_bcast_ack  (o_bcast_ack),
-      .i_rd_valid   (word_take),
-      .i_rd_code    (ctx_r[stream_r].code),
-      .i_rd_col     (i_fb.col),
-      .o_rd_word    (col_word),
-      .o_dims       (dims)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bcast_valid (i_bcast_valid),
+      .i_bcast       (i_bcast),
+      .o_bcast_ack   (o_bcast_ack),
+      .i_rd_valid    (word_take),
+      .i_rd_code     (ctx_r[stream_r].code),
+      .i_rd_col      (i_fb.col),
+      .o_rd_word     (col_word),
+      .o_rd_error    (code_error),
+      .o_rd_corrected(unused_code_corrected),
+      .o_bad         (unused_code_bad),
+      .o_dims        (dims)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_valid_r <= 1'b0;
+      fold_valid_r <= 1'b0;
     end else begin
       word_valid_r <= word_take;
+      fold_valid_r <= word_valid_r;
     end
   end
 
@@ -253,6 +265,14 @@ module cel_precheck
     word_tag_r.first    <= first_r;
     word_tag_r.last     <= i_fb.last;
     word_tag_r.ecc_fail <= i_fb.ecc_fail;
+    fold_data_r         <= word_data_r;
+    fold_tag_r          <= word_tag_r;
+  end
+
+  // an uncorrectable code word fails the frame as a frame-buffer one does
+  always_comb begin
+    fold_tag          = fold_tag_r;
+    fold_tag.ecc_fail = fold_tag_r.ecc_fail || code_error;
   end
 
   // syndrome rows
@@ -265,8 +285,8 @@ module cel_precheck
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(frame_end_r),
-      .i_valid(word_valid_r),
-      .i_data (word_data_r),
+      .i_valid(fold_valid_r),
+      .i_data (fold_data_r),
       .i_col  (col_word),
       .o_rows (rows),
       .o_busy (acc_busy)
@@ -279,9 +299,9 @@ module cel_precheck
   ) u_ones (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(word_valid_r),
-      .i_data (word_data_r),
-      .i_tag  (word_tag_r),
+      .i_valid(fold_valid_r),
+      .i_data (fold_data_r),
+      .i_tag  (fold_tag),
       .o_valid(ones_valid),
       .o_count(ones_count),
       .o_tag  (ones_tag)
@@ -389,7 +409,7 @@ module cel_precheck
 
   a_idle_without_jobs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r == '0 |-> !acc_busy && !weight_busy && !word_valid_r);
+      count_r == '0 |-> !acc_busy && !weight_busy && !word_valid_r && !fold_valid_r);
 
   a_job_code_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,9 +34,12 @@ module cel_code_table
   localparam int unsigned INUSE_W = 9;
   localparam int unsigned VERSION_W = 8;
   localparam int unsigned REASON_W = 4;
+  localparam int unsigned ECC_COUNT_W = 8;
+  localparam logic [REASON_W-1:0] REASON_ECC = 4'd7;
   localparam logic [7:0] PAGE_CODE_REGS = 8'h10;
   localparam logic [2:0] REG_DIMS = 3'd0;
   localparam logic [2:0] REG_CTRL = 3'd1;
+  localparam logic [2:0] REG_ECC = 3'd2;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -47,8 +50,8 @@ module cel_code_table
   } bcast_state_e;
 
   // per-code state
-  cel_code_dims_t                   dims_r            [NUM_CODES];
-  cel_code_dims_t                   dims_nxt          [NUM_CODES];
+  cel_code_dims_t                   dims_r             [NUM_CODES];
+  cel_code_dims_t                   dims_nxt           [NUM_CODES];
   logic           [  NUM_CODES-1:0] enabled_r;
   logic           [  NUM_CODES-1:0] enabled_nxt;
   logic           [  NUM_CODES-1:0] loading_r;
@@ -57,12 +60,16 @@ module cel_code_table
   logic           [  NUM_CODES-1:0] pending_nxt;
   logic           [  NUM_CODES-1:0] refused_r;
   logic           [  NUM_CODES-1:0] refused_nxt;
-  logic           [   REASON_W-1:0] reason_r          [NUM_CODES];
-  logic           [   REASON_W-1:0] reason_nxt        [NUM_CODES];
-  logic           [  VERSION_W-1:0] version_r         [NUM_CODES];
-  logic           [  VERSION_W-1:0] version_nxt       [NUM_CODES];
-  logic           [    INUSE_W-1:0] inuse_r           [NUM_CODES];
-  logic           [    INUSE_W-1:0] inuse_nxt         [NUM_CODES];
+  logic           [   REASON_W-1:0] reason_r           [NUM_CODES];
+  logic           [   REASON_W-1:0] reason_nxt         [NUM_CODES];
+  logic           [  VERSION_W-1:0] version_r          [NUM_CODES];
+  logic           [  VERSION_W-1:0] version_nxt        [NUM_CODES];
+  logic           [    INUSE_W-1:0] inuse_r            [NUM_CODES];
+  logic           [    INUSE_W-1:0] inuse_nxt          [NUM_CODES];
+  logic           [ECC_COUNT_W-1:0] corrected_r        [NUM_CODES];
+  logic           [ECC_COUNT_W-1:0] corrected_nxt      [NUM_CODES];
+  logic           [ECC_COUNT_W-1:0] uncorrectable_r    [NUM_CODES];
+  logic           [ECC_COUNT_W-1:0] uncorrectable_nxt  [NUM_CODES];
 
   // register access
   logic                             req;
@@ -76,6 +83,7 @@ module cel_code_table
   logic                             req_entry;
   logic                             write_dims;
   logic                             write_ctrl;
+  logic                             write_ecc;
   logic           [ APB_DATA_W-1:0] req_rdata;
   logic                             ready_r;
   logic                             err_r;
@@ -87,6 +95,9 @@ module cel_code_table
   logic                             sram_we;
   logic           [SRAM_ADDR_W-1:0] sram_addr;
   logic           [    ENTRY_W-1:0] sram_rdata;
+  logic                             sram_corrected;
+  logic                             sram_uncorrectable;
+  logic           [     CODE_W-1:0] sram_read_code_r;
 
   // broadcast
   bcast_state_e                     state_r;
@@ -121,6 +132,7 @@ module cel_code_table
   logic                             finish;
   logic                             finish_enable;
   logic                             finish_refuse;
+  logic           [   REASON_W-1:0] finish_reason;
   logic           [NUM_READERS-1:0] acks;
   logic           [      ROW_W-1:0] entry_row;
   logic           [      COL_W-1:0] entry_col;
@@ -158,6 +170,10 @@ module cel_code_table
         req_rdata[7:4] = reason_r[req_code];
         req_rdata[15:8] = version_r[req_code];
         req_rdata[24:16] = inuse_r[req_code];
+      end else if (reg_window && (req_reg == REG_ECC)) begin
+        req_err = 1'b0;
+        req_rdata[7:0] = corrected_r[req_code];
+        req_rdata[15:8] = uncorrectable_r[req_code];
       end
     end
   end
@@ -165,9 +181,10 @@ module cel_code_table
   assign req_entry = req && entry_window && !req_err;
   assign write_dims = req && !req_err && i_ct_write && reg_window && (req_reg == REG_DIMS);
   assign write_ctrl = req && !req_err && i_ct_write && reg_window && (req_reg == REG_CTRL);
+  assign write_ecc = req && !req_err && i_ct_write && reg_window && (req_reg == REG_ECC);
 
   assign o_ct_ready = ready_r;
-  assign o_ct_err = err_r;
+  assign o_ct_err = err_r || (entry_read_r && sram_uncorrectable);
   assign o_ct_rdata = entry_read_r ? APB_DATA_W'(sram_rdata) : rdata_r;
 
   // master copy, register access before the broadcast
@@ -176,18 +193,28 @@ module cel_code_table
   assign sram_we = req_entry && i_ct_write;
   assign sram_addr = req_entry ? {req_code, req_index} : {code_r, read_index_r};
 
-  cel_sram_1rw #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(SRAM_DEPTH)
+  cel_sram_secded_1rw #(
+      .WIDTH  (ENTRY_W),
+      .DEPTH  (SRAM_DEPTH),
+      .OUT_REG(1'b0)
   ) u_master (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (sram_en),
-      .i_we   (sram_we),
-      .i_addr (sram_addr),
-      .i_wdata(i_ct_wdata[ENTRY_W-1:0]),
-      .o_rdata(sram_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_en           (sram_en),
+      .i_we           (sram_we),
+      .i_addr         (sram_addr),
+      .i_wdata        (i_ct_wdata[ENTRY_W-1:0]),
+      .o_rdata        (sram_rdata),
+      .o_corrected    (sram_corrected),
+      .o_uncorrectable(sram_uncorrectable)
   );
+
+  // code of the entry being read, for its error counts
+  always_ff @(posedge i_clk) begin
+    if (sram_en && !sram_we) begin
+      sram_read_code_r <= sram_addr[SRAM_ADDR_W-1:ENTRY_IDX_W];
+    end
+  end
 
   assign entry_shift = sram_rdata[SHIFT_W-1:0];
   assign entry_col = sram_rdata[SHIFT_W+:COL_W];
@@ -246,6 +273,7 @@ module cel_code_table
     finish = 1'b0;
     finish_enable = 1'b0;
     finish_refuse = 1'b0;
+    finish_reason = check_reason;
 
     unique case (state_r)
       ST_IDLE: begin
@@ -273,7 +301,14 @@ module cel_code_table
         end
         if (data_valid_r) begin
           bcast_valid_nxt = 1'b1;
-          if (check_fail) begin
+          // an entry that cannot be corrected ends the broadcast before it reaches a reader
+          if (sram_uncorrectable) begin
+            bcast_nxt.kind = BC_CANCEL;
+            finish = 1'b1;
+            finish_refuse = 1'b1;
+            finish_reason = REASON_ECC;
+            state_nxt = ST_IDLE;
+          end else if (check_fail) begin
             bcast_nxt.kind = BC_CANCEL;
             finish = 1'b1;
             finish_refuse = 1'b1;
@@ -334,6 +369,8 @@ module cel_code_table
     reason_nxt = reason_r;
     version_nxt = version_r;
     inuse_nxt = inuse_r;
+    corrected_nxt = corrected_r;
+    uncorrectable_nxt = uncorrectable_r;
 
     if (pick) begin
       pending_nxt[pick_code] = 1'b0;
@@ -347,7 +384,7 @@ module cel_code_table
       end
       if (finish_refuse) begin
         refused_nxt[code_r] = 1'b1;
-        reason_nxt[code_r]  = check_reason;
+        reason_nxt[code_r]  = finish_reason;
       end
     end
 
@@ -378,6 +415,18 @@ module cel_code_table
       end
     end
 
+    // error counts saturate, and a write clears them
+    if (sram_corrected && (corrected_r[sram_read_code_r] != '1)) begin
+      corrected_nxt[sram_read_code_r] = corrected_r[sram_read_code_r] + 1'b1;
+    end
+    if (sram_uncorrectable && (uncorrectable_r[sram_read_code_r] != '1)) begin
+      uncorrectable_nxt[sram_read_code_r] = uncorrectable_r[sram_read_code_r] + 1'b1;
+    end
+    if (write_ecc) begin
+      corrected_nxt[req_code] = '0;
+      uncorrectable_nxt[req_code] = '0;
+    end
+
     for (int c = 0; c < NUM_CODES; c++) begin
       if (i_inuse_inc && (i_inuse_inc_code == CODE_W'(c))) begin
         inuse_nxt[c] = inuse_nxt[c] + 1'b1;
@@ -395,6 +444,8 @@ module cel_code_table
         reason_r[c] <= '0;
         version_r[c] <= '0;
         inuse_r[c] <= '0;
+        corrected_r[c] <= '0;
+        uncorrectable_r[c] <= '0;
       end
       enabled_r <= '0;
       loading_r <= '0;
@@ -422,6 +473,8 @@ module cel_code_table
       reason_r <= reason_nxt;
       version_r <= version_nxt;
       inuse_r <= inuse_nxt;
+      corrected_r <= corrected_nxt;
+      uncorrectable_r <= uncorrectable_nxt;
       ready_r <= req;
       err_r <= req && req_err;
       rdata_r <= (req && !req_err && !i_ct_write && !entry_window) ? req_rdata : '0;

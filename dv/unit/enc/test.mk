@@ -1,8 +1,11 @@
 # the bench logs every codeword it receives, and check_encoded.py compares it with the codec model
 # and checks H*c = 0 with galois, one log per code file
 ENC_RTL := rtl/cel_pkg.sv rtl/enc/cel_enc_pkg.sv \
-  rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv rtl/lib/cel_circ_shift.sv \
-  rtl/lib/cel_qc_accum.sv rtl/lib/cel_code_colmem.sv rtl/lib/cel_crc32c.sv \
+  rtl/lib/cel_macro_pkg.sv rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_sram_1r1w.sv \
+  rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv rtl/lib/cel_secded_word.sv \
+  rtl/lib/cel_sram_secded_1r1w.sv rtl/lib/cel_fifo.sv rtl/lib/cel_circ_shift.sv \
+  rtl/lib/cel_qc_accum.sv rtl/lib/cel_code_colmem_ecc.sv rtl/lib/cel_code_colmem.sv \
+  rtl/lib/cel_crc32c.sv \
   rtl/lib/cel_lfsr.sv rtl/lib/cel_scrambler.sv $(wildcard rtl/lib/macro/*.sv) \
   rtl/enc/cel_enc_codes.sv rtl/enc/cel_enc_ctx.sv rtl/enc/cel_enc_fetch.sv \
   rtl/enc/cel_enc_assemble.sv rtl/enc/cel_enc_scramble.sv rtl/enc/cel_enc_parity.sv \

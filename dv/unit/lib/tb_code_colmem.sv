@@ -12,23 +12,29 @@ module tb_code_colmem
   logic           [    COL_W-1:0] rd_col;
   cel_col_word_t                  rd_word        [2];
   cel_code_dims_t [NUM_CODES-1:0] dims           [2];
+  logic           [          1:0] rd_error;
+  logic           [          1:0] rd_corrected;
+  logic           [NUM_CODES-1:0] bad            [2];
 
   always #5 i_clk = ~i_clk;
 
   for (genvar i = 0; i < 2; i++) begin : g_dut
-    cel_code_colmem #(
+    cel_code_colmem_ecc #(
         .RD_LATENCY(i + 1)
     ) dut (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_bcast_valid(bcast_valid),
-        .i_bcast      (bcast),
-        .o_bcast_ack  (ack[i]),
-        .i_rd_valid   (rd_valid),
-        .i_rd_code    (rd_code),
-        .i_rd_col     (rd_col),
-        .o_rd_word    (rd_word[i]),
-        .o_dims       (dims[i])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_bcast_valid (bcast_valid),
+        .i_bcast       (bcast),
+        .o_bcast_ack   (ack[i]),
+        .i_rd_valid    (rd_valid),
+        .i_rd_code     (rd_code),
+        .i_rd_col      (rd_col),
+        .o_rd_word     (rd_word[i]),
+        .o_rd_error    (rd_error[i]),
+        .o_rd_corrected(rd_corrected[i]),
+        .o_bad         (bad[i]),
+        .o_dims        (dims[i])
     );
   end
 
@@ -47,6 +53,18 @@ module tb_code_colmem
   int             reads_checked = 0;
   int             acks                [        2] = '{0, 0};
   bit             reading = 1'b0;
+
+  // faults placed in the stored words through the bench only; the stored word is the 65-bit
+  // column word, then the check bits of bits 0 to 63 and of bit 64
+  localparam int unsigned STORED_W = $bits(cel_col_word_t) + 16;
+  bit single_word        [NUM_CODES]           [   NB_MAX];
+  bit double_word        [NUM_CODES]           [   NB_MAX];
+  bit model_bad          [        2]           [NUM_CODES];
+  int corrected_seen     [        2] = '{0, 0};
+  int error_seen         [        2] = '{0, 0};
+  bit direct_read = 1'b0;
+  int direct_code;
+  int direct_col;
 
   function automatic int unsigned next_rand(ref int unsigned s);
     s ^= s << 13;
@@ -73,7 +91,11 @@ module tb_code_colmem
 
   always @(negedge i_clk) begin
     rd_valid = 1'b0;
-    if (reading && next_rand(rng) % 4 != 0) begin
+    if (direct_read) begin
+      rd_valid = 1'b1;
+      rd_code  = CODE_W'(direct_code);
+      rd_col   = COL_W'(direct_col);
+    end else if (reading && next_rand(rng) % 4 != 0) begin
       int unsigned code;
       code = next_rand(rng) % NUM_CODES;
       if (readable[code]) begin
@@ -84,9 +106,32 @@ module tb_code_colmem
     end
   end
 
+  // A flagged read needs no data check. The code stays bad from its first uncorrectable word,
+  // and a corrected word is reported also on a bad code.
   task automatic check_word(int which, int code, int col);
     cel_col_word_t w;
+    bit expect_error;
     w = rd_word[which];
+    expect_error = double_word[code][col] || model_bad[which][code];
+    if (rd_error[which] !== expect_error ||
+        rd_corrected[which] !== (single_word[code][col] && !double_word[code][col])) begin
+      if (errors < 5)
+        $display(
+            "colmem latency %0d: code %0d col %0d error %b corrected %b, expected %b %b",
+            which + 1,
+            code,
+            col,
+            rd_error[which],
+            rd_corrected[which],
+            expect_error,
+            single_word[code][col] && !double_word[code][col]
+        );
+      errors++;
+    end
+    corrected_seen[which] += int'(rd_corrected[which]);
+    error_seen[which] += int'(rd_error[which]);
+    if (double_word[code][col]) model_bad[which][code] = 1'b1;
+    if (expect_error) return;
     for (int k = 0; k < COL_WEIGHT_MAX; k++) begin
       bit bad;
       bad = (k < model[code][col].count) ?
@@ -175,6 +220,12 @@ module tb_code_colmem
     send_beat(beat);
     repeat (3) @(negedge i_clk);
     if (commit) begin
+      for (int unsigned c = 0; c < NB_MAX; c++) begin
+        single_word[code][c] = 1'b0;
+        double_word[code][c] = 1'b0;
+      end
+      model_bad[0][code] = 1'b0;
+      model_bad[1][code] = 1'b0;
       for (int unsigned c = 0; c < nb; c++) model[code][c] = fresh[c];
       model_dims[code].mb = MB_W'(mb);
       model_dims[code].nb = COL_W'(nb);
@@ -192,6 +243,28 @@ module tb_code_colmem
         end
       end
     end
+  endtask
+
+  function automatic int unsigned group0_bit();
+    int unsigned b;
+    b = next_rand(rng) % 72;
+    return (b < 64) ? b : b + 1;
+  endfunction
+
+  task automatic flip_both(int code, int col, int unsigned bit_index);
+    @(negedge i_clk);
+    g_dut[0].dut.u_ram.u_ram.g_flops.mem_r[code*NB_MAX+col][bit_index] ^= 1'b1;
+    g_dut[1].dut.u_ram.u_ram.g_flops.mem_r[code*NB_MAX+col][bit_index] ^= 1'b1;
+  endtask
+
+  task automatic read_directed(int code, int col);
+    @(negedge i_clk);
+    direct_code = code;
+    direct_col  = col;
+    direct_read = 1'b1;
+    @(negedge i_clk);
+    direct_read = 1'b0;
+    repeat (3) @(negedge i_clk);
   endtask
 
   initial begin
@@ -236,6 +309,63 @@ module tb_code_colmem
     repeat (500) @(posedge i_clk);
     reading = 1'b0;
     repeat (4) @(posedge i_clk);
+
+    // one flipped bit in a quarter of the columns of every readable code, under random reads
+    for (int c = 0; c < NUM_CODES; c++) begin
+      if (!readable[c]) continue;
+      for (int col = 0; col < model_dims[c].nb; col += 4) begin
+        flip_both(c, col, next_rand(rng) % STORED_W);
+        single_word[c][col] = 1'b1;
+      end
+    end
+    reading = 1'b1;
+    repeat (1500) @(posedge i_clk);
+    reading = 1'b0;
+    repeat (4) @(posedge i_clk);
+    if (corrected_seen[0] < 100 || corrected_seen[1] < 100 || error_seen != '{0, 0}) begin
+      $display("FAIL: code_colmem: %0d and %0d corrected reads, %0d and %0d errors",
+               corrected_seen[0], corrected_seen[1], error_seen[0], error_seen[1]);
+      $fatal(1);
+    end
+
+    // two flipped bits in one clean column of code 2: that read and every later read of code 2
+    // are flagged, other codes are not, and a new broadcast clears the mark
+    begin
+      int unsigned first;
+      int unsigned second;
+      first  = group0_bit();
+      second = group0_bit();
+      while (second == first) second = group0_bit();
+      flip_both(2, 1, first);
+      flip_both(2, 1, second);
+      double_word[2][1] = 1'b1;
+    end
+    read_directed(2, 0);
+    read_directed(2, 1);
+    read_directed(2, 2);
+    read_directed(5, 1);
+    if (bad[0] != 8'b0000_0100 || bad[1] != 8'b0000_0100 || error_seen != '{2, 2}) begin
+      $display("FAIL: code_colmem: bad %b %b, %0d and %0d errors", bad[0], bad[1], error_seen[0],
+               error_seen[1]);
+      $fatal(1);
+    end
+    reading = 1'b1;
+    repeat (600) @(posedge i_clk);
+    reading = 1'b0;
+    repeat (4) @(posedge i_clk);
+    readable[2] = 1'b0;
+    broadcast(2, 1'b1);
+    expected_acks += 1;
+    if (bad[0] != '0 || bad[1] != '0) begin
+      $display("FAIL: code_colmem: bad %b %b after the broadcast", bad[0], bad[1]);
+      $fatal(1);
+    end
+    reading = 1'b1;
+    repeat (600) @(posedge i_clk);
+    reading = 1'b0;
+    repeat (4) @(posedge i_clk);
+    $display("corrected reads %0d and %0d, flagged reads %0d and %0d", corrected_seen[0],
+             corrected_seen[1], error_seen[0], error_seen[1]);
 
     if (acks[0] != expected_acks || acks[1] != expected_acks) begin
       $display("FAIL: code_colmem: %0d and %0d acks, expected %0d", acks[0], acks[1],

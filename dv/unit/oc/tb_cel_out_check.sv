@@ -57,6 +57,7 @@ module tb_cel_out_check;
     longint req_addr[$];
     int req_beats[$];
     int err_req = -1;
+    bit code_fault;
     // observed
     longint t_first = -1;
     longint t_last_word = -1;
@@ -190,6 +191,11 @@ module tb_cel_out_check;
   int n_dump_bus = 0;
   int n_dump_ecc = 0;
   int n_dump_half = 0;
+  int n_code_fault = 0;
+  int n_corrected = 0;
+
+  // faults placed in the checker's code copy through the bench only
+  localparam int COPY_W = $bits(cel_col_word_t) + 16;
 
   // knobs
   int gap_pct = 0;
@@ -863,6 +869,15 @@ module tb_cel_out_check;
         n_drop_load++;
       end
     end
+    // an uncorrectable code word leaves the syndrome open, but never a pass
+    if (f.code_fault && !dropped) begin
+      if (r.dropped || !r.ecc_fail || r.success || r.miscorrection || r.bus_error != f.err_sent) begin
+        fail($sformatf("frame %0d (%s): code copy fault, result %p", f.id, f.kind, r));
+      end
+      check_memory(f, f.body, "checked bytes");
+      n_code_fault++;
+      return;
+    end
     if (dropped) begin
       if (!r.dropped || r.success || r.syndrome_fail || r.crc_fail || r.miscorrection ||
           r.ecc_fail || r.bus_error) begin
@@ -1055,6 +1070,92 @@ module tb_cel_out_check;
     end
   endtask
 
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_syndrome.unused_corrected) n_corrected++;
+  end
+
+  function automatic int copy_addr(int code, int col);
+    return code * NB_MAX + col;
+  endfunction
+
+  // data bits 0 to 63 and their check bits, above the 65 data bits
+  function automatic int group0_bit();
+    int b;
+    b = $urandom_range(71);
+    return (b < 64) ? b : b + 1;
+  endfunction
+
+  task automatic flip_copy(int code, int col, int bit_index);
+    @(negedge clk);
+    u_dut.u_syndrome.u_colmem.u_ram.u_ram.g_flops.mem_r[copy_addr(code, col)][bit_index] ^= 1'b1;
+  endtask
+
+  // the clean frames once more under a new phase name
+  task automatic rerun_clean(string phase, int bad_code);
+    phase_frames[phase] = {};
+    foreach (phase_frames["clean"][i]) begin
+      Frame f;
+      f = new phase_frames["clean"][i];
+      f.id = 100000 * (phase_order.size() + 1) + i;
+      f.t_first = -1;
+      f.t_last_word = -1;
+      f.t_present = -1;
+      f.accepted = 0;
+      f.req_next = 0;
+      f.resp_count = 0;
+      f.t_last_resp = -1;
+      f.err_sent = 0;
+      f.code_fault = (f.code == bad_code);
+      f.req_addr = {};
+      f.req_beats = {};
+      phase_frames[phase].push_back(f);
+    end
+    phase_order.push_back(phase);
+    $display("phase %s: %0d frames", phase, phase_frames[phase].size());
+    run_phase(phase);
+  endtask
+
+  task automatic code_faults();
+    int bad_code;
+    int col;
+    int first;
+    int second;
+    int seen;
+    logic [COPY_W-1:0] saved;
+
+    // a single flipped bit in every column of every code changes no result
+    for (int c = 0; c < NUM_FILE_CODES; c++) begin
+      for (int k = 0; k < codes[c].nb; k++) flip_copy(c, k, $urandom_range(COPY_W - 1));
+    end
+    n_corrected = 0;
+    rerun_clean("single_flip", -1);
+    $display("single flips: %0d corrected code words", n_corrected);
+    if (n_corrected == 0) fail("no corrected code word");
+
+    // Two flipped bits in a parity column fail every frame of the code, also once the word is
+    // repaired, until the code is broadcast again. The broadcast first clears the single flips.
+    load_codes();
+    bad_code = phase_frames["clean"][0].code;
+    col = codes[bad_code].nb - 1;
+    saved = u_dut.u_syndrome.u_colmem.u_ram.u_ram.g_flops.mem_r[copy_addr(bad_code, col)];
+    first = group0_bit();
+    second = group0_bit();
+    while (second == first) second = group0_bit();
+    flip_copy(bad_code, col, first);
+    flip_copy(bad_code, col, second);
+    seen = n_code_fault;
+    rerun_clean("double_flip", bad_code);
+    if (u_dut.u_syndrome.u_colmem.o_bad != (NUM_CODES'(1) << bad_code)) fail("bad code not marked");
+    @(negedge clk);
+    u_dut.u_syndrome.u_colmem.u_ram.u_ram.g_flops.mem_r[copy_addr(bad_code, col)] = saved;
+    rerun_clean("repaired", bad_code);
+    $display("double flip: %0d frames of code %0d failed", n_code_fault - seen, bad_code);
+    if (n_code_fault - seen < 2) fail("too few frames on the bad code");
+    load_codes();
+    if (u_dut.u_syndrome.u_colmem.o_bad != '0) fail("bad code kept after its broadcast");
+    rerun_clean("rebroadcast", -1);
+  endtask
+
   initial begin
     string path;
     string build;
@@ -1084,6 +1185,7 @@ module tb_cel_out_check;
       run_phase(phase_order[i]);
       if (errors != 0) break;
     end
+    if (errors == 0) code_faults();
     repeat (20) @(posedge clk);
 
     // every outcome must have been seen

@@ -1,14 +1,16 @@
 # the codec model writes the decoded codewords and their expected verdicts, the bench checks the
 # results, the write requests and beats and the memory contents against them
-OC_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
+OC_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_sram_1r1w.sv \
+  rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv rtl/lib/cel_secded_word.sv \
+  rtl/lib/cel_sram_secded_1r1w.sv rtl/lib/cel_fifo.sv \
   rtl/lib/cel_crc32c.sv \
-  rtl/lib/cel_circ_shift.sv rtl/lib/cel_qc_accum.sv rtl/lib/cel_code_colmem.sv rtl/lib/cel_lfsr.sv \
+  rtl/lib/cel_circ_shift.sv rtl/lib/cel_qc_accum.sv rtl/lib/cel_code_colmem_ecc.sv rtl/lib/cel_lfsr.sv \
   rtl/lib/cel_scrambler.sv rtl/oc/cel_oc_pkg.sv rtl/oc/cel_oc_input.sv rtl/oc/cel_oc_syndrome.sv \
   rtl/oc/cel_oc_payload.sv rtl/oc/cel_oc_frames.sv rtl/oc/cel_oc_writer.sv rtl/oc/cel_oc_dump.sv \
   rtl/oc/cel_out_check.sv \
   $(wildcard rtl/lib/macro/*.sv)
-OC_DEFINE_large :=
-OC_DEFINE_small := -DCEL_SMALL
+OC_DEFINE_large := -DCEL_SRAM_BEHAVIOURAL
+OC_DEFINE_small := -DCEL_SRAM_BEHAVIOURAL -DCEL_SMALL
 OC_Z_large := 256
 OC_Z_small := 128
 OC_SEED ?= 3

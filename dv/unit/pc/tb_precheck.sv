@@ -80,6 +80,14 @@ module tb_precheck;
   bit                     job_fire;
   bit                     fb_fire;
 
+  // faults placed in the code copy through the bench only
+  localparam int unsigned WORD_W = $bits(cel_col_word_t);
+  localparam int unsigned STORED_W = WORD_W + 16;
+  int                  bad_code;
+  int                  code_failed;
+  int                  corrected_words;
+  logic [STORED_W-1:0] saved_word;
+
   always #5 clk = ~clk;
 
   cel_precheck dut (
@@ -309,7 +317,12 @@ module tb_precheck;
           j  = expected.pop_front();
           fr = frames[j.frame];
           checked++;
-          if (int'(result.ones) != fr.ones || int'(result.weight) != fr.weight ||
+          // an uncorrectable code word leaves only the failure to check
+          if (fr.code == bad_code) begin
+            if (!result.ecc_fail)
+              fail($sformatf("frame %0d: code copy fault not flagged", j.frame));
+            code_failed++;
+          end else if (int'(result.ones) != fr.ones || int'(result.weight) != fr.weight ||
               int'(result.verdict) != fr.verdict || result.slot != SLOT_W'(j.slot) ||
               result.ecc_fail != (fr.ecc_word >= 0))
             fail($sformatf(
@@ -335,6 +348,27 @@ module tb_precheck;
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.unused_code_corrected) corrected_words++;
+  end
+
+  // the stored word is 65 data bits, then the check bits of bits 0 to 63 and of bit 64
+  function automatic int unsigned copy_addr(int code, int col);
+    return code * NB_MAX + col;
+  endfunction
+
+  function automatic int unsigned group0_bit();
+    int unsigned b;
+    b   = (rng >> 8) % 72;
+    rng = rng * 1103515245 + 12345;
+    return (b < 64) ? b : b + 1;
+  endfunction
+
+  task automatic flip_copy(int code, int col, int unsigned bit_index);
+    @(negedge clk);
+    dut.u_code.u_ram.u_ram.g_flops.mem_r[copy_addr(code, col)][bit_index] ^= 1'b1;
+  endtask
 
   task automatic run_frames(int first, int last, bit with_stalls, int limit);
     int start;
@@ -371,6 +405,7 @@ module tb_precheck;
     next_job = 0;
     last_job = 0;
     words_taken = 0;
+    bad_code = -1;
     if (!$value$plusargs("vectors=%s", path)) begin
       $display("FAIL: precheck: no +vectors= file");
       $fatal(1);
@@ -411,6 +446,48 @@ module tb_precheck;
     broadcast_codes(1'b1);
     run_frames(10, 20, 1'b1, 100000);
 
+    // a single flipped bit in every column of every code changes no result
+    corrected_words = 0;
+    for (int c = 0; c < num_codes; c++) begin
+      for (int col = 0; col < code_nb[c]; col++) begin
+        int unsigned b;
+        b   = (rng >> 8) % STORED_W;
+        rng = rng * 1103515245 + 12345;
+        flip_copy(c, col, b);
+      end
+    end
+    run_frames(0, frames.size(), 1'b1, 400000);
+    $display("single flips: %0d corrected words", corrected_words);
+    if (corrected_words < total_words) fail($sformatf("%0d corrected words", corrected_words));
+
+    // Two flipped bits in one column fail every frame of that code, also after the word is
+    // repaired, until the code is broadcast again. The broadcast first clears the single flips,
+    // because a third flip in the word could be miscorrected.
+    broadcast_codes(1'b0);
+    bad_code = frames[0].code;
+    code_failed = 0;
+    saved_word = dut.u_code.u_ram.u_ram.g_flops.mem_r[copy_addr(bad_code, code_nb[bad_code]-1)];
+    begin
+      int unsigned first;
+      int unsigned second;
+      first  = group0_bit();
+      second = group0_bit();
+      while (second == first) second = group0_bit();
+      flip_copy(bad_code, code_nb[bad_code] - 1, first);
+      flip_copy(bad_code, code_nb[bad_code] - 1, second);
+    end
+    run_frames(0, frames.size(), 1'b1, 400000);
+    if (dut.u_code.o_bad != (NUM_CODES'(1) << bad_code)) fail("bad code not marked");
+    @(negedge clk);
+    dut.u_code.u_ram.u_ram.g_flops.mem_r[copy_addr(bad_code, code_nb[bad_code]-1)] = saved_word;
+    run_frames(0, frames.size(), 1'b0, 400000);
+    if (code_failed < 4) fail($sformatf("only %0d frames failed on the bad code", code_failed));
+    $display("double flip: %0d frames of code %0d failed", code_failed, bad_code);
+    bad_code = -1;
+    broadcast_codes(1'b0);
+    if (dut.u_code.o_bad != '0) fail("bad code kept after its broadcast");
+    run_frames(0, frames.size(), 1'b1, 400000);
+
     if (verdict_seen[0] == 0 || verdict_seen[1] == 0 || verdict_seen[2] == 0 ||
         verdict_seen[3] == 0)
       fail($sformatf(
@@ -423,7 +500,7 @@ module tb_precheck;
     if (edge_erased_on == 0 || edge_erased_off == 0 || edge_skip_on == 0 || edge_skip_off == 0)
       fail("threshold edges not all met");
     if (ecc_seen == 0) fail("no ecc failure seen");
-    if (checked < 2 * frames.size() + 10) fail($sformatf("only %0d results checked", checked));
+    if (checked < 6 * frames.size() + 10) fail($sformatf("only %0d results checked", checked));
 
     if (errors != 0) begin
       $display("FAIL: precheck: %0d errors in %0d results", errors, checked);

@@ -717,11 +717,15 @@ module tb_cel_code_table;
     rd(entry_addr(7, 1023), value, 1'b1);
     wr(entry_addr(6, 800), 32'h0, 1'b1);
     for (int c = 0; c < NUM_CODES; c++) begin
-      for (int offset = 8; offset < 32; offset += 4) begin
+      for (int offset = 12; offset < 32; offset += 4) begin
         rd(16'h1000 + 16'(32 * c + offset), value, 1'b1);
         wr(16'h1000 + 16'(32 * c + offset), 32'h1, 1'b1);
       end
     end
+    // the entry is written first, because a word never written reads with random check bits
+    wr(entry_addr(7, ENTRY_SLOTS - 1), 32'h0, 1'b0);
+    shadow[7][ENTRY_SLOTS-1] = '0;
+    shadow_written[7][ENTRY_SLOTS-1] = 1'b1;
     rd(entry_addr(7, ENTRY_SLOTS - 1), value, 1'b0);
   endtask
 
@@ -1002,6 +1006,102 @@ module tb_cel_code_table;
     enable(4, 0);
   endtask
 
+  // bench-only fault path into the master copy: entry bits, then the check bits
+  localparam int unsigned MASTER_W = ROW_W + COL_W + SHIFT_W + 8;
+  localparam int unsigned MASTER_DEPTH = NUM_CODES * 1024;
+  localparam cel_macro_pkg::macro_e MASTER_MACRO = cel_macro_pkg::cheapest_macro(
+      1'b0, MASTER_W, MASTER_DEPTH
+  );
+  localparam int unsigned TILE_D = cel_macro_pkg::MACRO_DEPTH[MASTER_MACRO];
+  localparam int unsigned TILE_W = cel_macro_pkg::MACRO_WIDTH[MASTER_MACRO];
+
+  logic flip_req = 1'b0;
+  int   flip_addr = 0;
+  int   flip_bit = 0;
+
+`ifdef CEL_SRAM_BEHAVIOURAL
+  always @(negedge clk) if (flip_req) dut.u_master.u_ram.g_flops.mem_r[flip_addr][flip_bit] ^= 1'b1;
+`else
+  for (genvar r = 0; r < cel_macro_pkg::tile_rows(MASTER_MACRO, MASTER_DEPTH); r++) begin : g_row
+    for (genvar c = 0; c < cel_macro_pkg::tile_cols(MASTER_MACRO, MASTER_W); c++) begin : g_col
+      if (MASTER_MACRO == cel_macro_pkg::RAM_2048X39) begin : g_2048x39
+        always @(negedge clk)
+          if (flip_req && flip_addr / TILE_D == r && flip_bit / TILE_W == c)
+            dut.u_master.u_ram.g_macros.g_row[r].g_col[c].g_2048x39.u_macro.mem_r[flip_addr%TILE_D][flip_bit%TILE_W] ^= 1'b1;
+      end else begin : g_other
+        initial $fatal(1, "%s: no fault path into macro %0d", TEST_NAME, MASTER_MACRO);
+      end
+    end
+  end
+`endif
+
+  task automatic flip_master(input int c, input int e, input int bit_index);
+    @(posedge clk);
+    flip_addr = c * 1024 + e;
+    flip_bit  = bit_index;
+    flip_req  = 1'b1;
+    @(negedge clk);
+    #1;
+    flip_req = 1'b0;
+  endtask
+
+  function automatic logic [15:0] ecc_addr(input int code);
+    return 16'h1008 + 16'(32 * code);
+  endfunction
+
+  task automatic check_ecc_counts(input int c, input int corrected, input int uncorrectable);
+    logic [31:0] value;
+    rd(ecc_addr(c), value, 1'b0);
+    check(value == (32'(corrected) | (32'(uncorrectable) << 8)), $sformatf(
+          "code %0d error counts %h, expected %0d corrected and %0d uncorrectable",
+          c,
+          value,
+          corrected,
+          uncorrectable
+          ));
+  endtask
+
+  // Single flips in the master copy reach no reader, a double flip refuses the load with
+  // reason 7, and rewriting the entry loads the code again.
+  task automatic test_master_ecc();
+    logic [31:0] value;
+    int flipped;
+    int bad_entry;
+    int first;
+    int second;
+    write_code(6, files["mb9"]);
+    wr(ecc_addr(6), 32'h0, 1'b0);
+    check_ecc_counts(6, 0, 0);
+    flipped = 0;
+    for (int e = 0; e < shadow_dims[6][2]; e += 5) begin
+      flip_master(6, e, $urandom_range(MASTER_W - 1));
+      flipped++;
+    end
+    enable(6, 0);
+    check_ecc_counts(6, flipped, 0);
+    rd(entry_addr(6, 10), value, 1'b0);
+    check(value == 32'(shadow[6][10]), "corrected entry read back");
+    check_ecc_counts(6, flipped + 1, 0);
+    wr(ecc_addr(6), 32'h0, 1'b0);
+    check_ecc_counts(6, 0, 0);
+
+    disable_code(6);
+    bad_entry = 41;
+    first = $urandom_range(MASTER_W - 1);
+    second = $urandom_range(MASTER_W - 1);
+    while (second == first) second = $urandom_range(MASTER_W - 1);
+    flip_master(6, bad_entry, first);
+    flip_master(6, bad_entry, second);
+    rd(entry_addr(6, bad_entry), value, 1'b1);
+    enable(6, 7);
+
+    // the refused broadcast read the entries up to the bad one
+    check_ecc_counts(6, (bad_entry + 4) / 5, 2);
+    wr(entry_addr(6, bad_entry), 32'(shadow[6][bad_entry]) | 32'hFFF0_0000, 1'b0);
+    enable(6, 0);
+    check_ecc_counts(6, (bad_entry + 4) / 5 + flipped, 2);
+  endtask
+
   task automatic test_reset();
     logic [31:0] value;
     @(negedge clk);
@@ -1052,6 +1152,7 @@ module tb_cel_code_table;
     check_ctrl(0, 1'b1, 1'b0, 0);
     check_copies(0);
     test_reset();
+    test_master_ecc();
     if (errors == 0 && checks > 1000) begin
       $display("PASS: %s (%0d checks, %0d broadcasts)", TEST_NAME, checks, headers);
       $finish;

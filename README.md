@@ -129,7 +129,10 @@ The tracker target (95% within one step) has not been measured, because the trac
 | Tier 2's corrected single-bit errors are not reported | there is no error log |
 | The bypass of tier-2 pass 2 is reached only by rows of one or two pairs | only the derived test code of `dv/unit/t2` has them (16 to 19 reads per run), and the bench's cycle check covers one frame pair on `code_mb9` |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines misses by 460.7 ps in the frame-buffer banks (`make -C syn synth-top`): about 1,160 ps of logic from the channel port's read side through the write port's slot address and the bank arbitration, then one gate driving the enables of the bank's 35 macros, so the bank request needs a register stage before the RAM. The whole large-build tier-1 engine run (`make -C syn synth-t1 T1_BUILD=large`, the first step of `make synth`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks` with `cel_t1_front` and `cel_t1_vn` still ahead, so `make synth` has not linked and timed the engines, and the in-context edge-memory figure, the large `cel_t1_checks` figure and the whole small-build engine are missing. Linking four large engines flat in OpenSTA may not fit in 23 GB. The tier-2 engine (small build) missed by 591.3 ps on address nets into macros; with those nets registered it misses by 661.1 ps, now on the path from pass 2 through the scheduler's set-aside and release logic into its replay queue, and by 402.3 ps on the store read addresses, which still come straight from the issue logic, one net per RAM copy (84 tiles per message store). The large build has not been synthesized |
-| Code copies, the tier-1 edge and frame memories, the encoder output buffers and the checker's own path have no parity or SECDED | only the frame buffer and tier 2 have SECDED |
+| The tier-1 code copies and edge and frame memories, the encoder output buffers and the job manager's and sequencer's tables have no parity or SECDED | SECDED covers the frame buffer, tier 2, the code table's entries and the code copies of the encoder, precheck and checker |
+| A double error in the encoder's code copy is not flagged | the encoder instantiates `cel_code_colmem`, which corrects single errors but leaves the error outputs of `cel_code_colmem_ecc` open; the encoder must take `o_rd_error` and fail the write job |
+| Corrected and uncorrectable reads of the code copies and the code table reach neither `IRQ_STATUS` bits 5 and 6 nor an error log, and a bad code copy is not visible to firmware | `cel_precheck`, `cel_out_check` and `cel_code_table` have no event ports, because `cel_top` connects them by name and an open output fails lint; the copies' `o_rd_corrected` and `o_bad` stay inside the units, and only the code table's `CODE_ECC` counts are readable |
+| The code-copy outcomes at the block's ports have no top-level test | the unit tests place the faults; the top-level bench was not built for this change |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
