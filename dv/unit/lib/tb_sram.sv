@@ -166,6 +166,8 @@ module tb_sram;
     repeat (2) @(posedge i_clk);
     i_rst_n = 1'b1;
     wait (&done);
+    // let the counts of the last case settle
+    #1;
     for (int n = 0; n < NUM_CASES; n++) begin
       if (case_errors[n] != 0 || case_collisions[n] < 200 || case_reads[n] < 2000) begin
         $display("%0dx%0d: %0d errors, %0d collisions, %0d reads", CASE_WIDTH[n], CASE_DEPTH[n],

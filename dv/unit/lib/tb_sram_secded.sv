@@ -429,6 +429,8 @@ module tb_sram_secded;
     repeat (2) @(posedge i_clk);
     i_rst_n = 1'b1;
     wait (&done);
+    // let the counts of the last case settle
+    #1;
     for (int n = 0; n < NUM_CASES; n++) begin
       if (case_errors[n] != 0 || case_singles[n] < 100 || case_doubles[n] < 40) begin
         $display("%0dx%0d: %0d errors, %0d corrected reads, %0d uncorrectable reads",
@@ -439,6 +441,18 @@ module tb_sram_secded;
     if (errors != 0) begin
       $display("FAIL: sram_secded: %0d of %0d sizes failed", errors, NUM_CASES);
       $fatal(1);
+    end
+    begin
+      int singles;
+      int doubles;
+      singles = 0;
+      doubles = 0;
+      for (int n = 0; n < NUM_CASES; n++) begin
+        singles += case_singles[n];
+        doubles += case_doubles[n];
+      end
+      $display("%0d sizes: %0d corrected and %0d uncorrectable reads checked", NUM_CASES, singles,
+               doubles);
     end
     $display("PASS: sram_secded");
     $finish;
