@@ -133,6 +133,7 @@ The tracker target (95% within one step) has not been measured, because the trac
 | A double error in the encoder's code copy is not flagged | the encoder instantiates `cel_code_colmem`, which corrects single errors but leaves the error outputs of `cel_code_colmem_ecc` open; the encoder must take `o_rd_error` and fail the write job |
 | Corrected and uncorrectable reads of the code copies and the code table reach neither `IRQ_STATUS` bits 5 and 6 nor an error log, and a bad code copy is not visible to firmware | `cel_precheck`, `cel_out_check` and `cel_code_table` have no event ports, because `cel_top` connects them by name and an open output fails lint; the copies' `o_rd_corrected` and `o_bad` stay inside the units, and only the code table's `CODE_ECC` counts are readable |
 | The code-copy outcomes at the block's ports have no top-level test | the unit tests place the faults; the top-level bench was not built for this change |
+| The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the wrapper's macro choice keeps the same macros and tile counts, but `make synth` has not been run since, so no timing of the added decoders is known |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
