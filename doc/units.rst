@@ -263,8 +263,8 @@ Code table
 ----------
 
 ``cel_code_table`` holds the dimensions and control state of the eight codes in flops and the
-entries in one ``cel_sram_1rw`` of 8,192 words of 20 bits, addressed by code and entry index
-(entries 704 to 1023 of each code are unused). It answers a register access the cycle after
+entries in one ``cel_sram_secded_1rw`` of 8,192 words of 20 bits, addressed by code and entry
+index (entries 704 to 1023 of each code are unused). It answers a register access the cycle after
 ``i_ct_valid``. An entry access takes the RAM port ahead of the broadcast, which then waits one
 cycle.
 
@@ -339,6 +339,14 @@ first entry at which the list can no longer be valid:
    * - end of the list
      - the last column is complete and no column up to nb − 1 is missing
      - 6 or 5
+
+Every entry read of the master copy is checked. A single error is corrected, so the broadcast
+and an APB read carry the entry as written. An uncorrectable entry read by the broadcast is
+replaced by ``BC_CANCEL``, and the code is refused with reason 7. An uncorrectable entry read
+through the register window ends the access with ``o_ct_err`` and returns the word as read. Each
+code counts the corrected and the uncorrectable reads of its entries in ``CODE_ECC``, 8 bits
+each, saturating, and any write to ``CODE_ECC`` clears both counts of that code. The counts
+cover broadcast and APB reads alike.
 
 Writing 0 to ``CODE_CTRL.enable`` of a queued code removes it from the queue. During its
 broadcast the write ends it with ``BC_CANCEL``, or, once ``BC_COMMIT`` has been sent, lets the
@@ -963,6 +971,18 @@ state.
    * - ``cel_sram_1r1w``
      - ``WIDTH``, ``DEPTH``, ``GROUP_ROWS`` (0)
      - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_re``, ``i_raddr``, ``o_rdata``
+   * - ``cel_sram_secded_1rw``
+     - ``WIDTH``, ``DEPTH``, ``OUT_REG`` (0)
+     - ``i_en``, ``i_we``, ``i_addr``, ``i_wdata``, ``o_rdata``, ``o_corrected``,
+       ``o_uncorrectable``
+   * - ``cel_sram_secded_1r1w``
+     - ``WIDTH``, ``DEPTH``, ``OUT_REG`` (0)
+     - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_re``, ``i_raddr``, ``o_rdata``, ``o_corrected``,
+       ``o_uncorrectable``
+   * - ``cel_secded_word``
+     - ``WIDTH``, ``OUT_REG`` (0)
+     - ``i_wdata``, ``o_wcheck``, ``i_rvalid``, ``i_rdata``, ``i_rcheck``, ``o_rdata``,
+       ``o_corrected``, ``o_uncorrectable``
    * - ``cel_fifo``
      - ``WIDTH``, ``DEPTH`` (2 or more), ``FLOP_MAX_BITS`` (4,096)
      - ``i_valid``, ``o_ready``, ``i_data``, ``o_valid``, ``i_ready``, ``o_data``, ``o_count``
@@ -972,6 +992,10 @@ state.
    * - ``cel_qc_accum``
      - ``Z``, ``MB_MAX``, ``WEIGHT``, ``SHIFT_STAGES`` (2)
      - ``i_clear``, ``i_valid``, ``i_data``, ``i_col``, ``o_rows``, ``o_busy``
+   * - ``cel_code_colmem_ecc``
+     - ``RD_LATENCY`` (1 or 2)
+     - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``, ``i_rd_valid``, ``i_rd_code``,
+       ``i_rd_col``, ``o_rd_word``, ``o_rd_error``, ``o_rd_corrected``, ``o_bad``, ``o_dims``
    * - ``cel_code_colmem``
      - ``RD_LATENCY`` (1 or 2)
      - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``, ``i_rd_valid``, ``i_rd_code``,
@@ -1011,6 +1035,27 @@ keep their order, and a read and a write in the same cycle still return the old 
 of ``GROUP_ROWS`` tile rows has its own copy of the address and write enable, loaded only when
 the group is addressed, and each tile row has its own enable register, so every register drives
 the tiles of one group only. The flop version registers the request once and has the same latency.
+
+Protected memories
+^^^^^^^^^^^^^^^^^^
+
+``cel_sram_secded_1rw`` and ``cel_sram_secded_1r1w`` have the ports and timing of the plain RAMs
+and add SECDED. A word of ``WIDTH`` bits is split into G = ⌈``WIDTH``/64⌉ groups of 64 bits, the
+last one padded with zeros, and each group has the 8 check bits of the Hsiao code below. The RAM
+underneath stores ``WIDTH`` + 8·G bits: the data in bits [``WIDTH`` − 1:0] and the check bits of
+group g in bits ``WIDTH`` + 8g to ``WIDTH`` + 8g + 7. It is a plain ``cel_sram_1rw`` or
+``cel_sram_1r1w`` of that width, so the flop limit and the choice of macro apply to the stored
+width. The padding is never stored. ``cel_secded_word`` holds the encoders and decoders of the
+groups and is shared by both RAMs.
+
+Each read is decoded group by group. ``o_rdata`` carries the corrected data, and for that read
+alone ``o_corrected`` is high when at least one group had a single error and none was
+uncorrectable, and ``o_uncorrectable`` is high when any group had a double error or a
+correction that would land in the padding, which takes three or more flipped bits. With
+``OUT_REG`` = 0 the data and flags come in the cycle after the read, like the data of the plain
+RAM. With ``OUT_REG`` = 1 they come one cycle later from registers, which gives the decode a
+stage of its own. The data then hold until the next read, and both flags are low in every other
+cycle. A word that was never written reads with random flags.
 
 FIFO
 ^^^^
@@ -1054,7 +1099,18 @@ every column is stored. ``o_dims`` of the code takes the HEADER values at COMMIT
 acknowledge and leaves ``o_dims`` alone. The entries of a cancelled code are left partly written,
 which is harmless because the code stays disabled. Entries with a column at or above ``NB_MAX``
 and the sixth and later entries of a column are ignored, so a broadcast never writes outside its
-own code. The copy has no SECDED.
+own code.
+
+The words are stored in a ``cel_sram_secded_1r1w`` of 65 data bits (two check groups), and
+``RD_LATENCY`` = 2 uses its output register. ``o_rd_corrected`` and ``o_rd_error`` come with
+``o_rd_word``. ``o_rd_corrected`` reports a corrected word. ``o_rd_error`` is high when the word
+read is uncorrectable or its code is marked bad, and the word must then not be used. The first
+uncorrectable word of a code sets its bit of ``o_bad`` in the next cycle, and only a
+``BC_COMMIT`` of that code clears it. A job that used the copy therefore fails, and so does every
+later job on the code, even if the failing word is never read again, until the code is broadcast
+anew. ``cel_code_colmem`` is the same copy without the three error outputs, for a reader that
+cannot yet take them. It still corrects single errors, but its uncorrectable words are not
+flagged.
 
 LFSR and scrambler
 ^^^^^^^^^^^^^^^^^^
@@ -1425,12 +1481,18 @@ The soft stream is requested with a ``cel_fb_soft_req_t``. It reads planes 0 to 
 a recovery slot (``planes`` = 1 to 3), or plane 0 of a hard-read slot (``planes`` = 1, the tier-2
 skip), on three lanes in step. ``i_llr_table[channel][die]`` is taken with the request. The LLR of
 a lane is bits [4i+3:4i] of that table, where i holds the read bit of plane 0 in bit 0, of plane
-1 in bit 1 and of plane 2 in bit 2, and a plane that was not read counts as 0. The columns leave
-through a registered output. The next soft request is taken once the last column of the previous
-one has left the combiner.
+1 in bit 1 and of plane 2 in bit 2, and a plane that was not read counts as 0. With one plane
+only entries 0 and 1 are used, and with two planes entries 0 to 3. The entry is passed on
+unchanged, −8 included, which tier 2 takes as −7. The columns leave through a registered output.
+The next soft request is taken once the last column of the previous one has left the combiner.
+The one stream serves three readers, and the sequencer forwards each stream to the one it
+requested it for: tier 2 on a soft rung (1 + soft count planes of the recovery slot), tier 2 on a
+skip verdict (one plane of the hard-read or recovery slot that holds the read), and the soft-data
+dump of an uncorrectable frame, which goes to the checker's ``i_dump``.
 
 A word whose bank read found a double error has ``ecc_fail`` set, and the consumer must fail the
-attempt. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` pulse once for each word read with at
+attempt. A soft column has ``ecc_fail`` set when the word of any plane it folds has, so a double
+error in a soft plane fails the rung as one in the hard plane does. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` pulse once for each word read with at
 least one corrected, or one uncorrectable, 64-bit group, in the cycle in which the word enters
 the lane queue. The soft stream pulses once per cycle for its three lanes together. Corrected
 data is not written back.
@@ -1480,11 +1542,16 @@ Tests
        and random initial state; data read back against the data written; binding with every
        slot bound (ready held low 214 and 209 cycles, then resumed); a plane cut by a channel
        reset; single errors in data and check bits corrected and counted per stream, double
-       errors flagged, against faults placed in the RAM model by the bank mapping above; soft
-       columns against a model of the table lookup; no bank wait above R − 1; precheck streams
-       back to back at one word per cycle; a block reset in mid-traffic with a write in the
-       first cycle after it
-     - pass; worst bank wait 6 of 12 cycles (large), 5 of 7 (small)
+       errors flagged, against faults placed in the RAM model by the bank mapping above, on
+       every plane of a recovery slot; soft columns against a model of the table lookup, also
+       as hard LLRs of hard-read slots; one recovery slot written as three planes whose lanes
+       cycle through every table index, so the soft planes disagree with the hard one, read
+       back plane by plane and as one, two and three soft planes through a table of distinct
+       entries with +7, −7 and −8, every entry of the planes read used and none beyond; on that
+       slot a single error in plane 1 and a double error in plane 2, which only the soft lanes
+       fold; no bank wait above R − 1; precheck streams back to back at one word per cycle; a
+       block reset in mid-traffic with a write in the first cycle after it
+     - pass; worst bank wait 7 of 12 cycles (large), 4 of 7 (small)
    * - ``unit-fb-arb``
      - round-robin arbiter against a model, at 13, 8 and 4 requesters, random and saturated
      - pass; worst wait R − 1 grants, reached under saturation
@@ -1493,9 +1560,10 @@ Precheck
 --------
 
 ``cel_precheck`` reads a hard plane from the frame buffer at one column per cycle and judges it.
-It keeps its own copy of every code in a ``cel_code_colmem`` (read latency 1). Each word is
-masked, its code column is read in the same cycle, and the next cycle feeds the word and the
-column to a ``cel_qc_accum`` (two shift stages), which forms the syndrome rows, and to a
+It keeps its own copy of every code in a ``cel_code_colmem_ecc`` (read latency 2). Each word
+is masked and its code column is read in the same cycle. The word waits two cycles, so that the
+check of the code word has a stage of its own, and is then fed with the column to a
+``cel_qc_accum`` (two shift stages), which forms the syndrome rows, and to a
 two-stage popcount, which adds to the ones count. When a frame's last column has been folded in,
 its rows are copied to a 16-row shift register and the accumulator is cleared in the same cycle,
 so the next frame follows without a gap. The copied rows are counted one block row per cycle
@@ -1558,13 +1626,14 @@ The following rules hold at the ports.
   come from the precheck's copy of the code, whose broadcast must have been acknowledged. The
   thresholds are sampled when the job is taken.
 - Up to four jobs are held from acceptance to their result. Results come in job order, and a
-  result is offered 24 cycles after the last word of its frame is taken.
+  result is offered 25 cycles after the last word of its frame is taken.
 - ``o_fb_ready`` is high except for the last word of a frame while the previous frame is still
-  being counted, which a frame of 24 words or more never meets. Every frame of the codec chapter has
+  being counted, which a frame of 25 words or more never meets. Every frame of the codec chapter has
   at least 137 words, so the precheck takes one word per cycle across back-to-back frames on any
   mix of codes.
-- A word with ``ecc_fail`` sets ``ecc_fail`` in the frame's result. The verdict is still formed,
-  and the sequencer must treat the attempt as failed.
+- A word with ``ecc_fail`` sets ``ecc_fail`` in the frame's result. A code word read with
+  ``o_rd_error`` does the same, so a frame on a bad code always ends with ``ecc_fail``. The
+  verdict is still formed, and the sequencer must treat the attempt as failed.
 - The ones count covers payload and parity bits as transmitted, at most 37,408. The syndrome
   weight counts unsatisfied checks, at most mb·Z.
 
@@ -1582,8 +1651,12 @@ Tests
        lanes, ones count and syndrome weight against the codec model, every verdict and both
        thresholds at and one above their value, once with random stalls and once back to back
        on alternating codes; a reset in mid-traffic with a broadcast beat in the first cycle
-       after it
-     - pass; back to back 7,052 words in 7,052 cycles (large), 7,061 in 7,061 (small)
+       after it; one flipped bit in every column of every code copy (every result exact, every
+       word counted as corrected); two flipped bits in a parity column of one code (every frame
+       of that code ends with ``ecc_fail``, also after the bench repairs the word, and the other
+       codes stay exact), then a new broadcast that clears the mark
+     - pass; back to back 7,052 words in 7,052 cycles (large), 7,061 in 7,061 (small); 20
+       frames failed on the bad code in both builds
 
 Output checker
 --------------
@@ -1593,8 +1666,8 @@ again on its own, descrambles it and writes its data and metadata through AXI wr
 while the frame streams in. A word taken at the port is registered once and then feeds two paths
 in parallel. On the syndrome path, the lanes of the last payload column past the CRC are cleared,
 because they are shortened and taken as zero whatever the source holds there. The column's
-entries come from the checker's own ``cel_code_colmem`` (read latency 2), read in the cycle the
-word is taken, and a ``cel_qc_accum`` (two shift stages) folds the column into the syndrome rows.
+entries come from the checker's own ``cel_code_colmem_ecc`` (read latency 2), read in the cycle
+the word is taken, and a ``cel_qc_accum`` (two shift stages) folds the column into the syndrome rows.
 The rows are tested for zero in the cycle after the frame's last fold, which is the cycle in
 which the next frame's first column is folded into the cleared accumulator, so frames follow each
 other without a gap. On the payload path, ``cel_scrambler`` is seeded from die and page when the
@@ -1635,6 +1708,28 @@ The beats of each request follow its request in order, with ``o_wr_dlast`` on it
 CRC bytes and the shortened lanes are never written. In the small build the metadata beat of
 frame 1 can share a bus word with that of frame 0, and the strobes keep the two apart.
 
+A frame whose first word comes with ``i_dump_job.dump`` set is a soft-data dump. Its words are
+the frame buffer's soft columns on ``i_dump``, with their own ``last`` and ``ecc_fail``, and
+``i_word`` is ignored. Words are counted and ``last`` is checked as for a decoded frame, and there
+is no syndrome or CRC check. The columns are written in the layout of the interface chapter, so
+the LLRs of the shortened lanes of column pc − 1 are left out, and in the large build the parity
+columns move down by half a bus word. ``cel_oc_dump`` takes a column when it can send it and
+sends it as up to four beats, one per cycle, with a held half beat carried to the next column. A
+dump takes its first word only once every beat of the frames before it has left the beat FIFO,
+and the frame after a dump waits until the packer is empty, so the beats of the two never meet.
+A dump issues exactly one write request:
+
+.. list-table:: Write request of a dump
+   :header-rows: 1
+
+   * - address
+     - beats
+     - strobes
+   * - ``soft_addr`` + f·S, with S = n_tx/2 = 4·(``FRAME_DATA_BYTES`` + M_f + 4) + mb·Z/2
+     - ⌈S/B⌉
+     - all bytes, except the upper half of the last beat when S is an odd multiple of B/2, which
+       is always the case in the large build
+
 .. list-table:: cel_out_check ports
    :header-rows: 1
 
@@ -1650,6 +1745,16 @@ frame 1 can share a bus word with that of frame 0, and the strobes keep the two 
      - in
      - ``cel_oc_job_t``
      - frame context, sampled with the first word of a frame only
+   * - ``i_dump_job``
+     - in
+     - ``cel_oc_dump_job_t``
+     - dump flag and ``soft_addr``, sampled with the first word of a frame only; zero when left
+       unconnected, which makes every frame a decoded one
+   * - ``i_dump``
+     - in
+     - ``cel_fb_llr_word_t``
+     - soft column of a dump, taken on ``i_word_valid`` and ``o_word_ready``; zero when left
+       unconnected
    * - ``i_drop``, ``i_drop_slot``
      - in
      - 1, ``SLOT_W``
@@ -1700,6 +1805,19 @@ frame 1 can share a bus word with that of frame 0, and the strobes keep the two 
      - 64, 64
      - descriptor addresses of the sector, 32-byte aligned
 
+.. list-table:: cel_oc_dump_job_t
+   :header-rows: 1
+
+   * - field
+     - width
+     - description
+   * - ``dump``
+     - 1
+     - the frame is a soft-data dump
+   * - ``soft_addr``
+     - 64
+     - descriptor ``soft_addr`` of the sector, 32-byte aligned
+
 .. list-table:: cel_oc_result_t
    :header-rows: 1
 
@@ -1718,11 +1836,17 @@ frame 1 can share a bus word with that of frame 0, and the strobes keep the two 
    * - ``miscorrection``
      - ``converged``, no ``ecc_fail``, and ``syndrome_fail`` or ``crc_fail``
    * - ``ecc_fail``
-     - a word of the frame carried ``ecc_fail``
+     - a word of the frame carried ``ecc_fail``, or a code word read for its syndrome had
+       ``o_rd_error``
    * - ``bus_error``
      - a write response of the frame was an error
    * - ``dropped``
      - the frame was dropped; every other flag is then zero
+
+A dump reports through the same result, and the sender tells it apart by its slot, frame and
+``attempt``. Its ``success`` means that every response was OKAY, no column carried ``ecc_fail``
+and the ``last`` flags were as counted. ``syndrome_fail`` then stands only for a ``last`` flag
+that disagrees with the count, and ``crc_fail`` and ``miscorrection`` are zero.
 
 The following rules hold at the ports.
 
@@ -1734,13 +1858,13 @@ The following rules hold at the ports.
   that takes one beat per cycle the checker takes one word per cycle across back-to-back frames.
 - The code of a frame must have been broadcast and acknowledged before its first word is
   offered, and the context must follow the interface chapter (addresses 32-byte aligned,
-  ``meta_len`` a multiple of 8 up to 64, ``frame`` zero in the large build). Assertions check
-  both.
+  ``meta_len`` a multiple of 8 up to 64, ``frame`` zero in the large build, ``soft_addr`` of a
+  dump 32-byte aligned). Assertions check both.
 - ``o_wr_req_valid`` is asserted only in a cycle in which ``i_wr_req_ready`` is high, so a
   request never waits at the port.
 - Results come in the order in which the frames' first words were taken. A result is offered two
-  cycles after the last write response of its frame and at least eight cycles after its last
-  word, once the results before it have been taken. It holds until ``i_result_ready``.
+  cycles after the last write response of its frame and, for a decoded frame, at least eight
+  cycles after its last word, once the results before it have been taken. It holds until ``i_result_ready``.
 - Up to four frames are in flight from the first word to the result.
 - In reset the checker takes no word and no response, presents no request, beat or result, and
   forgets every frame. The dimensions of its code copies are cleared, so every code must be
@@ -1764,7 +1888,8 @@ Tests
 
 ``make test-oc-large`` and ``make test-oc-small`` run ``dv/unit/oc/gen_oc_vectors.py``, which
 encodes sectors with the codec model, corrupts some of them and writes the words with the model's
-verdicts and the bytes that must reach memory. The testbench broadcasts the five test codes,
+verdicts and the bytes that must reach memory. For a dump it draws a random LLR for every
+transmitted bit and packs the expected bytes straight from the interface chapter's layout. The testbench broadcasts the five test codes,
 feeds the words with the context of each frame only on its first word, and models write client 1
 with a byte memory. It checks every request against the table above, every beat's ``dlast`` and
 strobe, every byte written against the frame's data and metadata ranges, the memory contents at
@@ -1781,18 +1906,35 @@ state with assertions on.
    * - errors
      - a flipped payload bit, a flipped parity bit, ``twin`` codewords plus a planted weight-2
        codeword (converged and not), ``ecc_fail`` on one word, a misplaced ``last``, ones in the
-       shortened lanes, an error response
+       shortened lanes, an error response, and a correct converged codeword with ``ecc_fail`` on
+       its first, last or a middle word, as a tier-2 unload brings an uncorrectable APP word
    * - drop
      - drops after 1, 2, 40, 120 and 128 words, one word before the end, after the last word
        and 30 cycles later, in the cycle of the first word and in the cycle the result is taken
+   * - dump
+     - dumps of every frame of a sector at every metadata length, some between decoded sectors,
+       with junk LLRs in the shortened lanes and a junk ``i_word``; a refused write, ``ecc_fail``
+       on one column, a misplaced ``last`` and drops after 3 words and after the last; the
+       request, every strobe and every byte against the layout
    * - stress
      - words offered half of the time, requests, beats and results taken 30% of the time,
-       response latency 1 to 120 cycles, drops of slots with no frame
+       response latency 1 to 120 cycles, drops of slots with no frame, a third of the sectors
+       dumps
    * - reset
-     - a reset with frames and writes in flight, a broadcast beat in the first cycle after it,
-       then more frames
+     - a reset in the middle of a dump with frames and writes in flight, a broadcast beat in the
+       first cycle after it, then more frames
    * - throughput
      - back-to-back frames with the write side always ready and a response latency of 20 cycles
+   * - single_flip
+     - the clean frames again after one bit of every column word of every code in the checker's
+       copy has been flipped; every result and byte as in clean
+   * - double_flip, repaired
+     - the clean frames again after two bits of one group of the last parity column of a code
+       have been flipped, then again after the bench has restored the word; every frame of that
+       code has ``ecc_fail`` and neither ``success`` nor ``miscorrection``, its data are still
+       written, and the other codes are exact
+   * - rebroadcast
+     - the clean frames again after every code has been broadcast anew; every result exact
 
 .. list-table:: Last results
    :header-rows: 1
@@ -1801,11 +1943,15 @@ state with assertions on.
      - frames
      - outcome
    * - ``test-oc-large``
-     - 115, of which 114 report (one is cut by the reset)
-     - pass; back to back 1,120 words of 8 frames with no stall cycle
+     - 151, of which 150 report (one is cut by the reset); 32 dumps, every one ending in half a
+       beat; then 4 × 45 clean frames with code-copy faults
+     - pass; back to back 1,120 words of 8 frames with no stall cycle; 6,348 corrected code
+       words, 18 frames failed on the bad code
    * - ``test-oc-small``
-     - 230, of which 229 report (one is cut by the reset)
-     - pass; back to back 2,240 words of 16 frames with no stall cycle
+     - 302, of which 301 report (one is cut by the reset); 64 dumps; then 4 × 90 clean frames
+       with code-copy faults
+     - pass; back to back 2,240 words of 16 frames with no stall cycle; 12,696 corrected code
+       words, 36 frames failed on the bad code
 
 Error log
 ---------
