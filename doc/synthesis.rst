@@ -322,7 +322,9 @@ and 5.4 GB.
 Tier-2 engine, small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make -C syn synth-t2 T2_BUILD=small`` was run on the tier-2 RTL before its list, write-address
+The runs of this table and the next paragraphs were made on an engine that held its APP and
+message memories once per pass, with message banks of 400 words.
+``make -C syn synth-t2 T2_BUILD=small`` was run on that RTL before its list, write-address
 and pass-2 bypass changes. The table gives the units one level below ``cel_t2_engine``. The two
 banks have the same figures, so they share a row.
 
@@ -399,6 +401,103 @@ which come from the issue logic one net per RAM copy (−402.3 ps in ``u_store1`
 ``u_store2``). The worst path runs from a pair register of ``u_pass2`` through the set-aside and
 release logic of ``u_sched`` into its replay queue (−661.1 ps, 56 endpoints). Yosys took 49
 minutes and 3.6 GB, and the whole target 53 minutes 29 seconds.
+
+The engine of the tier-2 chapter holds every memory once, passes Q_e and R_e from pass 1 to
+pass 2 through the edge FIFO, loads every macro address from a register of its own part of eight
+SECDED groups, and registers the end of a frame before it reaches the issue logic. The same
+target on that RTL meets the clock with +896.2 ps and no failing endpoint. The worst path runs
+from the broadcast input ``i_bcast`` to a write-address register of a row-list RAM in
+``u_code_copy``. The macro area counts 8.36 µm × 33.6 µm per ``fakeregfile_128x64``, without the
+placement halo.
+
+.. list-table:: Tier-2 engine, small build, copy per pass and one copy (``make -C syn synth-t2 T2_BUILD=small``)
+   :header-rows: 1
+
+   * - figure
+     - copy per pass
+     - one copy and edge FIFO
+   * - instances
+     - 646,725
+     - 565,519
+   * - flip-flops
+     - 99,795
+     - 84,193
+   * - macros
+     - 576 ``fakeregfile_128x64``
+     - 414 ``fakeregfile_128x64``
+   * - macro area
+     - 161,796 µm²
+     - 116,291 µm²
+   * - worst setup slack
+     - −661.1 ps (1,358 failing endpoints)
+     - +896.2 ps (none failing)
+
+.. list-table:: Tier-2 engine with one copy of each memory, small build, by unit
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - flip-flops
+     - macros
+     - worst setup slack
+   * - ``u_pass2``
+     - 246,445
+     - 42,990
+     -
+     - 1,200.5
+   * - ``u_pass1``
+     - 140,176
+     - 23,494
+     -
+     - 1,273.6
+   * - ``u_fifo``, 10 parts
+     - 40,938
+     - 170
+     - 82 ``fakeregfile_128x64``
+     - 1,499.1
+   * - ``u_code_copy``
+     - 40,456
+     - 4,505
+     - 160 ``fakeregfile_128x64``
+     - 896.2
+   * - ``g_bank[0..1].u_store``, 6 parts
+     - 32,888
+     - 2,550
+     - 126 ``fakeregfile_128x64``
+     - 1,323.1
+   * - ``g_bank[0..1].u_app``, 4 parts
+     - 20,924
+     - 2,212
+     - 36 ``fakeregfile_128x64``
+     - 1,355.2
+   * - ``u_bypass``
+     - 13,822
+     - 4,139
+     -
+     - 2,007.0
+   * - ``u_frame``
+     - 12,057
+     - 1,574
+     -
+     - 1,208.8
+   * - ``u_sched``
+     - 7,824
+     - 1,090
+     - 4 ``fakeregfile_128x64``
+     - 1,105.8
+   * - logic of ``cel_t2_engine`` itself
+     - 7,285
+     - 1,167
+     -
+     - 1,225.5
+   * - ``g_bank[0..1].u_hard``, 2 parts
+     - 2,704
+     - 302
+     - 6 ``fakeregfile_128x64``
+     - 1,520.3
+
+Yosys took 1 hour 50 minutes and 3.6 GB on the shared machine. The hold check at the fast corner
+gives −1.7 ps, with an ideal clock, from a pass-1 register to a data pin of an edge FIFO macro.
 
 Run times
 ~~~~~~~~~
