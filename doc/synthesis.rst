@@ -186,6 +186,42 @@ with ``GROUP_ROWS`` = 2, checked against the same model one cycle later.
 Yosys removes a tile whose read data is never used, which is why two tiles of the job dispatch
 memory are missing from the netlist.
 
+The per-slot and per-row state of the job manager and the encoder stays in flip-flops. No single
+array there is above the 4,096-bit limit, and the largest ones are read or written whole in one
+cycle, which a RAM cannot do.
+
+.. list-table:: Largest arrays in flip-flops, job manager and encoder (large build)
+   :header-rows: 1
+
+   * - array
+     - bits
+     - access
+   * - job table tags (``u_job_mgr.u_table``)
+     - 256 x 16
+     - every tag is compared with an abort-by-tag command in one cycle
+   * - job table flags: busy, held, issued, done, killed, timed out, drop sent, read, host or GC,
+       counted
+     - 10 x 256
+     - free-slot and drop searches, abort compares and ``o_killed`` read every slot at once
+   * - job table codes and channels
+     - 256 x 3, 256 x 2
+     - channels in the abort-by-channel compare, codes read one at a time (768 bits)
+   * - dispatch queues of write and read slots (``u_dispatch``)
+     - 2 x 256 x 8
+     - ``cel_fifo`` below its RAM limit
+   * - descriptor buffer (``u_fetch.u_buffer``)
+     - 8 x 289
+     - ``cel_fifo`` below its RAM limit
+   * - parity accumulator rows (``u_encoder.u_parity.u_accum``)
+     - 16 x 256
+     - up to five rows updated per column, all rows summed for p0
+   * - back-substitution rows (``u_encoder.u_parity``)
+     - 16 x 256
+     - loaded whole from the accumulator, then shifted by one row per step
+   * - encoder contexts (``u_encoder.u_ctx``)
+     - 8 x 213
+     - read in the same cycle by the fetch, parity and output stages, each at its own context
+
 Results
 -------
 
@@ -255,9 +291,11 @@ Top level without the tier-1 engines
 
 ``make -C syn synth-top`` times the netlist of ``make synth``'s second step with every tier-1
 engine replaced by an empty module (``syn/engine_shell.py``), so paths into and out of the engines
-are not timed. The netlist has 939,957 instances and 112,293 flip-flops. The table lists the
-units one level below ``cel_top`` that stay modules of their own, largest first. Smaller modules
-are flattened into the top, which holds 5,555 instances with a worst slack of 1,196.4 ps.
+are not timed. The netlist has 947,785 instances and 112,877 flip-flops, and every setup endpoint
+meets the clock: the worst slack is +606.9 ps and no endpoint fails. The table lists the units one
+level below ``cel_top`` that stay modules of their own, largest first, with the frame-buffer banks
+below their unit. Smaller modules are flattened into the top. Macro area is the outline area of
+the macros from their LEF views, without the halo.
 
 .. list-table:: ``cel_top`` without its tier-1 engines (``make -C syn synth-top``)
    :header-rows: 1
@@ -266,64 +304,93 @@ are flattened into the top, which holds 5,555 instances with a worst slack of 1,
      - instances
      - flip-flops
      - macros
+     - macro area (µm²)
      - worst setup slack
    * - ``u_encoder``
-     - 179,115
+     - 179,116
      - 18,243
      - 84 ``fakeregfile_128x64``
+     - 23,595
      - 716.1
    * - ``u_frame_buf``
-     - 166,216
-     - 14,400
+     - 174,030
+     - 15,104
      - 280 ``fakeram7_128x64``
-     - −460.7
-   * - ``u_precheck``
-     - 123,136
-     - 12,075
-     - 20 ``fakeregfile_128x64``
-     - 1,064.6
-   * - ``u_recovery_seq``
-     - 102,920
-     - 17,419
-     - 12 ``fakeregfile_128x64``
-     - 758.8
+     - 101,123
+     - 801.3
+   * - ``u_frame_buf.g_bank[0..7].u_bank``, each
+     - 6,712 to 6,770
+     - 373
+     - 35 ``fakeram7_128x64``
+     - 12,640
+     - 883.3 to 907.1
    * - ``u_out_check`` (syndrome, payload, writer, frames, input)
-     - 128,284
+     - 128,285
      - 11,940
      - 20 ``fakeregfile_128x64``
+     - 5,618
      - 708.4
+   * - ``u_precheck``
+     - 123,137
+     - 12,075
+     - 20 ``fakeregfile_128x64``
+     - 5,618
+     - 1,056.3
    * - ``u_job_mgr`` (table, dispatch, fetch, completion, check)
-     - 110,189
+     - 110,507
      - 17,490
      - 10 ``fakeregfile_128x64``
-     - 700.9
+     - 2,809
+     - 606.9
+   * - ``u_recovery_seq``
+     - 103,190
+     - 17,419
+     - 12 ``fakeregfile_128x64``
+     - 3,371
+     - 743.6
    * - ``g_chan[0..3].u_chan_port``, request and read sides, each
-     - 25,685 to 26,145
+     - 25,252 to 25,973
      - 3,923 to 4,090
      -
-     - 840.2 to 881.0
+     -
+     - 825.5 to 881.0
    * - ``u_regs``
      - 11,762
      - 1,964
      -
-     - 1,256.3
+     -
+     - 842.8
+   * - ``u_axi_mgr`` (read splitter, write side)
+     - 5,254
+     - 782
+     -
+     -
+     - 1,215.7
    * - ``u_code_table``
      - 4,089
      - 535
      - 4 ``fakeram7_2048x39``
+     - 13,548
      - 1,222.4
-   * - ``u_axi_mgr`` (read splitter, write side)
-     - 5,244
-     - 782
+   * - logic flattened into ``cel_top``
+     - 5,555
+     - 1,289
      -
-     - 1,215.7
+     -
+     - 1,193.8
+   * - whole netlist
+     - 947,785
+     - 112,877
+     - 280 ``fakeram7_128x64``, 146 ``fakeregfile_128x64``, 4 ``fakeram7_2048x39``
+     - 155,681
+     - 606.9
 
-The 759 failing endpoints all lie in the eight banks of the frame buffer (total negative slack
-−15,863.9 ps). The worst path starts at a register of a channel port's read side, computes the
-slot address in the frame-buffer write port, goes through the bank arbitration and ends at the
-row select of the bank's RAM. About 1,160 ps of it is logic, and one OR4 gate then drives the
-enables of the 35 macros of the bank (176 fF, 1,147 ps). The timing run takes 3 minutes 11 seconds
-and 5.4 GB.
+The worst path starts at a release-queue register of the sequencer's event unit, runs through
+its event selection into the read-dispatch handshake of the job manager and ends at a slot flag
+of the job table. Each frame-buffer bank registers its request in the RAM wrapper
+(``GROUP_ROWS`` = 1), so the path from the channel port's read side through the write port's slot
+address and the bank arbitration ends at those registers (+883.3 ps in the worst bank), and each
+register drives the five macros of one tile row.
 
 Tier-2 engine, small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,6 +491,10 @@ engines, ``cel_top`` has 939,961 cells in the Yosys count of ``make synth``.
      - Yosys on ``cel_top``, engine as a black box
      - 51 min 33 s
      - 1.9 GB
+   * - ``make -C syn synth-top``
+     - Yosys on ``cel_top``, engine as a black box, at about 44 % of one core
+     - 2 h 0 min
+     - 2.0 GB
    * - ``make -C syn synth-t2 T2_BUILD=small``
      - Yosys (read, synthesis, ABC)
      - 56 min 27 s
@@ -450,6 +521,14 @@ output checker and +716.1 ps in the encoder.
 The tail column waits one more stage for the CRC, and the column lookup of the parity stage
 starts one cycle later to match. The encoder's latency grows by one cycle and its rate is
 unchanged.
+
+The frame-buffer banks missed by 460.7 ps in ``make -C syn synth-top`` while the bank
+arbitration drove the RAM directly. About 1,160 ps of logic ran from the channel port's read side
+through the write port's slot address and the arbitration, and one OR4 gate then drove the enables
+of the 35 macros of the bank (176 fF, 1,147 ps). The bank now registers its request in the RAM
+wrapper with ``GROUP_ROWS`` = 1, and the SECDED correction after the RAM is left unregistered, so
+the read data still reaches the lanes two cycles after the grant. A write takes effect one cycle
+after its grant.
 
 The edge memory missed by 964.3 ps in its unit run while each of its read and write addresses
 fanned out to all 160 register files of the eight banks, because before placement there is no
