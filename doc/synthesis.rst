@@ -241,6 +241,14 @@ channel bits and decisions of a column share a 2·Z-bit word, so each of the 16 
 ``fakeregfile_32x46`` rather than onto 2,560-bit flip-flop arrays, which gave 477,903 instances.
 Its worst path ends at a read address of a register file.
 
+The widest units of the engine are built from smaller modules, so that a run of the whole engine
+keeps pieces that ABC maps one at a time. Each of the 16 block rows of the check totals is a
+``cel_t1_check_row``, which merges the deltas of all 12 update sources (the eight slots and the
+four held parts of a column) into its totals and syndrome bits. Each of the eight read slots is a
+``cel_t1_check_read``, a multiplexer over all 16 rows. Each slot of ``cel_t1_front`` is a
+``cel_t1_front_slot`` with its own gather shift, and the lanes of each slot of ``cel_t1_vn`` are
+mapped 64 at a time by ``cel_t1_vn_lanes``.
+
 Top level without the tier-1 engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -128,7 +128,8 @@ The tracker target (95% within one step) has not been measured, because the trac
 | Tier-2 message and APP memories are held twice, and a message bank has 400 words | about four times the plan's 704 × Z × 9 bits of message storage, so that pass 1 of one layer and pass 2 of the next read in the same cycle; the bypass adds 2 × 2 × Z·8 history flip-flops per slot and pass |
 | Tier 2's corrected single-bit errors are not reported | there is no error log |
 | The bypass of tier-2 pass 2 is reached only by rows of one or two pairs | only the derived test code of `dv/unit/t2` has them (16 to 19 reads per run), and the bench's cycle check covers one frame pair on `code_mb9` |
-| 425 MHz is not shown for the whole design | `cel_top` without its engines misses by 460.7 ps in the frame-buffer banks (`make -C syn synth-top`): about 1,160 ps of logic from the channel port's read side through the write port's slot address and the bank arbitration, then one gate driving the enables of the bank's 35 macros, so the bank request needs a register stage before the RAM. The whole large-build tier-1 engine run (`make -C syn synth-t1 T1_BUILD=large`, the first step of `make synth`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks` with `cel_t1_front` and `cel_t1_vn` still ahead, so `make synth` has not linked and timed the engines, and the in-context edge-memory figure, the large `cel_t1_checks` figure and the whole small-build engine are missing. Linking four large engines flat in OpenSTA may not fit in 23 GB. The tier-2 engine (small build) missed by 591.3 ps on address nets into macros; with those nets registered it misses by 661.1 ps, now on the path from pass 2 through the scheduler's set-aside and release logic into its replay queue, and by 402.3 ps on the store read addresses, which still come straight from the issue logic, one net per RAM copy (84 tiles per message store). The large build has not been synthesized |
+| 425 MHz is not shown for the whole design | `cel_top` without its engines misses by 460.7 ps in the frame-buffer banks (`make -C syn synth-top`): about 1,160 ps of logic from the channel port's read side through the write port's slot address and the bank arbitration, then one gate driving the enables of the bank's 35 macros, so the bank request needs a register stage before the RAM. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`, the first step of `make synth`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot; it has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead, because at that rate it would have needed about another hour before its timing run. Linking four large engines flat in OpenSTA may not fit in 23 GB. The tier-2 engine (small build) missed by 591.3 ps on address nets into macros; with those nets registered it misses by 661.1 ps, now on the path from pass 2 through the scheduler's set-aside and release logic into its replay queue, and by 402.3 ps on the store read addresses, which still come straight from the issue logic, one net per RAM copy (84 tiles per message store). The large build has not been synthesized |
+| The tier-1 check network is not bound to row groups | every one of the 12 update sources reaches every one of the 16 rows, and each of the 8 read slots selects among all 16 (320,223 Yosys generic cells for `cel_t1_checks` alone in the small build). A binding of slots to rows changes the packing of the code copy, the compacted schedule of the issue stage, the column window of the variable-node stage, the held parts of stage 7 and the model's schedule, and was not built; the network is split into one module per row and one per read slot instead |
 | Code copies, the tier-1 edge and frame memories, the encoder output buffers and the checker's own path have no parity or SECDED | only the frame buffer and tier 2 have SECDED |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
