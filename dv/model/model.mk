@@ -18,3 +18,9 @@ MODEL_TESTS += model-read
 .PHONY: model-read
 model-read:
 	$(PYTHON) dv/model/read_model_test.py
+
+MODEL_TESTS += model-ladder-cases
+
+.PHONY: model-ladder-cases
+model-ladder-cases:
+	$(PYTHON) dv/model/gen_ladder_cases.py --check

@@ -16,6 +16,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import check_encoded  # noqa: E402
 import codec  # noqa: E402
 import t1_model  # noqa: E402
+import t2_model  # noqa: E402
 
 (OK, ERASED, UNCORRECTABLE, BAD_DESCRIPTOR, BAD_CODE, BUS_ERROR, TIMEOUT, ABORTED,
  ECC_ERROR) = range(9)
@@ -27,21 +28,21 @@ FLAG_POISON, FLAG_MISCORRECTION, FLAG_GC = 0x02, 0x04, 0x10
 
 REG_ABORT_TAG, REG_ABORT_CHAN, REG_FLUSH, REG_CHAN_RESET = 0x018, 0x01C, 0x020, 0x024
 REG_TIMEOUT_PRESCALE, REG_TIMEOUT_HOST, REG_TIMEOUT_GC = 0x028, 0x02C, 0x030
-REG_T1_CTRL, REG_T1_ITER_CAP, REG_T1_SEED = 0x200, 0x204, 0x208
+REG_T1_CTRL, REG_T1_ITER_CAP, REG_T1_SEED, REG_T2_CTRL = 0x200, 0x204, 0x208, 0x20C
 REG_ERASED_THRESHOLD, REG_SKIP_THRESHOLD, REG_LADDER, REG_TRACKER = 0x210, 0x214, 0x218, 0x21C
-REG_RETRY_TABLE, REG_RL_OFFSET = 0x500, 0x600
+REG_LLR_TABLE, REG_RETRY_TABLE, REG_RL_OFFSET = 0x400, 0x500, 0x600
 REG_CODE_CTRL = 0x1004
 
 RESET_VALUES = {
     REG_TIMEOUT_PRESCALE: 0x1000, REG_TIMEOUT_HOST: 0, REG_TIMEOUT_GC: 0,
-    REG_T1_CTRL: 0x504, REG_T1_ITER_CAP: 16, REG_T1_SEED: 1, 0x20C: 0x4114,
+    REG_T1_CTRL: 0x504, REG_T1_ITER_CAP: 16, REG_T1_SEED: 1, REG_T2_CTRL: 0x4114,
     REG_ERASED_THRESHOLD: 0, REG_SKIP_THRESHOLD: 0x20000, REG_TRACKER: 0x100,
 }
 LADDER_RESET = {1: 0x2424, 2: 0x2224}
 
 # written while a job is in flight, these leave it without a bit-exact prediction
-DECODE_REGS = (REG_T1_CTRL, REG_T1_ITER_CAP, REG_T1_SEED, REG_ERASED_THRESHOLD, REG_SKIP_THRESHOLD,
-               REG_LADDER, REG_TRACKER)
+DECODE_REGS = (REG_T1_CTRL, REG_T1_ITER_CAP, REG_T1_SEED, REG_T2_CTRL, REG_ERASED_THRESHOLD,
+               REG_SKIP_THRESHOLD, REG_LADDER, REG_TRACKER)
 
 CLOCK_MHZ = 425.0
 
@@ -60,6 +61,11 @@ class LogError(Exception):
 def signed8(value):
     value &= 0xFF
     return value - 256 if value & 0x80 else value
+
+
+def signed4(value):
+    value &= 0xF
+    return value - 16 if value & 0x8 else value
 
 
 def hex_bits(text, count):
@@ -352,6 +358,32 @@ class Decode:
         return (self.frame.code_path, self.frame.z, self.frame.payload_bits, self.settings)
 
 
+class SoftDecode:
+    """A tier-2 decode that a ladder waits for, on the frame's channel LLRs in transmitted order."""
+
+    def __init__(self, frame, llrs, relaxed, settings):
+        self.frame, self.llrs, self.relaxed, self.settings = frame, llrs, relaxed, settings
+        self.result = None
+
+    def batch_key(self):
+        return (self.frame.code_path, self.frame.z, self.frame.payload_bits, self.settings)
+
+
+def fold(planes, table):
+    """LLR of every transmitted bit: the table entry indexed by the read bits, plane p in bit p."""
+    index = np.zeros(len(planes[0].bits), np.int64)
+    for number, plane in enumerate(planes):
+        index |= plane.bits.astype(np.int64) << number
+    return np.asarray(table, np.int64)[index]
+
+
+def soft_bytes(llrs):
+    """Soft data of one frame: the LLR of transmitted bit 2j in bits [3:0] of byte j and that of
+    bit 2j + 1 in bits [7:4]."""
+    nibbles = (np.asarray(llrs, np.int64) & 0xF).astype(np.uint8)
+    return (nibbles[0::2] | nibbles[1::2] << 4).tobytes()
+
+
 @functools.lru_cache(maxsize=4096)
 def scrambler(seed, length):
     """codec.scrambler, kept per seed because it steps the LFSR one bit at a time in Python and a
@@ -373,6 +405,30 @@ def run_checks(checks):
         for item, count in zip(items, unsatisfied):
             item.syndrome_ok = count == 0
             item.descramble()
+
+
+T2_SCHEDULES = {}
+
+
+def run_soft_decodes(decodes):
+    """Decodes the waiting frames with the tier-2 model, normal and relaxed ones together."""
+    groups = {}
+    for item in decodes:
+        groups.setdefault(item.batch_key(), []).append(item)
+    for (path, z, payload_bits, settings), items in groups.items():
+        limit, m, norm = settings
+        key = (path, z, payload_bits)
+        if key not in T2_SCHEDULES:
+            T2_SCHEDULES[key] = t2_model.Schedule(codes(path), z, payload_bits)
+        schedule = T2_SCHEDULES[key]
+        rows = np.zeros((len(items), codes(path).nb * z), np.int64)
+        for row, item in zip(rows, items):
+            row[:payload_bits] = item.llrs[:payload_bits]
+            row[item.frame.kb * z:] = item.llrs[payload_bits:item.frame.length]
+        results = t2_model.decode(schedule, rows, limit=limit,
+                                  relaxed=[item.relaxed for item in items], m=m, norm=norm)
+        for item, result in zip(items, results):
+            item.result = result
 
 
 def run_decodes(decodes):
@@ -401,6 +457,7 @@ class Outcome:
         self.corrected = (0, 0)
         self.miscorrection = False
         self.data = None
+        self.soft = None
         self.exact = True
         self.rungs = set()
         self.statuses = set()
@@ -485,13 +542,16 @@ def checked(frame, check, hard, pending, outcome):
 
 
 def walk(frame, pending, settings, outcome):
-    retries = 0 if settings["rung0_only"] else settings["ladder"] & 0xF
+    rung0_only = settings["rung0_only"]
+    retries = 0 if rung0_only else settings["ladder"] & 0xF
     soft_count = (settings["ladder"] >> 4) & 3
     base = settings["base"]
     weights = {}
 
     # hard rungs
-    for rung in range(retries + 1):
+    rung = 0
+    reread = False
+    while rung <= retries:
         outcome.rung = rung
         if rung and settings["retry"][rung - 1] is None:
             outcome.problems.append(f"frame {frame.index}: RETRY_TABLE[{rung - 1}] used before "
@@ -504,6 +564,7 @@ def walk(frame, pending, settings, outcome):
         if base is None:
             base = hard.offset
         if hard.error or hard.length != frame.length:
+            rung += 1
             continue
 
         verdict, _, weight = precheck(frame, hard.bits, settings["erased"], settings["skip"])
@@ -511,25 +572,39 @@ def walk(frame, pending, settings, outcome):
         if verdict == "erased":
             outcome.status = ERASED
             return
-        if verdict == "skip":
+        if verdict == "skip" and rung0_only:
             # tier 2 decides from here on
             outcome.exact = False
             outcome.statuses = {OK, UNCORRECTABLE}
             outcome.rungs = set(range(rung, retries + 3))
             return
+        if verdict == "skip" and rung == 0 and not reread and read_again(pending, hard, retries,
+                                                                          base, settings):
+            # past the tier-2 wait limit the page is read again in a recovery slot
+            reread = True
+            continue
         if verdict == "bypass":
             outcome.bypassed += 1
             check = Check(frame, frame.codeword(hard.bits))
             yield check
             if checked(frame, check, hard, pending, outcome):
                 return
+            rung += 1
             continue
 
-        decode = Decode(frame, frame.codeword(hard.bits), rung, settings["t1"])
+        if verdict == "skip":
+            if settings["llr"] is None:
+                outcome.problems.append(f"frame {frame.index}: LLR_TABLE used before it was "
+                                        f"written")
+                return
+            decode = SoftDecode(frame, fold([hard], settings["llr"]), False, settings["t2"])
+        else:
+            decode = Decode(frame, frame.codeword(hard.bits), rung, settings["t1"])
         yield decode
         result = decode.result
         outcome.decoded += 1
-        outcome.passes = result.passes
+        outcome.passes = result.passes if isinstance(decode, Decode) else result.iterations
+        rung += 1
         if not result.converged:
             continue
         check = Check(frame, result.xhat)
@@ -539,30 +614,85 @@ def walk(frame, pending, settings, outcome):
                 outcome.corrected = (result.corrected_0to1, result.corrected_1to0)
             return
 
-    if settings["rung0_only"]:
+    if rung0_only:
         outcome.status = UNCORRECTABLE
         return
 
-    # soft rung, then tier 2, which is not modelled
+    # soft rung at the hard rung of the lowest syndrome weight, the earliest on a tie
     rung = retries + 1
     outcome.rung = rung
-    if not pending:
-        outcome.problems.append(f"frame {frame.index}: no soft read for rung {rung}")
-        return
-    request = pending.pop(0)
-    planes = [plane.plane for plane in request]
-    if planes != list(range(soft_count + 1)) or any(plane.soft != soft_count for plane in request):
-        outcome.problems.append(f"frame {frame.index}: rung {rung} read has planes {planes}, "
-                                f"expected soft count {soft_count}")
-        return
+    outcome.passes = 0
     offset = weights[min(weights, key=lambda r: (weights[r][0], r))][1] if weights else base
-    if request[0].offset != offset:
-        outcome.problems.append(f"frame {frame.index}: soft read at offset {request[0].offset}, "
-                                f"expected {offset}")
+    for attempt in range(2):
+        if not pending:
+            outcome.problems.append(f"frame {frame.index}: no soft read for rung {rung}"
+                                    + (" after an uncorrectable frame-buffer word" if attempt
+                                       else ""))
+            return
+        request = pending.pop(0)
+        planes = [plane.plane for plane in request]
+        if planes != list(range(soft_count + 1)) or any(plane.soft != soft_count
+                                                         for plane in request):
+            outcome.problems.append(f"frame {frame.index}: rung {rung} read has planes {planes}, "
+                                    f"expected soft count {soft_count}")
+            return
+        if request[0].offset != offset:
+            outcome.problems.append(f"frame {frame.index}: soft read at offset "
+                                    f"{request[0].offset}, expected {offset}")
+            return
+        if not any(plane.uncorrectable for plane in request):
+            break
+    else:
+        outcome.status = ECC_ERROR
         return
-    outcome.exact = False
-    outcome.statuses = {OK, UNCORRECTABLE} | ({BUS_ERROR} if frame.soft_refused else set())
-    outcome.rungs = {rung, rung + 1}
+    if any(plane.error or plane.length != frame.length for plane in request):
+        outcome.exact = False
+        outcome.statuses = {UNCORRECTABLE}
+        outcome.rungs = {rung, rung + 1}
+        return
+    if settings["llr"] is None:
+        outcome.problems.append(f"frame {frame.index}: LLR_TABLE used before it was written")
+        return
+
+    # tier 2, then tier 2 relaxed on the same planes
+    llrs = fold(request, settings["llr"])
+    for relaxed in (False, True):
+        outcome.rung = rung + relaxed
+        decode = SoftDecode(frame, llrs, relaxed, settings["t2"])
+        yield decode
+        result = decode.result
+        outcome.decoded += 1
+        outcome.passes = result.iterations
+        if not result.converged:
+            continue
+        check = Check(frame, result.xhat)
+        yield check
+        if checked(frame, check, request[0], pending, outcome):
+            if outcome.status == OK:
+                outcome.corrected = (result.corrected_0to1, result.corrected_1to0)
+            return
+    outcome.status = UNCORRECTABLE
+    outcome.soft = soft_bytes(llrs)
+    if frame.soft_refused:
+        # a refused soft-data write ends the frame BUS_ERROR; the log does not say which frame of
+        # a small-build sector it belonged to
+        outcome.soft = None
+        if frame.index == 0 and frame.z == 256:
+            outcome.status = BUS_ERROR
+        else:
+            outcome.exact = False
+            outcome.statuses = {UNCORRECTABLE, BUS_ERROR}
+            outcome.rungs = {outcome.rung}
+
+
+def read_again(pending, hard, retries, base, settings):
+    """Whether the next request reads a skipped rung 0 again: a hard read at the same offset that
+    the next rung would not make. A retry at the same offset is taken as rung 1."""
+    if not pending or len(pending[0]) != 1 or pending[0][0].soft or \
+            pending[0][0].offset != hard.offset:
+        return False
+    return retries == 0 or settings["retry"][0] is None or \
+        retry_offset(base, settings["retry"][0]) != hard.offset
 
 
 def retry_offset(base, retry):
@@ -576,6 +706,8 @@ def job_settings(job, registers, rung0_only):
         return registers.value(addr, job.cycle)
 
     retry = [value(REG_RETRY_TABLE + 4 * i) for i in range(16)]
+    table = value(REG_LLR_TABLE + 4 * (8 * job.channel + job.die))
+    t2_ctrl = value(REG_T2_CTRL)
     tracker = value(REG_TRACKER) >> 16 & 1
     offset = value(REG_RL_OFFSET + 4 * (8 * job.channel + job.die))
     return {
@@ -585,6 +717,8 @@ def job_settings(job, registers, rung0_only):
         "retry": [None if r is None else signed8(r) for r in retry],
         "base": None if tracker else signed8(offset),
         "t1": (value(REG_T1_CTRL), value(REG_T1_ITER_CAP) & 0xFF, value(REG_T1_SEED)),
+        "t2": (t2_ctrl & 0xFF, t2_ctrl >> 8 & 3, t2_ctrl >> 12 & 0xF),
+        "llr": None if table is None else [signed4(table >> 4 * i) for i in range(8)],
         "rung0_only": rung0_only,
     }
 
@@ -721,7 +855,11 @@ class Checker:
             self.counts[name] = self.counts.get(name, 0) + 1
             if bool(cpl["flags"] & FLAG_GC) != bool(job.ring):
                 self.fail(job, f"completion GC flag {cpl['flags'] >> 4 & 1} on ring {job.ring}")
-            if bool(cpl["flags"] & FLAG_POISON) != (cpl["status"] == UNCORRECTABLE):
+            soft_refused = any(error["tag"] == job.tag and error["frame"] == -1
+                               for error in self.run["bus_errors"])
+            poison = cpl["status"] == UNCORRECTABLE or (cpl["status"] == BUS_ERROR and soft_refused
+                                                        and not self.rung0_only)
+            if bool(cpl["flags"] & FLAG_POISON) != poison:
                 self.fail(job, f"poison flag {cpl['flags'] >> 1 & 1} with status "
                                f"{STATUS_NAMES[cpl['status']]}")
             if job.op == 2 and cpl["status"] == UNCORRECTABLE and not self.rung0_only:
@@ -737,6 +875,7 @@ class Checker:
                 active.append((frame, self.step(frame["ladder"], None)))
         while active:
             run_decodes([item for _, item in active if isinstance(item, Decode)])
+            run_soft_decodes([item for _, item in active if isinstance(item, SoftDecode)])
             run_checks([item for _, item in active if isinstance(item, Check)])
             active = [(frame, self.step(frame["ladder"], item)) for frame, item in active
                       if item is not None]
@@ -844,6 +983,20 @@ class Checker:
         if len(job.soft) != length // 2:
             self.fail(job, f"soft data of {len(job.soft)} bytes, expected {length // 2}")
 
+    def check_soft_data(self, job, outcomes):
+        """LLRs of each uncorrectable frame at its place in the soft buffer, frame 0 first. The
+        frames of a sector have one length."""
+        if job.soft is None:
+            return
+        for index, outcome in enumerate(outcomes):
+            if outcome.soft is None:
+                continue
+            start = index * len(outcome.soft)
+            seen = job.soft[start:start + len(outcome.soft)]
+            if seen != outcome.soft:
+                self.fail(job, f"soft data differs from the model's LLRs at byte "
+                               f"{start + first_difference(seen, outcome.soft)}")
+
     def check_success_data(self, job, predicted):
         cpl = job.completions[0]
         if cpl["status"] != OK:
@@ -914,6 +1067,7 @@ class Checker:
                                f"{int(miscorrection)}")
         if differences:
             self.fail(job, "; ".join(differences))
+        self.check_soft_data(job, outcomes)
         if status == ERASED and all(o.status == ERASED for o in outcomes) and job.writes:
             self.fail(job, f"completed ERASED after {job.writes} data writes")
         if job.writes is None:

@@ -16,8 +16,13 @@ import check_encoded  # noqa: E402
 import codec  # noqa: E402
 import read_model  # noqa: E402
 import t1_model  # noqa: E402
+import t2_model  # noqa: E402
 
 T1_CTRL = 0x504
+
+# the bench's ordinary table: unanimous planes firm, split planes follow plane 0 weakly
+LLR_TABLE = (6, -6, 2, -2, 2, -2, 2, -6)
+LLR_WORD = sum((v & 0xF) << (4 * i) for i, v in enumerate(LLR_TABLE))
 
 
 class Run:
@@ -63,6 +68,11 @@ class Run:
         text = np.packbits(padded, bitorder="little").tobytes()[::-1].hex()
         self.nand.append(f"read {channel} {request % 256} {die} {page:08x} {offset} {plane} "
                          f"{len(bits)} {text} {soft} {error} {self.cycle}")
+
+    def soft_read(self, channel, die, page, offset, planes):
+        """One soft request: planes read at offset, offset - 4 and offset + 4."""
+        for plane, (bits, delta) in enumerate(zip(planes, (0, -4, 4))):
+            self.read(channel, die, page, offset + delta, bits, plane=plane, soft=len(planes) - 1)
 
     def job(self, code_id, channel, die, page, meta, ring=0, expect=None):
         self.tag += 1
@@ -125,6 +135,38 @@ def direct_decode(code, z, meta, die, page, hard_transmitted, rung=0, cap=16):
     result, = t1_model.decode(schedule, [t1_model.Frame(word, die, page, rung)], k=4, beta=0,
                               alpha=5, cap=cap, t1_seed=1)
     return result
+
+
+def payload_of(z, meta):
+    return 8 * (codec.FRAME_DATA_BYTES[z] + meta * z // 256 + 4)
+
+
+def direct_soft(code, z, meta, llrs, relaxed=False, limit=20, m=1, norm=4):
+    """The tier-2 model called on its own, on LLRs in transmitted order."""
+    payload_bits = payload_of(z, meta)
+    row = np.zeros(code.nb * z, np.int64)
+    row[:payload_bits] = llrs[:payload_bits]
+    row[code.kb * z:] = llrs[payload_bits:]
+    result, = t2_model.decode(t2_model.Schedule(code, z, payload_bits), row[None, :],
+                              limit=limit, relaxed=relaxed, m=m, norm=norm)
+    return result
+
+
+def planes_of(bits, flips, weak):
+    """Three planes with the errors of flips, split across the planes where weak is set."""
+    wrong = bits ^ flips
+    return [wrong, np.where(weak, bits, wrong).astype(np.uint8), wrong]
+
+
+def folded(planes):
+    index = planes[0].astype(np.int64) | planes[1].astype(np.int64) << 1
+    index |= planes[2].astype(np.int64) << 2
+    return np.asarray(LLR_TABLE)[index]
+
+
+def soft_data(llrs):
+    nibbles = (np.asarray(llrs) & 0xF).astype(np.uint8)
+    return (nibbles[0::2] | nibbles[1::2] << 4).tobytes()
 
 
 def scenario_bypass_erased_decode():
@@ -203,20 +245,189 @@ def scenario_rung0_only():
 
 
 def scenario_miscorrection():
-    """A planted weight-2 codeword of twin: zero syndrome, failing CRC, then the soft rung."""
+    """A planted weight-2 codeword of twin: zero syndrome, failing CRC, then the soft rung, whose
+    tier-2 decodes converge to the same word in both modes."""
     run = Run()
     run.code(5, "code_twin.txt")
     run.reg(read_model.REG_LADDER, 0x2420)
+    run.reg(read_model.REG_LLR_TABLE + 4 * (8 * 3 + 1), LLR_WORD)
     sector = run.sector(0)
     page = 0x00050001
     bits = run.frame_bits(5, 1, page, sector, 0, 0)
     bits[[5 * 256 + 9, 69 * 256 + 9]] ^= 1
     tag = run.job(5, 3, 1, page, 0)
     run.read(3, 1, page, 0, bits)
-    for plane, offset in enumerate((0, -4, 4)):
-        run.read(3, 1, page, offset, bits, plane=plane, soft=2)
-    run.complete(tag, read_model.UNCORRECTABLE, b"\xa5" * 4096, 0, rung=2, flags=1 | 4,
-                 soft=bytes(len(bits) // 2))
+    run.soft_read(3, 1, page, 0, [bits] * 3)
+    llrs = folded([bits] * 3)
+    relaxed = direct_soft(run.codefiles[5], 256, 0, llrs, relaxed=True)
+    assert relaxed.converged
+    run.complete(tag, read_model.UNCORRECTABLE, b"\xa5" * 4096, 0, rung=2,
+                 iterations=relaxed.iterations, flags=1 | 4, soft=soft_data(llrs))
+    return run
+
+
+def soft_setup(run, retries, channel, die, base):
+    run.code(0, "code_mb9.txt")
+    run.reg(read_model.REG_LADDER, 0x2420 | retries)
+    run.reg(read_model.REG_T1_ITER_CAP, 2)
+    for index, offset in enumerate((-4, 3, 6)):
+        run.reg(read_model.REG_RETRY_TABLE + 4 * index, offset & 0xFF)
+    run.reg(read_model.REG_RL_OFFSET + 4 * (8 * channel + die), base & 0xFF)
+    run.reg(read_model.REG_LLR_TABLE + 4 * (8 * channel + die), LLR_WORD)
+
+
+def scenario_soft():
+    """Two hard rungs that tier 1 cannot decode, then a soft read at the rung of lower syndrome
+    weight that tier 2 corrects; a second page whose hard rungs tie reads soft at rung 0."""
+    run = Run()
+    soft_setup(run, 1, 2, 3, 2)
+    code = run.codefiles[0]
+    sector = run.sector(0)
+    page = 0x00610000
+    bits = run.frame_bits(0, 3, page, sector, 0, 0)
+    worse, _ = noisy(bits, 2.5e-2, run.rng)
+    better, _ = noisy(bits, 1.5e-2, run.rng)
+    for hard, rung in ((worse, 0), (better, 1)):
+        assert not direct_decode(code, 256, 0, 3, page, hard, rung=rung, cap=2).converged
+    flips = (run.rng.random(len(bits)) < 5e-3).astype(np.uint8)
+    planes = planes_of(bits, flips, run.rng.random(len(bits)) < 0.5)
+    result = direct_soft(code, 256, 0, folded(planes))
+    assert result.converged
+    tag = run.job(0, 2, 3, page, 0, expect=sector)
+    run.read(2, 3, page, 2, worse)
+    run.read(2, 3, page, -2, better)
+    run.soft_read(2, 3, page, -2, planes)
+    run.complete(tag, read_model.OK, sector, 9, rung=2, iterations=result.iterations,
+                 c01=result.corrected_0to1, c10=result.corrected_1to0)
+
+    # equal weights: the earlier rung's offset
+    page = 0x00610001
+    sector = run.sector(0)
+    bits = run.frame_bits(0, 3, page, sector, 0, 0)
+    hard, _ = noisy(bits, 2.5e-2, run.rng)
+    assert not direct_decode(code, 256, 0, 3, page, hard, rung=1, cap=2).converged
+    planes = planes_of(bits, flips, run.rng.random(len(bits)) < 0.5)
+    result = direct_soft(code, 256, 0, folded(planes))
+    assert result.converged
+    tag = run.job(0, 2, 3, page, 0, expect=sector)
+    run.read(2, 3, page, 2, hard)
+    run.read(2, 3, page, -2, hard)
+    run.soft_read(2, 3, page, 2, planes)
+    run.complete(tag, read_model.OK, sector, 9, rung=2, iterations=result.iterations,
+                 c01=result.corrected_0to1, c10=result.corrected_1to0)
+    return run
+
+
+def scenario_exhausted():
+    """R = 0 on a page past every rung: UNCORRECTABLE at rung 2 with the folded LLRs as soft data,
+    and the small build with frame 1 exhausted after frame 0 decoded."""
+    run = Run()
+    soft_setup(run, 0, 1, 5, -3)
+    sector = run.sector(8)
+    page = 0x00620000
+    bits = run.frame_bits(0, 5, page, sector, 8, 0)
+    hard, flips = noisy(bits, 8e-2, run.rng)
+    planes = planes_of(bits, flips, run.rng.random(len(bits)) < 0.3)
+    llrs = folded(planes)
+    relaxed = direct_soft(run.codefiles[0], 256, 8, llrs, relaxed=True)
+    assert not relaxed.converged
+    tag = run.job(0, 1, 5, page, 8, expect=sector)
+    run.read(1, 5, page, -3, hard)
+    run.soft_read(1, 5, page, -3, planes)
+    run.complete(tag, read_model.UNCORRECTABLE, b"\xa5" * 4104, 0, rung=2,
+                 iterations=relaxed.iterations, soft=soft_data(llrs))
+    return run
+
+
+def scenario_soft_refused():
+    """An exhausted ladder whose soft-data write is refused: BUS_ERROR at rung 2 with poison."""
+    run = Run()
+    soft_setup(run, 0, 1, 4, 0)
+    sector = run.sector(0)
+    page = 0x00660000
+    bits = run.frame_bits(0, 4, page, sector, 0, 0)
+    hard, flips = noisy(bits, 8e-2, run.rng)
+    planes = planes_of(bits, flips, run.rng.random(len(bits)) < 0.3)
+    relaxed = direct_soft(run.codefiles[0], 256, 0, folded(planes), relaxed=True)
+    assert not relaxed.converged
+    tag = run.job(0, 1, 4, page, 0)
+    run.read(1, 4, page, 0, hard)
+    run.soft_read(1, 4, page, 0, planes)
+    run.refuse(tag, -1)
+    run.complete(tag, read_model.BUS_ERROR, b"\xa5" * 4096, 0, rung=2,
+                 iterations=relaxed.iterations, flags=1 | 2)
+    return run
+
+
+def scenario_exhausted_small():
+    run = Run(z=128, frames=2)
+    run.code(1, "code_mb16.txt")
+    run.reg(read_model.REG_LADDER, 0x2210)
+    run.reg(read_model.REG_LLR_TABLE + 4 * (8 * 1 + 2), LLR_WORD)
+    sector = run.sector(16)
+    page = 0x00630004
+    tag = run.job(1, 1, 2, page, 16, expect=sector)
+    run.read(1, 2, page, 0, run.frame_bits(1, 2, page, sector, 16, 0))
+    bits = run.frame_bits(1, 2, page, sector, 16, 1)
+    hard, flips = noisy(bits, 8e-2, run.rng)
+    planes = planes_of(bits, flips, run.rng.random(len(bits)) < 0.3)[:2]
+    llrs = np.asarray(LLR_TABLE)[planes[0].astype(np.int64) | planes[1].astype(np.int64) << 1]
+    relaxed = direct_soft(run.codefiles[1], 128, 16, llrs, relaxed=True)
+    assert not relaxed.converged
+    run.read(1, 2, page | 1 << 31, 0, hard)
+    for plane, (bits_read, offset) in enumerate(zip(planes, (0, 4))):
+        run.read(1, 2, page | 1 << 31, offset, bits_read, plane=plane, soft=1)
+    soft = b"\x00" * (len(bits) // 2) + soft_data(llrs)
+    run.complete(tag, read_model.UNCORRECTABLE, b"\xa5" * 4112, 6, rung=2,
+                 iterations=relaxed.iterations, soft=soft)
+    return run
+
+
+def scenario_skip():
+    """A syndrome weight past SKIP_THRESHOLD: tier 2 on the hard LLRs of the table, once on the
+    first read and once on the page read again after the tier-2 wait limit."""
+    run = Run()
+    soft_setup(run, 1, 0, 6, 0)
+    run.reg(read_model.REG_SKIP_THRESHOLD, 0x20001)
+    code = run.codefiles[0]
+    for number in range(2):
+        sector = run.sector(16)
+        page = 0x00640000 + number
+        bits = run.frame_bits(0, 6, page, sector, 16, 0)
+        hard, _ = noisy(bits, 2e-3, run.rng)
+        llrs = np.asarray(LLR_TABLE)[hard.astype(np.int64)]
+        result = direct_soft(code, 256, 16, llrs)
+        assert result.converged
+        tag = run.job(0, 0, 6, page, 16, expect=sector)
+        for _ in range(number + 1):
+            run.read(0, 6, page, 0, hard)
+        run.complete(tag, read_model.OK, sector, 9, iterations=result.iterations,
+                     c01=result.corrected_0to1, c10=result.corrected_1to0)
+    return run
+
+
+def scenario_relaxed():
+    """Tier 2 without normalization fails on the soft rung and converges on the relaxed one, on an
+    error pattern found by a search with the tier-2 model."""
+    run = Run()
+    soft_setup(run, 0, 3, 2, 1)
+    run.reg(read_model.REG_T2_CTRL, RELAXED_T2_CTRL)
+    code = run.codefiles[0]
+    sector = run.sector(0)
+    page = 0x00650000
+    bits = run.frame_bits(0, 2, page, sector, 0, 0)
+    flips = (np.random.default_rng(RELAXED_SEED).random(len(bits)) < RELAXED_BER).astype(np.uint8)
+    planes = [bits ^ flips] * 3
+    llrs = folded(planes)
+    normal = direct_soft(code, 256, 0, llrs, norm=0)
+    relaxed = direct_soft(code, 256, 0, llrs, relaxed=True, norm=0)
+    assert relaxed.converged and not normal.converged, "no relaxed-only case at this seed"
+    hard, _ = noisy(bits, 3e-2, run.rng)
+    tag = run.job(0, 3, 2, page, 0, expect=sector)
+    run.read(3, 2, page, 1, hard)
+    run.soft_read(3, 2, page, 1, planes)
+    run.complete(tag, read_model.OK, sector, 9, rung=2, iterations=relaxed.iterations,
+                 c01=relaxed.corrected_0to1, c10=relaxed.corrected_1to0)
     return run
 
 
@@ -333,6 +544,12 @@ def scenario_bus_error_small():
 
 RATE_SENSE = 21_300
 
+# error pattern of scenario_relaxed, found with the tier-2 model: with T2_CTRL normalization 0,
+# normal mode fails within 20 iterations and relaxed mode (m = 1) converges
+RELAXED_T2_CTRL = 0x0114
+RELAXED_SEED = 0
+RELAXED_BER = 3.5e-3
+
 
 def scenario_rate():
     """Reads in flight together: six clean pages and two noisy ones that stay uncorrectable with
@@ -442,13 +659,25 @@ def replace_field(line, keyword, value):
     return " ".join(words)
 
 
+def hard_again(line):
+    """A hard read of the page of a NAND log line, on the next request id, 10 cycles later."""
+    words = line.split()
+    words[2], words[5], words[6], words[9] = str(int(words[2]) + 1), "0", "0", "0"
+    words[11] = str(int(words[11]) + 10)
+    return " ".join(words)
+
+
 def run_self_test():
     errors = []
     with tempfile.TemporaryDirectory() as folder:
         good = {"bypass, erased and decode": scenario_bypass_erased_decode,
                 "retry": scenario_retry, "miscorrection": scenario_miscorrection,
                 "small build": scenario_small, "frame-buffer faults": scenario_ecc,
-                "bus errors": scenario_bus_error, "small-build bus error": scenario_bus_error_small}
+                "bus errors": scenario_bus_error, "small-build bus error": scenario_bus_error_small,
+                "soft rung": scenario_soft, "exhausted ladder": scenario_exhausted,
+                "small-build exhausted frame": scenario_exhausted_small,
+                "tier-2 skip": scenario_skip, "relaxed rung": scenario_relaxed,
+                "refused soft data": scenario_soft_refused}
         for name, scenario in good.items():
             failures = built(scenario).check(folder, "good")
             if failures:
@@ -509,6 +738,41 @@ def run_self_test():
                                       lambda line: replace_field(line, "c01", 1000)),
             "refused soft write of an OK frame": (scenario_bus_error, "axierr tag 1",
                                              lambda line: line.replace("frame 0", "frame -1")),
+            "soft read off the lowest weight": (scenario_soft, "read 2 2 3 00610000 -2 0",
+                                                lambda line: line.replace(" -2 0 ", " 2 0 ", 1)),
+            "soft read at the later tied rung": (scenario_soft, "read 2 5 3 00610001 2 0",
+                                                 lambda line: line.replace(" 2 0 ", " -2 0 ", 1)),
+            "soft success at the wrong rung": (scenario_soft, "cpl tag 1",
+                                               lambda line: replace_field(line, "rung", 3)),
+            "tier-2 passes": (scenario_soft, "cpl tag 2",
+                              lambda line: replace_field(line, "iter", 20)),
+            "tier-2 corrected count": (scenario_soft, "cpl tag 1",
+                                       lambda line: replace_field(line, "c10", 0)),
+            "missing soft read": (scenario_soft, "read 2 2 3 00610000 -2 0", lambda line: ""),
+            "soft read with one soft plane": (scenario_soft, "read 2 2 3 00610000 2 2",
+                                              lambda line: ""),
+            "soft data nibble": (scenario_exhausted, "soft 1",
+                                 lambda line: line[:40] + ("0" if line[40] != "0" else "1")
+                                 + line[41:]),
+            "exhausted at rung 1": (scenario_exhausted, "cpl tag 1",
+                                    lambda line: replace_field(line, "rung", 1)),
+            "read after the ladder ended": (scenario_exhausted, "read 1 1 5 00620000 1 2",
+                                            lambda line: line + "\n" + hard_again(line)),
+            "small-build soft data of frame 1": (
+                scenario_exhausted_small, "soft 1",
+                lambda line: line[:-1] + ("0" if line[-1] != "0" else "1")),
+            "skip decoded by tier 1": (scenario_skip, "cpl tag 1",
+                                       lambda line: replace_field(line, "iter", 16)),
+            "relaxed success at the soft rung": (scenario_relaxed, "cpl tag 1",
+                                                 lambda line: replace_field(line, "rung", 1)),
+            "refused soft data taken as uncorrectable": (
+                scenario_soft_refused, "cpl tag 1", lambda line: replace_field(line, "status", 2)),
+            "refused soft data without poison": (
+                scenario_soft_refused, "cpl tag 1", lambda line: replace_field(line, "flags", "01")),
+            "relaxed passes": (scenario_relaxed, "cpl tag 1",
+                               lambda line: replace_field(line, "iter", 20)),
+            "skip read again at another offset": (scenario_skip, "read 0 2 6 00640001",
+                                                  lambda line: line.replace(" 0 0 ", " 1 0 ", 1)),
         }
         for name, (scenario, old, new) in broken.items():
             run = mutate(built(scenario), old, new)
