@@ -46,7 +46,9 @@ in the design, and the test or run that covers it. A row without one says none.
        first reads on all channels.
      - high
      - Separate recovery slots; a waiting job holds only its ladder state.
-     - None.
+     - ``tb-read-weak-die`` and ``tb-small-read-weak-die`` (GC reads of one drifted die fill every
+       recovery slot and the queue behind them, while host reads on the other channels complete
+       within twice their latency alone plus 2,000 cycles).
    * - 5
      - A channel that stops returning data could neither time its jobs out nor keep them off
        the other channels.
@@ -88,7 +90,9 @@ in the design, and the test or run that covers it. A row without one says none.
      - medium
      - The die offset is latched at rung 0.
      - ``test-seq-*`` moves the offsets every few cycles and checks that every request of a job
-       carries its latched base. The retry rungs and their test come with the ladder.
+       carries its latched base. ``tb-read-ladder`` and the other ladder tests check every retry
+       and soft offset against the base read at the doorbell, through the read model. None moves
+       the tracker during a ladder.
 
 .. list-table:: Second review
    :header-rows: 1
@@ -123,7 +127,8 @@ in the design, and the test or run that covers it. A row without one says none.
      - high
      - A frame's recovery slot is freed when its own ladder has ended and its writes are
        answered.
-     - None.
+     - ``tb-small-read-weak-die`` (24 sectors whose frames fail rung 0, queued at once on two
+       recovery slots).
    * - 14
      - After a channel reset, stale planes of the old requests each failed one new request, so the
        channel stayed out of step; keeping the head instead let one lost plane block it.

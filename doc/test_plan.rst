@@ -187,18 +187,47 @@ Top-level tests
        two flipped bits once on each kind (rung 0 read again at the same offset, then ``OK``, bit
        6 and not 5) and two flipped bits twice (``ECC_ERROR``, bit 6). ``o_irq`` must be high
        with both causes enabled.
+   * - ``tb-read-ladder``
+     - pages of ``dv/tests/cases/ladder_cases.txt`` (see `Ladder cases`_), each programmed with
+       its own data and read alone at its drift with its own ``LADDER``, ``RETRY_TABLE`` and
+       ``T2_CTRL``: rung 0 fails and a retry succeeds; only the soft rung succeeds (R = 0); only
+       the relaxed rung succeeds (R = 0, normalization 0); the ladder is exhausted and the soft
+       data is compared word for word with the model's LLRs; and R = 15 with a retry table whose
+       last entry alone reads near the drifted levels. Each must end ``OK`` or ``UNCORRECTABLE``
+       at the rung the generator found. The retry page is then read again with two bits flipped
+       in its first retry plane (that rung is read again at the same offset), the soft page with
+       saturated LLR tables (entries of −8 and 7), and a planted ``twin`` codeword on a noiseless
+       die with R = 2, which converges to the wrong codeword on every rung and must end
+       ``UNCORRECTABLE`` at rung 4 with the miscorrection flag.
+   * - ``tb-read-weak-die``
+     - design review finding 4: 48 pages (24 in the small build) on one die of channel 0 are read
+       from the GC ring at 210 mV of retention loss with R = 4, all queued at once so that every
+       recovery slot is taken and the rest wait in the recovery queue, while host reads of 24
+       pages on the other channels run beside them. At least half of the weak-die reads must end
+       past rung 0. Every host read must complete within twice the longest latency of the same
+       reads run alone just before, plus 2,000 cycles.
+   * - ``tb-read-ladder-abort``
+     - pages on channels 0 and 1 at 520 mV of retention loss with R = 4, so every read climbs the
+       whole ladder. Channel 0 is aborted once one of its reads has issued a retry, and every
+       aborted read must complete within the bound of ``tb-read-abort``. Then a page is read
+       once to time its rungs, and read again with a host timeout set to expire 1,500 cycles
+       after its soft read is taken, and once more to expire 1,500 cycles before the untimed
+       read's completion, during the relaxed decode. Both must complete ``TIMEOUT`` within the
+       same bound of the expiry, and no write may land after a completion.
    * - ``tb-read-throughput``
      - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
        full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained
-       rate of corrected data must reach 8.9 GB/s. It is kept out of ``make test`` because of
-       its length.
+       rate of corrected data must reach 8.9 GB/s. With ``TB_LADDER=full`` every read must end
+       ``OK``, so every sector counts in the rate. It is kept out of ``make test`` because of its
+       length.
 
 Small-build bench
 -----------------
 
 The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
-``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc`` and ``regs``. The bench
+``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
+``read-ladder``, ``read-weak-die`` and ``read-ladder-abort``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
@@ -297,7 +326,9 @@ Every read completion is checked in the bench against the interface chapter, and
 ``dv/model/read_model.py``, which predicts each read job from the logs below and fails the target
 on any mismatch. The make variable ``TB_LADDER`` tells both which ladder to expect. With
 ``rung0``, the default, a frame that fails rung 0 ends ``UNCORRECTABLE`` at rung 0 with no retry,
-soft read or soft data. With ``full`` the ladder of the interface chapter is expected.
+soft read or soft data. With ``full`` the ladder of the interface chapter is expected. The
+targets ``tb-read-ladder``, ``tb-read-weak-die``, ``tb-read-ladder-abort`` and their small-build
+forms always run with ``full``.
 
 .. list-table:: Bench checks on read jobs
    :header-rows: 1
@@ -372,12 +403,16 @@ doorbell and its completion, grouped into requests at each plane 0. Register val
 values of the interface chapter with the logged writes applied, as they stood at the doorbell.
 
 Each frame is taken through the ladder over its requests. The offset of every rung is checked
-against ``RL_OFFSET`` and ``RETRY_TABLE``. The hard plane is judged as the precheck does, with the
-ones count and the syndrome weight from ``codec.py``, and decoded with ``t1_model.py``, seeded
-with the die, the page with its frame bit and the rung. A converged or bypassed word is then
-checked again on its own: H·x̂ with galois over a separate parse of the code file, descrambling
-and CRC-32C. The expected completion follows from the frames by the rules of the interface
-chapter.
+against ``RL_OFFSET`` and ``RETRY_TABLE``, and that of the soft read against the hard rung with
+the lowest syndrome weight. The hard plane is judged as the precheck does, with the ones count and
+the syndrome weight from ``codec.py``, and decoded with ``t1_model.py``, seeded with the die, the
+page with its frame bit and the rung. A skipped plane, the soft rung and the relaxed rung are
+decoded with ``t2_model.py`` under ``T2_CTRL``, on the LLRs of the die's ``LLR_TABLE`` indexed by
+the read bits of the planes (plane p in index bit p, a plane not read counting as 0). A converged
+or bypassed word is then checked again on its own: H·x̂ with galois over a separate parse of the
+code file, descrambling and CRC-32C. The expected completion follows from the frames by the rules
+of the interface chapter, and the soft data of an ``UNCORRECTABLE`` frame must equal its soft-rung
+LLRs.
 
 .. list-table:: Model checks on read jobs
    :header-rows: 1
@@ -387,14 +422,17 @@ chapter.
    * - status, rung, iterations, corrected counts
      - equal to the prediction
    * - poison, miscorrection and GC flags
-     - poison exactly with ``UNCORRECTABLE``, miscorrection when a converged word failed its
+     - poison exactly with ``UNCORRECTABLE`` and with a ``BUS_ERROR`` after a refused soft-data
+       write, miscorrection when a converged word failed its
        re-check, GC flag on GC ring jobs
    * - data and metadata on ``OK``
      - equal to the decoded data and to the ``expect`` line
    * - writes
      - none for ``ERASED``, ``BAD_DESCRIPTOR`` and ``BAD_CODE``
    * - soft data on ``UNCORRECTABLE``
-     - n_tx/2 bytes per frame
+     - n_tx/2 bytes per frame, frame 0 first. In each ``UNCORRECTABLE`` frame, byte j holds the
+       4-bit LLR of transmitted bit 2j in bits [3:0] and of bit 2j + 1 in bits [7:4], as the
+       table gives it
    * - reads
      - each NAND line belongs to a read job, and no frame reads past the rung that ends it
    * - ``BAD_CODE``, ``BAD_DESCRIPTOR``
@@ -415,12 +453,16 @@ A fault is tied to the last hard plane of its frame page read before it, and a r
 the frame's last attempt at the output checker whose read came before it. A refused write outside
 every read job's buffers is counted but not judged.
 
-Frames that reach tier 2, on a skip verdict or on the soft rung, cannot be predicted bit for bit
-because tier 2 has no model. For them the status and rung must be among those the remaining
-rungs can give, the miscorrection flag must be set after a failed re-check, and the data of an
-``OK`` completion must equal the ``expect`` line. The same check applies to a job whose decode
-registers (``T1_*``, the thresholds, ``LADDER``, ``TRACKER``) are written in flight or whose
-channel is reset. An unparsed line, an empty NAND log, a log without a read job, or a job without
+A skipped rung-0 plane followed by a hard read at the same offset, where the next rung would
+read elsewhere, is taken as the page read again in a recovery slot past the tier-2 wait limit,
+and the frame goes on from that read. Some frames cannot be predicted bit for bit: a soft read
+with a read error or a wrong length, a refused soft-data write of a small-build sector (the log
+does not say which frame it belongs to), and a job whose decode registers
+(``T1_*``, ``T2_CTRL``, the thresholds, ``LADDER``, ``TRACKER``) are written in flight or whose
+channel is reset. For them the status and rung must be among those the remaining rungs can
+give, the miscorrection flag must be set after a failed re-check, and the data of an ``OK``
+completion must equal the ``expect`` line. With ``--ladder-rung0-only`` a skip verdict is also
+checked this way. An unparsed line, an empty NAND log, a log without a read job, or a job without
 a completion fails the target.
 
 With ``--ladder-rung0-only``, a frame that fails rung 0 must end ``UNCORRECTABLE`` at rung 0,
@@ -434,18 +476,70 @@ plane returned sooner than 21,250 cycles (50 µs) after its doorbell.
 
 ``make model-read`` runs ``dv/model/read_model_test.py``. It writes logs by hand for a clean read,
 an erased page, three noisy reads, a failed rung 0 followed by a clean retry read, a planted
-``twin`` codeword, a small-build sector of two frames, a rung-0-only failure, single-bit and
-double-bit frame-buffer faults (corrected, read again, ``ECC_ERROR``) and refused writes on a
-bypassed, a miscorrected and a small-build frame. The expected corrected counts are the injected
-errors, and the expected passes come from the tier-1 model called directly. Each of these logs
-must pass, and each of 24 damaged copies must fail: a wrong status, pass count, corrected count,
-data byte, flag or retry offset, a write on an erased read, a second or a missing completion, a
-read of no job, a job on a disabled code, short soft data, an unparsed line, a fault that is not
-corrected or is taken as a success, a missing or misplaced re-read, a fault on another job, a
-three-bit fault, a refused write taken as a success or without its miscorrection flag, a refused
-write on an erased page or in the soft buffer of an ``OK`` job, and a refused frame's counts in the
-sum. An empty NAND log and the rung-0-only log checked against the full ladder must fail too.
-Encoder logs of both builds written from ``codec.py`` must pass ``check_encoded.py``, which fails
-a small-build sector whose frame 1 comes first or twice and a wrong beat. The rate is checked on
-completions at known cycles, on the target and each of its conditions, on the raw bit error rate
+``twin`` codeword that converges to itself on the soft and relaxed rungs, a small-build sector of
+two frames, a rung-0-only failure, single-bit and double-bit frame-buffer faults (corrected, read
+again, ``ECC_ERROR``), refused writes on a bypassed, a miscorrected and a small-build frame, two
+hard rungs that fail followed by a soft rung that succeeds (one with a tie of syndrome weights),
+an exhausted ladder with R = 0 in each build (in the small build after frame 0 decoded) and one
+whose soft-data write is refused (``BUS_ERROR`` with poison at rung 2), a skip to tier 2 on the
+first read and on a read made again, and a relaxed rung that succeeds where the soft rung fails
+with normalization 0. The expected corrected counts are the injected errors
+or the counts of the tier-2 model, and the expected passes come from the tier-1 and tier-2 models
+called directly. Each of these logs must pass, and each of 41 damaged copies must fail: a wrong
+status, pass count, corrected count, data byte, flag or retry offset, a write on an erased read,
+a second or a missing completion, a read of no job, a job on a disabled code, short soft data, an
+unparsed line, a fault that is not corrected or is taken as a success, a missing or misplaced
+re-read, a fault on another job, a three-bit fault, a refused write taken as a success or without
+its miscorrection flag, a refused write on an erased page or in the soft buffer of an ``OK`` job,
+a refused frame's counts in the sum, a soft read away from the lowest weight or at the later of
+two tied rungs, a soft success at the wrong rung, tier-2 passes and counts, a missing soft read
+and one with a plane missing, one changed LLR of the soft data (each build), an exhausted ladder
+reported at rung 1, a read after the ladder ended, a skip reported with tier-1 passes, a skipped
+page read again at another offset, a relaxed success reported at the soft rung or with other
+passes, and a refused soft-data write reported ``UNCORRECTABLE`` or without poison. An empty
+NAND log and the rung-0-only log checked against the full ladder must fail too. Encoder logs of
+both builds written from ``codec.py`` must pass ``check_encoded.py``, which fails a small-build
+sector whose frame 1 comes first or twice and a wrong beat. The rate is checked on completions
+at known cycles, on the target and each of its conditions, on the raw bit error rate
 and sensing time of a run of eight reads, and on that run being too short for a rate.
+
+Ladder cases
+~~~~~~~~~~~~
+
+``dv/model/gen_ladder_cases.py`` finds the pages of ``tb-read-ladder`` and writes them to
+``dv/tests/cases/ladder_cases.txt``. It mirrors the bench's NAND model for bench seed 1 (cell
+voltages from the channel seed, the filler pages of each wordline, the read levels and the soft
+offsets), encodes a sector whose byte b is ``mix64(data_seed ^ b) & 0xFF``, and predicts every
+rung with ``t1_model.py`` and ``t2_model.py`` under the bench's tables, drawing die, page and
+drift until a page ends as the case requires. No two cases of a build share a wordline of a die,
+because the bench programs them in one run. ``make model-ladder-cases`` predicts every case in
+the file again and fails on a difference.
+
+.. list-table:: Ladder cases of each build
+   :header-rows: 1
+
+   * - case
+     - R
+     - ``T2_CTRL``
+     - outcome of every frame
+   * - ``retry``
+     - 4
+     - 0x4114
+     - ``OK`` at a retry rung
+   * - ``soft``
+     - 0
+     - 0x4114
+     - ``OK`` at rung 1
+   * - ``relaxed``
+     - 0
+     - 0x0114
+     - ``OK`` at rung 1 or 2, and rung 2 in at least one frame
+   * - ``exhausted``
+     - 2
+     - 0x4114
+     - ``UNCORRECTABLE`` at rung 4
+   * - ``late``
+     - 15
+     - 0x4114
+     - ``OK`` at rung 15, with ``RETRY_TABLE`` 2, 4, 6, 8, 10, 12, 14, 16, 3, 5, 7, 9, 11, 13, −7,
+       0

@@ -172,6 +172,8 @@ module cel_tb_axi_mem
         frame = int'((addr - job.data_addr) / FRAME_DATA_BYTES);
       else if (job.meta_len != 0 && addr >= job.meta_addr && addr < job.meta_addr + job.meta_len)
         frame = int'((addr - job.meta_addr) / (job.meta_len / FRAMES_PER_SECTOR));
+      else if (job.opcode == 2 && addr >= job.soft_addr)
+        job.soft_refused = 1;
     end
     if (job_fd != 0)
       $fwrite(job_fd, "axierr tag %0d frame %0d addr %0h beats %0d resp %0d cycle %0d\n", tag,

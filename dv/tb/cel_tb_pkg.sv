@@ -549,6 +549,8 @@ package cel_tb_pkg;
     bit has_expect;
     bit may_miscorrect;
     bit check_counts;
+    // a write to the soft buffer was refused, which ends an uncorrectable frame BUS_ERROR with poison
+    bit soft_refused;
     bit [7:0] cpl_flags;
     int cpl_rung;
     int cpl_iterations;
@@ -568,6 +570,7 @@ package cel_tb_pkg;
       has_expect = 0;
       may_miscorrect = 0;
       check_counts = 1;
+      soft_refused = 0;
     endfunction
 
     function int frame_tx_bits();
@@ -898,7 +901,8 @@ package cel_tb_pkg;
       int total;
       int wrong;
       int first_wrong;
-      if (cpl.poison != (cpl.status == ST_UNCORRECTABLE))
+      if (cpl.poison != (cpl.status == ST_UNCORRECTABLE) &&
+          !(cpl.poison && cpl.status == ST_BUS_ERROR && job.soft_refused && !ladder_rung0))
         tb_error($sformatf("%s: %s with poison %0d", job.describe(), status_name(cpl.status),
                            cpl.poison));
       if (cpl.miscorrection && !job.may_miscorrect)

@@ -759,6 +759,9 @@ module cel_tb_top;
   `include "tests/tb_read_ecc.sv"
   `include "tests/tb_read_throughput.sv"
   `include "tests/tb_regs.sv"
+  `include "tests/tb_read_ladder.sv"
+  `include "tests/tb_read_weak_die.sv"
+  `include "tests/tb_read_ladder_abort.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -952,6 +955,30 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_regs();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-ladder")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_ladder();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-weak-die")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_weak_die();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-ladder-abort")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_ladder_abort();
       finish_test();
     end
 

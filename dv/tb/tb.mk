@@ -19,6 +19,8 @@ TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race 
 TB_MODEL_TESTS := nand-model
 TB_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
 	read-ecc
+TB_LADDER_TESTS := read-ladder read-weak-die read-ladder-abort
+TB_READ_TESTS += $(TB_LADDER_TESTS)
 TB_WRITE_TARGETS := $(addprefix tb-,$(TB_WRITE_TESTS))
 TB_MODEL_TARGETS := $(addprefix tb-,$(TB_MODEL_TESTS))
 TB_READ_TARGETS := $(addprefix tb-,$(TB_READ_TESTS))
@@ -27,6 +29,7 @@ TB_TARGETS := $(TB_WRITE_TARGETS) $(TB_MODEL_TARGETS) $(TB_READ_TARGETS)
 # tests of the small build (two channels, two frames per sector, Z = 128) on the same bench
 TB_SMALL_WRITE_TESTS := write-all reset
 TB_SMALL_READ_TESTS := read-all read-special read-abort read-reset read-codes read-buserr read-ecc
+TB_SMALL_READ_TESTS += $(TB_LADDER_TESTS)
 TB_SMALL_WRITE_TARGETS := $(addprefix tb-small-,$(TB_SMALL_WRITE_TESTS))
 TB_SMALL_READ_TARGETS := $(addprefix tb-small-,$(TB_SMALL_READ_TESTS))
 TB_SMALL_TARGETS := $(TB_SMALL_WRITE_TARGETS) $(TB_SMALL_READ_TARGETS)
@@ -52,6 +55,10 @@ TB_SMALL_FULL_READ_TARGETS := \
 	$(patsubst %,tb-small-%-full,$(filter $(TB_SMALL_READ_TESTS),$(TB_LONG_TESTS)))
 TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
 	$(TB_SMALL_FULL_WRITE_TARGETS) $(TB_SMALL_FULL_READ_TARGETS)
+
+# the ladder tests expect the ladder of the interface chapter whatever TB_LADDER says
+TB_LADDER_TARGETS := $(addprefix tb-,$(TB_LADDER_TESTS)) $(addprefix tb-small-,$(TB_LADDER_TESTS))
+$(TB_LADDER_TARGETS): TB_LADDER = full
 
 # lint belongs to its own target, so only lint and style warnings are off here
 # the generated code is compiled at -O1, because -O0 simulated the read path five times slower

@@ -1,0 +1,75 @@
+// A host read on a healthy die may take at most twice the longest latency of the same reads
+// without the weak die's load, plus this many cycles.
+localparam int unsigned WEAK_DIE_SLACK = 2000;
+
+function automatic longint unsigned longest_latency(cel_tb_job reads[$]);
+  longint unsigned longest = 0;
+  foreach (reads[i])
+    if (reads[i].completions != 0 && reads[i].cpl_cycle - reads[i].doorbell_cycle > longest)
+      longest = reads[i].cpl_cycle - reads[i].doorbell_cycle;
+  return longest;
+endfunction
+
+task automatic test_read_weak_die();
+  int weak_die = 3;
+  int weak_count = 3 * NUM_CHANNELS * 4;
+  cel_tb_job weak_pages[$];
+  cel_tb_job host_pages[$];
+  cel_tb_job alone[$];
+  cel_tb_job loaded[$];
+  cel_tb_job weak_reads[$];
+  longint unsigned bound;
+  int climbed = 0;
+  start_test(7, 6, 8);
+  fw_load_code(0, code_file("code_mb9.txt"));
+  fw_read_tables();
+  u_apb.write_ok(REG_LADDER, 32'(ladder_word(4)));
+  u_apb.write_ok(REG_GC_GUARD, 2);
+
+  // weak die on channel 0, healthy pages on the other channels
+  for (int i = 0; i < weak_count; i++) begin
+    cel_tb_job job = new_write(RING_GC, 0, 0, weak_die, 0);
+    weak_pages.push_back(job);
+    fw_place(job);
+  end
+  fw_doorbell(RING_GC);
+  for (int i = 0; i < 24; i++) begin
+    cel_tb_job job = new_write(RING_HOST, 0, 1 + i % (NUM_CHANNELS - 1), rng.range(0, 7), 8);
+    host_pages.push_back(job);
+    fw_place(job);
+  end
+  fw_doorbell(RING_HOST);
+  fw_drain(600_000);
+
+  // host reads alone
+  foreach (host_pages[i]) alone.push_back(new_read(RING_HOST, host_pages[i]));
+  fw_submit_reads(alone, 4);
+  fw_drain(400_000);
+
+  // the same host reads while GC reads of the weak die climb the ladder
+  flash[0].retention[weak_die] = 210.0;
+  foreach (weak_pages[i]) begin
+    cel_tb_job job = new_read(RING_GC, weak_pages[i]);
+    job.allowed |= mask_of(ST_UNCORRECTABLE);
+    job.check_counts = 0;
+    weak_reads.push_back(job);
+  end
+  fw_submit_reads(weak_reads, 8);
+  wait_cycles(2000);
+  foreach (host_pages[i]) loaded.push_back(new_read(RING_HOST, host_pages[i]));
+  fw_submit_reads(loaded, 4);
+  fw_drain(1_500_000);
+
+  bound = 2 * longest_latency(alone) + WEAK_DIE_SLACK;
+  foreach (weak_reads[i]) if (weak_reads[i].completions != 0 && weak_reads[i].cpl_rung > 0) climbed++;
+  $display("weak die: %0d of %0d reads past rung 0; host reads took up to %0d cycles alone and %0d under load, bound %0d",
+           climbed, weak_reads.size(), longest_latency(alone), longest_latency(loaded), bound);
+  if (2 * climbed < weak_reads.size())
+    tb_error($sformatf("only %0d of %0d weak-die reads climbed past rung 0", climbed,
+                       weak_reads.size()));
+  foreach (loaded[i])
+    if (loaded[i].completions != 0 && loaded[i].cpl_cycle - loaded[i].doorbell_cycle > bound)
+      tb_error($sformatf("%s took %0d cycles beside the weak die, bound %0d", loaded[i].describe(),
+                         loaded[i].cpl_cycle - loaded[i].doorbell_cycle, bound));
+  flash[0].retention[weak_die] = 0.0;
+endtask
