@@ -152,6 +152,7 @@ Measured times of `.ci/run`:
 
 | run | lint | elab | test | mutants | total |
 | --- | --- | --- | --- | --- | --- |
+| 2 cores (`nice -n 5 taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, clean clone of this tree), load average 10 to 20 from other builds on the machine | 171 s | 296 s | not finished: stopped after about 35 minutes, with `tb-build` built in 1,574 s beside `test-t1-large` (519 s), `test-t2-large` (505 s), `test-t2-small` (292 s), `test-t2-target-short` (124 s) and `test-t1-small` (222 s), all passed | not run | |
 | 2 cores (`taskset -c 6,7`, `JOBS=2`, empty HOME, clean clone), before the small-build bench was added, other builds on the remaining cores | 146 s | 171 s | 4,591 s, of which about 1,490 s waiting for a bench lock held by other builds | 1,625 s | 6,536 s |
 | 8 cores, `JOBS=4`, empty HOME, clean clone, before the short runs and `tb-regs`, a synthesis run beside it | 77 s | 123 s | 1,705 s (75 targets pass; `tb-small-read-codes` fails as listed) | 396 s | 2,303 s |
 
