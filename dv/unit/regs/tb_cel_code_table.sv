@@ -58,10 +58,18 @@ module tb_cel_code_table;
   logic [15:0] skip_threshold;
   logic [4:0] t2_wait_limit;
   logic [15:0] ladder;
-  logic [16:0] tracker;
+  cel_trk_pkg::cel_trk_cfg_t tracker;
   logic [31:0] llr_table[NUM_CHANNELS][8];
   logic [7:0] retry_table[16];
   logic [7:0] rl_offset[NUM_CHANNELS][8];
+  logic rl_write_valid;
+  logic [CHAN_W-1:0] rl_write_channel;
+  logic [DIE_W-1:0] rl_write_die;
+  logic [7:0] rl_write_offset;
+  logic log_valid;
+  logic log_write;
+  logic [15:0] log_addr;
+  logic [31:0] log_wdata;
   logic irq;
 
   logic bcast_valid;
@@ -80,6 +88,8 @@ module tb_cel_code_table;
   string cases_dir;
 
   always #5 clk = ~clk;
+
+  assign rl_offset = '{default: '{default: 8'h00}};
 
   cel_regs u_regs (
       .i_clk             (clk),
@@ -101,6 +111,13 @@ module tb_cel_code_table;
       .i_ct_ready        (ct_ready),
       .i_ct_rdata        (ct_rdata),
       .i_ct_err          (ct_err),
+      .o_log_valid       (log_valid),
+      .o_log_write       (log_write),
+      .o_log_addr        (log_addr),
+      .o_log_wdata       (log_wdata),
+      .i_log_ready       (log_valid),
+      .i_log_rdata       ('0),
+      .i_log_err         (1'b0),
       .o_job_cfg         (job_cfg),
       .i_job_status      ('0),
       .i_axi_busy        (1'b0),
@@ -120,8 +137,12 @@ module tb_cel_code_table;
       .o_tracker         (tracker),
       .o_llr_table       (llr_table),
       .o_retry_table     (retry_table),
-      .o_rl_offset       (rl_offset),
-      .i_irq_events      ({3'b000, refused, 4'b0000}),
+      .i_rl_offset       (rl_offset),
+      .o_rl_write_valid  (rl_write_valid),
+      .o_rl_write_channel(rl_write_channel),
+      .o_rl_write_die    (rl_write_die),
+      .o_rl_write_offset (rl_write_offset),
+      .i_irq_events      ({5'b00000, refused, 4'b0000}),
       .o_irq             (irq)
   );
 
