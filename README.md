@@ -13,6 +13,7 @@ correct or flagged.
         +----------+   +----------------+   +-------------------------------+
         | cel_regs |---| cel_code_table |   |          cel_axi_mgr          |
         +----------+   +----------------+   +-------------------------------+
+             |  cel_rl_tracker (offset per die)
              |           | broadcast to every reader's own copy   |   |
         +-------------+  |                                        |   |
         | cel_job_mgr |--+--- write jobs ---> cel_encoder --------+   |
@@ -24,6 +25,8 @@ correct or flagged.
              |    planes -> cel_frame_buf -> cel_precheck
              |                    |
              |              cel_t1_engine x4 -> cel_out_check ------------+
+             |                                        |
+             +--------- results -------------> cel_err_log (events, histograms, hints)
 
         cel_t2_engine (layered min-sum, unit level, not wired into cel_top)
 ```
@@ -40,13 +43,20 @@ correct or flagged.
   buffers.
 - Read path at the top level: per-channel request ids and credits, frame buffer in SRAM macros
   with SECDED, precheck (erased page, zero-syndrome bypass), tier-1 RHS decode, output checker
-  with an independent H·x̂ re-check, descrambling and CRC-32C, data and metadata writes.
+  with an independent H·x̂ re-check, descrambling and CRC-32C, data and metadata writes. The
+  checker also writes a frame's 4-bit LLRs to `soft_addr` in the layout of the interface chapter.
+- SECDED RAM wrappers (`cel_sram_secded_1rw`, `cel_sram_secded_1r1w`) on the code table's entries
+  and on the code copies of the encoder, precheck and checker. In the precheck and the checker an
+  uncorrectable word marks the copy bad, and every frame that reads it fails until its code is
+  broadcast again. The frame-buffer banks register their requests before
+  the macros, one address copy per row of tiles.
 - Tier-2 engine (unit level): layered normalized min-sum, two circulants per cycle, relaxed mode
   with β = 2^−m and sign-symmetric rounding, one copy of every memory with an edge FIFO from
   pass 1 to pass 2, an APP bypass for columns shared by consecutive layers, SECDED on its APP,
   message, edge FIFO and hard-decision memories.
-- Read-level tracker: one offset per die, moved one step at a time from the lower-page ones count
-  and corrected-bit disparity, readable, writable and frozen by firmware.
+- Read-level tracker: one offset per die, moved one step at a time from the ones-count and
+  corrected-bit disparity of the page type read at an odd number of levels, readable, writable and
+  frozen by firmware.
 - Error log of 32 events over APB with a drop count, corrected-bit histograms per tier, sector
   counts per rung, and refresh hints with a per-die count.
 
@@ -105,11 +115,10 @@ Unit benches whose run is short against their C++ compile (`unit-lib-*`, `unit-j
 unit benches at -O1. The top-level benches compile their evaluation code at -O1 and the rest at
 -O0, because -O0 simulated the read path five times slower.
 
-Bench builds from a cold compile cache (`taskset -c 0,1`, `JOBS=2`, `nice -n 5`, empty HOME). Other
-builds kept the load average of this 8-core machine between 20 and 40 while they ran, so the wall
-times are far above those of an idle pair of cores, and the CPU time (user and system) is the
-better guide. The flags of these benches are the same before and after the short runs and
-`tb-regs` were added.
+Bench builds from a cold compile cache on two cores (`taskset -c 0,1`, `JOBS=2`, `nice -n 5`,
+empty HOME) of the RTL before the tier-1 split and the single-copy tier-2 engine, taken while other
+builds kept this 8-core machine at a load average of 20 to 40, so
+the CPU time (user and system) is the better guide:
 
 | bench | make target | wall | CPU |
 | --- | --- | --- | --- |
@@ -120,46 +129,11 @@ better guide. The flags of these benches are the same before and after the short
 | tier-2 engine, large build | `make build/t2-large/obj/tb` | 572 s | 422 s |
 | tier-2 engine, small build | `make build/t2-small/obj/tb` | 323 s | 247 s |
 
-Unit benches built and run at both levels (`make SIM_CXX_OPT=-O0 <target>` and `-O1` from an empty
-build folder, `CCACHE_DISABLE=1`, `JOBS=2`, load average 18 to 41), CPU seconds of build and run:
-
-| target | -O0 | -O1 | used |
-| --- | --- | --- | --- |
-| `unit-job-large` | 167 s | 214 s | -O0 |
-| `unit-axi-large` | 39 s | 46 s | -O0 |
-| `unit-regs-large` | 41 s | 73 s | -O0 |
-| `unit-code-table-large` | 46 s | 70 s | -O0 |
-| `test-oc-large` | 64 s | 72 s | -O0 |
-| `unit-lib-qc_accum` | 56 s | 67 s | -O0 |
-| `unit-lib-circ_shift` | 45 s | 52 s | -O0 |
-| `unit-lib-sram` | 36 s | 50 s | -O0 |
-| `unit-lib-crc32c` | 49 s | 61 s | -O0 |
-| `test-enc-large` | 194 s | 200 s | -O1 |
-| `unit-fb-large` | 94 s | 97 s | -O1 |
-| `unit-pc-large` | 44 s | 42 s | -O1 |
-| `test-seq-large` | 100 s | 67 s | -O1 |
-| `unit-chan-port-large` | 93 s | 56 s | -O1 |
-
-Where the two are within a few seconds, -O1 is kept, because every mutant row on the bench runs the
-simulation again. `unit-top-regs-large` and `unit-top-regs-small`, which compiled the whole
-`cel_top` again (705 s and 216 s in the earlier 2-core run), are replaced by `tb-regs` (15 s of
-simulation) and `tb-small-regs` (3 s) on the benches already built. The short runs against the full
-ones (`make tb-<test>` and `make tb-<test>-full`), in CPU seconds of simulation on the same load:
-`tb-gc-guard` 121 s against 245 s, `tb-read-all` 77 s against 132 s, `tb-read-abort` 212 s against
-341 s, `tb-read-reset` 71 s against 143 s, `tb-read-codes` 242 s against 414 s and `tb-write-all`
-86 s against 126 s. Each read test then spends another 50 to 140 s of wall time in `check_encoded.py`
-and `read_model.py`. Mutant row 19 (`test-t1-small`) took 54 s (36 CPU seconds) in
-`dv/mutants/run_mutants.py` on the cache filled by the tier-1 build above, and rows 2 and 13 took
-18 s and 19 s in `make mutants` after `make unit-regs-large unit-lib-fifo`, with 32 of their 38 C++
-compiles taken from the cache.
-
 Measured times of `.ci/run`:
 
 | run | lint | elab | test | mutants | total |
 | --- | --- | --- | --- | --- | --- |
-| 2 cores (`nice -n 5 taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, clean clone of this tree), load average 10 to 20 from other builds on the machine | 171 s | 296 s | not finished: stopped after about 35 minutes, with `tb-build` built in 1,574 s beside `test-t1-large` (519 s), `test-t2-large` (505 s), `test-t2-small` (292 s), `test-t2-target-short` (124 s) and `test-t1-small` (222 s), all passed | not run | |
-| 2 cores (`taskset -c 6,7`, `JOBS=2`, empty HOME, clean clone), before the small-build bench was added, other builds on the remaining cores | 146 s | 171 s | 4,591 s, of which about 1,490 s waiting for a bench lock held by other builds | 1,625 s | 6,536 s |
-| 8 cores, `JOBS=4`, empty HOME, clean clone, before the short runs and `tb-regs`, a synthesis run beside it | 77 s | 123 s | 1,705 s (75 targets pass; `tb-small-read-codes` fails as listed) | 396 s | 2,303 s |
+| 2 cores (`taskset -c 6,7`, `JOBS=2`, empty HOME, clean clone), before the small-build bench, the short runs and `tb-regs`, other builds on the remaining cores | 146 s | 171 s | 4,591 s, of which about 1,490 s waiting for a bench lock held by other builds | 1,625 s | 6,536 s |
 
 ## Measured results
 
@@ -182,7 +156,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`), in the mutants stage of `.ci/run`; rows 31 to 34 run again on the tier-2 engine with one copy of each memory (32 to 34 killed, 31 survived as waived) | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
-| `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances | `make -C syn synth-top` |
+| `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | +896.2 ps (broadcast input into a row-list address register); 565,519 instances, 84,193 flip-flops, 414 `fakeregfile_128x64` | `make -C syn synth-t2 T2_BUILD=small` |
 
 `doc/synthesis.rst` has every synthesis figure and how it was taken.
@@ -191,7 +165,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The ladder past rung 0 is not built: no retry rungs, recovery slots or recovery queue, soft reads, tier-2 rungs or soft-data write | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`). At raw BER 1e-3, 3 of 400 sectors of `tb-read-throughput` end this way and are left out of its rate |
+| The ladder past rung 0 is not built in the sequencer | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the output checker's soft-data write is built and unit-tested but nothing drives it, and there are no recovery slots, recovery queue, retry, soft or tier-2 rungs at the top level. The top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`), except the ladder tests below, which expect the whole ladder. At raw BER 1e-3, 3 of 400 sectors of `tb-read-throughput` end this way and are left out of its rate |
 | Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
 | The tracker is not driven in `cel_top`, and its 95% target is not measured at the top level | the sequencer has no outputs for a hard read's verdict (die, page type, offset used, ones count, transmitted bits, erased and failed) or for a success's corrected-bit counts, so the tracker's event inputs are tied low and offsets move only by firmware writes |
 | The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
@@ -200,14 +174,14 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and their `tb-small-` forms fail (listed in `dv/known_failures.txt`) | they expect the ladder of the interface chapter, which the sequencer does not run yet |
 | No top-level test flips bits in a tier-2 memory during a ladder decode | tier 2 is not in `cel_top`, so the bench has no instance to reach; only `dv/unit/t2` does it |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
-| `tb-read-abort` and `tb-read-ladder-abort` do not check the interface chapter's bound on an aborted or timed-out read | they check 4,000 cycles of their own from the kill or the end of a plane in transfer, which is tighter than the chapter's 9,911 (large) and 6,012 (small) cycles from the latest of the kill, that plane and the last write response, plus the frames ahead in a queue |
+| No chapter gives a bound on how soon an aborted or timed-out job completes | `tb-read-abort` and `tb-read-ladder-abort` use 4,000 cycles of their own choosing from the kill or the end of a plane in transfer |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
 | The channel port's early release of drop entries has no mutant row, and neither do the tier-2 bypass, edge FIFO and message bank assignment and the shared CRC-32C | rows are added only by a new draw of `make mutants-draw` |
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
 | Tier 2's corrected single-bit errors are not reported | tier 2 is not wired, so its SECDED reports do not reach the error log |
-| 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`), but paths into and out of the engines are not timed there. The whole large-build tier-1 engine run (`make -C syn synth-t1 T1_BUILD=large`, the first step of `make synth`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks` with `cel_t1_front` and `cel_t1_vn` still ahead, so `make synth` has not linked and timed the engines, and the in-context edge-memory figure, the large `cel_t1_checks` figure and the whole small-build engine are missing. Linking four large engines flat in OpenSTA may not fit in 23 GB. The tier-2 engine (small build) missed by 591.3 ps on address nets into macros; with those nets registered it misses by 661.1 ps, now on the path from pass 2 through the scheduler's set-aside and release logic into its replay queue, and by 402.3 ps on the store read addresses, which still come straight from the issue logic, one net per RAM copy (84 tiles per message store). The large build has not been synthesized |
+| 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The tier-1 code copies and edge and frame memories, the encoder output buffers and the job manager's and sequencer's tables have no parity or SECDED | SECDED covers the frame buffer, tier 2, the code table's entries and the code copies of the encoder, precheck and checker |
 | A double error in the encoder's code copy is not flagged | the encoder instantiates `cel_code_colmem`, which corrects single errors but leaves the error outputs of `cel_code_colmem_ecc` open; the encoder must take `o_rd_error` and fail the write job |
