@@ -1108,8 +1108,8 @@ read is uncorrectable or its code is marked bad, and the word must then not be u
 uncorrectable word of a code sets its bit of ``o_bad`` in the next cycle, and only a
 ``BC_COMMIT`` of that code clears it. A job that used the copy therefore fails, and so does every
 later job on the code, even if the failing word is never read again, until the code is broadcast
-anew. ``cel_code_colmem`` is the same copy without the three error outputs, for a reader that
-cannot yet take them. It still corrects single errors, but its uncorrectable words are not
+anew. ``cel_code_colmem`` is the same copy without the three error outputs, for a reader without an
+error input (the encoder). It still corrects single errors, but its uncorrectable words are not
 flagged.
 
 LFSR and scrambler

@@ -816,7 +816,7 @@ module cel_top
   end
 
   // read-level tracker and error log
-  // The sequencer has no tracker event outputs yet, so the offsets move only by firmware writes.
+  // The sequencer has no tracker event outputs, so the offsets move only by firmware writes.
   cel_rl_tracker u_rl_tracker (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

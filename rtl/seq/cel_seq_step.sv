@@ -329,7 +329,7 @@ module cel_seq_step
             o_grant_push = 1'b1;
             current.state = FS_CHECK;
           end else begin
-            // tier 2 is not built yet, so a skip is decoded by tier 1
+            // tier 2 is not in cel_top, so a skip is decoded by tier 1
             o_decode_push = 1'b1;
             current.state = FS_DECODE_WAIT;
           end
