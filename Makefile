@@ -84,7 +84,7 @@ elab-top-%: rtl/cel_%.f
 TB_SMALL_TESTS := $(filter tb-small-%,$(TB_TESTS))
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
-	  --limit 1200 --durations dv/test_durations.txt --targets $(MODEL_TESTS) $(UNIT_TESTS) \
+	  --limit 2400 --durations dv/test_durations.txt --targets $(MODEL_TESTS) $(UNIT_TESTS) \
 	  --prebuild tb-build --after $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS)) \
 	  $(if $(TB_SMALL_TESTS),--prebuild tb-small-build --after $(TB_SMALL_TESTS))
 

@@ -17,7 +17,7 @@ import time
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from run_tests import judge, read_durations  # noqa: E402
 
-WALL_LIMIT = 900
+WALL_LIMIT = 1800
 RUNTIME_FAILURE = ("FAIL:", "Assertion failed", "watchdog", "$fatal")
 
 

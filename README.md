@@ -81,7 +81,7 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang on both builds and on the tier-2 file list), `elab`
 (Yosys: no latch, loop, undriven or multiply driven net; the tier-1 engine is elaborated once on
 its own and `cel_top` with its engines as black boxes), `test` (every model, unit and top-level
-test of both builds, each with a 20-minute wall-clock limit, longest first from
+test of both builds, each with a 40-minute wall-clock limit, longest first from
 `dv/test_durations.txt`) and `mutants` (every row of `dv/mutants/mutants.tsv` on a copy of the
 tree, rows on the longest tests first). Tools: Verilator 5, slang, Yosys with `read_slang`,
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
