@@ -133,6 +133,7 @@ Measured times of `.ci/run`:
 
 | run | lint | elab | test | mutants | total |
 | --- | --- | --- | --- | --- | --- |
+| 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, clean clone of this release before its last commits, which change comments, the two wall-clock limits and the README, nothing else running) | 149 s | 191 s | not finished: stopped after 4,331 s with 18 of 90 targets done. `tb-build` took 2,641 s and `tb-small-build` 1,219 s beside the unit tests, and `test-t1-large` passed the 20-minute limit of that run (now 40 minutes) | not reached | over 4,671 s |
 | 2 cores (`taskset -c 6,7`, `JOBS=2`, empty HOME, clean clone), before the small-build bench, the short runs and `tb-regs`, other builds on the remaining cores | 146 s | 171 s | 4,591 s, of which about 1,490 s waiting for a bench lock held by other builds | 1,625 s | 6,536 s |
 
 ## Measured results
@@ -153,7 +154,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`), in the mutants stage of `.ci/run`; rows 31 to 34 run again on the tier-2 engine with one copy of each memory (32 to 34 killed, 31 survived as waived) | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. On this release's RTL, rows 4, 9, 10, 16, 19 to 23 and 31 to 34 were run again, each alone on its changed unit: all killed but 31, which is waived. Row 13 left the table because its line is gone, and rows 11, 12 and 14 (moved lines) have not run since their files changed. No whole mutants stage has run on this release | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
@@ -194,7 +195,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | Tier-2 mutant 31 is waived as equivalent without a tool proof | eqy and `equiv_simple` did not finish on the full module; the reason is in `dv/mutants/waivers.txt` |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
-| CI is far above the ten-minute aim of the requirements, and a whole `.ci/run` on 2 idle cores has not been measured since `tb-regs`, the short runs and the -O0 unit benches | the machine stayed loaded (load average 20 to 40) while they were measured, so only the bench builds and single targets were timed (see Running). The two top-level benches and the four tier-1 and tier-2 benches alone take 3,020 CPU seconds to build (about 25 minutes of two cores), so with lint and elab (317 s in the earlier run), the mutants stage (1,625 s in the earlier run), the simulations and the model checks of the read tests (50 to 140 s each), a 2-core run is still expected to take more than 60 minutes. In the large bench, Verilator generates the tier-1 engine's functions once per engine instance, and the engine's files are 82 MB of its 129 MB of C++. A hierarchical block would compile the engine once, but it raced in parallel builds with the cache on |
+| `.ci/run` does not finish within 60 minutes on two cores, and CI is far above the ten-minute aim of the requirements | the 2-core run of this release (Running) was stopped after 4,671 s, in its test stage with 72 of 90 targets left. The large top-level bench alone took 2,641 s to build beside the unit tests, because Verilator generates the tier-1 engine's functions once per engine instance (82 MB of the bench's 129 MB of C++), and a hierarchical block that would compile the engine once raced in parallel builds with the compile cache on. `test-t1-large` passed that run's 20-minute wall-clock limit while both top-level benches built beside it |
 | `tb-read-dead` runs at full length in CI | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
 | `dv/test_durations.txt` predates `tb-regs`, the short runs and the small-build bench | no whole `make test` ran on this tree to refresh it, so targets missing from it start first among the ready ones |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
