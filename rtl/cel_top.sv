@@ -268,6 +268,9 @@ module cel_top
 
   // read-level tracker and error log
   cel_trk_cfg_t                                              tracker_cfg;
+  // verilator lint_off UNUSEDSIGNAL
+  logic            [            TRK_EPOCH_W-1:0]                 rl_epoch       [NUM_CHANNELS][8];
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                      rl_write;
   logic            [             CHAN_W-1:0]                 rl_channel;
   logic            [              DIE_W-1:0]                 rl_die;
@@ -829,7 +832,8 @@ module cel_top
       .i_read         ('0),
       .i_success_valid(1'b0),
       .i_success      ('0),
-      .o_rl_offset    (rl_offset)
+      .o_rl_offset    (rl_offset),
+      .o_rl_epoch     (rl_epoch)
   );
 
   // tier 2 is not wired, so every decode of a result is tier 1's

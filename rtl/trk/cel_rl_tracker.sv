@@ -18,7 +18,8 @@ module cel_rl_tracker
     input logic             i_success_valid,
     input cel_trk_success_t i_success,
 
-    output logic [OFFSET_W-1:0] o_rl_offset[NUM_CHANNELS][DIES_PER_CHANNEL]
+    output logic [   OFFSET_W-1:0] o_rl_offset[NUM_CHANNELS][DIES_PER_CHANNEL],
+    output logic [TRK_EPOCH_W-1:0] o_rl_epoch [NUM_CHANNELS][DIES_PER_CHANNEL]
 );
 
   localparam logic signed [OFFSET_W-1:0] OFFSET_MAX = {1'b0, {(OFFSET_W - 1) {1'b1}}};
@@ -56,11 +57,17 @@ module cel_rl_tracker
   logic        [       OFFSET_W-1:0] success_offset_r;
   logic signed [     TRK_TERM_W-1:0] success_term_r;
 
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_adopt;
+  assign unused_adopt = ^{i_success.retry, i_success.epoch};
+  // verilator lint_on UNUSEDSIGNAL
+
   // per-die state
   logic signed [       OFFSET_W-1:0] offset_r            [NUM_CHANNELS][DIES_PER_CHANNEL];
   logic signed [       OFFSET_W-1:0] offset_nxt          [NUM_CHANNELS][DIES_PER_CHANNEL];
   logic signed [TRK_DISPARITY_W-1:0] disparity_r         [NUM_CHANNELS][DIES_PER_CHANNEL];
   logic signed [TRK_DISPARITY_W-1:0] disparity_nxt       [NUM_CHANNELS][DIES_PER_CHANNEL];
+  logic        [    TRK_EPOCH_W-1:0] epoch_r             [NUM_CHANNELS][DIES_PER_CHANNEL];
 
   // read term: ones minus zeros, shifted toward zero
   assign read_moves = i_read_valid && !i_read.erased && !i_read.failed && i_cfg.ones_enable
@@ -165,6 +172,17 @@ module cel_rl_tracker
       end
 
       assign o_rl_offset[c][d] = offset_r[c][d];
+
+      // firmware write epoch, latched by a job with its base
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          epoch_r[c][d] <= '0;
+        end else if (written) begin
+          epoch_r[c][d] <= epoch_r[c][d] + 1'b1;
+        end
+      end
+
+      assign o_rl_epoch[c][d] = epoch_r[c][d];
 
       a_disparity_in_range :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) (disparity_r[c][d] <= $signed(

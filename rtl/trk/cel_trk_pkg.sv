@@ -9,6 +9,7 @@ package cel_trk_pkg;
   localparam int unsigned TRK_DISPARITY_W = TRK_THRESHOLD_W + 1;
   localparam int unsigned TRK_TERM_W = TRK_COUNT_W + 9;
   localparam int unsigned TRK_SUM_W = TRK_TERM_W + 1;
+  localparam int unsigned TRK_EPOCH_W = 4;
 
   // The lower page is read at one level and the middle and upper pages at two and four, so only
   // the lower page moves the tracker. Its cells below the level read 1, which makes a surplus of
@@ -37,12 +38,15 @@ package cel_trk_pkg;
     logic                   failed;
   } cel_trk_read_t;
 
-  // a successful decode of a hard read
+  // a successful decode of a hard read; retry marks a read-level retry rung, and epoch is the
+  // die's epoch latched with the job's base
   typedef struct packed {
     logic [CHAN_W-1:0]      channel;
     logic [DIE_W-1:0]       die;
     logic [1:0]             page_type;
     logic [OFFSET_W-1:0]    offset;
+    logic                   retry;
+    logic [TRK_EPOCH_W-1:0] epoch;
     logic [TRK_COUNT_W-1:0] corrected_0to1;
     logic [TRK_COUNT_W-1:0] corrected_1to0;
   } cel_trk_success_t;

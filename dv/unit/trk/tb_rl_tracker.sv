@@ -51,7 +51,8 @@ module tb_rl_tracker;
       .i_read         (read),
       .i_success_valid(success_valid),
       .i_success      (success),
-      .o_rl_offset    (rl_offset)
+      .o_rl_offset    (rl_offset),
+      .o_rl_epoch     ()
   );
 
   // one vector line: the inputs of a cycle, then the model state after them
