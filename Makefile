@@ -79,14 +79,19 @@ elab-top-%: rtl/cel_%.f
 	  %ci*:-$(ELAB_ENGINE) t:$(ELAB_ENGINE) %co t:$(ELAB_ENGINE) %d %i"
 
 # tests: every listed target runs; known failures are reported but do not fail the run
-# each top-level bench is built once while the model and unit tests run, and its own tests start
-# after it; the longest targets of the durations table start first
+# Each top-level bench is built once while the model and unit tests run, and its own tests start
+# after it, the longest targets of the durations table first. The tier-1 unit bench of a build
+# also waits for that build's top-level bench, because it takes the engine's objects from the
+# compile cache that the bench has filled.
 TB_SMALL_TESTS := $(filter tb-small-%,$(TB_TESTS))
+T1_UNIT_TESTS := $(filter test-t1-%,$(UNIT_TESTS))
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
-	  --limit 2400 --durations dv/test_durations.txt --targets $(MODEL_TESTS) $(UNIT_TESTS) \
-	  --prebuild tb-build --after $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS)) \
-	  $(if $(TB_SMALL_TESTS),--prebuild tb-small-build --after $(TB_SMALL_TESTS))
+	  --limit 2400 --durations dv/test_durations.txt \
+	  --targets $(MODEL_TESTS) $(filter-out $(T1_UNIT_TESTS),$(UNIT_TESTS)) \
+	  --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
+	  $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS)) \
+	  --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNIT_TESTS)) $(TB_SMALL_TESTS)
 
 # deliberate test bugs, applied to copies
 mutants:

@@ -61,12 +61,28 @@ TB_LADDER_TARGETS := $(addprefix tb-,$(TB_LADDER_TESTS)) $(addprefix tb-small-,$
 $(TB_LADDER_TARGETS): TB_LADDER = full
 
 # lint belongs to its own target, so only lint and style warnings are off here
+# The tier-1 engine is a hierarchical block (dv/tb/cel_tb_hier.vlt), so its C++ is generated and
+# compiled once however many engines the build has. The tier-1 unit bench verilates the same
+# sources with the same options, so its engine block is the same C++ and comes from the cache.
 # the generated code is compiled at -O1, because -O0 simulated the read path five times slower
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TB_LOCK ?= $(TB_DIR)/build.lock
-TB_VFLAGS := --binary --timing --assert -Wno-lint -Wno-style --x-assign unique \
-	--x-initial unique --top-module cel_tb_top -Idv/tb -j $(TB_JOBS) --output-split 5000 \
-	--output-split-cfuncs 1000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
+TB_HIER := dv/tb/cel_tb_hier.vlt
+TB_VFLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style --x-assign unique \
+	--x-initial unique --timescale 1ns/1ps -Idv/tb --output-split 5000 --output-split-cfuncs 1000 \
+	--output-groups 0 --hierarchical $(TB_HIER)
+TB_VSOURCES = $(TB_SOURCES) dv/unit/t1/tb_t1_engine.sv
+TB_CXX_OPT := OPT_FAST=-O1
+
+# Verilator runs the block's verilation and the top's one after the other, then make compiles
+# the block's library and the bench in its own object folder.
+# $(1) object folder, $(2) file list, $(3) top module, $(4) executable, $(5) log
+define TB_VERILATE
+	verilator $(TB_VFLAGS) --top-module $(3) -f $(2) $(TB_VSOURCES) --Mdir $(1) -o $(4) \
+		> $(5) 2>&1 && \
+	$(MAKE) --no-print-directory -C $(1) -f V$(3)_hier.mk -j $(TB_JOBS) $(TB_CXX_OPT) \
+		hier_build >> $(5) 2>&1
+endef
 
 .PHONY: tb-build tb-small-build tb-build-all $(TB_TARGETS) $(TB_SMALL_TARGETS) tb-read-throughput \
 	$(TB_REGS_TARGETS) $(TB_FULL_TARGETS)
@@ -81,14 +97,14 @@ tb-build-all: $(TB_BIN) $(TB_SMALL_BIN)
 # bench binary: $(1) bench folder, $(2) file list
 define TB_COMPILE
 	@mkdir -p $(1) $(dir $(TB_LOCK))
-	flock $(TB_LOCK) verilator $(TB_VFLAGS) -f $(2) $(TB_SOURCES) --Mdir $(1)/obj \
-		-o Vcel_tb_top > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
+	flock $(TB_LOCK) sh -c '$(call TB_VERILATE,$(1)/obj,$(2),cel_tb_top,Vcel_tb_top,$(1)/build.log)' \
+		|| { tail -40 $(1)/build.log; exit 1; }
 endef
 
-$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
+$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER)
 	$(call TB_COMPILE,$(TB_DIR),$(TB_RTL_LIST))
 
-$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
+$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER)
 	$(call TB_COMPILE,$(TB_SMALL_DIR),$(TB_SMALL_RTL_LIST))
 
 # one test run: $(1) bench folder, $(2) target name, $(3) test name, $(4) set for the full length

@@ -3,8 +3,6 @@ T1_RTL := rtl/cel_pkg.sv $(sort $(wildcard rtl/lib/*.sv rtl/lib/macro/*.sv)) \
   $(sort $(wildcard rtl/t1/*.sv))
 T1_TB := dv/unit/t1/tb_t1_engine.sv
 T1_SEED ?= 5
-T1_DEFINE_large :=
-T1_DEFINE_small := -DCEL_SMALL
 T1_Z_large := 256
 T1_Z_small := 128
 T1_SUITES_large := func perf
@@ -14,11 +12,13 @@ UNIT_TESTS += test-t1-large test-t1-small
 MODEL_TESTS += model-t1
 
 .PHONY: test-t1-large test-t1-small model-t1
-$(BUILD)/t1-%/obj/tb: $(T1_RTL) $(T1_TB)
+
+# the engine is a hierarchical block verilated with the top-level bench's sources and options,
+# so this bench compiles only its own C++ once the top-level bench has filled the cache
+$(BUILD)/t1-%/obj/tb: rtl/cel_%.f $(T1_RTL) $(T1_TB) $(wildcard dv/tb/*.sv dv/tb/*.vlt)
 	@mkdir -p $(BUILD)/t1-$*
-	$(VERILATOR) $(VFLAGS_SIM) $(T1_DEFINE_$*) --timescale 1ns/1ps --top-module tb_t1_engine \
-	  -Mdir $(BUILD)/t1-$*/obj -o tb $(T1_RTL) $(T1_TB) > $(BUILD)/t1-$*/build.log 2>&1 || \
-	  (tail -20 $(BUILD)/t1-$*/build.log; exit 1)
+	$(call TB_VERILATE,$(BUILD)/t1-$*/obj,rtl/cel_$*.f,tb_t1_engine,tb,$(BUILD)/t1-$*/build.log) \
+	  || (tail -20 $(BUILD)/t1-$*/build.log; exit 1)
 
 # every suite runs even when an earlier one fails
 test-t1-large test-t1-small: test-t1-%: $(BUILD)/t1-%/obj/tb
