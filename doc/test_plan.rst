@@ -280,6 +280,12 @@ fault it is written for:
 channel's timeouts and not on its pages. No row of ``dv/mutants/mutants.tsv`` names a top-level
 test.
 
+The unit tests of the two engines (``test-t1-large``, ``test-t1-small``, ``test-t2-large`` and
+``test-t2-small``) also run at full length. Their vector generators write a fixed set of frames
+and take no frame count, and each frame of the tier-1 functional suite is written for one of its
+cases (pass limits, settings, shortened lanes, stop requests, stalls and register writes). ``test-t2-target-short`` is already the short form of ``make t2-target``
+(150 frames on four points instead of 2,000 on six), with the same 0.25 dB limit.
+
 Fault hooks
 -----------
 
