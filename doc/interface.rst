@@ -753,6 +753,9 @@ A frame that fails rung 0 takes a recovery slot, or waits for one in the recover
 buffer, and keeps it through its later rungs. The slot is freed when that frame's own ladder has
 ended and its writes have been answered, without waiting for the other frame of a small-build
 sector, so the frames of two sectors can never hold each other's slots.
+Each frame that holds a recovery slot counts once against ``LADDER[11:8]`` and against the share
+``LADDER[15:12]`` of its channel. The queue is served in order, and its head waits until both
+limits allow it a slot.
 
 .. list-table:: Completion of a read job
    :header-rows: 1
@@ -1020,6 +1023,17 @@ reached before the first beat of its codeword is presented on the channel, and t
 never sent. Once the first beat has been presented the job can no longer be aborted or time out: it
 completes ``OK`` after the last beat. An abort or timeout that meets a job whose completion is
 already queued has no effect. A job completes exactly once.
+
+A read job that is aborted or times out on any rung has its completion queued within
+``JOB_SLOTS`` + 5·147·R + 100 cycles, 9,911 in the large build and 6,012 in the small one, where R
+is the number of frame-buffer requesters (13 and 8). The count starts at the latest of the abort
+or timeout, the report of a plane of the job that was in transfer on its channel, and the response
+to every AXI write the job issued. Drops are taken one per cycle, so a drop waits at most
+``JOB_SLOTS`` cycles. The precheck then holds the longest work, four jobs ahead of the frame and
+its own, each a plane of at most 147 words that the frame buffer reads within 147·R cycles. Tier 1
+and tier 2 end a stopped frame at the end of its load, which is one such plane. A frame that waits
+for tier 2 or for a recovery slot ends when it reaches the head of its queue, which adds the
+frames ahead of it in that queue to the bound.
 
 An AXI error on a descriptor fetch halts that ring and raises its fatal bit. The ring's head
 stays on the descriptor whose fetch failed, which is fetched again when the ring resumes. An AXI error on a

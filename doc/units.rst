@@ -41,8 +41,8 @@ The small list adds ``+define+CEL_SMALL``.
    * - ``u_recovery_seq``
      - ``cel_recovery_seq``
      - read jobs, read requests and drops of the channel ports, frame buffer reports, frees and
-       engine and checker streams, precheck jobs, engine loads, stops, results and unloads,
-       checker input, drops and results
+       engine, checker and soft streams, precheck jobs, engine and tier-2 loads, stops, results
+       and unloads, checker input, drops and results, ladder settings
    * - ``u_frame_buf``
      - ``cel_frame_buf``
      - column words and plane reports of the channel ports, precheck stream, LLR tables
@@ -52,6 +52,9 @@ The small list adds ``+define+CEL_SMALL``.
    * - ``g_t1[e].u_t1_engine``
      - ``cel_t1_engine``
      - code broadcast, tier-1 settings
+   * - ``u_t2_engine``
+     - ``cel_t2_engine``
+     - code broadcast, ``T2_CTRL``
    * - ``u_out_check``
      - ``cel_out_check``
      - code broadcast, AXI write client 1
@@ -88,8 +91,11 @@ Every unit that keeps its own copy of the codes acknowledges the broadcast on it
    * - 3 + e
      - ``READER_T1`` + e
      - tier-1 engine e
+   * - 3 + ``NUM_T1``
+     - ``READER_T2``
+     - tier-2 engine
 
-``NUM_READERS`` is 3 + ``NUM_T1``, which is 7 in the large build and 4 in the small one.
+``NUM_READERS`` is 4 + ``NUM_T1``, which is 8 in the large build and 5 in the small one.
 
 .. list-table:: AXI manager clients
    :header-rows: 1
@@ -132,11 +138,9 @@ hint, and their tier is 1 when the last rung decoded (``iterations`` non-zero) a
 because no tier-2 engine is instantiated. The tracker's event inputs are tied low, because the
 sequencer has no tracker ports.
 
-The soft stream of the frame buffer is never requested, and its outputs are left open. The
-``T2_CTRL``, ``LADDER`` and ``RETRY_TABLE`` outputs of ``cel_regs``, and the
-wait-limit field of ``SKIP_THRESHOLD``, have no reader in ``cel_top``. The ``o_unload_col`` and
-``o_busy`` outputs of the engines are open too, because the sequencer counts each engine's frames
-and the checker counts the columns of a frame itself.
+The ``o_unload_col`` and ``o_busy`` outputs of the tier-1 and tier-2 engines are open, because
+the sequencer counts the frames of each engine and the checker counts the columns of a frame
+itself.
 
 ``cel_top`` asserts that every valid on the AXI address and write-data channels, the read-request
 ports and the encoded-data streams stays asserted with a stable payload until it is accepted.
@@ -2098,9 +2102,8 @@ Recovery sequencer
 
 ``cel_recovery_seq`` runs the ladder of every read job. It holds the ladder state of each job slot
 in a table, takes one event per cycle from the units around it, and turns each event into a single
-update of the table and the requests that follow from it. The table carries the fields of every
-rung (rung, best syndrome weight and its rung, recovery slot), and every failed attempt passes
-through one place in the update logic, where the next rung is chosen.
+update of the table and the requests that follow from it. Every failed attempt passes through one
+place in the update logic, where the next rung is chosen.
 
 .. list-table:: Recovery sequencer modules
    :header-rows: 1
@@ -2118,6 +2121,16 @@ through one place in the update logic, where the next rung is chosen.
      - one read-request register per channel
    * - ``cel_seq_step``
      - the update of one table entry for one event, combinational
+   * - ``cel_seq_fields``
+     - in the step, the read request, precheck job, stream requests and contexts of the event's
+       frame
+   * - ``cel_seq_result``
+     - in the step, the job result from the new state of its frames
+   * - ``cel_seq_recovery``
+     - recovery slots in use, per channel and in all, and the queue of frames waiting for one
+   * - ``cel_seq_t2_port``
+     - the frame held by tier 2, soft stream request, load context, stop and the count of skipped
+       reads waiting in hard-read slots
    * - ``cel_seq_engine_port``
      - one per tier-1 engine: frames held, load request queue, load context, load ECC flag
    * - ``cel_seq_check_mux``
@@ -2130,8 +2143,11 @@ Table
 
 Each job slot has a context word, written when the job is taken (channel, die, page, code, GC
 class, metadata length and the three addresses), and a state word with the latched read-level
-base and, per frame, its ladder state, outcome, rung, ECC failure count, hard-read slot, engine,
-best syndrome weight, miscorrection flag, passes and corrected-bit counts. Both words sit in
+base, the retry count R and soft-read count latched from ``LADDER`` when the job is taken, and,
+per frame, its ladder state, outcome, rung, ECC failure count, hard-read slot, engine, recovery
+slot, the offset of its last read, the lowest syndrome weight and its offset, the planes still to
+report, whether tier 2 holds or last decoded it, miscorrection flag, passes and corrected-bit
+counts. Both words sit in
 ``cel_sram_1r1w`` RAMs of ``JOB_SLOTS`` entries. The active, dropped and drop-pending bits of
 every slot are flops, so an event of a slot without a job is recognized without trusting RAM
 contents, which are not reset.
@@ -2167,14 +2183,24 @@ events cannot block each other.
    * - decoded
      - tier-1 engine result, lowest engine first
      - to the checker when converged, else a failed attempt
+   * - tier-2 decoded
+     - tier-2 result
+     - to the checker when converged, else a failed attempt
    * - verdict
      - precheck result
-     - erased, bypass, or wait for an engine
+     - erased, bypass, or wait for an engine or tier 2
+   * - grant
+     - head of the recovery queue
+     - the frame takes a recovery slot and queues its read
+   * - tier-2 dispatch
+     - head of the tier-2 queue, once tier 2 holds no frame
+     - a soft stream request and the frame's tier-2 context
    * - dispatch
-     - host and GC decode queues
+     - retry, host and GC decode queues
      - a frame to an engine
    * - issue
-     - per-channel queue of jobs with a read to issue
+     - per channel, the queue of frames holding a recovery slot with a read to issue, then the
+       queue of jobs with a first read
      - a read request to the channel port
    * - job
      - ``i_rd_job``
@@ -2199,6 +2225,14 @@ handled.
      - in
      - 8, ``cel_code_dims_t`` [8]
      - ``GC_GUARD``, and mb and nb of every code
+   * - ``i_ladder``, ``i_retry_table``, ``i_t2_wait_limit``
+     - in
+     - 16, 8 [16], 5
+     - ``LADDER``, ``RETRY_TABLE`` and ``SKIP_THRESHOLD[20:16]``
+   * - ``i_t1_iter_cap``, ``i_t2_iter_limit``
+     - in
+     - 8, 8
+     - ``T1_ITER_CAP`` and ``T2_CTRL[7:0]``, read by the assertions only
    * - ``i_rd_job_valid``, ``o_rd_job_ready``, ``i_rd_job``
      - in, out, in
      - ``cel_read_job_t``
@@ -2255,6 +2289,14 @@ handled.
      - in, out, in
      - ``cel_fb_word_t``
      - bypass stream words
+   * - ``o_fb_soft_req_valid``, ``i_fb_soft_req_ready``, ``o_fb_soft_req``
+     - out, in, out
+     - ``cel_fb_soft_req_t``
+     - soft stream request
+   * - ``i_fb_soft_valid``, ``o_fb_soft_ready``, ``i_fb_soft``
+     - in, out, in
+     - ``cel_fb_llr_word_t``
+     - soft stream columns
    * - ``o_pc_job_valid``, ``i_pc_job_ready``, ``o_pc_job``
      - out, in, out
      - ``cel_pc_job_t``
@@ -2279,6 +2321,22 @@ handled.
      - in, out
      - per engine
      - engine unload streams (valid, data, last, slot)
+   * - ``o_t2_load_*``, ``i_t2_load_ready``
+     - out, in
+     - ``cel_t2_job_t``, ``cel_fb_llr_word_t``
+     - tier-2 load port: the soft stream columns with the frame context
+   * - ``o_t2_stop``, ``o_t2_stop_slot``
+     - out
+     - 1, ``SLOT_W``
+     - tier-2 stop, held until the result of the frame
+   * - ``i_t2_result_valid``, ``o_t2_result_ready``, ``i_t2_result``
+     - in, out, in
+     - ``cel_t2_result_t``
+     - tier-2 results
+   * - ``i_t2_unload_*``, ``o_t2_unload_ready``
+     - in, out
+     - 
+     - tier-2 unload stream (valid, data, last, slot, ECC failure)
    * - ``o_oc_word_valid``, ``i_oc_word_ready``, ``o_oc_word``, ``o_oc_job``
      - out, in, out, out
      - ``cel_oc_word_t``, ``cel_oc_job_t``
@@ -2361,6 +2419,69 @@ rung 0 reads the rung again at the same base, and a second one ends the frame ``
 In the small build the two frames of a sector each have their own read and their own rung 0, and
 the job completes once, after both.
 
+Later rungs
+^^^^^^^^^^^
+
+A failed attempt moves the frame to its next rung. Every rung past 0 reads into a recovery slot.
+A frame without one pushes itself onto the recovery queue, and the head of the queue takes the
+lowest free slot once fewer slots are in use than ``LADDER[11:8]`` and fewer frames of its channel
+hold one than ``LADDER[15:12]`` (a field of 0 counts as 1). Every frame that holds a slot counts,
+so in the small build a sector can use two. A dropped frame leaves the queue when it reaches the
+head, without a slot. A frame with a slot queues its read on its channel, and these reads are
+issued before any first read. The frame keeps the slot until its ladder ends, and gives it back in
+the event that ends it, so every write of the frame has been answered by then.
+
+.. list-table:: Rungs past 0
+   :header-rows: 1
+
+   * - rung
+     - read
+     - then
+   * - 1 to R
+     - hard read at base + ``RETRY_TABLE[rung − 1]``, saturated, into the recovery slot
+     - precheck, then as on rung 0; retry frames are dispatched before host and GC frames
+   * - R + 1
+     - soft read at the offset of the read with the lowest weight (the base when there is none),
+       soft count from ``LADDER[5:4]`` (0 counts as 1, 3 as 2), every plane into the slot
+     - after the report of the last plane, tier 2 on every plane
+   * - R + 2
+     - none
+     - tier 2 in relaxed mode on the same planes, when the soft read was taken whole
+   * - end
+     - none
+     - ``UNCORRECTABLE`` with poison, rung R + 2
+
+The weight of a read is taken from its precheck result when that result has no ``ecc_fail``, so a
+read that failed never takes part, and a later read replaces the lowest only with a lower weight.
+A soft read fails when any of its planes is reported with a status other than ``PLANE_OK``, and
+it then ends the ladder.
+
+A ``PC_SKIP`` verdict on a hard-read slot sends the frame to tier 2 while fewer than
+max(1, min(``SKIP_THRESHOLD[20:16]``, ``HARD_SLOTS``)) skipped frames wait in hard-read slots. A
+further one frees its slot and joins the recovery queue on the same rung, and its read is taken
+again into the recovery slot. A frame waits in its hard-read slot until tier 2 takes its soft
+stream request, which frees the slot at the end of the load. A skip on a recovery slot goes to
+tier 2 at once.
+
+Tier 2 holds one frame. Frames wait for it in order in a queue of ``HARD_SLOTS`` +
+``RECOVERY_SLOTS`` entries. For the head the sequencer requests the soft stream of the slot
+(``planes`` 1 for a hard read, 1 + soft count for the soft rung), passes its columns to the load
+port with a ``cel_t2_job_t`` whose ``relaxed`` bit is set on rung R + 2, and takes the next frame
+once the last unload word has left. The result is handled like a tier-1 result, and the unload
+goes through ``cel_seq_check_mux`` in grant order. A tier-2 frame passes its ``o_unload_ecc_fail``
+to the checker, and a checker failure with ``ecc_fail`` on a tier-2 frame is a failed attempt, not
+a frame-buffer error. A tier-2 result with ``ecc_fail`` is a failed attempt, and one with
+``load_ecc_fail`` counts as an uncorrectable frame-buffer word of its rung.
+
+An uncorrectable frame-buffer word reads its rung again once, into the same slot, and a second
+one on the rung ends the frame ``ECC_ERROR``. Rung R + 2 has no read, so an uncorrectable word in
+its load ends the ladder. Each rung counts its own failures.
+
+``cel_recovery_seq`` asserts that no table write leaves a frame past rung R + 2, that no tier-1
+result has more passes than ``T1_ITER_CAP`` and no tier-2 result more iterations than
+``T2_CTRL[7:0]`` unless it was stopped, that tier 2 holds at most one frame, and that at most one
+recovery slot is given back per event.
+
 Drops
 ^^^^^
 
@@ -2369,8 +2490,9 @@ instead of moving it on. The drop event then stops what holds each frame. A read
 sequencer's request register is withdrawn, so ``o_req_valid`` can fall without a handshake. A
 read in the channel port gets a channel drop and ends with its plane report or its release. A
 frame in an engine gets a stop, and a frame in the checker a checker drop, and each ends with
-that unit's result. A frame at the precheck or waiting for an engine ends at its next event, and
-its hard-read slot is freed then. The job is reported ``ABORTED`` once every frame has ended,
+that unit's result. Tier 2 gets a stop that is held until its result, because the engine ignores
+a stop before the first load word. A frame at the precheck or waiting for an engine, tier 2 or a
+recovery slot ends at its next event, and its hard-read slot is freed then. The job is reported ``ABORTED`` once every frame has ended,
 which is after the checker's dropped result, so every write of the job has been answered. A drop
 for a slot without a job, or for a job already reported, is ignored.
 
@@ -2380,8 +2502,11 @@ they are counted per channel as they leave the port (``i_port_done_valid`` and
 its port before it has been taken. The events of one channel are therefore handled in port order.
 
 A read in a channel port ends with exactly one of the report of its plane and its release, so the
-sequencer ends a dropped read at whichever of the two it gets. A release always belongs to the
-oldest unfinished read of a dropped job on its channel, and an assertion checks this. The port
+sequencer ends a dropped read at whichever of the two it gets. A recovery plane names its slot,
+so its report ends the read of that slot, and a soft read ends with the report of its last plane.
+A release ends the newest unfinished read of the job, because it can overtake the report of an
+older read whose plane is in transfer. When neither read is in transfer, neither writes a buffer
+again, so either may end first. The port
 releases a drop entry as soon as no report of it can follow, so a dropped read on a channel that
 returns nothing ends at once. A dropped job is reported only after every drop entry of it has
 ended, and a later job in the same slot never receives a release of an earlier one, even while the
@@ -2393,13 +2518,18 @@ Tests
 ^^^^^
 
 ``make test-seq-large`` and ``make test-seq-small`` run ``dv/unit/seq/tb_recovery_seq.sv``, which
-models the job manager, the channel ports, the frame buffer, the precheck, the engines and the
-checker from their descriptions in this chapter, with random latency and ready on every port. It
-computes each job's result from its scenario per frame and attempt, checks every request, stream
-request, load context and checker context, the data of every load and checker word, that no unit
-holds a job when it is reported (unreleased drop entries and releases in a channel port included),
-that every hard-read slot is freed once, that each job is reported once and that no ready, valid or
-pulse output is asserted in reset. Each target runs the testbench twice with assertions on, from
+models the job manager, the channel ports, the frame buffer with its soft stream, the precheck,
+the engines, tier 2 and the checker from their descriptions in this chapter, with random latency
+and ready on every port. Each frame has a scenario for each of its reads, and the testbench walks
+the ladder of the interface chapter over it to predict every read (rung, offset, soft count,
+recovery target), every decode and check, and the job's result. It checks every request, stream
+and soft request, load and tier-2 context, the data of every load, tier-2 and checker word, that
+no unit holds a job when it is reported (unreleased drop entries and releases in a channel port
+included), that every hard-read slot is freed once, that no recovery slot is read into for another
+frame before the frame holding it has ended, that the slots in use never exceed ``LADDER[11:8]``
+or the channel share, that a skipped read waits for tier 2 only within the wait limit and is read
+again only at it, that each job is reported once and that no ready, valid or pulse output is
+asserted in reset. Each target runs the testbench twice with assertions on, from
 the random initial state and with the stimulus of seed 5 and of seed 11.
 
 .. list-table:: Recovery sequencer unit tests
@@ -2411,6 +2541,21 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
      - a read error, every verdict, every checker outcome, failed and converged decodes, one and
        two ECC failures at the precheck, on a load and on a bypass, and small-build frames with
        different outcomes
+   * - ladder
+     - three retries and two soft planes: a retry rung, the soft rung and the relaxed rung that
+       converge, an exhausted ladder, a soft read failing on its last plane, a skip that converges
+       in tier 2 and one that does not, one and two ECC failures on a retry rung and on the soft
+       load, the soft offset from equal weights, a miscorrection followed by a later rung, tier-2
+       memory and unload errors, a read error and an erased page on retry rungs, and a bus error
+       on the soft rung
+   * - skip limit
+     - a wait limit of 1 with tier 2 held, and more skipped reads than hard-read slots
+   * - recovery queue
+     - every frame fails rung 0 while tier 2 is held, with ``LADDER[11:8]`` below the slot count
+       (3 of 8, 1 of 2) and a share of 1; the slots in use must reach the limit
+   * - drops in every rung
+     - two retries; jobs dropped at the requests of rungs 1, 2 and 3 (the soft read), at the first
+       tier-2 load word and at a random time
    * - drops
      - six jobs each dropped at the read request, with the request held in the register, with the
        plane in transfer, at the precheck, at the first load word and at the first checker word
@@ -2423,7 +2568,8 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
      - host and GC frames queued while the engines are held, then the dispatch order against the
        guard rule
    * - random
-     - 400 random jobs, 12% of them dropped at a random point, offsets moving every few cycles
+     - 400 random jobs on a ladder of two retries, 12% of them dropped at a random point, offsets
+       moving every few cycles
    * - reset
      - a reset with 150 jobs in flight, a job presented in the first cycle after it, 100 more jobs
 
@@ -2434,17 +2580,25 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
      - results
      - outcome
    * - ``test-seq-large``, seed 5
-     - 602 jobs, 85 aborted, 16 dispatches ordered
-     - pass; 13 withdrawn requests, 14 dropped reads ended by their report, 46 re-reads
+     - 697 jobs, 115 aborted, 16 dispatches ordered
+     - pass; 11 withdrawn requests, 12 dropped reads ended by their report, 83 reads of a
+       rung taken again, 45 soft reads, 13 relaxed decodes, 18 skipped reads taken again,
+       8 tier-2 stops
    * - ``test-seq-large``, seed 11
-     - 606 jobs, 93 aborted, 16 dispatches ordered
-     - pass; 12 withdrawn requests, 19 dropped reads ended by their report, 43 re-reads
+     - 698 jobs, 99 aborted, 16 dispatches ordered
+     - pass; 10 withdrawn requests, 11 dropped reads ended by their report, 69 reads of a
+       rung taken again, 35 soft reads, 9 relaxed decodes, 22 skipped reads taken again,
+       8 tier-2 stops
    * - ``test-seq-small``, seed 5
-     - 570 jobs, 77 aborted, 4 dispatches ordered
-     - pass; 12 withdrawn requests, 27 dropped reads ended by their report, 82 re-reads
+     - 629 jobs, 99 aborted, 4 dispatches ordered
+     - pass; 8 withdrawn requests, 31 dropped reads ended by their report, 127 reads of a
+       rung taken again, 68 soft reads, 25 relaxed decodes, 8 skipped reads taken again,
+       10 tier-2 stops
    * - ``test-seq-small``, seed 11
-     - 573 jobs, 75 aborted, 4 dispatches ordered
-     - pass; 17 withdrawn requests, 25 dropped reads ended by their report, 101 re-reads
+     - 625 jobs, 118 aborted, 4 dispatches ordered
+     - pass; 9 withdrawn requests, 31 dropped reads ended by their report, 138 reads of a
+       rung taken again, 68 soft reads, 34 relaxed decodes, 6 skipped reads taken again,
+       8 tier-2 stops
 
 Read-level tracker
 ------------------

@@ -86,6 +86,15 @@ rtl/t1/cel_t1_vn.sv
 rtl/t1/cel_t1_vn_lanes.sv
 rtl/t1/cel_t1_word_pipe.sv
 rtl/t1/cel_t1_xfer_rom.sv
+rtl/t2/cel_t2_pkg.sv
+rtl/t2/cel_t2_ecc_ram.sv
+rtl/t2/cel_t2_code_copy.sv
+rtl/t2/cel_t2_frame.sv
+rtl/t2/cel_t2_sched.sv
+rtl/t2/cel_t2_pass1.sv
+rtl/t2/cel_t2_pass2.sv
+rtl/t2/cel_t2_bypass.sv
+rtl/t2/cel_t2_engine.sv
 rtl/oc/cel_oc_pkg.sv
 rtl/oc/cel_oc_frames.sv
 rtl/oc/cel_oc_input.sv
@@ -102,7 +111,11 @@ rtl/seq/cel_seq_pkg.sv
 rtl/seq/cel_seq_slots.sv
 rtl/seq/cel_seq_events.sv
 rtl/seq/cel_seq_chan_req.sv
+rtl/seq/cel_seq_fields.sv
+rtl/seq/cel_seq_result.sv
 rtl/seq/cel_seq_step.sv
+rtl/seq/cel_seq_recovery.sv
+rtl/seq/cel_seq_t2_port.sv
 rtl/seq/cel_seq_engine_port.sv
 rtl/seq/cel_seq_check_mux.sv
 rtl/seq/cel_recovery_seq.sv

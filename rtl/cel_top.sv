@@ -3,6 +3,7 @@ module cel_top
   import cel_oc_pkg::*;
   import cel_trk_pkg::*;
   import cel_log_pkg::*;
+  import cel_t2_pkg::*;
 (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -81,7 +82,8 @@ module cel_top
   localparam int unsigned READER_PC = 1;
   localparam int unsigned READER_OC = 2;
   localparam int unsigned READER_T1 = 3;
-  localparam int unsigned NUM_READERS = READER_T1 + NUM_T1;
+  localparam int unsigned READER_T2 = READER_T1 + NUM_T1;
+  localparam int unsigned NUM_READERS = READER_T2 + 1;
 
   // axi client indices
   localparam int unsigned RD_DESC = 32'(RD_CLIENT_DESC);
@@ -96,175 +98,202 @@ module cel_top
   localparam int unsigned LOG_SOURCES = LOG_SRC_CHAN + NUM_CHANNELS;
 
   // register file
-  logic                                                      ct_valid;
-  logic                                                      ct_write;
-  logic            [         APB_ADDR_W-1:0]                 ct_addr;
-  logic            [         APB_DATA_W-1:0]                 ct_wdata;
-  logic                                                      ct_ready;
-  logic            [         APB_DATA_W-1:0]                 ct_rdata;
-  logic                                                      ct_err;
-  cel_job_cfg_t                                              job_cfg;
-  cel_job_status_t                                           job_status;
-  cel_abort_cmd_t                                            abort;
-  logic            [       NUM_CHANNELS-1:0]                 chan_reset;
-  logic            [                    5:0]                 chan_credits;
-  logic            [                    9:0]                 irq_events;
-  logic            [                    3:0]                 job_irq_events;
+  logic                                                       ct_valid;
+  logic                                                       ct_write;
+  logic             [         APB_ADDR_W-1:0]                 ct_addr;
+  logic             [         APB_DATA_W-1:0]                 ct_wdata;
+  logic                                                       ct_ready;
+  logic             [         APB_DATA_W-1:0]                 ct_rdata;
+  logic                                                       ct_err;
+  cel_job_cfg_t                                               job_cfg;
+  cel_job_status_t                                            job_status;
+  cel_abort_cmd_t                                             abort;
+  logic             [       NUM_CHANNELS-1:0]                 chan_reset;
+  logic             [                    5:0]                 chan_credits;
+  logic             [                    9:0]                 irq_events;
+  logic             [                    3:0]                 job_irq_events;
 
   // decode settings
-  logic            [                    2:0]                 t1_k;
-  logic            [                    1:0]                 t1_beta;
-  logic            [                    2:0]                 t1_alpha;
-  logic            [                    7:0]                 t1_iter_cap;
-  logic            [                   31:0]                 t1_seed;
-  logic            [                   15:0]                 erased_threshold;
-  logic            [                   15:0]                 skip_threshold;
-  logic            [                   31:0]                 llr_table      [NUM_CHANNELS][8];
-  logic            [                    7:0]                 rl_offset      [NUM_CHANNELS][8];
+  logic             [                    2:0]                 t1_k;
+  logic             [                    1:0]                 t1_beta;
+  logic             [                    2:0]                 t1_alpha;
+  logic             [                    7:0]                 t1_iter_cap;
+  logic             [                   31:0]                 t1_seed;
+  logic             [                   15:0]                 erased_threshold;
+  logic             [                   15:0]                 skip_threshold;
+  logic             [                   31:0]                 llr_table          [NUM_CHANNELS] [8];
+  logic             [                    7:0]                 rl_offset          [NUM_CHANNELS] [8];
+  logic             [                   15:0]                 t2_ctrl;
+  logic             [                    4:0]                 t2_wait_limit;
+  logic             [                   15:0]                 ladder;
+  logic             [                    7:0]                 retry_table        [          16];
 
   // code table
-  logic                                                      bcast_valid;
-  cel_bcast_t                                                bcast;
-  logic            [        NUM_READERS-1:0]                 bcast_ack;
-  logic            [          NUM_CODES-1:0]                 code_enabled;
-  cel_code_dims_t                                            code_dims      [NUM_CODES];
-  logic                                                      code_refused;
-  logic                                                      inuse_inc;
-  logic            [             CODE_W-1:0]                 inuse_inc_code;
-  logic                                                      inuse_dec;
-  logic            [             CODE_W-1:0]                 inuse_dec_code;
+  logic                                                       bcast_valid;
+  cel_bcast_t                                                 bcast;
+  logic             [        NUM_READERS-1:0]                 bcast_ack;
+  logic             [          NUM_CODES-1:0]                 code_enabled;
+  cel_code_dims_t                                             code_dims          [   NUM_CODES];
+  logic                                                       code_refused;
+  logic                                                       inuse_inc;
+  logic             [             CODE_W-1:0]                 inuse_inc_code;
+  logic                                                       inuse_dec;
+  logic             [             CODE_W-1:0]                 inuse_dec_code;
 
   // axi clients
-  logic            [     NUM_RD_CLIENTS-1:0]                 rd_req_valid;
-  logic            [     NUM_RD_CLIENTS-1:0]                 rd_req_ready;
-  cel_axi_req_t    [     NUM_RD_CLIENTS-1:0]                 rd_req;
-  logic            [     NUM_RD_CLIENTS-1:0]                 rd_valid;
-  logic            [         AXI_DATA_W-1:0]                 rd_data;
-  logic            [     NUM_RD_CLIENTS-1:0]                 rd_last;
-  logic                                                      rd_err;
-  logic            [     NUM_WR_CLIENTS-1:0]                 wr_req_valid;
-  logic            [     NUM_WR_CLIENTS-1:0]                 wr_req_ready;
-  cel_axi_req_t    [     NUM_WR_CLIENTS-1:0]                 wr_req;
-  logic            [     NUM_WR_CLIENTS-1:0]                 wr_dvalid;
-  logic            [     NUM_WR_CLIENTS-1:0]                 wr_dready;
-  logic            [     NUM_WR_CLIENTS-1:0][AXI_DATA_W-1:0] wr_data;
-  logic            [     NUM_WR_CLIENTS-1:0][AXI_STRB_W-1:0] wr_strb;
-  logic            [     NUM_WR_CLIENTS-1:0]                 wr_dlast;
-  logic            [     NUM_WR_CLIENTS-1:0]                 wr_resp_valid;
-  logic            [     NUM_WR_CLIENTS-1:0]                 wr_resp_ready;
-  logic            [     NUM_WR_CLIENTS-1:0]                 wr_resp_err;
-  logic                                                      axi_busy;
+  logic             [     NUM_RD_CLIENTS-1:0]                 rd_req_valid;
+  logic             [     NUM_RD_CLIENTS-1:0]                 rd_req_ready;
+  cel_axi_req_t     [     NUM_RD_CLIENTS-1:0]                 rd_req;
+  logic             [     NUM_RD_CLIENTS-1:0]                 rd_valid;
+  logic             [         AXI_DATA_W-1:0]                 rd_data;
+  logic             [     NUM_RD_CLIENTS-1:0]                 rd_last;
+  logic                                                       rd_err;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_req_valid;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_req_ready;
+  cel_axi_req_t     [     NUM_WR_CLIENTS-1:0]                 wr_req;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_dvalid;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_dready;
+  logic             [     NUM_WR_CLIENTS-1:0][AXI_DATA_W-1:0] wr_data;
+  logic             [     NUM_WR_CLIENTS-1:0][AXI_STRB_W-1:0] wr_strb;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_dlast;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_resp_valid;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_resp_ready;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_resp_err;
+  logic                                                       axi_busy;
 
   // write jobs
-  logic                                                      enc_job_valid;
-  logic                                                      enc_job_ready;
-  cel_enc_job_t                                              enc_job;
-  logic                                                      enc_drop;
-  logic            [             SLOT_W-1:0]                 enc_drop_slot;
-  logic                                                      enc_done_valid;
-  logic                                                      enc_done_ready;
-  cel_enc_done_t                                             enc_done;
-  logic            [       NUM_CHANNELS-1:0]                 cw_valid;
-  logic            [       NUM_CHANNELS-1:0]                 cw_ready;
-  cel_cw_beat_t    [       NUM_CHANNELS-1:0]                 cw;
-  logic            [       NUM_CHANNELS-1:0]                 cw_sent;
+  logic                                                       enc_job_valid;
+  logic                                                       enc_job_ready;
+  cel_enc_job_t                                               enc_job;
+  logic                                                       enc_drop;
+  logic             [             SLOT_W-1:0]                 enc_drop_slot;
+  logic                                                       enc_done_valid;
+  logic                                                       enc_done_ready;
+  cel_enc_done_t                                              enc_done;
+  logic             [       NUM_CHANNELS-1:0]                 cw_valid;
+  logic             [       NUM_CHANNELS-1:0]                 cw_ready;
+  cel_cw_beat_t     [       NUM_CHANNELS-1:0]                 cw;
+  logic             [       NUM_CHANNELS-1:0]                 cw_sent;
 
   // read jobs
-  logic                                                      rd_job_valid;
-  logic                                                      rd_job_ready;
-  cel_read_job_t                                             rd_job;
-  logic                                                      rd_drop;
-  logic            [             SLOT_W-1:0]                 rd_drop_slot;
-  logic                                                      rd_result_valid;
-  logic                                                      rd_result_ready;
-  cel_result_t                                               rd_result;
+  logic                                                       rd_job_valid;
+  logic                                                       rd_job_ready;
+  cel_read_job_t                                              rd_job;
+  logic                                                       rd_drop;
+  logic             [             SLOT_W-1:0]                 rd_drop_slot;
+  logic                                                       rd_result_valid;
+  logic                                                       rd_result_ready;
+  cel_result_t                                                rd_result;
 
   // read requests and planes
-  logic            [       NUM_CHANNELS-1:0]                 chan_req_valid;
-  logic            [       NUM_CHANNELS-1:0]                 chan_req_ready;
-  cel_chan_req_t   [       NUM_CHANNELS-1:0]                 chan_req;
-  cel_fb_target_t  [       NUM_CHANNELS-1:0]                 chan_req_target;
-  logic            [       NUM_CHANNELS-1:0]                 chan_drop;
-  logic            [       NUM_CHANNELS-1:0][    SLOT_W-1:0] chan_drop_slot;
-  logic            [       NUM_CHANNELS-1:0]                 drop_release;
-  logic            [       NUM_CHANNELS-1:0][    SLOT_W-1:0] drop_release_slot;
-  logic            [       NUM_CHANNELS-1:0]                 plane_word_valid;
-  logic            [       NUM_CHANNELS-1:0]                 plane_word_ready;
-  cel_plane_word_t [       NUM_CHANNELS-1:0]                 plane_word;
-  cel_fb_target_t  [       NUM_CHANNELS-1:0]                 plane_word_target;
-  logic            [       NUM_CHANNELS-1:0]                 port_done_valid;
-  logic            [       NUM_CHANNELS-1:0]                 port_done_ready;
-  cel_plane_done_t [       NUM_CHANNELS-1:0]                 port_done;
-  cel_fb_target_t  [       NUM_CHANNELS-1:0]                 port_done_target;
+  logic             [       NUM_CHANNELS-1:0]                 chan_req_valid;
+  logic             [       NUM_CHANNELS-1:0]                 chan_req_ready;
+  cel_chan_req_t    [       NUM_CHANNELS-1:0]                 chan_req;
+  cel_fb_target_t   [       NUM_CHANNELS-1:0]                 chan_req_target;
+  logic             [       NUM_CHANNELS-1:0]                 chan_drop;
+  logic             [       NUM_CHANNELS-1:0][    SLOT_W-1:0] chan_drop_slot;
+  logic             [       NUM_CHANNELS-1:0]                 drop_release;
+  logic             [       NUM_CHANNELS-1:0][    SLOT_W-1:0] drop_release_slot;
+  logic             [       NUM_CHANNELS-1:0]                 plane_word_valid;
+  logic             [       NUM_CHANNELS-1:0]                 plane_word_ready;
+  cel_plane_word_t  [       NUM_CHANNELS-1:0]                 plane_word;
+  cel_fb_target_t   [       NUM_CHANNELS-1:0]                 plane_word_target;
+  logic             [       NUM_CHANNELS-1:0]                 port_done_valid;
+  logic             [       NUM_CHANNELS-1:0]                 port_done_ready;
+  cel_plane_done_t  [       NUM_CHANNELS-1:0]                 port_done;
+  cel_fb_target_t   [       NUM_CHANNELS-1:0]                 port_done_target;
 
   // frame buffer reports and streams
-  logic                                                      binding_valid;
-  logic                                                      binding_ready;
-  cel_fb_bind_t                                              binding;
-  logic                                                      plane_valid;
-  logic                                                      plane_ready;
-  cel_fb_done_t                                              plane;
-  logic                                                      free_valid;
-  logic                                                      free_ready;
-  logic            [     FB_HARD_SLOT_W-1:0]                 free_slot;
-  logic                                                      fb_pc_req_valid;
-  logic                                                      fb_pc_req_ready;
-  cel_fb_rd_req_t                                            fb_pc_req;
-  logic                                                      fb_pc_valid;
-  logic                                                      fb_pc_ready;
-  cel_fb_word_t                                              fb_pc;
-  logic            [             NUM_T1-1:0]                 fb_t1_req_valid;
-  logic            [             NUM_T1-1:0]                 fb_t1_req_ready;
-  cel_fb_rd_req_t  [             NUM_T1-1:0]                 fb_t1_req;
-  logic            [             NUM_T1-1:0]                 fb_t1_valid;
-  logic            [             NUM_T1-1:0]                 fb_t1_ready;
-  cel_fb_word_t    [             NUM_T1-1:0]                 fb_t1;
-  logic                                                      fb_check_req_valid;
-  logic                                                      fb_check_req_ready;
-  cel_fb_rd_req_t                                            fb_check_req;
-  logic                                                      fb_check_valid;
-  logic                                                      fb_check_ready;
-  cel_fb_word_t                                              fb_check;
-  logic            [         FB_STREAMS-1:0]                 ecc_corrected;
-  logic            [         FB_STREAMS-1:0]                 ecc_uncorrectable;
+  logic                                                       binding_valid;
+  logic                                                       binding_ready;
+  cel_fb_bind_t                                               binding;
+  logic                                                       plane_valid;
+  logic                                                       plane_ready;
+  cel_fb_done_t                                               plane;
+  logic                                                       free_valid;
+  logic                                                       free_ready;
+  logic             [     FB_HARD_SLOT_W-1:0]                 free_slot;
+  logic                                                       fb_pc_req_valid;
+  logic                                                       fb_pc_req_ready;
+  cel_fb_rd_req_t                                             fb_pc_req;
+  logic                                                       fb_pc_valid;
+  logic                                                       fb_pc_ready;
+  cel_fb_word_t                                               fb_pc;
+  logic             [             NUM_T1-1:0]                 fb_t1_req_valid;
+  logic             [             NUM_T1-1:0]                 fb_t1_req_ready;
+  cel_fb_rd_req_t   [             NUM_T1-1:0]                 fb_t1_req;
+  logic             [             NUM_T1-1:0]                 fb_t1_valid;
+  logic             [             NUM_T1-1:0]                 fb_t1_ready;
+  cel_fb_word_t     [             NUM_T1-1:0]                 fb_t1;
+  logic                                                       fb_check_req_valid;
+  logic                                                       fb_check_req_ready;
+  cel_fb_rd_req_t                                             fb_check_req;
+  logic                                                       fb_check_valid;
+  logic                                                       fb_check_ready;
+  cel_fb_word_t                                               fb_check;
+  logic                                                       fb_soft_req_valid;
+  logic                                                       fb_soft_req_ready;
+  cel_fb_soft_req_t                                           fb_soft_req;
+  logic                                                       fb_soft_valid;
+  logic                                                       fb_soft_ready;
+  cel_fb_llr_word_t                                           fb_soft;
+  logic             [         FB_STREAMS-1:0]                 ecc_corrected;
+  logic             [         FB_STREAMS-1:0]                 ecc_uncorrectable;
 
   // precheck
-  logic                                                      pc_job_valid;
-  logic                                                      pc_job_ready;
-  cel_pc_job_t                                               pc_job;
-  logic                                                      pc_result_valid;
-  logic                                                      pc_result_ready;
-  cel_pc_result_t                                            pc_result;
+  logic                                                       pc_job_valid;
+  logic                                                       pc_job_ready;
+  cel_pc_job_t                                                pc_job;
+  logic                                                       pc_result_valid;
+  logic                                                       pc_result_ready;
+  cel_pc_result_t                                             pc_result;
 
   // tier-1 engines
-  logic            [             NUM_T1-1:0]                 t1_load_valid;
-  logic            [             NUM_T1-1:0]                 t1_load_ready;
-  cel_t1_job_t     [             NUM_T1-1:0]                 t1_load_job;
-  logic            [             NUM_T1-1:0][           7:0] t1_load_col;
-  logic            [             NUM_T1-1:0][         Z-1:0] t1_load_data;
-  logic            [             NUM_T1-1:0]                 t1_load_last;
-  logic            [             NUM_T1-1:0]                 t1_stop;
-  logic            [             NUM_T1-1:0][    SLOT_W-1:0] t1_stop_slot;
-  logic            [             NUM_T1-1:0]                 t1_result_valid;
-  logic            [             NUM_T1-1:0]                 t1_result_ready;
-  cel_t1_result_t  [             NUM_T1-1:0]                 t1_result;
-  logic            [             NUM_T1-1:0]                 t1_unload_valid;
-  logic            [             NUM_T1-1:0]                 t1_unload_ready;
-  logic            [             NUM_T1-1:0][         Z-1:0] t1_unload_data;
-  logic            [             NUM_T1-1:0]                 t1_unload_last;
-  logic            [             NUM_T1-1:0][    SLOT_W-1:0] t1_unload_slot;
+  logic             [             NUM_T1-1:0]                 t1_load_valid;
+  logic             [             NUM_T1-1:0]                 t1_load_ready;
+  cel_t1_job_t      [             NUM_T1-1:0]                 t1_load_job;
+  logic             [             NUM_T1-1:0][           7:0] t1_load_col;
+  logic             [             NUM_T1-1:0][         Z-1:0] t1_load_data;
+  logic             [             NUM_T1-1:0]                 t1_load_last;
+  logic             [             NUM_T1-1:0]                 t1_stop;
+  logic             [             NUM_T1-1:0][    SLOT_W-1:0] t1_stop_slot;
+  logic             [             NUM_T1-1:0]                 t1_result_valid;
+  logic             [             NUM_T1-1:0]                 t1_result_ready;
+  cel_t1_result_t   [             NUM_T1-1:0]                 t1_result;
+  logic             [             NUM_T1-1:0]                 t1_unload_valid;
+  logic             [             NUM_T1-1:0]                 t1_unload_ready;
+  logic             [             NUM_T1-1:0][         Z-1:0] t1_unload_data;
+  logic             [             NUM_T1-1:0]                 t1_unload_last;
+  logic             [             NUM_T1-1:0][    SLOT_W-1:0] t1_unload_slot;
+
+  // tier-2 engine
+  logic                                                       t2_load_valid;
+  logic                                                       t2_load_ready;
+  cel_t2_job_t                                                t2_load_job;
+  cel_fb_llr_word_t                                           t2_load_word;
+  logic                                                       t2_stop;
+  logic             [             SLOT_W-1:0]                 t2_stop_slot;
+  logic                                                       t2_result_valid;
+  logic                                                       t2_result_ready;
+  cel_t2_result_t                                             t2_result;
+  logic                                                       t2_unload_valid;
+  logic                                                       t2_unload_ready;
+  logic             [                  Z-1:0]                 t2_unload_data;
+  logic                                                       t2_unload_last;
+  logic             [             SLOT_W-1:0]                 t2_unload_slot;
+  logic                                                       t2_unload_ecc_fail;
 
   // output checker
-  logic                                                      oc_word_valid;
-  logic                                                      oc_word_ready;
-  cel_oc_word_t                                              oc_word;
-  cel_oc_job_t                                               oc_job;
-  logic                                                      oc_drop;
-  logic            [             SLOT_W-1:0]                 oc_drop_slot;
-  logic                                                      oc_result_valid;
-  logic                                                      oc_result_ready;
-  cel_oc_result_t                                            oc_result;
-  logic                                                      miscorrection;
+  logic                                                       oc_word_valid;
+  logic                                                       oc_word_ready;
+  cel_oc_word_t                                               oc_word;
+  cel_oc_job_t                                                oc_job;
+  logic                                                       oc_drop;
+  logic             [             SLOT_W-1:0]                 oc_drop_slot;
+  logic                                                       oc_result_valid;
+  logic                                                       oc_result_ready;
+  cel_oc_result_t                                             oc_result;
+  logic                                                       miscorrection;
 
   // read-level tracker and error log
   cel_trk_cfg_t                                              tracker_cfg;
@@ -287,13 +316,18 @@ module cel_top
   logic            [                    1:0]                 log_irq_events;
 
   // external handshakes, checked for stability
-  logic            [AXI_ID_W+AXI_ADDR_W+7:0]                 aw_payload;
-  logic            [AXI_DATA_W+AXI_STRB_W:0]                 w_payload;
-  logic            [AXI_ID_W+AXI_ADDR_W+7:0]                 ar_payload;
+  logic             [AXI_ID_W+AXI_ADDR_W+7:0]                 aw_payload;
+  logic             [AXI_DATA_W+AXI_STRB_W:0]                 w_payload;
+  logic             [AXI_ID_W+AXI_ADDR_W+7:0]                 ar_payload;
 
   assign aw_payload = {o_axi_awid, o_axi_awaddr, o_axi_awlen};
   assign w_payload  = {o_axi_wdata, o_axi_wstrb, o_axi_wlast};
   assign ar_payload = {o_axi_arid, o_axi_araddr, o_axi_arlen};
+
+  // bits 11:10 of T2_CTRL are reserved
+  logic unused_t2_ctrl;
+
+  assign unused_t2_ctrl = ^t2_ctrl[11:10];
 
   // interrupt causes
   assign miscorrection = oc_result_valid && oc_result_ready && oc_result.miscorrection;
@@ -348,14 +382,10 @@ module cel_top
       .o_rl_write_channel(rl_channel),
       .o_rl_write_die    (rl_die),
       .o_rl_write_offset (rl_value),
-      // The sequencer runs rung 0 only and there is no tier 2, so these settings have no reader.
-      // They are kept in the register file to hold the documented map.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_t2_ctrl         (),
-      .o_t2_wait_limit   (),
-      .o_ladder          (),
-      .o_retry_table     (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_t2_ctrl         (t2_ctrl),
+      .o_t2_wait_limit   (t2_wait_limit),
+      .o_ladder          (ladder),
+      .o_retry_table     (retry_table),
       .i_irq_events      (irq_events),
       .o_irq             (o_irq)
   );
@@ -528,6 +558,11 @@ module cel_top
       .i_rl_offset         (rl_offset),
       .i_gc_guard          (job_cfg.gc_guard),
       .i_code_dims         (code_dims),
+      .i_ladder            (ladder),
+      .i_retry_table       (retry_table),
+      .i_t2_wait_limit     (t2_wait_limit),
+      .i_t1_iter_cap       (t1_iter_cap),
+      .i_t2_iter_limit     (t2_ctrl[7:0]),
       .i_rd_job_valid      (rd_job_valid),
       .o_rd_job_ready      (rd_job_ready),
       .i_rd_job            (rd_job),
@@ -567,6 +602,12 @@ module cel_top
       .i_fb_check_valid    (fb_check_valid),
       .o_fb_check_ready    (fb_check_ready),
       .i_fb_check          (fb_check),
+      .o_fb_soft_req_valid (fb_soft_req_valid),
+      .i_fb_soft_req_ready (fb_soft_req_ready),
+      .o_fb_soft_req       (fb_soft_req),
+      .i_fb_soft_valid     (fb_soft_valid),
+      .o_fb_soft_ready     (fb_soft_ready),
+      .i_fb_soft           (fb_soft),
       .o_pc_job_valid      (pc_job_valid),
       .i_pc_job_ready      (pc_job_ready),
       .o_pc_job            (pc_job),
@@ -589,6 +630,21 @@ module cel_top
       .i_t1_unload_data    (t1_unload_data),
       .i_t1_unload_last    (t1_unload_last),
       .i_t1_unload_slot    (t1_unload_slot),
+      .o_t2_load_valid     (t2_load_valid),
+      .i_t2_load_ready     (t2_load_ready),
+      .o_t2_load_job       (t2_load_job),
+      .o_t2_load_word      (t2_load_word),
+      .o_t2_stop           (t2_stop),
+      .o_t2_stop_slot      (t2_stop_slot),
+      .i_t2_result_valid   (t2_result_valid),
+      .o_t2_result_ready   (t2_result_ready),
+      .i_t2_result         (t2_result),
+      .i_t2_unload_valid   (t2_unload_valid),
+      .o_t2_unload_ready   (t2_unload_ready),
+      .i_t2_unload_data    (t2_unload_data),
+      .i_t2_unload_last    (t2_unload_last),
+      .i_t2_unload_slot    (t2_unload_slot),
+      .i_t2_unload_ecc_fail(t2_unload_ecc_fail),
       .o_oc_word_valid     (oc_word_valid),
       .i_oc_word_ready     (oc_word_ready),
       .o_oc_word           (oc_word),
@@ -638,16 +694,13 @@ module cel_top
       .o_check_valid      (fb_check_valid),
       .i_check_ready      (fb_check_ready),
       .o_check            (fb_check),
-      // the soft stream serves tier 2 and the soft-data dump, neither of which is in the block
-      .i_soft_req_valid   (1'b0),
-      .i_soft_req         ('0),
+      .i_soft_req_valid   (fb_soft_req_valid),
+      .o_soft_req_ready   (fb_soft_req_ready),
+      .i_soft_req         (fb_soft_req),
       .i_llr_table        (llr_table),
-      .i_soft_ready       (1'b1),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_soft_req_ready   (),
-      .o_soft_valid       (),
-      .o_soft             (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_soft_valid       (fb_soft_valid),
+      .i_soft_ready       (fb_soft_ready),
+      .o_soft             (fb_soft),
       .o_ecc_corrected    (ecc_corrected),
       .o_ecc_uncorrectable(ecc_uncorrectable)
   );
@@ -710,6 +763,37 @@ module cel_top
         /* verilator lint_on PINCONNECTEMPTY */
     );
   end
+
+  cel_t2_engine u_t2_engine (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_iter_limit     (t2_ctrl[7:0]),
+      .i_relax_m        (t2_ctrl[9:8]),
+      .i_norm           (t2_ctrl[15:12]),
+      .i_bcast_valid    (bcast_valid),
+      .i_bcast          (bcast),
+      .o_bcast_ack      (bcast_ack[READER_T2]),
+      .i_load_valid     (t2_load_valid),
+      .o_load_ready     (t2_load_ready),
+      .i_load_job       (t2_load_job),
+      .i_load_word      (t2_load_word),
+      .i_stop           (t2_stop),
+      .i_stop_slot      (t2_stop_slot),
+      .o_result_valid   (t2_result_valid),
+      .i_result_ready   (t2_result_ready),
+      .o_result         (t2_result),
+      .o_unload_valid   (t2_unload_valid),
+      .i_unload_ready   (t2_unload_ready),
+      .o_unload_data    (t2_unload_data),
+      .o_unload_last    (t2_unload_last),
+      .o_unload_slot    (t2_unload_slot),
+      .o_unload_ecc_fail(t2_unload_ecc_fail),
+      // the sequencer knows which frame tier 2 holds, and the checker counts the columns itself
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_unload_col     (),
+      .o_busy           ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   cel_out_check u_out_check (
       .i_clk          (i_clk),

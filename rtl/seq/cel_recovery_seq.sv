@@ -1,14 +1,20 @@
 module cel_recovery_seq
   import cel_pkg::*;
   import cel_oc_pkg::*;
+  import cel_t2_pkg::*;
   import cel_seq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic           [OFFSET_W-1:0] i_rl_offset[NUM_CHANNELS][DIES_PER_CHANNEL],
-    input logic           [         7:0] i_gc_guard,
-    input cel_code_dims_t                i_code_dims[   NUM_CODES],
+    input logic           [    OFFSET_W-1:0] i_rl_offset    [NUM_CHANNELS][DIES_PER_CHANNEL],
+    input logic           [             7:0] i_gc_guard,
+    input cel_code_dims_t                    i_code_dims    [   NUM_CODES],
+    input logic           [            15:0] i_ladder,
+    input logic           [    OFFSET_W-1:0] i_retry_table  [          16],
+    input logic           [WAIT_LIMIT_W-1:0] i_t2_wait_limit,
+    input logic           [             7:0] i_t1_iter_cap,
+    input logic           [      ITER_W-1:0] i_t2_iter_limit,
 
     input  logic                       i_rd_job_valid,
     output logic                       o_rd_job_ready,
@@ -54,6 +60,13 @@ module cel_recovery_seq
     output logic           o_fb_check_ready,
     input  cel_fb_word_t   i_fb_check,
 
+    output logic             o_fb_soft_req_valid,
+    input  logic             i_fb_soft_req_ready,
+    output cel_fb_soft_req_t o_fb_soft_req,
+    input  logic             i_fb_soft_valid,
+    output logic             o_fb_soft_ready,
+    input  cel_fb_llr_word_t i_fb_soft,
+
     output logic           o_pc_job_valid,
     input  logic           i_pc_job_ready,
     output cel_pc_job_t    o_pc_job,
@@ -80,6 +93,22 @@ module cel_recovery_seq
     input  logic [NUM_T1-1:0]             i_t1_unload_last,
     input  logic [NUM_T1-1:0][SLOT_W-1:0] i_t1_unload_slot,
 
+    output logic                          o_t2_load_valid,
+    input  logic                          i_t2_load_ready,
+    output cel_t2_job_t                   o_t2_load_job,
+    output cel_fb_llr_word_t              o_t2_load_word,
+    output logic                          o_t2_stop,
+    output logic             [SLOT_W-1:0] o_t2_stop_slot,
+    input  logic                          i_t2_result_valid,
+    output logic                          o_t2_result_ready,
+    input  cel_t2_result_t                i_t2_result,
+    input  logic                          i_t2_unload_valid,
+    output logic                          o_t2_unload_ready,
+    input  logic             [     Z-1:0] i_t2_unload_data,
+    input  logic                          i_t2_unload_last,
+    input  logic             [SLOT_W-1:0] i_t2_unload_slot,
+    input  logic                          i_t2_unload_ecc_fail,
+
     output logic                        o_oc_word_valid,
     input  logic                        i_oc_word_ready,
     output cel_oc_word_t                o_oc_word,
@@ -93,93 +122,126 @@ module cel_recovery_seq
 
   localparam int unsigned STATE_COUNT_W = $clog2(JOB_SLOTS * FRAMES_PER_SECTOR + 1);
 
+  logic unused_ladder;
+
+  assign unused_ladder = ^i_ladder[7:6];
+
   // slot flags
-  logic               [     JOB_SLOTS-1:0] active;
-  logic               [     JOB_SLOTS-1:0] dropped;
-  logic                                    drop_valid;
-  logic               [        SLOT_W-1:0] drop_slot;
-  logic                                    take_drop;
+  logic               [         JOB_SLOTS-1:0] active;
+  logic               [         JOB_SLOTS-1:0] dropped;
+  logic                                        drop_valid;
+  logic               [            SLOT_W-1:0] drop_slot;
+  logic                                        take_drop;
 
   // engines
-  logic               [        NUM_T1-1:0] engine_available;
-  logic               [        NUM_T1-1:0] engine_idle;
-  logic               [        NUM_T1-1:0] engine_reserve;
-  logic               [        NUM_T1-1:0] engine_cancel;
-  logic               [        NUM_T1-1:0] engine_dispatch;
-  logic               [        NUM_T1-1:0] loaded_valid;
-  logic               [        NUM_T1-1:0] loaded_frame;
-  logic               [        NUM_T1-1:0] loaded_ecc;
+  logic               [            NUM_T1-1:0] engine_available;
+  logic               [            NUM_T1-1:0] engine_idle;
+  logic               [            NUM_T1-1:0] engine_reserve;
+  logic               [            NUM_T1-1:0] engine_cancel;
+  logic               [            NUM_T1-1:0] engine_dispatch;
+  logic               [            NUM_T1-1:0] loaded_valid;
+  logic               [            NUM_T1-1:0] loaded_frame;
+  logic               [            NUM_T1-1:0] loaded_ecc;
+
+  // tier 2 and recovery slots
+  logic                                        t2_available;
+  logic                                        t2_reserve;
+  logic                                        t2_held_frame;
+  logic               [      WAIT_LIMIT_W-1:0] skip_held;
+  logic                                        grant_valid;
+  cel_seq_slot_wait_t                          grant_entry;
+  logic                                        grant_reserve;
+  logic               [FB_RECOVERY_SLOT_W-1:0] grant_slot;
+  logic                                        grant_take;
+  cel_seq_slot_wait_t                          slot_wait_entry;
+  logic                                        t2_unload_end;
 
   // output queues
-  logic                                    pc_in_ready;
-  logic                                    free_in_ready;
-  logic                                    check_req_in_ready;
-  logic                                    result_in_ready;
-  logic               [   OUT_COUNT_W-1:0] pc_count;
-  logic               [   OUT_COUNT_W-1:0] free_count;
-  logic               [   OUT_COUNT_W-1:0] check_req_count;
-  logic               [   OUT_COUNT_W-1:0] result_count;
-  logic               [ CHECK_GRANT_W-1:0] grant_count;
-  logic                                    pc_space;
-  logic                                    free_space;
-  logic                                    check_req_space;
-  logic                                    result_space;
-  logic                                    grant_space;
-  cel_seq_result_t                         result_head;
+  logic                                        pc_in_ready;
+  logic                                        free_in_ready;
+  logic                                        check_req_in_ready;
+  logic                                        result_in_ready;
+  logic               [       OUT_COUNT_W-1:0] pc_count;
+  logic               [       OUT_COUNT_W-1:0] free_count;
+  logic               [       OUT_COUNT_W-1:0] check_req_count;
+  logic               [       OUT_COUNT_W-1:0] result_count;
+  logic               [     CHECK_GRANT_W-1:0] grant_count;
+  logic                                        pc_space;
+  logic                                        free_space;
+  logic                                        check_req_space;
+  logic                                        result_space;
+  logic                                        grant_space;
+  cel_seq_result_t                             result_head;
 
   // channel request registers
-  logic               [  NUM_CHANNELS-1:0] out_valid_r;
-  logic               [  NUM_CHANNELS-1:0] out_taken;
-  cel_chan_req_t      [  NUM_CHANNELS-1:0] out_req_r;
+  logic               [      NUM_CHANNELS-1:0] out_valid_r;
+  logic               [      NUM_CHANNELS-1:0] out_taken;
+  cel_chan_req_t      [      NUM_CHANNELS-1:0] out_req_r;
 
   // pipeline
-  cel_seq_event_t                          event_r;
-  logic                                    read_slot;
-  logic               [        SLOT_W-1:0] read_addr;
-  cel_seq_ctx_t                            job_ctx;
-  cel_seq_ctx_t                            ctx;
-  cel_seq_state_t                          state_rdata;
-  cel_seq_state_t                          state_in;
-  logic                                    bypass_valid_r;
-  logic               [        SLOT_W-1:0] bypass_slot_r;
-  cel_seq_state_t                          bypass_state_r;
+  cel_seq_event_t                              event_r;
+  logic                                        read_slot;
+  logic               [            SLOT_W-1:0] read_addr;
+  cel_seq_ctx_t                                job_ctx;
+  cel_seq_ctx_t                                ctx;
+  cel_seq_state_t                              state_rdata;
+  cel_seq_state_t                              state_in;
+  logic                                        bypass_valid_r;
+  logic               [            SLOT_W-1:0] bypass_slot_r;
+  cel_seq_state_t                              bypass_state_r;
 
   // step outputs
-  logic                                    step_state_write;
-  cel_seq_state_t                          step_state;
-  logic                                    step_active_set;
-  logic                                    step_complete;
-  cel_seq_result_t                         step_result;
-  logic                                    step_pending_push;
-  logic                                    step_pending_pop;
-  logic                                    step_req_write;
-  cel_chan_req_t                           step_req;
-  logic                                    step_req_withdraw;
-  logic                                    step_pc_push;
-  cel_pc_job_t                             step_pc_job;
-  logic                                    step_free_push;
-  logic               [FB_HARD_SLOT_W-1:0] step_free_slot;
-  logic                                    step_check_req_push;
-  cel_fb_rd_req_t                          step_check_req;
-  logic                                    step_grant_push;
-  cel_seq_grant_t                          step_grant;
-  logic                                    step_decode_push;
-  logic                                    step_decode_gc;
-  cel_seq_frame_ref_t                      step_decode_entry;
-  logic                                    step_dispatch;
-  logic                                    step_dispatch_cancel;
-  cel_fb_rd_req_t                          step_t1_req;
-  cel_t1_job_t                             step_t1_job;
-  logic                                    step_chan_drop;
-  logic               [        NUM_T1-1:0] step_t1_stop;
-  logic                                    step_oc_drop;
-  logic                                    step_unexpected;
+  logic                                        step_state_write;
+  cel_seq_state_t                              step_state;
+  logic                                        step_active_set;
+  logic                                        step_complete;
+  cel_seq_result_t                             step_result;
+  logic                                        step_pending_push;
+  logic                                        step_pending_pop;
+  logic                                        step_req_write;
+  cel_chan_req_t                               step_req;
+  logic                                        step_req_withdraw;
+  logic                                        step_pc_push;
+  cel_pc_job_t                                 step_pc_job;
+  logic                                        step_free_push;
+  logic               [    FB_HARD_SLOT_W-1:0] step_free_slot;
+  logic                                        step_check_req_push;
+  cel_fb_rd_req_t                              step_check_req;
+  logic                                        step_grant_push;
+  cel_seq_grant_t                              step_grant;
+  logic                                        step_decode_push;
+  logic                                        step_decode_gc;
+  logic                                        step_decode_retry;
+  cel_seq_frame_ref_t                          step_decode_entry;
+  cel_fb_target_t                              step_req_target;
+  logic                                        step_t2_wait_push;
+  logic                                        step_recovery_issue_push;
+  logic                                        step_slot_wait_push;
+  logic                                        step_recovery_free;
+  logic               [FB_RECOVERY_SLOT_W-1:0] step_recovery_free_slot;
+  logic                                        step_skip_hold;
+  logic                                        step_skip_unhold;
+  logic                                        step_t2_dispatch;
+  logic                                        step_t2_cancel;
+  cel_fb_soft_req_t                            step_t2_req;
+  cel_t2_job_t                                 step_t2_job;
+  logic                                        step_t2_stop;
+  logic                                        step_read_end;
+  logic                                        step_dispatch;
+  logic                                        step_dispatch_cancel;
+  cel_fb_rd_req_t                              step_t1_req;
+  cel_t1_job_t                                 step_t1_job;
+  logic                                        step_chan_drop;
+  logic               [            NUM_T1-1:0] step_t1_stop;
+  logic                                        step_oc_drop;
+  logic                                        step_unexpected;
 
   // drop pulses
-  logic               [  NUM_CHANNELS-1:0] chan_drop_r;
-  logic               [        SLOT_W-1:0] drop_out_slot_r;
-  logic               [        NUM_T1-1:0] t1_stop_r;
-  logic                                    oc_drop_r;
+  logic               [      NUM_CHANNELS-1:0] chan_drop_r;
+  logic               [            SLOT_W-1:0] drop_out_slot_r;
+  logic               [            NUM_T1-1:0] t1_stop_r;
+  logic                                        t2_stop_r;
+  logic                                        oc_drop_r;
 
   cel_seq_slots u_slots (
       .i_clk       (i_clk),
@@ -207,58 +269,72 @@ module cel_recovery_seq
   assign grant_space = (grant_count <= CHECK_GRANT_W'(CHECK_GRANTS - 2));
 
   cel_seq_events u_events (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_gc_guard         (i_gc_guard),
-      .i_active           (active),
-      .i_dropped          (dropped),
-      .i_drop_valid       (drop_valid),
-      .i_drop_slot        (drop_slot),
-      .o_take_drop        (take_drop),
-      .i_pc_space         (pc_space),
-      .i_free_space       (free_space),
-      .i_check_req_space  (check_req_space),
-      .i_result_space     (result_space),
-      .i_grant_space      (grant_space),
-      .i_rd_job_valid     (i_rd_job_valid),
-      .o_rd_job_ready     (o_rd_job_ready),
-      .i_rd_job_slot      (i_rd_job.slot),
-      .i_rd_job_channel   (i_rd_job.channel),
-      .i_drop_release     (i_drop_release),
-      .i_drop_release_slot(i_drop_release_slot),
-      .i_port_done_valid  (i_port_done_valid),
-      .i_port_done_ready  (i_port_done_ready),
-      .i_bind_valid       (i_bind_valid),
-      .o_bind_ready       (o_bind_ready),
-      .i_bind             (i_bind),
-      .i_plane_valid      (i_plane_valid),
-      .o_plane_ready      (o_plane_ready),
-      .i_plane            (i_plane),
-      .i_pc_result_valid  (i_pc_result_valid),
-      .o_pc_result_ready  (o_pc_result_ready),
-      .i_pc_result        (i_pc_result),
-      .i_t1_result_valid  (i_t1_result_valid),
-      .o_t1_result_ready  (o_t1_result_ready),
-      .i_t1_result        (i_t1_result),
-      .i_oc_result_valid  (i_oc_result_valid),
-      .o_oc_result_ready  (o_oc_result_ready),
-      .i_oc_result        (i_oc_result),
-      .i_engine_available (engine_available),
-      .i_engine_idle      (engine_idle),
-      .i_loaded_valid     (loaded_valid),
-      .i_loaded_frame     (loaded_frame),
-      .i_loaded_ecc       (loaded_ecc),
-      .o_engine_reserve   (engine_reserve),
-      .i_out_valid        (out_valid_r),
-      .i_pending_push     (step_pending_push),
-      .i_pending_pop      (step_pending_pop),
-      .i_decode_push      (step_decode_push),
-      .i_decode_gc        (step_decode_gc),
-      .i_decode_entry     (step_decode_entry),
-      .i_ctx_channel      (ctx.channel),
-      .o_read             (read_slot),
-      .o_read_slot        (read_addr),
-      .o_event            (event_r)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_gc_guard           (i_gc_guard),
+      .i_active             (active),
+      .i_dropped            (dropped),
+      .i_drop_valid         (drop_valid),
+      .i_drop_slot          (drop_slot),
+      .o_take_drop          (take_drop),
+      .i_pc_space           (pc_space),
+      .i_free_space         (free_space),
+      .i_check_req_space    (check_req_space),
+      .i_result_space       (result_space),
+      .i_grant_space        (grant_space),
+      .i_rd_job_valid       (i_rd_job_valid),
+      .o_rd_job_ready       (o_rd_job_ready),
+      .i_rd_job_slot        (i_rd_job.slot),
+      .i_rd_job_channel     (i_rd_job.channel),
+      .i_drop_release       (i_drop_release),
+      .i_drop_release_slot  (i_drop_release_slot),
+      .i_port_done_valid    (i_port_done_valid),
+      .i_port_done_ready    (i_port_done_ready),
+      .i_bind_valid         (i_bind_valid),
+      .o_bind_ready         (o_bind_ready),
+      .i_bind               (i_bind),
+      .i_plane_valid        (i_plane_valid),
+      .o_plane_ready        (o_plane_ready),
+      .i_plane              (i_plane),
+      .i_pc_result_valid    (i_pc_result_valid),
+      .o_pc_result_ready    (o_pc_result_ready),
+      .i_pc_result          (i_pc_result),
+      .i_t1_result_valid    (i_t1_result_valid),
+      .o_t1_result_ready    (o_t1_result_ready),
+      .i_t1_result          (i_t1_result),
+      .i_oc_result_valid    (i_oc_result_valid),
+      .o_oc_result_ready    (o_oc_result_ready),
+      .i_oc_result          (i_oc_result),
+      .i_t2_result_valid    (i_t2_result_valid),
+      .o_t2_result_ready    (o_t2_result_ready),
+      .i_t2_result          (i_t2_result),
+      .i_t2_held_frame      (t2_held_frame),
+      .i_t2_available       (t2_available),
+      .o_t2_reserve         (t2_reserve),
+      .i_grant_valid        (grant_valid),
+      .i_grant_entry        (grant_entry),
+      .i_grant_reserve      (grant_reserve),
+      .i_grant_slot         (grant_slot),
+      .o_grant_take         (grant_take),
+      .i_engine_available   (engine_available),
+      .i_engine_idle        (engine_idle),
+      .i_loaded_valid       (loaded_valid),
+      .i_loaded_frame       (loaded_frame),
+      .i_loaded_ecc         (loaded_ecc),
+      .o_engine_reserve     (engine_reserve),
+      .i_out_valid          (out_valid_r),
+      .i_pending_push       (step_pending_push),
+      .i_pending_pop        (step_pending_pop),
+      .i_decode_push        (step_decode_push),
+      .i_decode_gc          (step_decode_gc),
+      .i_decode_retry       (step_decode_retry),
+      .i_decode_entry       (step_decode_entry),
+      .i_t2_wait_push       (step_t2_wait_push),
+      .i_recovery_issue_push(step_recovery_issue_push),
+      .i_ctx_channel        (ctx.channel),
+      .o_read               (read_slot),
+      .o_read_slot          (read_addr),
+      .o_event              (event_r)
   );
 
   // table
@@ -306,46 +382,65 @@ module cel_recovery_seq
       state_rdata;
 
   cel_seq_step u_step (
-      .i_event          (event_r),
-      .i_state          (state_in),
-      .i_ctx            (ctx),
-      .i_active         (active[event_r.slot]),
-      .i_dropped        (dropped[event_r.slot]),
-      .i_dims           (i_code_dims[ctx.code]),
-      .i_rl_offset      (i_rl_offset[ctx.channel][ctx.die]),
-      .i_out_valid      (out_valid_r[ctx.channel]),
-      .i_out_slot       (out_req_r[ctx.channel].slot),
-      .i_out_frame      (out_req_r[ctx.channel].page.frame),
-      .i_out_taken      (out_taken[ctx.channel]),
-      .o_state_write    (step_state_write),
-      .o_state          (step_state),
-      .o_active_set     (step_active_set),
-      .o_complete       (step_complete),
-      .o_result         (step_result),
-      .o_pending_push   (step_pending_push),
-      .o_pending_pop    (step_pending_pop),
-      .o_req_write      (step_req_write),
-      .o_req            (step_req),
-      .o_req_withdraw   (step_req_withdraw),
-      .o_pc_push        (step_pc_push),
-      .o_pc_job         (step_pc_job),
-      .o_free_push      (step_free_push),
-      .o_free_slot      (step_free_slot),
-      .o_check_req_push (step_check_req_push),
-      .o_check_req      (step_check_req),
-      .o_grant_push     (step_grant_push),
-      .o_grant          (step_grant),
-      .o_decode_push    (step_decode_push),
-      .o_decode_gc      (step_decode_gc),
-      .o_decode_entry   (step_decode_entry),
-      .o_dispatch       (step_dispatch),
-      .o_dispatch_cancel(step_dispatch_cancel),
-      .o_t1_req         (step_t1_req),
-      .o_t1_job         (step_t1_job),
-      .o_chan_drop      (step_chan_drop),
-      .o_t1_stop        (step_t1_stop),
-      .o_oc_drop        (step_oc_drop),
-      .o_unexpected     (step_unexpected)
+      .i_event              (event_r),
+      .i_state              (state_in),
+      .i_ctx                (ctx),
+      .i_active             (active[event_r.slot]),
+      .i_dropped            (dropped[event_r.slot]),
+      .i_dims               (i_code_dims[ctx.code]),
+      .i_rl_offset          (i_rl_offset[ctx.channel][ctx.die]),
+      .i_out_valid          (out_valid_r[ctx.channel]),
+      .i_out_slot           (out_req_r[ctx.channel].slot),
+      .i_out_frame          (out_req_r[ctx.channel].page.frame),
+      .i_out_taken          (out_taken[ctx.channel]),
+      .i_ladder             (i_ladder[5:0]),
+      .i_retry_table        (i_retry_table),
+      .i_wait_limit         (i_t2_wait_limit),
+      .i_skip_held          (skip_held),
+      .o_state_write        (step_state_write),
+      .o_state              (step_state),
+      .o_active_set         (step_active_set),
+      .o_complete           (step_complete),
+      .o_result             (step_result),
+      .o_pending_push       (step_pending_push),
+      .o_pending_pop        (step_pending_pop),
+      .o_req_write          (step_req_write),
+      .o_req                (step_req),
+      .o_req_target         (step_req_target),
+      .o_req_withdraw       (step_req_withdraw),
+      .o_pc_push            (step_pc_push),
+      .o_pc_job             (step_pc_job),
+      .o_free_push          (step_free_push),
+      .o_free_slot          (step_free_slot),
+      .o_check_req_push     (step_check_req_push),
+      .o_check_req          (step_check_req),
+      .o_grant_push         (step_grant_push),
+      .o_grant              (step_grant),
+      .o_decode_push        (step_decode_push),
+      .o_decode_gc          (step_decode_gc),
+      .o_decode_retry       (step_decode_retry),
+      .o_decode_entry       (step_decode_entry),
+      .o_t2_wait_push       (step_t2_wait_push),
+      .o_recovery_issue_push(step_recovery_issue_push),
+      .o_slot_wait_push     (step_slot_wait_push),
+      .o_recovery_free      (step_recovery_free),
+      .o_recovery_free_slot (step_recovery_free_slot),
+      .o_skip_hold          (step_skip_hold),
+      .o_skip_unhold        (step_skip_unhold),
+      .o_t2_dispatch        (step_t2_dispatch),
+      .o_t2_cancel          (step_t2_cancel),
+      .o_t2_req             (step_t2_req),
+      .o_t2_job             (step_t2_job),
+      .o_t2_stop            (step_t2_stop),
+      .o_read_end           (step_read_end),
+      .o_dispatch           (step_dispatch),
+      .o_dispatch_cancel    (step_dispatch_cancel),
+      .o_t1_req             (step_t1_req),
+      .o_t1_job             (step_t1_job),
+      .o_chan_drop          (step_chan_drop),
+      .o_t1_stop            (step_t1_stop),
+      .o_oc_drop            (step_oc_drop),
+      .o_unexpected         (step_unexpected)
   );
 
 
@@ -355,6 +450,7 @@ module cel_recovery_seq
       .i_write           (step_req_write),
       .i_write_channel   (event_r.channel),
       .i_write_req       (step_req),
+      .i_write_target    (step_req_target),
       .i_withdraw        (step_req_withdraw),
       .i_withdraw_channel(ctx.channel),
       .o_held            (out_valid_r),
@@ -485,24 +581,87 @@ module cel_recovery_seq
     assign o_t1_stop_slot[e] = drop_out_slot_r;
   end
 
+  // recovery slots and their queue
+  assign slot_wait_entry.slot = event_r.slot;
+  assign slot_wait_entry.frame = step_decode_entry.frame;
+  assign slot_wait_entry.channel = ctx.channel;
+
+  cel_seq_recovery u_recovery (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_in_flight    (i_ladder[11:8]),
+      .i_share        (i_ladder[15:12]),
+      .i_dropped      (dropped),
+      .i_wait_push    (step_slot_wait_push),
+      .i_wait_entry   (slot_wait_entry),
+      .o_grant_valid  (grant_valid),
+      .o_grant_entry  (grant_entry),
+      .o_grant_reserve(grant_reserve),
+      .o_grant_slot   (grant_slot),
+      .i_grant_take   (grant_take),
+      .i_free         (step_recovery_free),
+      .i_free_slot    (step_recovery_free_slot),
+      .i_free_channel (ctx.channel)
+  );
+
+  // tier 2
+  assign t2_unload_end = i_t2_unload_valid && o_t2_unload_ready && i_t2_unload_last;
+
+  cel_seq_t2_port u_t2_port (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reserve       (t2_reserve),
+      .i_cancel        (step_t2_cancel),
+      .o_available     (t2_available),
+      .i_dispatch      (step_t2_dispatch),
+      .i_dispatch_req  (step_t2_req),
+      .i_dispatch_job  (step_t2_job),
+      .i_dispatch_frame(step_decode_entry.frame),
+      .o_held_frame    (t2_held_frame),
+      .i_hold          (step_skip_hold),
+      .i_unhold        (step_skip_unhold),
+      .o_hold_count    (skip_held),
+      .o_fb_req_valid  (o_fb_soft_req_valid),
+      .i_fb_req_ready  (i_fb_soft_req_ready),
+      .o_fb_req        (o_fb_soft_req),
+      .i_fb_valid      (i_fb_soft_valid),
+      .o_fb_ready      (o_fb_soft_ready),
+      .i_fb            (i_fb_soft),
+      .o_load_valid    (o_t2_load_valid),
+      .i_load_ready    (i_t2_load_ready),
+      .o_load_job      (o_t2_load_job),
+      .o_load_word     (o_t2_load_word),
+      .i_stop          (t2_stop_r),
+      .o_stop          (o_t2_stop),
+      .o_stop_slot     (o_t2_stop_slot),
+      .i_result_taken  (o_t2_result_ready),
+      .i_unload_end    (t2_unload_end)
+  );
+
   cel_seq_check_mux u_check_mux (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_grant_valid (step_grant_push),
-      .i_grant       (step_grant),
-      .o_grant_count (grant_count),
-      .i_fb_valid    (i_fb_check_valid),
-      .o_fb_ready    (o_fb_check_ready),
-      .i_fb          (i_fb_check),
-      .i_unload_valid(i_t1_unload_valid),
-      .o_unload_ready(o_t1_unload_ready),
-      .i_unload_data (i_t1_unload_data),
-      .i_unload_last (i_t1_unload_last),
-      .i_unload_slot (i_t1_unload_slot),
-      .o_word_valid  (o_oc_word_valid),
-      .i_word_ready  (i_oc_word_ready),
-      .o_word        (o_oc_word),
-      .o_job         (o_oc_job)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_grant_valid    (step_grant_push),
+      .i_grant          (step_grant),
+      .o_grant_count    (grant_count),
+      .i_fb_valid       (i_fb_check_valid),
+      .o_fb_ready       (o_fb_check_ready),
+      .i_fb             (i_fb_check),
+      .i_unload_valid   (i_t1_unload_valid),
+      .o_unload_ready   (o_t1_unload_ready),
+      .i_unload_data    (i_t1_unload_data),
+      .i_unload_last    (i_t1_unload_last),
+      .i_unload_slot    (i_t1_unload_slot),
+      .i_t2_unload_valid(i_t2_unload_valid),
+      .o_t2_unload_ready(o_t2_unload_ready),
+      .i_t2_unload_data (i_t2_unload_data),
+      .i_t2_unload_last (i_t2_unload_last),
+      .i_t2_unload_slot (i_t2_unload_slot),
+      .i_t2_unload_ecc  (i_t2_unload_ecc_fail),
+      .o_word_valid     (o_oc_word_valid),
+      .i_word_ready     (i_oc_word_ready),
+      .o_word           (o_oc_word),
+      .o_job            (o_oc_job)
   );
 
   // drop pulses to the channel ports, engines and checker
@@ -519,11 +678,13 @@ module cel_recovery_seq
       bypass_valid_r <= 1'b0;
       chan_drop_r    <= '0;
       t1_stop_r      <= '0;
+      t2_stop_r      <= 1'b0;
       oc_drop_r      <= 1'b0;
     end else begin
       bypass_valid_r <= step_state_write;
       chan_drop_r    <= step_chan_drop ? (NUM_CHANNELS'(1) << ctx.channel) : '0;
       t1_stop_r      <= step_t1_stop;
+      t2_stop_r      <= step_t2_stop;
       oc_drop_r      <= step_oc_drop;
     end
   end
@@ -564,17 +725,20 @@ module cel_recovery_seq
   always_comb begin
     hard_take = '0;
     hard_give = '0;
-    if ((event_r.kind == EV_PLANE) && event_r.plane_held) begin
+    if ((event_r.kind == EV_PLANE) && event_r.plane_held && !event_r.recovery) begin
       hard_take[event_r.buffer] = 1'b1;
     end
     if (step_free_push) begin
       hard_give[step_free_slot] = 1'b1;
     end
-    if (step_check_req_push) begin
+    if (step_check_req_push && !step_check_req.buffer.recovery) begin
       hard_give[step_check_req.buffer.index[FB_HARD_SLOT_W-1:0]] = 1'b1;
     end
-    if (step_dispatch) begin
+    if (step_dispatch && !step_t1_req.buffer.recovery) begin
       hard_give[step_t1_req.buffer.index[FB_HARD_SLOT_W-1:0]] = 1'b1;
+    end
+    if (step_t2_dispatch && !step_t2_req.buffer.recovery) begin
+      hard_give[step_t2_req.buffer.index[FB_HARD_SLOT_W-1:0]] = 1'b1;
     end
   end
 
@@ -585,7 +749,7 @@ module cel_recovery_seq
   logic [JOB_SLOTS-1:0][PORT_READS_W-1:0] port_reads_nxt;
   logic                                   port_read_end;
 
-  assign port_read_end = (event_r.kind == EV_PLANE) || (event_r.kind == EV_RELEASE);
+  assign port_read_end = step_read_end;
 
   always_comb begin
     port_reads_nxt = port_reads_r;
@@ -627,11 +791,31 @@ module cel_recovery_seq
 
   a_slots_held_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(state_count_r[FS_PRECHECK]) + 32'(state_count_r[FS_DECODE_WAIT]) <= HARD_SLOTS);
+      32'(state_count_r[FS_PRECHECK]) + 32'(state_count_r[FS_DECODE_WAIT]) +
+      32'(state_count_r[FS_T2_WAIT]) <= HARD_SLOTS + RECOVERY_SLOTS);
 
   a_decode_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(state_count_r[FS_DECODE]) <= ENGINE_FRAMES * NUM_T1);
+      32'(state_count_r[FS_DECODE]) <= ENGINE_FRAMES * NUM_T1 && state_count_r[FS_T2] <= 1);
+
+  // the ladder bound: no frame past rung R + 2, no decode past the cap of its tier
+  for (genvar f = 0; f < FRAMES_PER_SECTOR; f++) begin : g_rung_bound
+    a_rung_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        step_state_write |-> 32'(step_state.frame[f].rung) <= 32'(step_state.retries) + 2);
+  end
+
+  a_t1_passes_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (event_r.kind == EV_DECODED) && !event_r.stopped |-> event_r.passes <= i_t1_iter_cap);
+
+  a_t2_iterations_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (event_r.kind == EV_T2_DECODED) && !event_r.stopped |-> event_r.passes <= i_t2_iter_limit);
+
+  a_one_recovery_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_recovery_free |-> event_r.kind != EV_JOB);
 
   a_check_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,6 +20,13 @@ module cel_seq_check_mux
     input  logic [NUM_T1-1:0]             i_unload_last,
     input  logic [NUM_T1-1:0][SLOT_W-1:0] i_unload_slot,
 
+    input  logic              i_t2_unload_valid,
+    output logic              o_t2_unload_ready,
+    input  logic [     Z-1:0] i_t2_unload_data,
+    input  logic              i_t2_unload_last,
+    input  logic [SLOT_W-1:0] i_t2_unload_slot,
+    input  logic              i_t2_unload_ecc,
+
     output logic         o_word_valid,
     input  logic         i_word_ready,
     output cel_oc_word_t o_word,
@@ -62,6 +69,12 @@ module cel_seq_check_mux
       source_data  = i_fb.data;
       source_ecc   = i_fb.ecc_fail;
       source_slot  = head.job.slot;
+    end else if (head.tier2) begin
+      source_valid = i_t2_unload_valid;
+      source_last  = i_t2_unload_last;
+      source_data  = i_t2_unload_data;
+      source_ecc   = i_t2_unload_ecc;
+      source_slot  = i_t2_unload_slot;
     end else begin
       source_valid = i_unload_valid[head.engine];
       source_last  = i_unload_last[head.engine];
@@ -78,8 +91,10 @@ module cel_seq_check_mux
   assign o_fb_ready = source_ready && head.bypass;
   always_comb begin
     o_unload_ready = '0;
-    o_unload_ready[head.engine] = source_ready && !head.bypass;
+    o_unload_ready[head.engine] = source_ready && !head.bypass && !head.tier2;
   end
+
+  assign o_t2_unload_ready = source_ready && !head.bypass && head.tier2;
 
   assign o_word_valid = head_valid && head.forward && source_valid;
   assign o_word.last = source_last;
@@ -106,6 +121,6 @@ module cel_seq_check_mux
 
   a_idle_sources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !head_valid |-> !o_fb_ready && o_unload_ready == '0);
+      !head_valid |-> !o_fb_ready && o_unload_ready == '0 && !o_t2_unload_ready);
 
 endmodule

@@ -1,6 +1,7 @@
 module cel_seq_events
   import cel_pkg::*;
   import cel_oc_pkg::*;
+  import cel_t2_pkg::*;
   import cel_seq_pkg::*;
 (
     input logic       i_clk,
@@ -48,6 +49,19 @@ module cel_seq_events
     output logic           o_oc_result_ready,
     input  cel_oc_result_t i_oc_result,
 
+    input  logic           i_t2_result_valid,
+    output logic           o_t2_result_ready,
+    input  cel_t2_result_t i_t2_result,
+    input  logic           i_t2_held_frame,
+    input  logic           i_t2_available,
+    output logic           o_t2_reserve,
+
+    input  logic                                        i_grant_valid,
+    input  cel_seq_slot_wait_t                          i_grant_entry,
+    input  logic                                        i_grant_reserve,
+    input  logic               [FB_RECOVERY_SLOT_W-1:0] i_grant_slot,
+    output logic                                        o_grant_take,
+
     input  logic [NUM_T1-1:0] i_engine_available,
     input  logic [NUM_T1-1:0] i_engine_idle,
     input  logic [NUM_T1-1:0] i_loaded_valid,
@@ -61,7 +75,10 @@ module cel_seq_events
     input logic                            i_pending_pop,
     input logic                            i_decode_push,
     input logic                            i_decode_gc,
+    input logic                            i_decode_retry,
     input cel_seq_frame_ref_t              i_decode_entry,
+    input logic                            i_t2_wait_push,
+    input logic                            i_recovery_issue_push,
     input logic               [CHAN_W-1:0] i_ctx_channel,
 
     output logic                        o_read,
@@ -72,6 +89,9 @@ module cel_seq_events
   localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
   localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
   localparam int unsigned DECODE_COUNT_W = $clog2(DECODE_DEPTH + 1);
+  localparam int unsigned RETRY_COUNT_W = $clog2(RETRY_DECODE_DEPTH + 1);
+  localparam int unsigned T2_WAIT_COUNT_W = $clog2(T2_WAIT_DEPTH + 1);
+  localparam int unsigned ISSUE_COUNT_W = $clog2(RECOVERY_ISSUE_DEPTH + 1);
 
   // first and second stage
   cel_seq_event_t                                        event_nxt;
@@ -92,20 +112,39 @@ module cel_seq_events
   logic               [   NUM_CHANNELS-1:0]              release_in_ready;
   logic               [   NUM_CHANNELS-1:0]              release_ok;
   logic               [   NUM_CHANNELS-1:0]              release_take;
-  cel_seq_release_t                                      release_in       [NUM_CHANNELS];
-  cel_seq_release_t                                      release_head     [NUM_CHANNELS];
-  logic               [RELEASE_COUNT_W-1:0]              release_count    [NUM_CHANNELS];
+  cel_seq_release_t                                      release_in          [NUM_CHANNELS];
+  cel_seq_release_t                                      release_head        [NUM_CHANNELS];
+  logic               [RELEASE_COUNT_W-1:0]              release_count       [NUM_CHANNELS];
 
   // reads to issue
   logic               [   NUM_CHANNELS-1:0]              pending_valid;
   logic               [   NUM_CHANNELS-1:0]              pending_in_ready;
   logic               [   NUM_CHANNELS-1:0]              pending_push;
   logic               [   NUM_CHANNELS-1:0]              pending_pop;
-  logic               [         SLOT_W-1:0]              pending_head     [NUM_CHANNELS];
-  logic               [PENDING_COUNT_W-1:0]              pending_count    [NUM_CHANNELS];
+  logic               [         SLOT_W-1:0]              pending_head        [NUM_CHANNELS];
+  logic               [PENDING_COUNT_W-1:0]              pending_count       [NUM_CHANNELS];
   logic               [   NUM_CHANNELS-1:0]              issue_ok;
+  logic               [   NUM_CHANNELS-1:0]              issue_recovery;
+  logic               [   NUM_CHANNELS-1:0]              retry_read_valid;
+  logic               [   NUM_CHANNELS-1:0]              retry_read_in_ready;
+  logic               [   NUM_CHANNELS-1:0]              retry_read_push;
+  logic               [   NUM_CHANNELS-1:0]              retry_read_pop;
+  cel_seq_frame_ref_t                                    retry_read_head     [NUM_CHANNELS];
+  logic               [  ISSUE_COUNT_W-1:0]              retry_read_count    [NUM_CHANNELS];
 
   // frames waiting for an engine
+  logic                                                  retry_valid;
+  logic                                                  retry_pop;
+  logic                                                  retry_push;
+  logic                                                  retry_in_ready;
+  cel_seq_frame_ref_t                                    retry_head;
+  logic               [  RETRY_COUNT_W-1:0]              retry_count;
+  logic                                                  t2_wait_valid;
+  logic                                                  t2_wait_pop;
+  logic                                                  t2_wait_in_ready;
+  cel_seq_frame_ref_t                                    t2_wait_head;
+  logic               [T2_WAIT_COUNT_W-1:0]              t2_wait_count;
+  logic                                                  t2_dispatch_ok;
   logic                                                  host_valid;
   logic                                                  gc_valid;
   logic                                                  host_pop;
@@ -161,7 +200,7 @@ module cel_seq_events
     logic [STAMP_W-1:0] waited;
     logic               unused_counts;
 
-    assign unused_counts = ^{release_count[c], pending_count[c]};
+    assign unused_counts = ^{release_count[c], pending_count[c], retry_read_count[c]};
 
     assign release_in[c].slot = i_drop_release_slot[c];
     assign release_in[c].stamp = sent_count_nxt[c];
@@ -202,12 +241,32 @@ module cel_seq_events
     );
 
     assign pending_push[c] = i_pending_push && (step_channel == CHAN_W'(c));
-    assign pending_pop[c] = i_pending_pop && (event_r.channel == CHAN_W'(c));
+    assign pending_pop[c]  = i_pending_pop && (event_r.channel == CHAN_W'(c));
+
+    // frames holding a recovery slot with a read to issue, ahead of first reads
+    cel_fifo #(
+        .WIDTH($bits(cel_seq_frame_ref_t)),
+        .DEPTH(RECOVERY_ISSUE_DEPTH)
+    ) u_retry_read (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(retry_read_push[c]),
+        .o_ready(retry_read_in_ready[c]),
+        .i_data (i_decode_entry),
+        .o_valid(retry_read_valid[c]),
+        .i_ready(retry_read_pop[c]),
+        .o_data (retry_read_head[c]),
+        .o_count(retry_read_count[c])
+    );
+
+    assign retry_read_push[c] = i_recovery_issue_push && (step_channel == CHAN_W'(c));
 
     // one issue at a time per channel; a dropped job does not need the request register
-    assign issue_ok[c] = pending_valid[c] &&
+    assign issue_recovery[c] = retry_read_valid[c];
+    assign issue_ok[c] = (pending_valid[c] || retry_read_valid[c]) &&
         !((event_r.kind == EV_ISSUE) && (event_r.channel == CHAN_W'(c))) &&
-        (!i_out_valid[c] || i_dropped[pending_head[c]]);
+        (!i_out_valid[c] ||
+         (retry_read_valid[c] ? i_dropped[retry_read_head[c].slot] : i_dropped[pending_head[c]]));
   end
 
   // frames waiting for an engine, host and gc
@@ -241,13 +300,48 @@ module cel_seq_events
       .o_count(gc_count)
   );
 
-  assign host_push = i_decode_push && !i_decode_gc;
-  assign gc_push = i_decode_push && i_decode_gc;
+  // retry frames, dispatched ahead of host and gc
+  cel_fifo #(
+      .WIDTH($bits(cel_seq_frame_ref_t)),
+      .DEPTH(RETRY_DECODE_DEPTH)
+  ) u_retry (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(retry_push),
+      .o_ready(retry_in_ready),
+      .i_data (i_decode_entry),
+      .o_valid(retry_valid),
+      .i_ready(retry_pop),
+      .o_data (retry_head),
+      .o_count(retry_count)
+  );
+
+  // frames waiting for tier 2, in order
+  cel_fifo #(
+      .WIDTH($bits(cel_seq_frame_ref_t)),
+      .DEPTH(T2_WAIT_DEPTH)
+  ) u_t2_wait (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_t2_wait_push),
+      .o_ready(t2_wait_in_ready),
+      .i_data (i_decode_entry),
+      .o_valid(t2_wait_valid),
+      .i_ready(t2_wait_pop),
+      .o_data (t2_wait_head),
+      .o_count(t2_wait_count)
+  );
+
+  assign t2_dispatch_ok = t2_wait_valid && (i_t2_available || i_dropped[t2_wait_head.slot]);
+
+  assign retry_push = i_decode_push && i_decode_retry;
+  assign host_push = i_decode_push && !i_decode_retry && !i_decode_gc;
+  assign gc_push = i_decode_push && !i_decode_retry && i_decode_gc;
 
   // host first, at most max(GC_GUARD, 1) host decodes in a row while gc waits
   assign host_run_max = (i_gc_guard == '0) ? 8'd1 : i_gc_guard;
   assign gc_turn = gc_valid && (!host_valid || (host_run_r >= host_run_max));
-  assign dispatch_head = gc_turn ? gc_head : host_head;
+  assign dispatch_head = retry_valid ? retry_head : (gc_turn ? gc_head : host_head);
 
   // an idle engine first, then one that can load while it decodes
   always_comb begin
@@ -266,7 +360,8 @@ module cel_seq_events
     end
   end
 
-  assign dispatch_ok = (host_valid || gc_valid) && (engine_any || i_dropped[dispatch_head.slot]);
+  assign dispatch_ok = (retry_valid || host_valid || gc_valid) &&
+      (engine_any || i_dropped[dispatch_head.slot]);
 
   always_comb begin
     host_run_nxt = host_run_r;
@@ -290,8 +385,14 @@ module cel_seq_events
     o_pc_result_ready = 1'b0;
     host_pop = 1'b0;
     gc_pop = 1'b0;
+    retry_pop = 1'b0;
     o_engine_reserve = '0;
     o_rd_job_ready = 1'b0;
+    o_t2_result_ready = 1'b0;
+    o_t2_reserve = 1'b0;
+    o_grant_take = 1'b0;
+    t2_wait_pop = 1'b0;
+    retry_read_pop = '0;
 
     if (!i_rst_n) begin
       event_nxt.kind = EV_NONE;
@@ -317,7 +418,10 @@ module cel_seq_events
       o_plane_ready = 1'b1;
       event_nxt.kind = EV_PLANE;
       event_nxt.slot = i_plane.slot;
+      event_nxt.recovery = i_plane.buffer.recovery;
       event_nxt.buffer = FB_HARD_SLOT_W'(i_plane.buffer.index);
+      event_nxt.recovery_slot = FB_RECOVERY_SLOT_W'(i_plane.buffer.index);
+      event_nxt.plane = i_plane.plane;
       event_nxt.plane_status = i_plane.status;
       event_nxt.plane_held = i_plane.held;
     end else if (i_oc_result_valid && i_result_space) begin
@@ -346,18 +450,48 @@ module cel_seq_events
       event_nxt.passes = i_t1_result[event_nxt.engine].passes;
       event_nxt.corrected_0to1 = i_t1_result[event_nxt.engine].corrected_0to1;
       event_nxt.corrected_1to0 = i_t1_result[event_nxt.engine].corrected_1to0;
+    end else if (i_t2_result_valid && i_grant_space && i_result_space) begin
+      o_t2_result_ready = 1'b1;
+      event_nxt.kind = EV_T2_DECODED;
+      event_nxt.slot = i_t2_result.slot;
+      event_nxt.frame = i_t2_held_frame;
+      event_nxt.load_ecc = i_t2_result.load_ecc_fail;
+      event_nxt.t2_ecc = i_t2_result.ecc_fail;
+      event_nxt.converged = i_t2_result.converged;
+      event_nxt.stopped = i_t2_result.stopped;
+      event_nxt.passes = i_t2_result.iterations;
+      event_nxt.corrected_0to1 = i_t2_result.corrected_0to1;
+      event_nxt.corrected_1to0 = i_t2_result.corrected_1to0;
     end else if (i_pc_result_valid && i_free_space && i_check_req_space && i_grant_space &&
                  i_result_space) begin
       o_pc_result_ready = 1'b1;
       event_nxt.kind = EV_VERDICT;
       event_nxt.slot = i_pc_result.slot;
+      event_nxt.recovery = i_pc_result.buffer.recovery;
       event_nxt.buffer = FB_HARD_SLOT_W'(i_pc_result.buffer.index);
+      event_nxt.recovery_slot = FB_RECOVERY_SLOT_W'(i_pc_result.buffer.index);
       event_nxt.verdict = i_pc_result.verdict;
       event_nxt.pc_ecc = i_pc_result.ecc_fail;
       event_nxt.weight = i_pc_result.weight;
+    end else if (i_grant_valid && i_result_space) begin
+      o_grant_take = 1'b1;
+      event_nxt.kind = EV_GRANT;
+      event_nxt.slot = i_grant_entry.slot;
+      event_nxt.frame = i_grant_entry.frame;
+      event_nxt.channel = i_grant_entry.channel;
+      event_nxt.reserved = i_grant_reserve;
+      event_nxt.recovery_slot = i_grant_slot;
+    end else if (t2_dispatch_ok && i_free_space && i_result_space) begin
+      t2_wait_pop = 1'b1;
+      event_nxt.kind = EV_T2_DISPATCH;
+      event_nxt.slot = t2_wait_head.slot;
+      event_nxt.frame = t2_wait_head.frame;
+      event_nxt.reserved = i_t2_available && !i_dropped[t2_wait_head.slot];
+      o_t2_reserve = event_nxt.reserved;
     end else if (dispatch_ok && i_free_space && i_result_space) begin
-      host_pop = !gc_turn;
-      gc_pop = gc_turn;
+      retry_pop = retry_valid;
+      host_pop = !retry_valid && !gc_turn;
+      gc_pop = !retry_valid && gc_turn;
       event_nxt.kind = EV_DISPATCH;
       event_nxt.slot = dispatch_head.slot;
       event_nxt.frame = dispatch_head.frame;
@@ -371,7 +505,14 @@ module cel_seq_events
           event_nxt.channel = CHAN_W'(c);
         end
       end
-      event_nxt.slot = pending_head[event_nxt.channel];
+      event_nxt.recovery = issue_recovery[event_nxt.channel];
+      if (event_nxt.recovery) begin
+        retry_read_pop[event_nxt.channel] = 1'b1;
+        event_nxt.slot = retry_read_head[event_nxt.channel].slot;
+        event_nxt.frame = retry_read_head[event_nxt.channel].frame;
+      end else begin
+        event_nxt.slot = pending_head[event_nxt.channel];
+      end
     end else if (i_rd_job_valid) begin
       o_rd_job_ready = 1'b1;
       event_nxt.kind = EV_JOB;
@@ -392,7 +533,8 @@ module cel_seq_events
   assign o_event = event_r;
 
   assign unused_fields = ^{i_pc_result.ones, i_oc_result.attempt, i_oc_result.syndrome_fail,
-                           i_oc_result.crc_fail, host_count, gc_count};
+                           i_oc_result.crc_fail, host_count, gc_count, retry_count,
+                           t2_wait_count};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -423,14 +565,20 @@ module cel_seq_events
         o_oc_result_ready,
         |o_t1_result_ready,
         o_pc_result_ready,
-        host_pop || gc_pop,
+        host_pop || gc_pop || retry_pop,
+        o_t2_result_ready,
+        o_grant_take,
+        t2_wait_pop,
+        |retry_read_pop,
         o_rd_job_ready
       }
   ) && $onehot0(
       release_take
   ) && $onehot0(
       o_t1_result_ready
-  ) && !(host_pop && gc_pop));
+  ) && $onehot0(
+      {host_pop, gc_pop, retry_pop}
+  ));
 
   a_job_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_job_ready |-> i_rd_job_valid);
@@ -438,11 +586,13 @@ module cel_seq_events
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!host_push || host_in_ready) && (!gc_push || gc_in_ready) &&
+      (!retry_push || retry_in_ready) && (!i_t2_wait_push || t2_wait_in_ready) &&
+      ((retry_read_push & ~retry_read_in_ready) == '0) &&
       ((pending_push & ~pending_in_ready) == '0) && ((i_drop_release & ~release_in_ready) == '0));
 
   a_hard_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_plane_valid |-> !i_plane.buffer.recovery && i_plane.plane == '0);
+      i_plane_valid && !i_plane.buffer.recovery |-> i_plane.plane == '0);
 
   a_report_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,8 +4,11 @@ package cel_seq_pkg;
   import cel_oc_pkg::*;
 
   localparam int unsigned ENGINE_W = (NUM_T1 > 1) ? $clog2(NUM_T1) : 1;
-  localparam int unsigned RUNG_W = 4;
+  localparam int unsigned RUNG_W = 5;
+  localparam int unsigned RETRY_W = 4;
   localparam int unsigned ECC_COUNT_W = 2;
+  localparam int unsigned WAIT_LIMIT_W = 5;
+  localparam int unsigned RECOVERY_COUNT_W = $clog2(RECOVERY_SLOTS + 1);
 
   // frames handed to one engine whose result has not been taken: one decoding, one loading
   localparam int unsigned ENGINE_FRAMES = 2;
@@ -16,6 +19,10 @@ package cel_seq_pkg;
   localparam int unsigned PENDING_FLOP_MAX_BITS = 1024;
   localparam int unsigned RELEASE_DEPTH = 64;
   localparam int unsigned DECODE_DEPTH = HARD_SLOTS;
+  localparam int unsigned RETRY_DECODE_DEPTH = RECOVERY_SLOTS;
+  localparam int unsigned T2_WAIT_DEPTH = HARD_SLOTS + RECOVERY_SLOTS;
+  localparam int unsigned SLOT_WAIT_DEPTH = JOB_SLOTS * FRAMES_PER_SECTOR;
+  localparam int unsigned RECOVERY_ISSUE_DEPTH = RECOVERY_SLOTS;
   localparam int unsigned CHECK_GRANTS = 8;
   localparam int unsigned CHECK_GRANT_W = $clog2(CHECK_GRANTS + 1);
   localparam int unsigned OUT_DEPTH = 4;
@@ -26,17 +33,20 @@ package cel_seq_pkg;
   localparam int unsigned DROP_GROUP = 16;
   localparam int unsigned DROP_GROUPS = JOB_SLOTS / DROP_GROUP;
 
-  typedef enum logic [2:0] {
-    FS_QUEUED      = 3'd0,
-    FS_READ        = 3'd1,
-    FS_PRECHECK    = 3'd2,
-    FS_DECODE_WAIT = 3'd3,
-    FS_DECODE      = 3'd4,
-    FS_CHECK       = 3'd5,
-    FS_DONE        = 3'd6
+  typedef enum logic [3:0] {
+    FS_QUEUED      = 4'd0,
+    FS_READ        = 4'd1,
+    FS_PRECHECK    = 4'd2,
+    FS_DECODE_WAIT = 4'd3,
+    FS_DECODE      = 4'd4,
+    FS_CHECK       = 4'd5,
+    FS_DONE        = 4'd6,
+    FS_SLOT_WAIT   = 4'd7,
+    FS_T2_WAIT     = 4'd8,
+    FS_T2          = 4'd9
   } cel_seq_fstate_e;
 
-  localparam int unsigned NUM_FSTATES = 7;
+  localparam int unsigned NUM_FSTATES = 10;
 
   // frame outcomes, the worse the higher
   typedef enum logic [2:0] {
@@ -56,10 +66,17 @@ package cel_seq_pkg;
     logic                          bound;
     logic [FB_HARD_SLOT_W-1:0]     hard_slot;
     logic [ENGINE_W-1:0]           engine;
+    logic                          best_valid;
     logic [PC_WEIGHT_W-1:0]        best_weight;
-    logic [RUNG_W-1:0]             best_rung;
+    logic [OFFSET_W-1:0]           best_offset;
+    logic [OFFSET_W-1:0]           offset;
     logic                          recovery_valid;
     logic [FB_RECOVERY_SLOT_W-1:0] recovery_slot;
+    logic [PLANE_W-1:0]            planes_left;
+    logic                          read_failed;
+    logic                          soft_valid;
+    logic                          skip_held;
+    logic                          tier2;
     logic                          miscorrection;
     logic [7:0]                    passes;
     logic [15:0]                   corrected_0to1;
@@ -73,6 +90,8 @@ package cel_seq_pkg;
     logic [OFFSET_W-1:0] base;
     logic                base_valid;
     logic                first_out;
+    logic [RETRY_W-1:0]  retries;
+    logic [SOFT_W-1:0]   soft_count;
     cel_seq_frames_t     frame;
   } cel_seq_state_t;
 
@@ -90,44 +109,51 @@ package cel_seq_pkg;
   } cel_seq_ctx_t;
 
   typedef enum logic [3:0] {
-    EV_NONE     = 4'd0,
-    EV_DROP     = 4'd1,
-    EV_RELEASE  = 4'd2,
-    EV_BIND     = 4'd3,
-    EV_PLANE    = 4'd4,
-    EV_CHECKED  = 4'd5,
-    EV_DECODED  = 4'd6,
-    EV_VERDICT  = 4'd7,
-    EV_DISPATCH = 4'd8,
-    EV_ISSUE    = 4'd9,
-    EV_JOB      = 4'd10
+    EV_NONE        = 4'd0,
+    EV_DROP        = 4'd1,
+    EV_RELEASE     = 4'd2,
+    EV_BIND        = 4'd3,
+    EV_PLANE       = 4'd4,
+    EV_CHECKED     = 4'd5,
+    EV_DECODED     = 4'd6,
+    EV_T2_DECODED  = 4'd7,
+    EV_VERDICT     = 4'd8,
+    EV_GRANT       = 4'd9,
+    EV_T2_DISPATCH = 4'd10,
+    EV_DISPATCH    = 4'd11,
+    EV_ISSUE       = 4'd12,
+    EV_JOB         = 4'd13
   } cel_seq_event_e;
 
   // one event of the table, with what its unit reported
   typedef struct packed {
-    cel_seq_event_e            kind;
-    logic [SLOT_W-1:0]         slot;
-    logic                      frame;
-    logic [CHAN_W-1:0]         channel;
-    logic [ENGINE_W-1:0]       engine;
-    logic                      reserved;
-    logic [FB_HARD_SLOT_W-1:0] buffer;
-    cel_plane_status_e         plane_status;
-    logic                      plane_held;
-    cel_pc_verdict_e           verdict;
-    logic                      pc_ecc;
-    logic [PC_WEIGHT_W-1:0]    weight;
-    logic                      load_ecc;
-    logic                      converged;
-    logic                      stopped;
-    logic [7:0]                passes;
-    logic [15:0]               corrected_0to1;
-    logic [15:0]               corrected_1to0;
-    logic                      oc_success;
-    logic                      oc_dropped;
-    logic                      oc_miscorrection;
-    logic                      oc_ecc;
-    logic                      oc_bus_error;
+    cel_seq_event_e                kind;
+    logic [SLOT_W-1:0]             slot;
+    logic                          frame;
+    logic [CHAN_W-1:0]             channel;
+    logic [ENGINE_W-1:0]           engine;
+    logic                          reserved;
+    logic                          recovery;
+    logic [FB_HARD_SLOT_W-1:0]     buffer;
+    logic [FB_RECOVERY_SLOT_W-1:0] recovery_slot;
+    logic [PLANE_W-1:0]            plane;
+    cel_plane_status_e             plane_status;
+    logic                          plane_held;
+    cel_pc_verdict_e               verdict;
+    logic                          pc_ecc;
+    logic [PC_WEIGHT_W-1:0]        weight;
+    logic                          load_ecc;
+    logic                          t2_ecc;
+    logic                          converged;
+    logic                          stopped;
+    logic [7:0]                    passes;
+    logic [15:0]                   corrected_0to1;
+    logic [15:0]                   corrected_1to0;
+    logic                          oc_success;
+    logic                          oc_dropped;
+    logic                          oc_miscorrection;
+    logic                          oc_ecc;
+    logic                          oc_bus_error;
   } cel_seq_event_t;
 
   // frame waiting for an engine
@@ -136,9 +162,17 @@ package cel_seq_pkg;
     logic              frame;
   } cel_seq_frame_ref_t;
 
+  // frame waiting for a recovery slot, with the channel that the slot is charged to
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              frame;
+    logic [CHAN_W-1:0] channel;
+  } cel_seq_slot_wait_t;
+
   // one frame for the checker input, from the bypass stream or an engine unload
   typedef struct packed {
     logic                bypass;
+    logic                tier2;
     logic [ENGINE_W-1:0] engine;
     logic                forward;
     cel_oc_job_t         job;
@@ -166,6 +200,17 @@ package cel_seq_pkg;
     logic [6:0] meta;
     meta = (FRAMES_PER_SECTOR > 1) ? (meta_len >> 1) : meta_len;
     return 16'(8 * (FRAME_DATA_BYTES + CRC_BYTES)) + {6'd0, meta, 3'd0};
+  endfunction
+
+  // signed read-level offsets, saturated
+  function automatic logic [OFFSET_W-1:0] seq_offset_add(logic [OFFSET_W-1:0] base,
+                                                         logic [OFFSET_W-1:0] step);
+    logic [OFFSET_W:0] sum;
+    sum = {base[OFFSET_W-1], base} + {step[OFFSET_W-1], step};
+    if (sum[OFFSET_W] != sum[OFFSET_W-1]) begin
+      return {sum[OFFSET_W], {(OFFSET_W - 1) {!sum[OFFSET_W]}}};
+    end
+    return sum[OFFSET_W-1:0];
   endfunction
 
   function automatic cel_status_e seq_status(cel_seq_outcome_e outcome);

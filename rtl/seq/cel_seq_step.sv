@@ -1,76 +1,98 @@
 module cel_seq_step
   import cel_pkg::*;
   import cel_oc_pkg::*;
+  import cel_t2_pkg::*;
   import cel_seq_pkg::*;
 (
-    input cel_seq_event_t                i_event,
-    input cel_seq_state_t                i_state,
-    input cel_seq_ctx_t                  i_ctx,
-    input logic                          i_active,
-    input logic                          i_dropped,
-    input cel_code_dims_t                i_dims,
-    input logic           [OFFSET_W-1:0] i_rl_offset,
-    input logic                          i_out_valid,
-    input logic           [  SLOT_W-1:0] i_out_slot,
-    input logic                          i_out_frame,
-    input logic                          i_out_taken,
+    input cel_seq_event_t                    i_event,
+    input cel_seq_state_t                    i_state,
+    input cel_seq_ctx_t                      i_ctx,
+    input logic                              i_active,
+    input logic                              i_dropped,
+    input cel_code_dims_t                    i_dims,
+    input logic           [    OFFSET_W-1:0] i_rl_offset,
+    input logic                              i_out_valid,
+    input logic           [      SLOT_W-1:0] i_out_slot,
+    input logic                              i_out_frame,
+    input logic                              i_out_taken,
+    input logic           [             5:0] i_ladder,
+    input logic           [    OFFSET_W-1:0] i_retry_table[16],
+    input logic           [WAIT_LIMIT_W-1:0] i_wait_limit,
+    input logic           [WAIT_LIMIT_W-1:0] i_skip_held,
 
-    output logic                                    o_state_write,
-    output cel_seq_state_t                          o_state,
-    output logic                                    o_active_set,
-    output logic                                    o_complete,
-    output cel_seq_result_t                         o_result,
-    output logic                                    o_pending_push,
-    output logic                                    o_pending_pop,
-    output logic                                    o_req_write,
-    output cel_chan_req_t                           o_req,
-    output logic                                    o_req_withdraw,
-    output logic                                    o_pc_push,
-    output cel_pc_job_t                             o_pc_job,
-    output logic                                    o_free_push,
-    output logic               [FB_HARD_SLOT_W-1:0] o_free_slot,
-    output logic                                    o_check_req_push,
-    output cel_fb_rd_req_t                          o_check_req,
-    output logic                                    o_grant_push,
-    output cel_seq_grant_t                          o_grant,
-    output logic                                    o_decode_push,
-    output logic                                    o_decode_gc,
-    output cel_seq_frame_ref_t                      o_decode_entry,
-    output logic                                    o_dispatch,
-    output logic                                    o_dispatch_cancel,
-    output cel_fb_rd_req_t                          o_t1_req,
-    output cel_t1_job_t                             o_t1_job,
-    output logic                                    o_chan_drop,
-    output logic               [        NUM_T1-1:0] o_t1_stop,
-    output logic                                    o_oc_drop,
-    output logic                                    o_unexpected
+    output logic                                        o_state_write,
+    output cel_seq_state_t                              o_state,
+    output logic                                        o_active_set,
+    output logic                                        o_complete,
+    output cel_seq_result_t                             o_result,
+    output logic                                        o_pending_push,
+    output logic                                        o_pending_pop,
+    output logic                                        o_req_write,
+    output cel_chan_req_t                               o_req,
+    output cel_fb_target_t                              o_req_target,
+    output logic                                        o_req_withdraw,
+    output logic                                        o_pc_push,
+    output cel_pc_job_t                                 o_pc_job,
+    output logic                                        o_free_push,
+    output logic               [    FB_HARD_SLOT_W-1:0] o_free_slot,
+    output logic                                        o_check_req_push,
+    output cel_fb_rd_req_t                              o_check_req,
+    output logic                                        o_grant_push,
+    output cel_seq_grant_t                              o_grant,
+    output logic                                        o_decode_push,
+    output logic                                        o_decode_gc,
+    output logic                                        o_decode_retry,
+    output cel_seq_frame_ref_t                          o_decode_entry,
+    output logic                                        o_t2_wait_push,
+    output logic                                        o_recovery_issue_push,
+    output logic                                        o_slot_wait_push,
+    output logic                                        o_recovery_free,
+    output logic               [FB_RECOVERY_SLOT_W-1:0] o_recovery_free_slot,
+    output logic                                        o_skip_hold,
+    output logic                                        o_skip_unhold,
+    output logic                                        o_t2_dispatch,
+    output logic                                        o_t2_cancel,
+    output cel_fb_soft_req_t                            o_t2_req,
+    output cel_t2_job_t                                 o_t2_job,
+    output logic                                        o_t2_stop,
+    output logic                                        o_read_end,
+    output logic                                        o_dispatch,
+    output logic                                        o_dispatch_cancel,
+    output cel_fb_rd_req_t                              o_t1_req,
+    output cel_t1_job_t                                 o_t1_job,
+    output logic                                        o_chan_drop,
+    output logic               [            NUM_T1-1:0] o_t1_stop,
+    output logic                                        o_oc_drop,
+    output logic                                        o_unexpected
 );
 
   localparam int unsigned FRAMES = FRAMES_PER_SECTOR;
 
-  cel_seq_state_t                state;
-  cel_seq_frame_t                entry;
-  cel_seq_frame_t                current;
-  logic                          index;
-  logic                          found;
-  logic                          fail;
-  logic                          fail_ecc;
-  logic                          other_queued;
-  logic                          other_read;
-  logic             [FRAMES-1:0] read_mask;
-  logic             [FRAMES-1:0] unbound_mask;
-  logic             [FRAMES-1:0] queued_mask;
-  logic             [FRAMES-1:0] precheck_mask;
-  logic             [FRAMES-1:0] done_mask;
-  logic             [FRAMES-1:0] ok_frame;
-  logic             [      15:0] payload_bits;
-  logic             [ COL_W-1:0] kb;
-  cel_page_t                     page;
-  cel_fb_rd_req_t                plane_req;
-  cel_seq_outcome_e              worst;
-  logic                          any_miscorrection;
-  logic             [RUNG_W-1:0] last_rung;
-  logic                          unused_ctx;
+  cel_seq_state_t                    state;
+  cel_seq_frame_t                    entry;
+  cel_seq_frame_t                    current;
+  logic                              index;
+  logic                              found;
+  logic                              fail;
+  logic                              fail_ecc;
+  logic                              other_queued;
+  logic                              other_read;
+  logic           [      FRAMES-1:0] read_mask;
+  logic           [      FRAMES-1:0] hard_read_mask;
+  logic           [      FRAMES-1:0] unbound_mask;
+  logic           [      FRAMES-1:0] recovery_read_mask;
+  logic           [      FRAMES-1:0] queued_mask;
+  logic           [      FRAMES-1:0] precheck_mask;
+  logic           [      FRAMES-1:0] slot_end;
+  logic           [      RUNG_W-1:0] soft_rung;
+  logic           [      RUNG_W-1:0] relaxed_rung;
+  logic           [      SOFT_W-1:0] ladder_soft;
+  logic           [WAIT_LIMIT_W-1:0] wait_limit;
+  logic                              last_plane;
+  logic                              plane_failed;
+  logic                              unused_ctx;
+  cel_fb_rd_req_t                    plane_req;
+  cel_oc_job_t                       grant_job;
 
   // the oldest of the frames in the mask, or the only one
   function automatic logic pick(logic [FRAMES-1:0] mask, logic first);
@@ -87,32 +109,56 @@ module cel_seq_step
     return frames[(FRAMES>1)?which : 1'b0];
   endfunction
 
-  assign payload_bits = seq_payload_bits(i_ctx.meta_len);
-  assign kb = i_dims.nb - COL_W'(i_dims.mb);
-  assign unused_ctx = ^{i_ctx.soft_addr, i_ctx.page.frame, i_ctx.channel, i_event.channel, i_dims.count};
+  assign unused_ctx = ^{i_event.channel, i_event.plane};
+
+  // soft count 1 or 2, whatever the register holds
+  assign ladder_soft = (i_ladder[5:4] == 2'd0) ? 2'd1 : ((i_ladder[5:4] == 2'd3) ? 2'd2 :
+      i_ladder[5:4]);
+
+  // hard-read slots that may wait for tier 2, 1 to HARD_SLOTS
+  assign wait_limit = (i_wait_limit == '0) ? WAIT_LIMIT_W'(1) :
+      ((32'(i_wait_limit) > HARD_SLOTS) ? WAIT_LIMIT_W'(HARD_SLOTS) : i_wait_limit);
+
+  assign soft_rung = RUNG_W'(i_state.retries) + RUNG_W'(1);
+  assign relaxed_rung = RUNG_W'(i_state.retries) + RUNG_W'(2);
 
   assign entry = frame_of(i_state.frame, index);
 
-  always_comb begin
-    page = i_ctx.page;
-    page.frame = (FRAMES > 1) ? index : 1'b0;
-    plane_req.buffer.recovery = 1'b0;
-    plane_req.buffer.index = FB_SLOT_W'(entry.hard_slot);
-    plane_req.plane = '0;
-    plane_req.payload_bits = payload_bits;
-    plane_req.kb = kb;
-    plane_req.mb = i_dims.mb;
-    plane_req.free_at_end = 1'b1;
-  end
+
+  cel_seq_fields u_fields (
+      .i_slot         (i_event.slot),
+      .i_recovery     (i_event.recovery),
+      .i_recovery_slot(i_event.recovery_slot),
+      .i_buffer       (i_event.buffer),
+      .i_state        (i_state),
+      .i_entry        (entry),
+      .i_index        (index),
+      .i_ctx          (i_ctx),
+      .i_dims         (i_dims),
+      .i_rl_offset    (i_rl_offset),
+      .i_retry_table  (i_retry_table),
+      .o_req          (o_req),
+      .o_pc_job       (o_pc_job),
+      .o_plane_req    (plane_req),
+      .o_t1_job       (o_t1_job),
+      .o_t2_req       (o_t2_req),
+      .o_t2_job       (o_t2_job),
+      .o_grant_job    (grant_job)
+  );
 
   // frame of the event
   always_comb begin
     for (int unsigned i = 0; i < FRAMES; i++) begin
       read_mask[i] = (i_state.frame[i].state == FS_READ);
-      unbound_mask[i] = read_mask[i] && !i_state.frame[i].bound;
-      queued_mask[i] = (i_state.frame[i].state == FS_QUEUED);
+      hard_read_mask[i] = read_mask[i] && !i_state.frame[i].recovery_valid;
+      unbound_mask[i] = hard_read_mask[i] && !i_state.frame[i].bound;
+      recovery_read_mask[i] = read_mask[i] && i_state.frame[i].recovery_valid &&
+          (i_state.frame[i].recovery_slot == i_event.recovery_slot);
+      queued_mask[i] = (i_state.frame[i].state == FS_QUEUED) && !i_state.frame[i].recovery_valid;
       precheck_mask[i] = (i_state.frame[i].state == FS_PRECHECK) &&
-          (i_state.frame[i].hard_slot == i_event.buffer);
+          (i_state.frame[i].recovery_valid == i_event.recovery) &&
+          (i_event.recovery ? (i_state.frame[i].recovery_slot == i_event.recovery_slot) :
+           (i_state.frame[i].hard_slot == i_event.buffer));
     end
 
     index = 1'b0;
@@ -122,8 +168,19 @@ module cel_seq_step
         index = pick(unbound_mask, i_state.first_out);
         found = |unbound_mask;
       end
-      EV_PLANE, EV_RELEASE: begin
-        index = pick(read_mask, i_state.first_out);
+      EV_PLANE: begin
+        if (i_event.recovery) begin
+          index = pick(recovery_read_mask, 1'b0);
+          found = |recovery_read_mask;
+        end else begin
+          index = pick(hard_read_mask, i_state.first_out);
+          found = |hard_read_mask;
+        end
+      end
+      // A release can overtake the report of an older read whose plane is in transfer, so it
+      // ends the newest read. When neither read is in transfer, neither writes a buffer again.
+      EV_RELEASE: begin
+        index = pick(read_mask, !i_state.first_out);
         found = |read_mask;
       end
       EV_VERDICT: begin
@@ -131,8 +188,14 @@ module cel_seq_step
         found = |precheck_mask;
       end
       EV_ISSUE: begin
-        index = !queued_mask[0];
-        found = |queued_mask;
+        if (i_event.recovery) begin
+          index = i_event.frame;
+          found = (frame_of(i_state.frame, index).state == FS_QUEUED) &&
+              frame_of(i_state.frame, index).recovery_valid;
+        end else begin
+          index = !queued_mask[0];
+          found = |queued_mask;
+        end
       end
       EV_DISPATCH: begin
         index = i_event.frame;
@@ -146,6 +209,18 @@ module cel_seq_step
         index = i_event.frame;
         found = (frame_of(i_state.frame, index).state == FS_CHECK);
       end
+      EV_GRANT: begin
+        index = i_event.frame;
+        found = (frame_of(i_state.frame, index).state == FS_SLOT_WAIT);
+      end
+      EV_T2_DISPATCH: begin
+        index = i_event.frame;
+        found = (frame_of(i_state.frame, index).state == FS_T2_WAIT);
+      end
+      EV_T2_DECODED: begin
+        index = i_event.frame;
+        found = (frame_of(i_state.frame, index).state == FS_T2);
+      end
       default: begin
         index = 1'b0;
         found = 1'b0;
@@ -156,10 +231,14 @@ module cel_seq_step
     end
   end
 
+  assign last_plane   = (entry.planes_left <= PLANE_W'(1));
+  assign plane_failed = entry.read_failed || (i_event.plane_status != PLANE_OK);
+
   always_comb begin
     state = i_state;
     current = entry;
-    other_queued = (FRAMES > 1) && (frame_of(i_state.frame, !index).state == FS_QUEUED);
+    other_queued = (FRAMES > 1) && (frame_of(i_state.frame, !index).state == FS_QUEUED) &&
+        !frame_of(i_state.frame, !index).recovery_valid;
     other_read = (FRAMES > 1) && (frame_of(i_state.frame, !index).state == FS_READ);
     fail = 1'b0;
     fail_ecc = 1'b0;
@@ -176,51 +255,32 @@ module cel_seq_step
     o_check_req_push = 1'b0;
     o_grant_push = 1'b0;
     o_decode_push = 1'b0;
+    o_decode_retry = entry.recovery_valid;
+    o_t2_wait_push = 1'b0;
+    o_recovery_issue_push = 1'b0;
+    o_slot_wait_push = 1'b0;
+    o_skip_hold = 1'b0;
+    o_skip_unhold = 1'b0;
     o_dispatch = 1'b0;
     o_dispatch_cancel = 1'b0;
+    o_t2_dispatch = 1'b0;
+    o_t2_cancel = 1'b0;
     o_chan_drop = 1'b0;
     o_t1_stop = '0;
+    o_t2_stop = 1'b0;
     o_oc_drop = 1'b0;
     o_unexpected = 1'b0;
-
-    o_req.slot = i_event.slot;
-    o_req.die = i_ctx.die;
-    o_req.page = page;
-    o_req.offset = i_state.base_valid ? i_state.base : i_rl_offset;
-    o_req.soft_count = '0;
-    o_req.payload_bits = payload_bits;
-    o_req.kb = kb;
-    o_req.mb = i_dims.mb;
-
-    o_pc_job.slot = i_event.slot;
-    o_pc_job.code = i_ctx.code;
-    o_pc_job.buffer.recovery = 1'b0;
-    o_pc_job.buffer.index = FB_SLOT_W'(i_event.buffer);
-    o_pc_job.plane = '0;
-    o_pc_job.payload_bits = payload_bits;
-
-    o_check_req = plane_req;
-    o_t1_req = plane_req;
-
-    o_t1_job.slot = i_event.slot;
-    o_t1_job.code = i_ctx.code;
-    o_t1_job.die = i_ctx.die;
-    o_t1_job.page = page;
-    o_t1_job.attempt = 8'(entry.rung);
-    o_t1_job.payload_bits = payload_bits;
+    o_read_end = (i_event.kind == EV_RELEASE) ||
+        ((i_event.kind == EV_PLANE) && (!i_event.recovery || !found || last_plane));
 
     o_grant.bypass = 1'b1;
+    o_grant.tier2 = 1'b0;
     o_grant.engine = i_event.engine;
     o_grant.forward = 1'b1;
-    o_grant.job.slot = i_event.slot;
-    o_grant.job.attempt = 8'(entry.rung);
-    o_grant.job.converged = 1'b1;
-    o_grant.job.code = i_ctx.code;
-    o_grant.job.die = i_ctx.die;
-    o_grant.job.page = page;
-    o_grant.job.meta_len = i_ctx.meta_len;
-    o_grant.job.data_addr = i_ctx.data_addr;
-    o_grant.job.meta_addr = i_ctx.meta_addr;
+    o_grant.job = grant_job;
+    o_req_target = '0;
+    o_check_req = plane_req;
+    o_t1_req = plane_req;
 
     o_decode_gc = i_ctx.gc;
     o_decode_entry.slot = i_event.slot;
@@ -228,7 +288,7 @@ module cel_seq_step
 
     case (i_event.kind)
 
-      // new job: every frame waits for its rung-0 read
+      // new job: every frame waits for its rung-0 read, with the ladder settings of the moment
       EV_JOB: begin
         o_state_write = 1'b1;
         o_active_set = 1'b1;
@@ -237,6 +297,8 @@ module cel_seq_step
         state.base = '0;
         state.base_valid = 1'b0;
         state.first_out = 1'b0;
+        state.retries = i_ladder[RETRY_W-1:0];
+        state.soft_count = ladder_soft;
         for (int unsigned i = 0; i < FRAMES; i++) begin
           state.frame[i] = '0;
           state.frame[i].state = FS_QUEUED;
@@ -247,24 +309,35 @@ module cel_seq_step
 
       // read request to the channel port; the first one latches the die's offset
       EV_ISSUE: begin
-        o_pending_pop = 1'b1;
+        o_pending_pop = !i_event.recovery;
         if (!i_active || (!found && !i_dropped)) begin
           o_unexpected = 1'b1;
-        end else if (i_dropped) begin
+        end else if (i_dropped && !i_event.recovery) begin
           for (int unsigned i = 0; i < FRAMES; i++) begin
             if (queued_mask[i]) begin
               state.frame[i].state = FS_DONE;
             end
           end
           current = state.frame[(FRAMES>1)?index : 1'b0];
+        end else if (i_dropped) begin
+          o_unexpected  = !found;
+          current.state = FS_DONE;
         end else begin
           o_req_write = 1'b1;
-          o_pending_pop = !other_queued;
-          state.base = o_req.offset;
+          o_pending_pop = !i_event.recovery && !other_queued;
+          o_req_target.recovery = entry.recovery_valid;
+          o_req_target.slot = entry.recovery_slot;
+          state.base = i_state.base_valid ? i_state.base : i_rl_offset;
           state.base_valid = 1'b1;
           state.first_out = other_read ? !index : index;
           current.state = FS_READ;
           current.bound = 1'b0;
+          current.offset = o_req.offset;
+          current.planes_left = PLANE_W'(o_req.soft_count) + PLANE_W'(1);
+          current.read_failed = 1'b0;
+          current.soft_valid = 1'b0;
+          current.tier2 = 1'b0;
+          current.passes = '0;
         end
       end
 
@@ -276,7 +349,26 @@ module cel_seq_step
       end
 
       EV_PLANE: begin
-        if (!i_active || !found) begin
+        if (i_event.recovery) begin
+          // a recovery plane is held only when it is good, and the slot is the sequencer's
+          if (!i_active || !found) begin
+            o_unexpected = 1'b1;
+          end else if (!last_plane) begin
+            current.planes_left = entry.planes_left - PLANE_W'(1);
+            current.read_failed = plane_failed;
+          end else if (i_dropped) begin
+            current.state = FS_DONE;
+          end else if (plane_failed) begin
+            fail = 1'b1;
+          end else if (entry.rung == soft_rung) begin
+            current.soft_valid = 1'b1;
+            current.state = FS_T2_WAIT;
+            o_t2_wait_push = 1'b1;
+          end else begin
+            o_pc_push = 1'b1;
+            current.state = FS_PRECHECK;
+          end
+        end else if (!i_active || !found) begin
           o_free_push = i_event.plane_held;
         end else if (i_dropped) begin
           o_free_push   = i_event.plane_held;
@@ -294,7 +386,7 @@ module cel_seq_step
         end
       end
 
-      // drop entry of the channel port retired, always the oldest read of a dropped job
+      // drop entry of the channel port retired
       EV_RELEASE: begin
         if (i_active && found && i_dropped) begin
           current.state = FS_DONE;
@@ -303,35 +395,46 @@ module cel_seq_step
         end
       end
 
-      // precheck verdict
+      // precheck verdict; a failed read never reaches here, so it takes no part in the best rung
       EV_VERDICT: begin
         if (!i_active || !found) begin
           o_unexpected = 1'b1;
-          o_free_push  = 1'b1;
+          o_free_push  = !i_event.recovery;
         end else begin
-          if ((current.rung == current.best_rung) || (i_event.weight < current.best_weight)) begin
+          if (!i_event.pc_ecc && (!current.best_valid || (i_event.weight < current.best_weight))) begin
+            current.best_valid  = 1'b1;
             current.best_weight = i_event.weight;
-            current.best_rung   = current.rung;
+            current.best_offset = current.offset;
           end
           if (i_dropped) begin
-            o_free_push   = 1'b1;
+            o_free_push   = !i_event.recovery;
             current.state = FS_DONE;
           end else if (i_event.pc_ecc) begin
-            o_free_push = 1'b1;
+            o_free_push = !i_event.recovery;
             fail = 1'b1;
             fail_ecc = 1'b1;
           end else if (i_event.verdict == PC_ERASED) begin
-            o_free_push = 1'b1;
+            o_free_push = !i_event.recovery;
             current.outcome = OUT_ERASED;
             current.state = FS_DONE;
           end else if (i_event.verdict == PC_BYPASS) begin
             o_check_req_push = 1'b1;
             o_grant_push = 1'b1;
             current.state = FS_CHECK;
-          end else begin
-            // tier 2 is not in cel_top, so a skip is decoded by tier 1
+          end else if (i_event.verdict == PC_DECODE) begin
             o_decode_push = 1'b1;
             current.state = FS_DECODE_WAIT;
+          end else if (i_event.recovery || (i_skip_held < wait_limit)) begin
+            o_t2_wait_push = 1'b1;
+            o_skip_hold = !i_event.recovery;
+            current.skip_held = !i_event.recovery;
+            current.state = FS_T2_WAIT;
+          end else begin
+            // past the wait limit the hard-read slot is given back and the rung is read again
+            // in a recovery slot
+            o_free_push = 1'b1;
+            o_slot_wait_push = 1'b1;
+            current.state = FS_SLOT_WAIT;
           end
         end
       end
@@ -341,7 +444,7 @@ module cel_seq_step
         if (!i_active || !found) begin
           o_unexpected = 1'b1;
         end else if (i_dropped) begin
-          o_free_push   = 1'b1;
+          o_free_push   = !entry.recovery_valid;
           o_free_slot   = entry.hard_slot;
           current.state = FS_DONE;
         end else if (!i_event.reserved) begin
@@ -383,7 +486,77 @@ module cel_seq_step
         end
       end
 
-      // output checker result
+      // a frame leaves the recovery queue with a slot, or without one when it was dropped
+      EV_GRANT: begin
+        if (!i_active || !found) begin
+          o_unexpected = 1'b1;
+        end else begin
+          current.recovery_valid = i_event.reserved;
+          current.recovery_slot  = i_event.recovery_slot;
+          if (i_dropped) begin
+            current.state = FS_DONE;
+          end else if (!i_event.reserved) begin
+            o_unexpected = 1'b1;
+          end else begin
+            o_recovery_issue_push = 1'b1;
+            current.state = FS_QUEUED;
+          end
+        end
+      end
+
+      // tier 2 loads the frame from the soft stream
+      EV_T2_DISPATCH: begin
+        o_t2_cancel   = i_event.reserved;
+        o_skip_unhold = entry.skip_held;
+        if (!i_active || !found) begin
+          o_unexpected  = 1'b1;
+          o_skip_unhold = 1'b0;
+        end else if (i_dropped) begin
+          o_free_push = entry.skip_held;
+          o_free_slot = entry.hard_slot;
+          current.skip_held = 1'b0;
+          current.state = FS_DONE;
+        end else if (!i_event.reserved) begin
+          o_unexpected = 1'b1;
+        end else begin
+          o_t2_cancel = 1'b0;
+          o_t2_dispatch = 1'b1;
+          current.skip_held = 1'b0;
+          current.tier2 = 1'b1;
+          current.state = FS_T2;
+        end
+      end
+
+      // tier-2 result; its decisions are unloaded in every case
+      EV_T2_DECODED: begin
+        o_grant_push = 1'b1;
+        o_grant.bypass = 1'b0;
+        o_grant.tier2 = 1'b1;
+        o_grant.forward = 1'b0;
+        if (!i_active || !found) begin
+          o_unexpected = 1'b1;
+        end else begin
+          current.passes = i_event.passes;
+          if (i_dropped) begin
+            current.state = FS_DONE;
+          end else if (i_event.load_ecc) begin
+            fail = 1'b1;
+            fail_ecc = 1'b1;
+          end else if (i_event.stopped) begin
+            o_unexpected = 1'b1;
+            fail = 1'b1;
+          end else if (i_event.converged && !i_event.t2_ecc) begin
+            o_grant.forward = 1'b1;
+            current.corrected_0to1 = i_event.corrected_0to1;
+            current.corrected_1to0 = i_event.corrected_1to0;
+            current.state = FS_CHECK;
+          end else begin
+            fail = 1'b1;
+          end
+        end
+      end
+
+      // output checker result; an uncorrectable word from tier 2 is not a frame-buffer error
       EV_CHECKED: begin
         if (!i_active || !found) begin
           o_unexpected = 1'b1;
@@ -400,7 +573,7 @@ module cel_seq_step
             current.state   = FS_DONE;
           end else begin
             fail = 1'b1;
-            fail_ecc = i_event.oc_ecc;
+            fail_ecc = i_event.oc_ecc && !current.tier2;
           end
         end
       end
@@ -420,6 +593,7 @@ module cel_seq_step
                 end
               end
               FS_DECODE: o_t1_stop[i_state.frame[i].engine] = 1'b1;
+              FS_T2:     o_t2_stop = 1'b1;
               FS_CHECK:  o_oc_drop = 1'b1;
               default: begin
               end
@@ -433,22 +607,37 @@ module cel_seq_step
       end
     endcase
 
-    // a failed attempt; the later rungs of the ladder branch off here
+    // A failed attempt. An uncorrectable buffer word reads the rung again once; otherwise the
+    // frame climbs to its next rung, and every rung past 0 is read into a recovery slot.
     if (fail) begin
       current.passes = fail_ecc ? 8'd0 : current.passes;
       current.corrected_0to1 = '0;
       current.corrected_1to0 = '0;
-      if (fail_ecc && (current.ecc_count == '0)) begin
+      if (fail_ecc && (current.rung != relaxed_rung) && (current.ecc_count == '0)) begin
         current.ecc_count = current.ecc_count + 1'b1;
         current.bound = 1'b0;
         current.state = FS_QUEUED;
-        o_pending_push = !other_queued;
-      end else if (fail_ecc) begin
+        o_pending_push = !current.recovery_valid && !other_queued;
+        o_recovery_issue_push = current.recovery_valid;
+      end else if (fail_ecc && (current.rung != relaxed_rung)) begin
         current.outcome = OUT_ECC_ERROR;
         current.state   = FS_DONE;
+      end else if (current.rung < soft_rung) begin
+        current.rung = current.rung + RUNG_W'(1);
+        current.ecc_count = '0;
+        current.bound = 1'b0;
+        current.state = current.recovery_valid ? FS_QUEUED : FS_SLOT_WAIT;
+        o_recovery_issue_push = current.recovery_valid;
+        o_slot_wait_push = !current.recovery_valid;
+      end else if ((current.rung == soft_rung) && current.soft_valid) begin
+        current.rung = relaxed_rung;
+        current.ecc_count = '0;
+        current.state = FS_T2_WAIT;
+        o_t2_wait_push = 1'b1;
       end else begin
+        current.rung = relaxed_rung;
         current.outcome = OUT_UNCORRECTABLE;
-        current.state   = FS_DONE;
+        current.state = FS_DONE;
       end
     end
 
@@ -458,32 +647,28 @@ module cel_seq_step
     o_state = state;
   end
 
-  // job completion once every frame is done
+  // a frame that ends gives its recovery slot back; no event ends two frames holding one
   always_comb begin
-    worst = OUT_OK;
-    any_miscorrection = 1'b0;
-    last_rung = '0;
+    o_recovery_free = 1'b0;
+    o_recovery_free_slot = '0;
     for (int unsigned i = 0; i < FRAMES; i++) begin
-      done_mask[i] = (o_state.frame[i].state == FS_DONE);
-      if (o_state.frame[i].outcome > worst) begin
-        worst = o_state.frame[i].outcome;
+      slot_end[i] = i_active && (i_event.kind != EV_JOB) && (o_state.frame[i].state == FS_DONE) &&
+          (i_state.frame[i].state != FS_DONE) && o_state.frame[i].recovery_valid;
+      if (slot_end[i]) begin
+        o_recovery_free = 1'b1;
+        o_recovery_free_slot = o_state.frame[i].recovery_slot;
       end
-      if (o_state.frame[i].rung > last_rung) begin
-        last_rung = o_state.frame[i].rung;
-      end
-      any_miscorrection = any_miscorrection || o_state.frame[i].miscorrection;
-      o_result.passes[i] = i_dropped ? 8'd0 : o_state.frame[i].passes;
-      // corrected bits count only for a frame that ends OK
-      ok_frame[i] = !i_dropped && (o_state.frame[i].outcome == OUT_OK);
-      o_result.corrected_0to1[i] = ok_frame[i] ? o_state.frame[i].corrected_0to1 : 16'd0;
-      o_result.corrected_1to0[i] = ok_frame[i] ? o_state.frame[i].corrected_1to0 : 16'd0;
     end
-    o_complete = i_active && (i_event.kind != EV_JOB) && (i_event.kind != EV_NONE) && (&done_mask);
-    o_result.slot = i_event.slot;
-    o_result.status = i_dropped ? ST_ABORTED : seq_status(worst);
-    o_result.poison = !i_dropped && (worst == OUT_UNCORRECTABLE);
-    o_result.miscorrection = !i_dropped && any_miscorrection;
-    o_result.rung = last_rung;
   end
+
+  cel_seq_result u_result (
+      .i_kind    (i_event.kind),
+      .i_slot    (i_event.slot),
+      .i_active  (i_active),
+      .i_dropped (i_dropped),
+      .i_state   (o_state),
+      .o_complete(o_complete),
+      .o_result  (o_result)
+  );
 
 endmodule

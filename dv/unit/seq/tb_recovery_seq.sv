@@ -4,6 +4,7 @@
 module tb_recovery_seq;
   import cel_pkg::*;
   import cel_oc_pkg::*;
+  import cel_t2_pkg::*;
 
 `ifdef CEL_SMALL
   localparam string TEST_NAME = "seq_small";
@@ -18,6 +19,9 @@ module tb_recovery_seq;
   localparam int CREDITS = 6;
   localparam int REUSE_DELAY = 64;
   localparam int NDIES = DIES_PER_CHANNEL;
+  localparam int MAXR = 24;
+  localparam int T1_CAP = 16;
+  localparam int T2_CAP = 20;
 
   // drop points
   localparam int DROP_NONE = 0;
@@ -28,7 +32,9 @@ module tb_recovery_seq;
   localparam int DROP_RANDOM = 5;
   localparam int DROP_AT_REGISTER = 6;
   localparam int DROP_AT_TRANSFER = 7;
-  localparam int DROP_KINDS = 8;
+  localparam int DROP_AT_RUNG = 8;
+  localparam int DROP_AT_T2 = 9;
+  localparam int DROP_KINDS = 10;
 
   // checker outcomes
   localparam int OC_SUCCESS = 0;
@@ -44,81 +50,105 @@ module tb_recovery_seq;
   localparam int R_BUS = 4;
 
   // ports
-  logic                                            clk = 1'b0;
-  logic                                            rst_n = 1'b0;
-  logic           [      OFFSET_W-1:0]             rl_offset         [      NCH] [NDIES];
-  logic           [               7:0]             gc_guard;
-  cel_code_dims_t                                  code_dims         [NUM_CODES];
-  logic                                            rd_job_valid;
-  logic                                            rd_job_ready;
-  cel_read_job_t                                   rd_job;
-  logic                                            rd_drop;
-  logic           [        SLOT_W-1:0]             rd_drop_slot;
-  logic                                            rd_result_valid;
-  logic                                            rd_result_ready;
-  cel_result_t                                     rd_result;
-  logic           [           NCH-1:0]             req_valid;
-  logic           [           NCH-1:0]             req_ready;
-  cel_chan_req_t  [           NCH-1:0]             req;
-  cel_fb_target_t [           NCH-1:0]             req_target;
-  logic           [           NCH-1:0]             chan_drop;
-  logic           [           NCH-1:0][SLOT_W-1:0] chan_drop_slot;
-  logic           [           NCH-1:0]             drop_release;
-  logic           [           NCH-1:0][SLOT_W-1:0] drop_release_slot;
-  logic           [           NCH-1:0]             port_done_valid;
-  logic           [           NCH-1:0]             port_done_ready;
-  logic                                            bind_valid;
-  logic                                            bind_ready;
-  cel_fb_bind_t                                    bind_report;
-  logic                                            plane_valid;
-  logic                                            plane_ready;
-  cel_fb_done_t                                    plane_report;
-  logic                                            free_valid;
-  logic                                            free_ready;
-  logic           [FB_HARD_SLOT_W-1:0]             free_slot;
-  logic           [           NT1-1:0]             t1_req_valid;
-  logic           [           NT1-1:0]             t1_req_ready;
-  cel_fb_rd_req_t [           NT1-1:0]             t1_req;
-  logic           [           NT1-1:0]             t1_valid;
-  logic           [           NT1-1:0]             t1_ready;
-  cel_fb_word_t   [           NT1-1:0]             t1_word;
-  logic                                            check_req_valid;
-  logic                                            check_req_ready;
-  cel_fb_rd_req_t                                  check_req;
-  logic                                            check_valid;
-  logic                                            check_ready;
-  cel_fb_word_t                                    check_word;
-  logic                                            pc_job_valid;
-  logic                                            pc_job_ready;
-  cel_pc_job_t                                     pc_job;
-  logic                                            pc_result_valid;
-  logic                                            pc_result_ready;
-  cel_pc_result_t                                  pc_result;
-  logic           [           NT1-1:0]             load_valid;
-  logic           [           NT1-1:0]             load_ready;
-  cel_t1_job_t    [           NT1-1:0]             load_job;
-  logic           [           NT1-1:0][       7:0] load_col;
-  logic           [           NT1-1:0][     Z-1:0] load_data;
-  logic           [           NT1-1:0]             load_last;
-  logic           [           NT1-1:0]             stop;
-  logic           [           NT1-1:0][SLOT_W-1:0] stop_slot;
-  logic           [           NT1-1:0]             t1_result_valid;
-  logic           [           NT1-1:0]             t1_result_ready;
-  cel_t1_result_t [           NT1-1:0]             t1_result;
-  logic           [           NT1-1:0]             unload_valid;
-  logic           [           NT1-1:0]             unload_ready;
-  logic           [           NT1-1:0][     Z-1:0] unload_data;
-  logic           [           NT1-1:0]             unload_last;
-  logic           [           NT1-1:0][SLOT_W-1:0] unload_slot;
-  logic                                            oc_word_valid;
-  logic                                            oc_word_ready;
-  cel_oc_word_t                                    oc_word;
-  cel_oc_job_t                                     oc_job;
-  logic                                            oc_drop;
-  logic           [        SLOT_W-1:0]             oc_drop_slot;
-  logic                                            oc_result_valid;
-  logic                                            oc_result_ready;
-  cel_oc_result_t                                  oc_result;
+  logic                                              clk = 1'b0;
+  logic                                              rst_n = 1'b0;
+  logic             [      OFFSET_W-1:0]             rl_offset         [      NCH] [NDIES];
+  logic             [               7:0]             gc_guard;
+  cel_code_dims_t                                    code_dims         [NUM_CODES];
+  logic             [              15:0]             ladder;
+  logic             [      OFFSET_W-1:0]             retry_table       [       16];
+  logic             [               4:0]             wait_limit;
+  logic                                              soft_req_valid;
+  logic                                              soft_req_ready;
+  cel_fb_soft_req_t                                  soft_req;
+  logic                                              soft_valid;
+  logic                                              soft_ready;
+  cel_fb_llr_word_t                                  soft_word;
+  logic                                              t2_load_valid;
+  logic                                              t2_load_ready;
+  cel_t2_job_t                                       t2_load_job;
+  cel_fb_llr_word_t                                  t2_load_word;
+  logic                                              t2_stop;
+  logic             [        SLOT_W-1:0]             t2_stop_slot;
+  logic                                              t2_result_valid;
+  logic                                              t2_result_ready;
+  cel_t2_result_t                                    t2_result;
+  logic                                              t2_unload_valid;
+  logic                                              t2_unload_ready;
+  logic             [             Z-1:0]             t2_unload_data;
+  logic                                              t2_unload_last;
+  logic             [        SLOT_W-1:0]             t2_unload_slot;
+  logic                                              t2_unload_ecc;
+  logic                                              rd_job_valid;
+  logic                                              rd_job_ready;
+  cel_read_job_t                                     rd_job;
+  logic                                              rd_drop;
+  logic             [        SLOT_W-1:0]             rd_drop_slot;
+  logic                                              rd_result_valid;
+  logic                                              rd_result_ready;
+  cel_result_t                                       rd_result;
+  logic             [           NCH-1:0]             req_valid;
+  logic             [           NCH-1:0]             req_ready;
+  cel_chan_req_t    [           NCH-1:0]             req;
+  cel_fb_target_t   [           NCH-1:0]             req_target;
+  logic             [           NCH-1:0]             chan_drop;
+  logic             [           NCH-1:0][SLOT_W-1:0] chan_drop_slot;
+  logic             [           NCH-1:0]             drop_release;
+  logic             [           NCH-1:0][SLOT_W-1:0] drop_release_slot;
+  logic             [           NCH-1:0]             port_done_valid;
+  logic             [           NCH-1:0]             port_done_ready;
+  logic                                              bind_valid;
+  logic                                              bind_ready;
+  cel_fb_bind_t                                      bind_report;
+  logic                                              plane_valid;
+  logic                                              plane_ready;
+  cel_fb_done_t                                      plane_report;
+  logic                                              free_valid;
+  logic                                              free_ready;
+  logic             [FB_HARD_SLOT_W-1:0]             free_slot;
+  logic             [           NT1-1:0]             t1_req_valid;
+  logic             [           NT1-1:0]             t1_req_ready;
+  cel_fb_rd_req_t   [           NT1-1:0]             t1_req;
+  logic             [           NT1-1:0]             t1_valid;
+  logic             [           NT1-1:0]             t1_ready;
+  cel_fb_word_t     [           NT1-1:0]             t1_word;
+  logic                                              check_req_valid;
+  logic                                              check_req_ready;
+  cel_fb_rd_req_t                                    check_req;
+  logic                                              check_valid;
+  logic                                              check_ready;
+  cel_fb_word_t                                      check_word;
+  logic                                              pc_job_valid;
+  logic                                              pc_job_ready;
+  cel_pc_job_t                                       pc_job;
+  logic                                              pc_result_valid;
+  logic                                              pc_result_ready;
+  cel_pc_result_t                                    pc_result;
+  logic             [           NT1-1:0]             load_valid;
+  logic             [           NT1-1:0]             load_ready;
+  cel_t1_job_t      [           NT1-1:0]             load_job;
+  logic             [           NT1-1:0][       7:0] load_col;
+  logic             [           NT1-1:0][     Z-1:0] load_data;
+  logic             [           NT1-1:0]             load_last;
+  logic             [           NT1-1:0]             stop;
+  logic             [           NT1-1:0][SLOT_W-1:0] stop_slot;
+  logic             [           NT1-1:0]             t1_result_valid;
+  logic             [           NT1-1:0]             t1_result_ready;
+  cel_t1_result_t   [           NT1-1:0]             t1_result;
+  logic             [           NT1-1:0]             unload_valid;
+  logic             [           NT1-1:0]             unload_ready;
+  logic             [           NT1-1:0][     Z-1:0] unload_data;
+  logic             [           NT1-1:0]             unload_last;
+  logic             [           NT1-1:0][SLOT_W-1:0] unload_slot;
+  logic                                              oc_word_valid;
+  logic                                              oc_word_ready;
+  cel_oc_word_t                                      oc_word;
+  cel_oc_job_t                                       oc_job;
+  logic                                              oc_drop;
+  logic             [        SLOT_W-1:0]             oc_drop_slot;
+  logic                                              oc_result_valid;
+  logic                                              oc_result_ready;
+  cel_oc_result_t                                    oc_result;
 
   always #5 clk = ~clk;
 
@@ -128,6 +158,11 @@ module tb_recovery_seq;
       .i_rl_offset         (rl_offset),
       .i_gc_guard          (gc_guard),
       .i_code_dims         (code_dims),
+      .i_ladder            (ladder),
+      .i_retry_table       (retry_table),
+      .i_t2_wait_limit     (wait_limit),
+      .i_t1_iter_cap       (8'(T1_CAP)),
+      .i_t2_iter_limit     (8'(T2_CAP)),
       .i_rd_job_valid      (rd_job_valid),
       .o_rd_job_ready      (rd_job_ready),
       .i_rd_job            (rd_job),
@@ -167,6 +202,12 @@ module tb_recovery_seq;
       .i_fb_check_valid    (check_valid),
       .o_fb_check_ready    (check_ready),
       .i_fb_check          (check_word),
+      .o_fb_soft_req_valid (soft_req_valid),
+      .i_fb_soft_req_ready (soft_req_ready),
+      .o_fb_soft_req       (soft_req),
+      .i_fb_soft_valid     (soft_valid),
+      .o_fb_soft_ready     (soft_ready),
+      .i_fb_soft           (soft_word),
       .o_pc_job_valid      (pc_job_valid),
       .i_pc_job_ready      (pc_job_ready),
       .o_pc_job            (pc_job),
@@ -189,6 +230,21 @@ module tb_recovery_seq;
       .i_t1_unload_data    (unload_data),
       .i_t1_unload_last    (unload_last),
       .i_t1_unload_slot    (unload_slot),
+      .o_t2_load_valid     (t2_load_valid),
+      .i_t2_load_ready     (t2_load_ready),
+      .o_t2_load_job       (t2_load_job),
+      .o_t2_load_word      (t2_load_word),
+      .o_t2_stop           (t2_stop),
+      .o_t2_stop_slot      (t2_stop_slot),
+      .i_t2_result_valid   (t2_result_valid),
+      .o_t2_result_ready   (t2_result_ready),
+      .i_t2_result         (t2_result),
+      .i_t2_unload_valid   (t2_unload_valid),
+      .o_t2_unload_ready   (t2_unload_ready),
+      .i_t2_unload_data    (t2_unload_data),
+      .i_t2_unload_last    (t2_unload_last),
+      .i_t2_unload_slot    (t2_unload_slot),
+      .i_t2_unload_ecc_fail(t2_unload_ecc),
       .o_oc_word_valid     (oc_word_valid),
       .i_oc_word_ready     (oc_word_ready),
       .o_oc_word           (oc_word),
@@ -241,7 +297,8 @@ module tb_recovery_seq;
           plane_ready || free_valid || (|t1_req_valid) || (|t1_ready) || check_req_valid ||
           check_ready || pc_job_valid || pc_result_ready || (|load_valid) || (|stop) ||
           (|t1_result_ready) || (|unload_ready) || oc_word_valid || oc_drop ||
-          oc_result_ready) begin
+          oc_result_ready || soft_req_valid || soft_ready || t2_load_valid || t2_stop ||
+          t2_result_ready || t2_unload_ready) begin
         fail("output active in reset");
       end
     end
@@ -263,40 +320,110 @@ module tb_recovery_seq;
 
   typedef struct {
     bit              plane_err;
+    int              err_plane;
     cel_pc_verdict_e verdict;
     bit              pc_ecc;
+    int              weight;
     bit              load_ecc;
+    bit              t2_ecc;
     bit              converged;
     int              passes;
     int              c01;
     int              c10;
     int              oc;
+    bit              unload_ecc;
+    // the relaxed decode of a soft read
+    bit              r_load_ecc;
+    bit              r_t2_ecc;
+    bit              r_converged;
+    int              r_passes;
+    int              r_c01;
+    int              r_c10;
+    int              r_oc;
+    bit              r_unload_ecc;
   } attempt_t;
 
-  attempt_t        att           [MAXJ] [2] [2];
-  int              j_slot        [MAXJ];
-  int              j_channel     [MAXJ];
-  int              j_die         [MAXJ];
-  int              j_code        [MAXJ];
-  bit              j_gc          [MAXJ];
-  int              j_meta        [MAXJ];
-  logic     [31:0] j_page        [MAXJ];
-  logic     [63:0] j_data_addr   [MAXJ];
-  logic     [63:0] j_meta_addr   [MAXJ];
-  logic     [63:0] j_soft_addr   [MAXJ];
-  int              j_drop_stage  [MAXJ];
-  int              j_drop_delay  [MAXJ];
-  bit              j_accepted    [MAXJ];
-  bit              j_done        [MAXJ];
-  bit              j_forgotten   [MAXJ];
-  bit              j_drop_sent   [MAXJ];
-  bit              j_drop_queued [MAXJ];
-  int              j_accept_cycle[MAXJ];
-  bit              j_base_seen   [MAXJ];
-  int              j_base        [MAXJ];
-  int              j_requests    [MAXJ] [2];
-  int              j_status      [MAXJ];
+  attempt_t        att                            [MAXJ] [ 2] [MAXR];
+  int              j_slot                         [MAXJ];
+  int              j_channel                      [MAXJ];
+  int              j_die                          [MAXJ];
+  int              j_code                         [MAXJ];
+  bit              j_gc                           [MAXJ];
+  int              j_meta                         [MAXJ];
+  logic     [31:0] j_page                         [MAXJ];
+  logic     [63:0] j_data_addr                    [MAXJ];
+  logic     [63:0] j_meta_addr                    [MAXJ];
+  logic     [63:0] j_soft_addr                    [MAXJ];
+  int              j_drop_stage                   [MAXJ];
+  int              j_drop_delay                   [MAXJ];
+  int              j_drop_rung                    [MAXJ];
+  bit              j_accepted                     [MAXJ];
+  bit              j_done                         [MAXJ];
+  bit              j_forgotten                    [MAXJ];
+  bit              j_drop_sent                    [MAXJ];
+  bit              j_drop_queued                  [MAXJ];
+  int              j_accept_cycle                 [MAXJ];
+  bit              j_base_seen                    [MAXJ];
+  int              j_base                         [MAXJ];
+  int              j_requests                     [MAXJ] [ 2];
+  int              j_status                       [MAXJ];
+  int              j_retries                      [MAXJ];
+  int              j_soft                         [MAXJ];
+  int              j_retry                        [MAXJ] [16];
+  // what was seen of each frame: reads taken again in a recovery slot after a skip, tier-2
+  // loads of each read, and the results taken, which tell when the frame's ladder has ended
+  bit              rd_reread                      [MAXJ] [ 2] [MAXR];
+  int              rd_t2                          [MAXJ] [ 2] [MAXR];
+  int              rd_skip_count                  [MAXJ] [ 2] [MAXR];
+  int              j_seen_pc                      [MAXJ] [ 2];
+  int              j_seen_t1                      [MAXJ] [ 2];
+  int              j_seen_t2                      [MAXJ] [ 2];
+  int              j_seen_oc                      [MAXJ] [ 2];
+  int              j_seen_reads                   [MAXJ] [ 2];
   int              num_jobs = 0;
+
+  // ladder settings of the jobs submitted from now on
+  int              cur_retries = 0;
+  int              cur_soft = 1;
+  int              cur_retry                      [  16];
+  int              cur_in_flight = RECOVERY_SLOTS;
+  int              cur_share = RECOVERY_SLOTS;
+  int              cur_wait_limit = 2;
+
+  task automatic set_ladder(int retries, int soft_planes, int in_flight, int share, int limit);
+    cur_retries = retries;
+    cur_soft = soft_planes;
+    cur_in_flight = in_flight;
+    cur_share = share;
+    cur_wait_limit = limit;
+    ladder <= 16'((share << 12) | (in_flight << 8) | (soft_planes << 4) | retries);
+    wait_limit <= 5'(limit);
+    for (int i = 0; i < 16; i++) retry_table[i] <= OFFSET_W'(cur_retry[i]);
+  endtask
+
+  function automatic void default_attempt(int j, int f, int a);
+    att[j][f][a].plane_err = 0;
+    att[j][f][a].err_plane = 0;
+    att[j][f][a].verdict = PC_DECODE;
+    att[j][f][a].pc_ecc = 0;
+    att[j][f][a].weight = range(0, 500);
+    att[j][f][a].load_ecc = 0;
+    att[j][f][a].t2_ecc = 0;
+    att[j][f][a].converged = 1;
+    att[j][f][a].passes = range(1, 16);
+    att[j][f][a].c01 = range(0, 40);
+    att[j][f][a].c10 = range(0, 40);
+    att[j][f][a].oc = OC_SUCCESS;
+    att[j][f][a].unload_ecc = 0;
+    att[j][f][a].r_load_ecc = 0;
+    att[j][f][a].r_t2_ecc = 0;
+    att[j][f][a].r_converged = 1;
+    att[j][f][a].r_passes = range(1, 16);
+    att[j][f][a].r_c01 = range(0, 40);
+    att[j][f][a].r_c10 = range(0, 40);
+    att[j][f][a].r_oc = OC_SUCCESS;
+    att[j][f][a].r_unload_ecc = 0;
+  endfunction
 
   function automatic int new_job();
     int j;
@@ -312,24 +439,28 @@ module tb_recovery_seq;
     j_soft_addr[j] = {next_rand(), next_rand() & 32'hffff_ffe0};
     j_drop_stage[j] = DROP_NONE;
     j_drop_delay[j] = 0;
+    j_drop_rung[j] = 0;
     j_accepted[j] = 0;
     j_done[j] = 0;
     j_forgotten[j] = 0;
     j_drop_sent[j] = 0;
     j_drop_queued[j] = 0;
     j_base_seen[j] = 0;
+    j_retries[j] = cur_retries;
+    j_soft[j] = cur_soft;
+    for (int i = 0; i < 16; i++) j_retry[j][i] = cur_retry[i];
     for (int f = 0; f < 2; f++) begin
       j_requests[j][f] = 0;
-      for (int a = 0; a < 2; a++) begin
-        att[j][f][a].plane_err = 0;
-        att[j][f][a].verdict = PC_DECODE;
-        att[j][f][a].pc_ecc = 0;
-        att[j][f][a].load_ecc = 0;
-        att[j][f][a].converged = 1;
-        att[j][f][a].passes = range(1, 16);
-        att[j][f][a].c01 = range(0, 40);
-        att[j][f][a].c10 = range(0, 40);
-        att[j][f][a].oc = OC_SUCCESS;
+      j_seen_pc[j][f] = 0;
+      j_seen_t1[j][f] = 0;
+      j_seen_t2[j][f] = 0;
+      j_seen_oc[j][f] = 0;
+      j_seen_reads[j][f] = 0;
+      for (int a = 0; a < MAXR; a++) begin
+        default_attempt(j, f, a);
+        rd_reread[j][f][a] = 0;
+        rd_t2[j][f][a] = 0;
+        rd_skip_count[j][f][a] = 0;
       end
     end
     return j;
@@ -339,86 +470,289 @@ module tb_recovery_seq;
     int pick;
     pick = range(0, 99);
     att[j][f][a].plane_err = (pick < 4);
+    att[j][f][a].err_plane = range(0, 2);
     att[j][f][a].pc_ecc = (pick >= 4 && pick < 8);
+    att[j][f][a].weight = range(0, 6);
     pick = range(0, 99);
     att[j][f][a].verdict = (pick < 8) ? PC_ERASED : (pick < 40) ? PC_BYPASS :
         (pick < 50) ? PC_SKIP : PC_DECODE;
     att[j][f][a].load_ecc = chance(4);
-    att[j][f][a].converged = chance(85);
+    att[j][f][a].t2_ecc = chance(4);
+    att[j][f][a].converged = chance(60);
+    att[j][f][a].unload_ecc = chance(4);
     pick = range(0, 99);
     att[j][f][a].oc = (pick < 80) ? OC_SUCCESS : (pick < 88) ? OC_CRC : (pick < 94) ? OC_BUS :
         OC_ECC;
     if (att[j][f][a].verdict != PC_BYPASS && att[j][f][a].oc == OC_ECC) begin
       att[j][f][a].oc = OC_SUCCESS;
     end
+    att[j][f][a].r_load_ecc = chance(4);
+    att[j][f][a].r_t2_ecc = chance(4);
+    att[j][f][a].r_converged = chance(60);
+    att[j][f][a].r_unload_ecc = chance(4);
+    pick = range(0, 99);
+    att[j][f][a].r_oc = (pick < 85) ? OC_SUCCESS : (pick < 93) ? OC_CRC : OC_BUS;
   endfunction
 
   function automatic int random_job();
     int j;
     j = new_job();
     for (int f = 0; f < 2; f++) begin
-      for (int a = 0; a < 2; a++) begin
+      for (int a = 0; a < MAXR; a++) begin
         random_attempt(j, f, a);
       end
     end
     return j;
   endfunction
 
-  // expected outcome of one frame, from its scenario
-  function automatic void frame_outcome(int j, int f, output int rank, output bit misc,
-                                        output int passes, output int c01, output int c10);
-    rank = R_UNCORR;
-    misc = 0;
-    passes = 0;
-    c01 = 0;
-    c10 = 0;
-    for (int a = 0; a < 2; a++) begin
-      attempt_t t;
-      t = att[j][f][a];
-      passes = 0;
-      if (t.plane_err) begin
-        rank = R_UNCORR;
+  // ---------------------------------------------------------------------------------------------
+  // the ladder of one frame, walked from its scenario by the rules of the interface chapter
+
+  typedef struct {
+    int rung;
+    int offset;
+    int planes_extra;
+    bit recovery;
+  } read_t;
+
+  read_t w_reads[$];
+  int    w_rank;
+  bit    w_misc;
+  int    w_passes;
+  int    w_c01;
+  int    w_c10;
+  int    w_rung;
+  int    w_pc;
+  int    w_t1;
+  int    w_t2;
+  int    w_oc;
+
+  function automatic int saturate(int value);
+    return (value > 127) ? 127 : (value < -128) ? -128 : value;
+  endfunction
+
+  function automatic int signed8(int value);
+    return (value & 8'h80) ? (value & 8'hff) - 256 : value & 8'hff;
+  endfunction
+
+  // a decode (none for a bypass) and its check; returns whether the frame has ended
+  function automatic bit decode_and_check(bit bypass, bit tier2, bit load_ecc, bit t2_ecc,
+                                          bit converged, int passes, int c01, int c10, int oc,
+                                          bit unload_ecc, inout bit failed, inout bit failed_ecc);
+    if (!bypass) begin
+      if (tier2) w_t2++;
+      else w_t1++;
+      if (load_ecc) begin
+        failed = 1;
+        failed_ecc = 1;
+        return 0;
+      end
+      w_passes = passes;
+      if (!converged || (tier2 && t2_ecc)) begin
+        failed = 1;
+        return 0;
+      end
+    end
+    w_oc++;
+    if (oc == OC_BUS) begin
+      w_rank = R_BUS;
+      return 1;
+    end
+    if (oc == OC_CRC) begin
+      w_misc |= !(tier2 && unload_ecc);
+      failed = 1;
+      return 0;
+    end
+    // only a bypass stream carries the uncorrectable word; after a decode it is a plain failure
+    if (oc == OC_ECC) begin
+      failed = 1;
+      failed_ecc = bypass;
+      return 0;
+    end
+    if (tier2 && unload_ecc) begin
+      failed = 1;
+      return 0;
+    end
+    w_rank = R_OK;
+    if (!bypass) begin
+      w_c01 = c01;
+      w_c10 = c10;
+    end
+    return 1;
+  endfunction
+
+  function automatic void walk(int j, int f, int base);
+    int R;
+    int rung;
+    int ecc;
+    bit recovery;
+    bit best_valid;
+    int best_weight;
+    int best_offset;
+    int n;
+    R = j_retries[j];
+    rung = 0;
+    ecc = 0;
+    recovery = 0;
+    best_valid = 0;
+    best_weight = 0;
+    best_offset = 0;
+    n = 0;
+    w_reads.delete();
+    w_rank = R_UNCORR;
+    w_misc = 0;
+    w_passes = 0;
+    w_c01 = 0;
+    w_c10 = 0;
+    w_rung = 0;
+    w_pc = 0;
+    w_t1 = 0;
+    w_t2 = 0;
+    w_oc = 0;
+    while (1) begin
+      read_t    rd;
+      attempt_t a;
+      bit       failed;
+      bit       failed_ecc;
+      bit       soft_ok;
+      if (n >= MAXR) begin
+        fail($sformatf("job %0d frame %0d: scenario too short for its ladder", j, f));
         return;
       end
-      if (t.pc_ecc) begin
-        rank = R_ECC;
+      rd.rung = rung;
+      if (rung == 0) rd.offset = base;
+      else if (rung <= R) rd.offset = saturate(signed8(base) + signed8(j_retry[j][rung-1])) & 8'hff;
+      else rd.offset = best_valid ? best_offset : base;
+      rd.planes_extra = (rung == R + 1) ? j_soft[j] : 0;
+      rd.recovery = recovery;
+      w_reads.push_back(rd);
+      a = att[j][f][n];
+      w_rung = rung;
+      w_passes = 0;
+      failed = 0;
+      failed_ecc = 0;
+      soft_ok = 0;
+      if (a.plane_err && (a.err_plane <= rd.planes_extra)) begin
+        failed = 1;
+      end else if (rung == R + 1) begin
+        soft_ok = 1;
+        if (decode_and_check(
+                0,
+                1,
+                a.load_ecc,
+                a.t2_ecc,
+                a.converged,
+                a.passes,
+                a.c01,
+                a.c10,
+                a.oc,
+                a.unload_ecc,
+                failed,
+                failed_ecc
+            )) begin
+          return;
+        end
+      end else begin
+        w_pc++;
+        if (a.pc_ecc) begin
+          failed = 1;
+          failed_ecc = 1;
+        end else begin
+          if (!best_valid || a.weight < best_weight) begin
+            best_valid  = 1;
+            best_weight = a.weight;
+            best_offset = rd.offset;
+          end
+          if (a.verdict == PC_ERASED) begin
+            w_rank = R_ERASED;
+            return;
+          end else if (a.verdict == PC_SKIP && !recovery && rd_reread[j][f][n]) begin
+            // past the wait limit: the same rung again in a recovery slot
+            recovery = 1;
+            n++;
+            continue;
+          end else if (decode_and_check(
+                  a.verdict == PC_BYPASS,
+                  a.verdict == PC_SKIP,
+                  a.load_ecc,
+                  a.t2_ecc,
+                  a.converged,
+                  a.passes,
+                  a.c01,
+                  a.c10,
+                  a.oc,
+                  a.unload_ecc,
+                  failed,
+                  failed_ecc
+              )) begin
+            return;
+          end
+        end
+      end
+      n++;
+      if (failed_ecc && ecc == 0) begin
+        ecc = 1;
         continue;
       end
-      if (t.verdict == PC_ERASED) begin
-        rank = R_ERASED;
+      if (failed_ecc) begin
+        w_passes = 0;
+        w_rank   = R_ECC;
         return;
       end
-      if (t.verdict != PC_BYPASS) begin
-        if (t.load_ecc) begin
-          rank = R_ECC;
-          continue;
-        end
-        passes = t.passes;
-        if (!t.converged) begin
-          rank = R_UNCORR;
+      if (rung < R + 1) begin
+        rung++;
+        ecc = 0;
+        recovery = 1;
+        continue;
+      end
+      w_rung = R + 2;
+      if (soft_ok) begin
+        bit r_failed;
+        bit r_failed_ecc;
+        r_failed = 0;
+        r_failed_ecc = 0;
+        w_passes = 0;
+        if (decode_and_check(
+                0,
+                1,
+                a.r_load_ecc,
+                a.r_t2_ecc,
+                a.r_converged,
+                a.r_passes,
+                a.r_c01,
+                a.r_c10,
+                a.r_oc,
+                a.r_unload_ecc,
+                r_failed,
+                r_failed_ecc
+            )) begin
           return;
         end
       end
-      case (t.oc)
-        OC_BUS: rank = R_BUS;
-        OC_CRC: begin
-          rank = R_UNCORR;
-          misc = 1;
-        end
-        OC_ECC: begin
-          rank = R_ECC;
-          continue;
-        end
-        default: begin
-          rank = R_OK;
-          if (t.verdict != PC_BYPASS) begin
-            c01 = t.c01;
-            c10 = t.c10;
-          end
-        end
-      endcase
+      w_rank = R_UNCORR;
       return;
     end
+  endfunction
+
+  // expected outcome of one frame
+  function automatic void frame_outcome(int j, int f, output int rank, output bit misc,
+                                        output int passes, output int c01, output int c10,
+                                        output int rung);
+    walk(j, f, j_base[j]);
+    rank = w_rank;
+    misc = w_misc;
+    passes = w_passes;
+    c01 = (w_rank == R_OK) ? w_c01 : 0;
+    c10 = (w_rank == R_OK) ? w_c10 : 0;
+    rung = w_rung;
+  endfunction
+
+  // every read, decode and check of the frame's ladder has been seen
+  function automatic bit ladder_seen(int j, int f);
+    if (!j_base_seen[j]) return 0;
+    walk(j, f, j_base[j]);
+    return j_seen_reads[j][f] == w_reads.size() && j_seen_pc[j][f] == w_pc &&
+        j_seen_t1[j][f] == w_t1 && j_seen_t2[j][f] == w_t2 && j_seen_oc[j][f] == w_oc;
   endfunction
 
   function automatic int rank_status(int rank);
@@ -432,10 +766,22 @@ module tb_recovery_seq;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // data of a plane: pid = 4 * job + 2 * frame + attempt
+  // data of a read: pid = (2 * job + frame) * MAXR + read
 
   function automatic int pid_of(int j, int f, int a);
-    return 4 * j + 2 * f + a;
+    return (2 * j + f) * MAXR + a;
+  endfunction
+
+  function automatic int pid_job(int pid);
+    return pid / (2 * MAXR);
+  endfunction
+
+  function automatic int pid_frame(int pid);
+    return (pid / MAXR) % 2;
+  endfunction
+
+  function automatic int pid_read(int pid);
+    return pid % MAXR;
   endfunction
 
   function automatic int unsigned mix(int unsigned x);
@@ -457,6 +803,16 @@ module tb_recovery_seq;
 
   function automatic logic [Z-1:0] decoded(int pid, int k);
     return pattern(pid, k) ^ {(Z / 32) {32'h5a5a_a5a5}};
+  endfunction
+
+  function automatic logic [Z-1:0] decoded_relaxed(int pid, int k);
+    return pattern(pid, k) ^ {(Z / 32) {32'h0ff0_3cc3}};
+  endfunction
+
+  function automatic logic [Z-1:0][FB_LLR_W-1:0] llr_pattern(int pid, int k);
+    logic [Z*FB_LLR_W-1:0] word;
+    for (int i = 0; i < FB_LLR_W; i++) word[Z*i+:Z] = pattern(pid + 977 * i, k + 131);
+    return word;
   endfunction
 
   function automatic int payload_of(int j);
@@ -520,6 +876,10 @@ module tb_recovery_seq;
     int job;
     int frame;
     int attempt;
+    int planes;
+    int plane;
+    bit recovery;
+    int rslot;
     bit dropped;
     bit released;
     int ready_at;
@@ -531,6 +891,10 @@ module tb_recovery_seq;
     int                job;
     int                frame;
     int                attempt;
+    int                plane;
+    int                planes;
+    bit                recovery;
+    int                rslot;
     cel_plane_status_e status;
     int                hard;
   } item_t;
@@ -552,9 +916,21 @@ module tb_recovery_seq;
   localparam int XF_LIVE = 2;
   localparam int XF_ABSORB = 3;
 
-  // hard-read slots: owner plane or -1
+  // hard-read slots: owner plane or -1, and whether a skipped read waits in it for tier 2
   int hard_owner [HARD_SLOTS];
   bit hard_stream[HARD_SLOTS];
+  bit hard_skip  [HARD_SLOTS];
+
+  // recovery slots: the read that was last placed there, and the frame's first read into it
+  int rec_owner  [RECOVERY_SLOTS];
+  int rec_user   [RECOVERY_SLOTS];
+  int max_holders = 0;
+  int count_skip_wait = 0;
+  int count_skip_reread = 0;
+  int count_soft = 0;
+  int count_relaxed = 0;
+  int count_t2_stop = 0;
+  int count_rung_hist [20];
 
   typedef struct {
     int hard;
@@ -566,6 +942,34 @@ module tb_recovery_seq;
 
   lane_t t1_lane   [NT1] [$];
   lane_t check_lane[  $];
+
+  typedef struct {
+    int pid;
+    int hard;
+    int rslot;
+    int words;
+    int k;
+    bit ecc_word;
+    bit relaxed;
+  } soft_lane_t;
+
+  soft_lane_t soft_lane[$];
+
+  // tier 2: one frame at a time
+  localparam int T2_IDLE = 0;
+  localparam int T2_LOADING = 1;
+  localparam int T2_DECODING = 2;
+  localparam int T2_RESULT = 3;
+  localparam int T2_UNLOAD = 4;
+
+  int t2_state = T2_IDLE;
+  int t2_pid;
+  bit t2_relaxed;
+  bit t2_stopped;
+  bit t2_load_ecc_seen;
+  int t2_k;
+  int t2_due;
+  bit t2_paused = 0;
 
   // ---------------------------------------------------------------------------------------------
   // precheck, engine and checker models
@@ -594,11 +998,13 @@ module tb_recovery_seq;
 
   en_frame_t en_q          [NT1] [$];
   int        dispatch_order[  $];
+  bit        dispatch_retry[  $];
 
   typedef struct {
     int pid;
     int slot;
     bit bypass;
+    bit relaxed;
     int k;
     int words;
     bit ecc;
@@ -656,16 +1062,70 @@ module tb_recovery_seq;
       end
     end
     if (plane_out_valid && plane_out.job == j) where = "report presented";
-    foreach (pc_q[i]) if (pc_q[i].pid / 4 == j) where = "precheck";
+    foreach (pc_q[i]) if (pid_job(pc_q[i].pid) == j) where = "precheck";
     for (int e = 0; e < NT1; e++) begin
-      foreach (t1_lane[e][i]) if (t1_lane[e][i].pid / 4 == j) where = "engine load stream";
+      foreach (t1_lane[e][i]) if (pid_job(t1_lane[e][i].pid) == j) where = "engine load stream";
       foreach (en_q[e][i]) begin
-        if (en_q[e][i].pid / 4 == j && en_q[e][i].state < EN_UNLOAD) where = "engine";
+        if (pid_job(en_q[e][i].pid) == j && en_q[e][i].state < EN_UNLOAD) where = "engine";
       end
     end
-    foreach (check_lane[i]) if (check_lane[i].pid / 4 == j) where = "check stream";
-    foreach (oc_q[i]) if (oc_q[i].pid / 4 == j) where = "checker";
+    foreach (check_lane[i]) if (pid_job(check_lane[i].pid) == j) where = "check stream";
+    foreach (soft_lane[i]) if (pid_job(soft_lane[i].pid) == j) where = "soft stream";
+    if (t2_state != T2_IDLE && t2_state != T2_UNLOAD && pid_job(t2_pid) == j) where = "tier 2";
+    foreach (oc_q[i]) if (pid_job(oc_q[i].pid) == j) where = "checker";
     return where != "";
+  endfunction
+
+  // work of one frame anywhere around the sequencer
+  function automatic bit frame_held(int j, int f);
+    for (int c = 0; c < NCH; c++) begin
+      foreach (outq[c][i]) begin
+        if (outq[c][i].job == j && outq[c][i].frame == f && !outq[c][i].released) return 1;
+      end
+      foreach (portq[c][i]) if (portq[c][i].job == j && portq[c][i].frame == f) return 1;
+      foreach (fbq[c][i]) if (fbq[c][i].job == j && fbq[c][i].frame == f) return 1;
+    end
+    if (plane_out_valid && plane_out.job == j && plane_out.frame == f) return 1;
+    foreach (pc_q[i]) if (pc_q[i].pid / MAXR == 2 * j + f) return 1;
+    for (int e = 0; e < NT1; e++) begin
+      foreach (t1_lane[e][i]) if (t1_lane[e][i].pid / MAXR == 2 * j + f) return 1;
+      foreach (en_q[e][i]) begin
+        if (en_q[e][i].pid / MAXR == 2 * j + f && en_q[e][i].state < EN_UNLOAD) return 1;
+      end
+    end
+    foreach (check_lane[i]) if (check_lane[i].pid / MAXR == 2 * j + f) return 1;
+    foreach (soft_lane[i]) if (soft_lane[i].pid / MAXR == 2 * j + f) return 1;
+    if (t2_state != T2_IDLE && t2_state != T2_UNLOAD && t2_pid / MAXR == 2 * j + f) return 1;
+    foreach (oc_q[i]) if (oc_q[i].pid / MAXR == 2 * j + f) return 1;
+    return 0;
+  endfunction
+
+  // A frame holds its recovery slot until its ladder has ended, so a read of another frame
+  // into the slot before that would overwrite data the frame may still read.
+  function automatic bit frame_ended(int pid);
+    int j;
+    int f;
+    string where;
+    j = pid_job(pid);
+    f = pid_frame(pid);
+    if (j_done[j] || j_forgotten[j]) return 1;
+    if (j_drop_sent[j]) return !frame_held(j, f);
+    return ladder_seen(j, f);
+  endfunction
+
+  function automatic int recovery_holders(int channel);
+    int n;
+    n = 0;
+    for (int r = 0; r < RECOVERY_SLOTS; r++) begin
+      if (rec_user[r] >= 0 && !frame_ended(
+              rec_user[r]
+          ) && (channel < 0 || j_channel[pid_job(
+              rec_user[r]
+          )] == channel)) begin
+        n++;
+      end
+    end
+    return n;
   endfunction
 
   task automatic check_result(cel_result_t r);
@@ -674,6 +1134,7 @@ module tb_recovery_seq;
     int iters;
     int sum01;
     int sum10;
+    int rung;
     bit misc;
     string where;
     j = slot_job[r.slot];
@@ -694,13 +1155,16 @@ module tb_recovery_seq;
     sum01 = 0;
     sum10 = 0;
     misc  = 0;
+    rung  = 0;
     for (int f = 0; f < FR; f++) begin
       int rank;
       bit m;
       int p;
       int c01;
       int c10;
-      frame_outcome(j, f, rank, m, p, c01, c10);
+      int rg;
+      frame_outcome(j, f, rank, m, p, c01, c10, rg);
+      if (rg > rung) rung = rg;
       if (rank > worst) worst = rank;
       if (p > iters) iters = p;
       sum01 += c01;
@@ -720,7 +1184,10 @@ module tb_recovery_seq;
     end
     if (r.poison != (worst == R_UNCORR)) fail($sformatf("job %0d poison %0d", j, r.poison));
     if (r.miscorrection != misc) fail($sformatf("job %0d miscorrection %0d", j, r.miscorrection));
-    if (r.rung != 0 || r.refresh_hint) fail($sformatf("job %0d rung or refresh hint", j));
+    if (r.rung != rung || r.refresh_hint) begin
+      fail($sformatf(
+           "job %0d rung %0d, expected %0d, refresh hint %0d", j, r.rung, rung, r.refresh_hint));
+    end
     // counts of every outcome: corrected bits only from frames that end OK, passes of the
     // last decode of each frame
     if (r.iterations != iters || r.corrected_0to1 != sum01 || r.corrected_1to0 != sum10) begin
@@ -759,7 +1226,19 @@ module tb_recovery_seq;
     for (int h = 0; h < HARD_SLOTS; h++) begin
       hard_owner[h]  = -1;
       hard_stream[h] = 0;
+      hard_skip[h]   = 0;
     end
+    for (int r = 0; r < RECOVERY_SLOTS; r++) begin
+      rec_owner[r] = -1;
+      rec_user[r]  = -1;
+    end
+    soft_lane.delete();
+    t2_state = T2_IDLE;
+    soft_req_ready <= 0;
+    soft_valid <= 0;
+    t2_load_ready <= 0;
+    t2_result_valid <= 0;
+    t2_unload_valid <= 0;
     for (int e = 0; e < NT1; e++) begin
       t1_lane[e].delete();
       en_q[e].delete();
@@ -872,7 +1351,7 @@ module tb_recovery_seq;
   // channel ports: requests, transfers, drops, reports and releases
   task automatic step_channels();
     for (int c = 0; c < NCH; c++) begin
-      // requests
+      // requests, each checked against the next read of the frame's ladder
       if (req_valid[c] && req_ready[c]) begin
         int j;
         int f;
@@ -883,16 +1362,18 @@ module tb_recovery_seq;
         end else begin
           entry_t e;
           logic [31:0] page;
+          int n;
           page = j_page[j];
           page[31] = f;
+          n = j_requests[j][f];
           if (c != j_channel[j] || req[c].die != j_die[j] || req[c].page != page ||
-              req[c].soft_count != 0 || req[c].payload_bits != payload_of(
+              req[c].payload_bits != payload_of(
                   j
               ) || req[c].kb != kb_of(
                   j
               ) || req[c].mb != mb_of(
                   j
-              ) || req_target[c] != '0 || f >= FR) begin
+              ) || f >= FR) begin
             fail($sformatf("request fields of job %0d frame %0d", j, f));
           end
           if (!j_base_seen[j]) begin
@@ -901,14 +1382,84 @@ module tb_recovery_seq;
             end
             j_base_seen[j] = 1;
             j_base[j] = req[c].offset;
-          end else if (req[c].offset != j_base[j]) begin
-            fail($sformatf("job %0d offset %0d, base %0d", j, req[c].offset, j_base[j]));
           end
-          if (j_requests[j][f] > 1) fail($sformatf("job %0d frame %0d read three times", j, f));
+          // a recovery read right after a skipped hard read that tier 2 never loaded is the
+          // same rung read again past the wait limit
+          if (n > 0 && req_target[c].recovery && req[c].soft_count == 0 &&
+              att[j][f][n-1].verdict == PC_SKIP && rd_t2[j][f][n-1] == 0 &&
+              !att[j][f][n-1].pc_ecc &&
+              !(att[j][f][n-1].plane_err && att[j][f][n-1].err_plane == 0)) begin
+            walk(j, f, j_base[j]);
+            if (n - 1 < w_reads.size() && !w_reads[n-1].recovery) rd_reread[j][f][n-1] = 1;
+          end
+          walk(j, f, j_base[j]);
+          if (n >= w_reads.size()) begin
+            fail($sformatf("job %0d frame %0d: read %0d is past the end of its ladder", j, f, n));
+          end else if (req[c].offset != OFFSET_W'(w_reads[n].offset) ||
+                       req[c].soft_count != w_reads[n].planes_extra ||
+                       req_target[c].recovery != w_reads[n].recovery) begin
+            fail($sformatf(
+                 "job %0d frame %0d read %0d (rung %0d): offset %0d soft %0d recovery %0d, expected %0d %0d %0d",
+                 j,
+                 f,
+                 n,
+                 w_reads[n].rung,
+                 req[c].offset,
+                 req[c].soft_count,
+                 req_target[c].recovery,
+                 OFFSET_W'(w_reads[n].offset),
+                 w_reads[n].planes_extra,
+                 w_reads[n].recovery
+                 ));
+          end else if (w_reads[n].rung < 20) begin
+            count_rung_hist[w_reads[n].rung]++;
+          end
+          if (req_target[c].recovery) begin
+            int r;
+            r = req_target[c].slot;
+            if (rec_user[r] >= 0 && pid_job(
+                    rec_user[r]
+                ) * 2 + pid_frame(
+                    rec_user[r]
+                ) != 2 * j + f && !frame_ended(
+                    rec_user[r]
+                )) begin
+              fail($sformatf(
+                   "recovery slot %0d given to job %0d frame %0d while job %0d holds it",
+                   r,
+                   j,
+                   f,
+                   pid_job(
+                       rec_user[r]
+                   )
+                   ));
+            end
+            rec_user[r]  = pid_of(j, f, n);
+            rec_owner[r] = pid_of(j, f, n);
+            if (recovery_holders(-1) > cur_in_flight) begin
+              fail($sformatf(
+                   "%0d recovery slots in use, limit %0d", recovery_holders(-1), cur_in_flight));
+            end
+            if (recovery_holders(c) > cur_share) begin
+              fail($sformatf(
+                   "%0d recovery slots of channel %0d in use, share %0d",
+                   recovery_holders(
+                       c
+                   ),
+                   c,
+                   cur_share
+                   ));
+            end
+            if (recovery_holders(-1) > max_holders) max_holders = recovery_holders(-1);
+          end
           e.job = j;
           e.frame = f;
-          e.attempt = (j_requests[j][f] > 1) ? 1 : j_requests[j][f];
-          count_reread += e.attempt;
+          e.attempt = n;
+          e.planes = req[c].soft_count + 1;
+          e.plane = 0;
+          e.recovery = req_target[c].recovery;
+          e.rslot = req_target[c].slot;
+          count_reread += (n > 0 && w_reads.size() > n && w_reads[n].rung == w_reads[n-1].rung);
           e.dropped  = 0;
           e.released = 0;
           e.ready_at = cycle + range(tr_min, tr_max);
@@ -920,8 +1471,12 @@ module tb_recovery_seq;
             end
           end
           outq[c].push_back(e);
-          trace(j, $sformatf("request frame %0d attempt %0d", f, e.attempt));
+          trace(j, $sformatf("request frame %0d read %0d", f, n));
           trigger(j, DROP_AT_ISSUE);
+          if (j_drop_stage[j] == DROP_AT_RUNG && n < w_reads.size() &&
+              w_reads[n].rung == j_drop_rung[j]) begin
+            queue_drop(j);
+          end
         end
       end
       if (req_valid[c] && !req_ready[c] && slot_job[req[c].slot] >= 0) begin
@@ -943,6 +1498,10 @@ module tb_recovery_seq;
               it.job = outq[c][i].job;
               it.frame = outq[c][i].frame;
               it.attempt = outq[c][i].attempt;
+              it.plane = 0;
+              it.planes = 1;
+              it.recovery = 0;
+              it.rslot = 0;
               it.status = PLANE_OK;
               it.hard = 0;
               portq[c].push_back(it);
@@ -959,8 +1518,10 @@ module tb_recovery_seq;
       case (xfer_state[c])
         XF_IDLE: begin
           if (outq[c].size() > 0 && outq[c][0].ready_at <= cycle) begin
-            xfer_left[c]  = range(xfer_min, xfer_max);
-            xfer_state[c] = outq[c][0].dropped ? XF_ABSORB : XF_BIND;
+            xfer_left[c] = range(xfer_min, xfer_max);
+            xfer_state[c] = outq[c][0].dropped ? XF_ABSORB : outq[c][0].recovery ? XF_LIVE :
+                XF_BIND;
+            xfer_hard[c] = -1;
             if (!outq[c][0].dropped) trigger(outq[c][0].job, DROP_AT_TRANSFER);
           end
         end
@@ -969,13 +1530,26 @@ module tb_recovery_seq;
           if (xfer_left[c] <= 0) begin
             entry_t e;
             item_t  it;
-            e = outq[c].pop_front();
+            bit     last;
+            e = outq[c][0];
+            last = (e.plane == e.planes - 1);
+            if (last) void'(outq[c].pop_front());
+            else begin
+              outq[c][0].plane++;
+              outq[c][0].ready_at = cycle + 1;
+            end
             it.slot = j_slot[e.job];
             it.job = e.job;
             it.frame = e.frame;
             it.attempt = e.attempt;
+            it.plane = e.plane;
+            it.planes = e.planes;
+            it.recovery = e.recovery;
+            it.rslot = e.rslot;
             it.hard = xfer_hard[c];
-            it.status = att[e.job][e.frame][e.attempt].plane_err ? PLANE_READ_ERR : PLANE_OK;
+            it.status = (att[e.job][e.frame][e.attempt].plane_err &&
+                         att[e.job][e.frame][e.attempt].err_plane == e.plane) ? PLANE_READ_ERR :
+                PLANE_OK;
             trace(e.job, $sformatf(
                   "plane end frame %0d live %0d dropped %0d",
                   e.frame,
@@ -986,10 +1560,13 @@ module tb_recovery_seq;
               it.is_release = 0;
               portq[c].push_back(it);
               count_dropped_report += e.dropped;
-            end else if (!e.released) begin
+            end
+            if (e.dropped && !e.released && (xfer_state[c] == XF_ABSORB || !last)) begin
               it.is_release = 1;
               portq[c].push_back(it);
+              if (!last) outq[c][0].released = 1;
             end
+            if (!last && e.dropped) outq[c][0].dropped = 1;
             xfer_state[c] = XF_IDLE;
           end
         end
@@ -1048,7 +1625,10 @@ module tb_recovery_seq;
     // plane reports through a held output register
     if (plane_valid && plane_ready) begin
       trace(plane_out.job, "plane report taken");
-      if (plane_out.status != PLANE_OK) hard_owner[plane_out.hard] = -1;
+      if (plane_out.status != PLANE_OK && !plane_out.recovery) hard_owner[plane_out.hard] = -1;
+      if (plane_out.plane == plane_out.planes - 1) begin
+        j_seen_reads[plane_out.job][plane_out.frame]++;
+      end
       plane_out_valid = 0;
       plane_valid <= 0;
     end
@@ -1061,11 +1641,12 @@ module tb_recovery_seq;
           plane_out_valid = 1;
           plane_valid <= 1;
           plane_report.slot <= SLOT_W'(plane_out.slot);
-          plane_report.plane <= '0;
+          plane_report.plane <= PLANE_W'(plane_out.plane);
           plane_report.status <= plane_out.status;
           plane_report.held <= (plane_out.status == PLANE_OK);
-          plane_report.buffer.recovery <= 0;
-          plane_report.buffer.index <= FB_SLOT_W'(plane_out.hard);
+          plane_report.buffer.recovery <= plane_out.recovery;
+          plane_report.buffer.index <= plane_out.recovery ? FB_SLOT_W'(plane_out.rslot) :
+              FB_SLOT_W'(plane_out.hard);
           plane_rr = c + 1;
           break;
         end
@@ -1076,8 +1657,31 @@ module tb_recovery_seq;
     if (free_valid && free_ready) begin
       if (hard_owner[free_slot] < 0 || hard_stream[free_slot]) begin
         fail($sformatf("free of hard-read slot %0d that is not held", free_slot));
+      end else if (hard_skip[free_slot]) begin
+        int pid;
+        pid = hard_owner[free_slot];
+        if (!j_drop_sent[pid_job(pid)]) begin
+          count_skip_reread++;
+          if (rd_skip_count[pid_job(pid)][pid_frame(pid)][pid_read(pid)] < cur_wait_limit) begin
+            fail($sformatf(
+                 "skipped read of job %0d read again with %0d waiting, limit %0d",
+                 pid_job(
+                     pid
+                 ),
+                 rd_skip_count[pid_job(
+                     pid
+                 )][pid_frame(
+                     pid
+                 )][pid_read(
+                     pid
+                 )],
+                 cur_wait_limit
+                 ));
+          end
+        end
       end
       hard_owner[free_slot] = -1;
+      hard_skip[free_slot]  = 0;
     end
     free_ready <= chance(ready_pct);
   endtask
@@ -1085,13 +1689,25 @@ module tb_recovery_seq;
   function automatic bit lane_request(input cel_fb_rd_req_t r, input bit is_check, output lane_t l);
     int pid;
     int j;
-    l.hard = r.buffer.index;
-    pid = hard_owner[l.hard];
-    if (r.buffer.recovery || pid < 0 || hard_stream[l.hard]) begin
-      fail($sformatf("stream request for hard-read slot %0d that holds no plane", l.hard));
-      return 0;
+    if (r.buffer.recovery) begin
+      l.hard = -1;
+      pid = rec_owner[r.buffer.index];
+      if (pid < 0) begin
+        fail($sformatf("stream request for recovery slot %0d that holds no read", r.buffer.index));
+        return 0;
+      end
+    end else begin
+      l.hard = r.buffer.index;
+      pid = hard_owner[l.hard];
+      if (pid < 0 || hard_stream[l.hard]) begin
+        fail($sformatf("stream request for hard-read slot %0d that holds no plane", l.hard));
+        return 0;
+      end
     end
-    j = pid / 4;
+    j = pid_job(pid);
+    if (pid_read(pid) != j_requests[j][pid_frame(pid)] - 1) begin
+      fail($sformatf("stream request for job %0d reads an old read", j));
+    end
     if (!r.free_at_end || r.plane != 0 || r.payload_bits != payload_of(
             j
         ) || r.kb != kb_of(
@@ -1101,18 +1717,18 @@ module tb_recovery_seq;
         )) begin
       fail($sformatf("stream request fields for job %0d", j));
     end
-    hard_stream[l.hard] = 1;
+    if (l.hard >= 0) hard_stream[l.hard] = 1;
     l.pid = pid;
     l.words = words_of(j);
     l.k = 0;
-    l.ecc_word = is_check ? (att[j][(pid/2)%2][pid%2].oc == OC_ECC) :
-        att[j][(pid/2)%2][pid%2].load_ecc;
+    l.ecc_word = is_check ? (att[j][pid_frame(pid)][pid_read(pid)].oc == OC_ECC) :
+        att[j][pid_frame(pid)][pid_read(pid)].load_ecc;
     return 1;
   endfunction
 
   function automatic cel_fb_word_t lane_word(lane_t l);
     cel_fb_word_t w;
-    w.col = COL_W'(col_of(l.pid / 4, l.k));
+    w.col = COL_W'(col_of(pid_job(l.pid), l.k));
     w.last = (l.k == l.words - 1);
     w.ecc_fail = l.ecc_word && (l.k == 3);
     w.data = pattern(l.pid, l.k);
@@ -1129,8 +1745,10 @@ module tb_recovery_seq;
       if (t1_valid[e] && t1_ready[e]) begin
         t1_lane[e][0].k++;
         if (t1_lane[e][0].k == t1_lane[e][0].words) begin
-          hard_stream[t1_lane[e][0].hard] = 0;
-          hard_owner[t1_lane[e][0].hard]  = -1;
+          if (t1_lane[e][0].hard >= 0) begin
+            hard_stream[t1_lane[e][0].hard] = 0;
+            hard_owner[t1_lane[e][0].hard]  = -1;
+          end
           void'(t1_lane[e].pop_front());
         end
       end
@@ -1150,8 +1768,10 @@ module tb_recovery_seq;
     if (check_valid && check_ready) begin
       check_lane[0].k++;
       if (check_lane[0].k == check_lane[0].words) begin
-        hard_stream[check_lane[0].hard] = 0;
-        hard_owner[check_lane[0].hard]  = -1;
+        if (check_lane[0].hard >= 0) begin
+          hard_stream[check_lane[0].hard] = 0;
+          hard_owner[check_lane[0].hard]  = -1;
+        end
         void'(check_lane.pop_front());
       end
     end
@@ -1166,19 +1786,31 @@ module tb_recovery_seq;
 
   // precheck: four jobs at most, results in order
   task automatic step_precheck();
+    // a skipped hard read waits for tier 2 within the limit, counted at its verdict
     if (pc_result_valid && pc_result_ready) begin
+      int pid;
+      pid = pc_q[0].pid;
+      j_seen_pc[pid_job(pid)][pid_frame(pid)]++;
+      if (pc_q[0].hard >= 0 && pc_result.verdict == PC_SKIP && !pc_result.ecc_fail) begin
+        int waiting;
+        waiting = 0;
+        for (int h = 0; h < HARD_SLOTS; h++) waiting += hard_skip[h];
+        rd_skip_count[pid_job(pid)][pid_frame(pid)][pid_read(pid)] = waiting;
+        hard_skip[pc_q[0].hard] = 1;
+        count_skip_wait++;
+      end
       void'(pc_q.pop_front());
     end
     if (pc_job_valid && pc_job_ready) begin
       pc_entry_t p;
       int j;
-      p.hard = pc_job.buffer.index;
-      p.pid  = hard_owner[p.hard];
+      p.hard = pc_job.buffer.recovery ? -1 - int'(pc_job.buffer.index) : pc_job.buffer.index;
+      p.pid  = pc_job.buffer.recovery ? rec_owner[pc_job.buffer.index] : hard_owner[p.hard];
       p.due  = cycle + range(24, 60);
-      if (pc_job.buffer.recovery || p.pid < 0) begin
-        fail("precheck job for an empty hard-read slot");
+      if (p.pid < 0) begin
+        fail("precheck job for an empty slot");
       end else begin
-        j = p.pid / 4;
+        j = pid_job(p.pid);
         if (pc_job.slot != j_slot[j] || pc_job.code != j_code[j] || pc_job.plane != 0 ||
             pc_job.payload_bits != payload_of(
                 j
@@ -1195,15 +1827,16 @@ module tb_recovery_seq;
       attempt_t t;
       int pid;
       pid = pc_q[0].pid;
-      t   = att[pid/4][(pid/2)%2][pid%2];
+      t   = att[pid_job(pid)][pid_frame(pid)][pid_read(pid)];
       pc_result_valid <= 1;
-      pc_result.slot <= SLOT_W'(j_slot[pid/4]);
-      pc_result.buffer.recovery <= 0;
-      pc_result.buffer.index <= FB_SLOT_W'(pc_q[0].hard);
+      pc_result.slot <= SLOT_W'(j_slot[pid_job(pid)]);
+      pc_result.buffer.recovery <= (pc_q[0].hard < 0);
+      pc_result.buffer.index <= (pc_q[0].hard < 0) ? FB_SLOT_W'(-1 - pc_q[0].hard) :
+          FB_SLOT_W'(pc_q[0].hard);
       pc_result.verdict <= t.verdict;
       pc_result.ecc_fail <= t.pc_ecc;
       pc_result.ones <= PC_ONES_W'(next_rand());
-      pc_result.weight <= PC_WEIGHT_W'(next_rand() % 500);
+      pc_result.weight <= PC_WEIGHT_W'(t.weight);
     end
   endtask
 
@@ -1215,7 +1848,9 @@ module tb_recovery_seq;
       // stop requests
       if (stop[e]) begin
         foreach (en_q[e][i]) begin
-          if (j_slot[en_q[e][i].pid/4] == stop_slot[e] && en_q[e][i].state <= EN_DECODING) begin
+          if (j_slot[pid_job(
+                  en_q[e][i].pid
+              )] == stop_slot[e] && en_q[e][i].state <= EN_DECODING) begin
             en_q[e][i].stopped = 1;
             if (en_q[e][i].state == EN_DECODING) en_q[e][i].due = cycle + 1;
           end
@@ -1234,8 +1869,8 @@ module tb_recovery_seq;
           fail("load word without a stream");
         end else begin
           pid = t1_lane[e][0].pid;
-          j   = pid / 4;
-          f   = (pid / 2) % 2;
+          j   = pid_job(pid);
+          f   = pid_frame(pid);
           if (idx < 0) begin
             en_frame_t n;
             logic [31:0] page;
@@ -1250,7 +1885,9 @@ module tb_recovery_seq;
             idx = en_q[e].size() - 1;
             if (load_job[e].slot != j_slot[j] || load_job[e].code != j_code[j] ||
                 load_job[e].die != j_die[j] || load_job[e].page != page ||
-                load_job[e].attempt != 0 || load_job[e].payload_bits != payload_of(
+                load_job[e].attempt != rung_of(
+                    pid
+                ) || load_job[e].payload_bits != payload_of(
                     j
                 )) begin
               fail($sformatf("load job fields for job %0d frame %0d", j, f));
@@ -1297,6 +1934,7 @@ module tb_recovery_seq;
         foreach (en_q[e][i]) begin
           if (en_q[e][i].state == EN_RESULT) begin
             en_q[e][i].state = EN_UNLOAD;
+            j_seen_t1[pid_job(en_q[e][i].pid)][pid_frame(en_q[e][i].pid)]++;
             break;
           end
         end
@@ -1308,9 +1946,9 @@ module tb_recovery_seq;
             attempt_t t;
             int pid;
             pid = en_q[e][i].pid;
-            t   = att[pid/4][(pid/2)%2][pid%2];
+            t   = att[pid_job(pid)][pid_frame(pid)][pid_read(pid)];
             t1_result_valid[e] <= 1;
-            t1_result[e].slot <= SLOT_W'(j_slot[pid/4]);
+            t1_result[e].slot <= SLOT_W'(j_slot[pid_job(pid)]);
             t1_result[e].stopped <= en_q[e][i].stopped;
             t1_result[e].converged <= t.converged && !en_q[e][i].stopped;
             t1_result[e].passes <= en_q[e][i].stopped ? 8'd0 : 8'(t.passes);
@@ -1324,7 +1962,7 @@ module tb_recovery_seq;
       // unload of the oldest reported frame
       if (unload_valid[e] && unload_ready[e]) begin
         en_q[e][0].k++;
-        if (en_q[e][0].k == words_of(en_q[e][0].pid / 4)) void'(en_q[e].pop_front());
+        if (en_q[e][0].k == words_of(pid_job(en_q[e][0].pid))) void'(en_q[e].pop_front());
       end
       if (en_q[e].size() > 0 && en_q[e][0].state == EN_UNLOAD &&
           (unload_valid[e] && !unload_ready[e] || chance(
@@ -1334,8 +1972,8 @@ module tb_recovery_seq;
         pid = en_q[e][0].pid;
         unload_valid[e] <= 1;
         unload_data[e]  <= decoded(pid, en_q[e][0].k);
-        unload_last[e]  <= (en_q[e][0].k == words_of(pid / 4) - 1);
-        unload_slot[e]  <= SLOT_W'(j_slot[pid/4]);
+        unload_last[e]  <= (en_q[e][0].k == words_of(pid_job(pid)) - 1);
+        unload_slot[e]  <= SLOT_W'(j_slot[pid_job(pid)]);
       end else begin
         unload_valid[e] <= 0;
       end
@@ -1352,7 +1990,10 @@ module tb_recovery_seq;
   // output checker: four frames in flight, results in order after the writes
   task automatic step_checker();
     int open;
-    if (oc_result_valid && oc_result_ready) void'(oc_q.pop_front());
+    if (oc_result_valid && oc_result_ready) begin
+      j_seen_oc[pid_job(oc_q[0].pid)][pid_frame(oc_q[0].pid)]++;
+      void'(oc_q.pop_front());
+    end
     if (oc_drop) begin
       foreach (oc_q[i]) begin
         if (oc_q[i].slot == oc_drop_slot) oc_q[i].dropped = 1;
@@ -1370,23 +2011,27 @@ module tb_recovery_seq;
         j = slot_job[oc_job.slot];
         f = oc_job.page.frame;
         if (j < 0 || j_requests[j][f] == 0) begin
-          fail("checker frame of an idle slot");
+          fail($sformatf("checker frame of an idle slot %0d job %0d frame %0d", oc_job.slot, j, f));
           j = 0;
         end
         page = j_page[j];
         page[31] = f;
         n.pid = pid_of(j, f, j_requests[j][f] - 1);
         n.slot = oc_job.slot;
-        n.bypass = (att[j][f][n.pid%2].verdict == PC_BYPASS);
+        n.relaxed = (oc_job.attempt == j_retries[j] + 2);
+        n.bypass = (att[j][f][pid_read(n.pid)].verdict == PC_BYPASS) &&
+            (rung_of(n.pid) <= j_retries[j]);
         n.k = 0;
         n.words = words_of(j);
         n.ecc = 0;
         n.dropped = 0;
         n.complete = 0;
         n.due = 0;
-        if (oc_job.attempt != 0 || !oc_job.converged || oc_job.code != j_code[j] ||
-            oc_job.die != j_die[j] || oc_job.page != page || oc_job.meta_len != j_meta[j] ||
-            oc_job.data_addr != j_data_addr[j] || oc_job.meta_addr != j_meta_addr[j]) begin
+        if ((!n.relaxed && oc_job.attempt != rung_of(
+                n.pid
+            )) || !oc_job.converged || oc_job.code != j_code[j] || oc_job.die != j_die[j] ||
+                oc_job.page != page || oc_job.meta_len != j_meta[j] ||
+                oc_job.data_addr != j_data_addr[j] || oc_job.meta_addr != j_meta_addr[j]) begin
           fail($sformatf("checker context of job %0d frame %0d", j, f));
         end
         oc_q.push_back(n);
@@ -1394,6 +2039,8 @@ module tb_recovery_seq;
         trigger(j, DROP_AT_CHECK);
       end
       if (oc_word.data != (oc_q[idx].bypass ? pattern(
+              oc_q[idx].pid, oc_q[idx].k
+          ) : oc_q[idx].relaxed ? decoded_relaxed(
               oc_q[idx].pid, oc_q[idx].k
           ) : decoded(
               oc_q[idx].pid, oc_q[idx].k
@@ -1414,12 +2061,13 @@ module tb_recovery_seq;
     if (oc_q.size() > 0 && oc_q[0].complete && oc_q[0].due <= cycle) begin
       int pid;
       int kind;
-      pid  = oc_q[0].pid;
-      kind = att[pid/4][(pid/2)%2][pid%2].oc;
+      pid = oc_q[0].pid;
+      kind = oc_q[0].relaxed ? att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].r_oc :
+          att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].oc;
       oc_result_valid <= 1;
       oc_result <= '0;
       oc_result.slot <= SLOT_W'(oc_q[0].slot);
-      oc_result.frame <= (pid / 2) % 2;
+      oc_result.frame <= pid_frame(pid);
       oc_result.attempt <= '0;
       if (oc_q[0].dropped) begin
         oc_result.dropped <= 1;
@@ -1432,6 +2080,210 @@ module tb_recovery_seq;
         oc_result.success <= !oc_q[0].ecc && (kind == OC_SUCCESS);
       end
     end
+  endtask
+
+  function automatic int rung_of(int pid);
+    walk(pid_job(pid), pid_frame(pid), j_base[pid_job(pid)]);
+    return (pid_read(pid) < w_reads.size()) ? w_reads[pid_read(pid)].rung : -1;
+  endfunction
+
+  // soft stream of the frame buffer and the tier-2 engine
+  task automatic step_tier2();
+    int head_pid;
+    bit head_relaxed;
+    head_pid = (soft_lane.size() > 0) ? soft_lane[0].pid : -1;
+    head_relaxed = (soft_lane.size() > 0) ? soft_lane[0].relaxed : 0;
+    if (soft_req_valid && soft_req_ready) begin
+      soft_lane_t l;
+      int pid;
+      int j;
+      int f;
+      int n;
+      bit ok;
+      ok = 1;
+      if (soft_req.buffer.recovery) begin
+        l.hard = -1;
+        l.rslot = soft_req.buffer.index;
+        pid = rec_owner[l.rslot];
+      end else begin
+        l.hard = soft_req.buffer.index;
+        l.rslot = -1;
+        pid = hard_owner[l.hard];
+        if (pid >= 0 && hard_stream[l.hard]) pid = -1;
+      end
+      if (pid < 0) begin
+        fail("soft request for a slot that holds no read");
+        ok = 0;
+      end
+      if (ok) begin
+        j = pid_job(pid);
+        f = pid_frame(pid);
+        n = pid_read(pid);
+        walk(j, f, j_base[j]);
+        if (n >= w_reads.size()) begin
+          fail($sformatf("soft request of job %0d for a read past its ladder", j));
+        end else if (soft_req.planes != w_reads[n].planes_extra + 1 || soft_req.channel != j_channel[j] ||
+                     soft_req.die != j_die[j] || soft_req.payload_bits != payload_of(
+                j
+            ) || soft_req.kb != kb_of(
+                j
+            ) || soft_req.mb != mb_of(
+                j
+            ) || !soft_req.free_at_end) begin
+          fail($sformatf("soft request fields of job %0d frame %0d", j, f));
+        end
+        if (l.hard >= 0) begin
+          // a skipped read taken by tier 2 waited within the limit
+          hard_stream[l.hard] = 1;
+          if (hard_skip[l.hard] && rd_skip_count[j][f][n] > cur_wait_limit) begin
+            fail($sformatf(
+                 "skipped read of job %0d waited with %0d others, limit %0d",
+                 j,
+                 rd_skip_count[j][f][n],
+                 cur_wait_limit
+                 ));
+          end
+          hard_skip[l.hard] = 0;
+        end
+        l.pid = pid;
+        l.relaxed = (rd_t2[j][f][n] > 0);
+        l.words = words_of(j);
+        l.k = 0;
+        l.ecc_word = l.relaxed ? att[j][f][n].r_load_ecc : att[j][f][n].load_ecc;
+        rd_t2[j][f][n]++;
+        if (rd_t2[j][f][n] > 2 || (rd_t2[j][f][n] == 2 && w_reads[n].planes_extra == 0)) begin
+          fail($sformatf(
+               "job %0d frame %0d read %0d loaded into tier 2 %0d times", j, f, n, rd_t2[j][f][n]));
+        end
+        count_soft += (w_reads[n].planes_extra > 0) && !l.relaxed;
+        trace(j, $sformatf("soft request frame %0d read %0d relaxed %0d", f, n, l.relaxed));
+        count_relaxed += l.relaxed;
+        soft_lane.push_back(l);
+      end
+    end
+    if (soft_valid && soft_ready) begin
+      soft_lane[0].k++;
+      if (soft_lane[0].k == soft_lane[0].words) begin
+        if (soft_lane[0].hard >= 0) begin
+          hard_stream[soft_lane[0].hard] = 0;
+          hard_owner[soft_lane[0].hard]  = -1;
+        end
+        void'(soft_lane.pop_front());
+      end
+    end
+    soft_req_ready <= (soft_lane.size() < 2) && chance(ready_pct);
+    if (soft_lane.size() > 0 && (soft_valid && !soft_ready || chance(85))) begin
+      soft_valid <= 1;
+      soft_word.col <= COL_W'(col_of(pid_job(soft_lane[0].pid), soft_lane[0].k));
+      soft_word.last <= (soft_lane[0].k == soft_lane[0].words - 1);
+      soft_word.ecc_fail <= soft_lane[0].ecc_word && (soft_lane[0].k == 3);
+      soft_word.llr <= llr_pattern(
+          soft_lane[0].pid + (soft_lane[0].relaxed ? 5 : 0), soft_lane[0].k
+      );
+    end else begin
+      soft_valid <= 0;
+    end
+
+    // the engine takes the stream as it is passed on, with the frame's context
+    if (t2_load_valid != soft_valid || (soft_valid && (t2_load_ready != soft_ready))) begin
+      fail("tier-2 load is not the soft stream");
+    end
+    if (t2_stop && (t2_state == T2_LOADING || t2_state == T2_DECODING) &&
+        t2_stop_slot == j_slot[pid_job(
+            t2_pid
+        )]) begin
+      // the stop is held until the result, and the engine acts on its first cycle
+      if (!t2_stopped) begin
+        count_t2_stop++;
+        if (t2_state == T2_DECODING) t2_due = cycle + 1;
+      end
+      t2_stopped = 1;
+    end
+    if (t2_load_valid && t2_load_ready) begin
+      int pid;
+      int j;
+      pid = head_pid;
+      j   = pid_job(pid);
+      if (t2_state == T2_IDLE) begin
+        t2_state = T2_LOADING;
+        t2_pid = pid;
+        t2_relaxed = head_relaxed;
+        t2_stopped = 0;
+        t2_load_ecc_seen = 0;
+        t2_k = 0;
+        if (t2_load_job.slot != j_slot[j] || t2_load_job.code != j_code[j] ||
+            t2_load_job.payload_bits != payload_of(
+                j
+            ) || t2_load_job.relaxed != t2_relaxed) begin
+          fail($sformatf("tier-2 job fields of job %0d", j));
+        end
+        trigger(j, DROP_AT_T2);
+      end
+      if (t2_pid != pid || t2_load_word.llr != llr_pattern(
+              pid + (t2_relaxed ? 5 : 0), t2_k
+          ) || t2_load_word.last != (t2_k == words_of(
+              j
+          ) - 1)) begin
+        fail($sformatf("tier-2 load word %0d of job %0d", t2_k, j));
+      end
+      t2_load_ecc_seen |= t2_load_word.ecc_fail;
+      t2_k++;
+      if (t2_load_word.last) begin
+        t2_state = T2_DECODING;
+        t2_k = 0;
+        t2_due = cycle + (t2_stopped || t2_load_ecc_seen ? 1 : range(5, 80));
+      end
+    end
+    if (t2_state == T2_DECODING && cycle >= t2_due && !(t2_paused && !t2_stopped)) begin
+      t2_state = T2_RESULT;
+    end
+
+    t2_result_valid <= 0;
+    if (t2_result_valid && t2_result_ready) begin
+      j_seen_t2[pid_job(t2_pid)][pid_frame(t2_pid)]++;
+      t2_state = T2_UNLOAD;
+    end else if (t2_state == T2_RESULT) begin
+      attempt_t t;
+      bit conv;
+      bit mem_ecc;
+      t = att[pid_job(t2_pid)][pid_frame(t2_pid)][pid_read(t2_pid)];
+      mem_ecc = t2_relaxed ? t.r_t2_ecc : t.t2_ecc;
+      conv = (t2_relaxed ? t.r_converged : t.converged) && !t2_stopped && !t2_load_ecc_seen &&
+          !mem_ecc;
+      t2_result_valid <= 1;
+      trace(pid_job(t2_pid), $sformatf("tier-2 result converged %0d stopped %0d", conv, t2_stopped
+            ));
+      t2_result.slot <= SLOT_W'(j_slot[pid_job(t2_pid)]);
+      t2_result.converged <= conv;
+      t2_result.stopped <= t2_stopped;
+      t2_result.ecc_fail <= mem_ecc && !t2_stopped && !t2_load_ecc_seen;
+      t2_result.load_ecc_fail <= t2_load_ecc_seen;
+      t2_result.iterations <= (t2_stopped || t2_load_ecc_seen) ? 8'd0 :
+          8'(t2_relaxed ? t.r_passes : t.passes);
+      t2_result.corrected_0to1 <= conv ? 16'(t2_relaxed ? t.r_c01 : t.c01) : 16'd0;
+      t2_result.corrected_1to0 <= conv ? 16'(t2_relaxed ? t.r_c10 : t.c10) : 16'd0;
+    end
+
+    // every frame is unloaded after its result
+    if (t2_unload_valid && t2_unload_ready) begin
+      t2_k++;
+      if (t2_unload_last) begin
+        t2_state = T2_IDLE;
+        t2_k = 0;
+      end
+    end
+    if (t2_state == T2_UNLOAD && (t2_unload_valid && !t2_unload_ready || chance(85))) begin
+      attempt_t t;
+      t = att[pid_job(t2_pid)][pid_frame(t2_pid)][pid_read(t2_pid)];
+      t2_unload_valid <= 1;
+      t2_unload_data  <= t2_relaxed ? decoded_relaxed(t2_pid, t2_k) : decoded(t2_pid, t2_k);
+      t2_unload_last  <= (t2_k == words_of(pid_job(t2_pid)) - 1);
+      t2_unload_slot  <= SLOT_W'(j_slot[pid_job(t2_pid)]);
+      t2_unload_ecc   <= (t2_relaxed ? t.r_unload_ecc : t.unload_ecc) && (t2_k == 2);
+    end else begin
+      t2_unload_valid <= 0;
+    end
+    t2_load_ready <= (t2_state == T2_IDLE || t2_state == T2_LOADING) && chance(ready_pct);
   endtask
 
   // tracked offsets move all the time
@@ -1462,10 +2314,16 @@ module tb_recovery_seq;
                                dut.event_r.frame,
                                j_requests[slot_job[dut.event_r.slot]][dut.event_r.frame] - 1
                                ));
+      dispatch_retry.push_back(dut.step_t1_req.buffer.recovery);
     end
   end
 
   always @(posedge clk) begin
+    if (rst_n && dut.event_r.kind != 0 && dut.step_unexpected) begin
+      $display("%0d: unexpected event %0d slot %0d frame %0d job %0d states %0d %0d", cycle,
+               dut.event_r.kind, dut.event_r.slot, dut.event_r.frame, slot_job[dut.event_r.slot],
+               dut.state_in.frame[0].state, dut.state_in.frame[FR-1].state);
+    end
     if (trace_job >= 0 && j_accepted[trace_job] && dut.event_r.kind != 0 &&
         dut.event_r.slot == j_slot[trace_job]) begin
       $display("%0d: dut event %0d slot %0d active %0d dropped %0d", cycle, dut.event_r.kind,
@@ -1496,6 +2354,7 @@ module tb_recovery_seq;
       step_checker();
       step_frame_buffer();
       step_streams();
+      step_tier2();
     end
     step_offsets();
   end
@@ -1509,6 +2368,14 @@ module tb_recovery_seq;
     submit_q.push_back(j);
     phase_jobs.push_back(j);
   endtask
+
+  int max_slot_queue = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && 32'(dut.u_recovery.wait_count) > max_slot_queue) begin
+      max_slot_queue = 32'(dut.u_recovery.wait_count);
+    end
+  end
 
   task automatic wait_done(string name, int limit);
     int start;
@@ -1530,8 +2397,20 @@ module tb_recovery_seq;
       end
     end
     repeat (200) @(posedge clk);
+    // decisions of a dropped frame may still be draining from tier 2
+    for (int n = 0; n < 4000 && (t2_state != T2_IDLE || soft_lane.size() != 0); n++) begin
+      @(posedge clk);
+    end
     for (int h = 0; h < HARD_SLOTS; h++) begin
       if (hard_owner[h] >= 0) fail($sformatf("%s: hard-read slot %0d still held", name, h));
+    end
+    if (dut.u_recovery.used_r != 0 || t2_state != T2_IDLE || soft_lane.size() != 0) begin
+      fail($sformatf(
+           "%s: recovery slots or tier 2 still held (%0d slots, tier-2 model state %0d)",
+           name,
+           dut.u_recovery.used_r,
+           t2_state
+           ));
     end
     $display("%s: %0d jobs done by cycle %0d", name, phase_jobs.size(), cycle);
     phase_jobs.delete();
@@ -1568,6 +2447,14 @@ module tb_recovery_seq;
     end
     gc_guard = 8'd2;
     for (int s = 0; s < JOB_SLOTS; s++) slot_job[s] = -1;
+    for (int i = 0; i < 16; i++) begin
+      cur_retry[i] = (i % 2 ? -1 : 1) * ((i < 4) ? 6 * (i + 1) : (i < 8) ? 100 : 127 + i % 2);
+    end
+    set_ladder(0, 1, RECOVERY_SLOTS, RECOVERY_SLOTS, 2);
+    for (int r = 0; r < RECOVERY_SLOTS; r++) begin
+      rec_owner[r] = -1;
+      rec_user[r]  = -1;
+    end
     void'($value$plusargs("trace_job=%d", trace_job));
     if ($value$plusargs("seed=%d", rng)) rng = rng | 1;
 
@@ -1651,7 +2538,174 @@ module tb_recovery_seq;
     att[j][0][1].pc_ecc = 1;
     att[j][1][0].oc = OC_CRC;
     submit(j);
-    wait_done("verdicts", 20000);
+    wait_done("verdicts", 40000);
+
+    // the ladder, rung by rung, with three retries and two soft planes
+    set_ladder(3, 2, RECOVERY_SLOTS, RECOVERY_SLOTS, 2);
+    @(posedge clk);
+    begin
+      int first;
+      first = num_jobs;
+      for (int kind = 0; kind < 17; kind++) begin
+        j = new_job();
+        for (int f = 0; f < 2; f++) begin
+          for (int a = 0; a < MAXR; a++) att[j][f][a].converged = 0;
+          for (int a = 0; a < MAXR; a++) att[j][f][a].r_converged = 0;
+          case (kind)
+            // a retry rung converges
+            0: att[j][f][3].converged = 1;
+            // the soft rung converges
+            1: att[j][f][4].converged = 1;
+            // the relaxed rung converges
+            2: att[j][f][4].r_converged = 1;
+            // exhausted
+            3: ;
+            // the soft read fails on its last plane
+            4: begin
+              att[j][f][4].plane_err   = 1;
+              att[j][f][4].err_plane   = 2;
+              att[j][f][4].r_converged = 1;
+            end
+            // a skip at rung 0 converges in tier 2, and one that does not goes on to rung 1
+            5: begin
+              att[j][f][0].verdict   = PC_SKIP;
+              att[j][f][0].converged = 1;
+            end
+            6: begin
+              att[j][f][0].verdict = PC_SKIP;
+              att[j][f][1].verdict = PC_BYPASS;
+            end
+            // one and two uncorrectable buffer words on a retry rung
+            7: begin
+              att[j][f][1].pc_ecc = 1;
+              att[j][f][2].converged = 1;
+            end
+            8: begin
+              att[j][f][1].pc_ecc = 1;
+              att[j][f][2].pc_ecc = 1;
+            end
+            // one and two on the soft load
+            9: begin
+              att[j][f][4].load_ecc  = 1;
+              att[j][f][5].converged = 1;
+            end
+            10: begin
+              att[j][f][4].load_ecc = 1;
+              att[j][f][5].load_ecc = 1;
+            end
+            // the soft rung reads at the lowest weight, the earliest of equal ones
+            11: begin
+              att[j][f][0].weight = 9;
+              att[j][f][1].weight = 4;
+              att[j][f][2].weight = 4;
+              att[j][f][3].weight = 7;
+              att[j][f][4].converged = 1;
+            end
+            // a miscorrection, and the ladder goes on
+            12: begin
+              att[j][f][0].converged = 1;
+              att[j][f][0].oc = OC_CRC;
+              att[j][f][1].verdict = PC_BYPASS;
+            end
+            // tier-2 memory and unload errors fail their attempt
+            13: begin
+              att[j][f][4].converged = 1;
+              att[j][f][4].t2_ecc = 1;
+              att[j][f][4].r_converged = 1;
+            end
+            14: begin
+              att[j][f][4].converged = 1;
+              att[j][f][4].unload_ecc = 1;
+              att[j][f][4].r_converged = 1;
+              att[j][f][4].r_unload_ecc = 1;
+            end
+            // a read error on a retry rung, and an erased page found by a retry
+            15: begin
+              att[j][f][1].plane_err = 1;
+              att[j][f][2].verdict   = PC_ERASED;
+            end
+            default: begin
+              att[j][f][4].converged = 1;
+              att[j][f][4].oc = OC_BUS;
+            end
+          endcase
+        end
+        submit(j);
+      end
+      wait_done("ladder", 200000);
+      for (int n = first; n < num_jobs; n++) begin
+        int rank;
+        bit m;
+        int p;
+        int c01;
+        int c10;
+        int rg;
+        frame_outcome(n, 0, rank, m, p, c01, c10, rg);
+        $display("ladder case %0d: status %0d rung %0d passes %0d", n - first, rank_status(rank),
+                 rg, p);
+      end
+    end
+
+    // Skips past the wait limit: tier 2 is held, so at most one skipped read waits in its
+    // hard-read slot and the others are read again in recovery slots.
+    set_ladder(0, 1, RECOVERY_SLOTS, RECOVERY_SLOTS, 1);
+    t2_paused = 1;
+    @(posedge clk);
+    for (int n = 0; n < HARD_SLOTS / FR + 2; n++) begin
+      j = new_job();
+      for (int f = 0; f < 2; f++) begin
+        for (int a = 0; a < MAXR; a++) att[j][f][a].verdict = PC_SKIP;
+      end
+      submit(j);
+    end
+    repeat (6000) @(posedge clk);
+    t2_paused = 0;
+    wait_done("skip limit", 200000);
+    if (count_skip_reread == 0) fail("skip limit: no skipped read was read again");
+
+    // The recovery queue: every frame fails rung 0 while tier 2 is held, with fewer recovery
+    // jobs allowed than slots and a per-channel share of one.
+    set_ladder(1, 1, (RECOVERY_SLOTS > 2) ? 3 : 1, 1, 2);
+    max_holders = 0;
+    @(posedge clk);
+    for (int n = 0; n < 4 * RECOVERY_SLOTS; n++) begin
+      j = new_job();
+      for (int f = 0; f < 2; f++) begin
+        att[j][f][0].converged = 0;
+        att[j][f][1].verdict   = (n % 2) ? PC_SKIP : PC_DECODE;
+        att[j][f][1].converged = (n % 3 != 0);
+      end
+      submit(j);
+    end
+    t2_paused = 1;
+    repeat (4000) @(posedge clk);
+    t2_paused = 0;
+    wait_done("recovery queue", 300000);
+    $display("recovery queue: at most %0d slots held, limit %0d, longest wait queue %0d",
+             max_holders, cur_in_flight, max_slot_queue);
+    if (max_holders < cur_in_flight || max_slot_queue < 2) fail("recovery queue: not filled");
+
+    // drops in every rung
+    set_ladder(2, 1, RECOVERY_SLOTS, 2, 2);
+    @(posedge clk);
+    for (int stage = 0; stage < 5; stage++) begin
+      for (int n = 0; n < 4; n++) begin
+        j = new_job();
+        for (int f = 0; f < 2; f++) begin
+          for (int a = 0; a < MAXR; a++) att[j][f][a].converged = 0;
+          if (n % 2) att[j][f][1].verdict = PC_SKIP;
+        end
+        if (stage < 3) begin
+          j_drop_stage[j] = DROP_AT_RUNG;
+          j_drop_rung[j]  = stage + 1;
+        end else begin
+          // tier-2 loads: the first one of the frame, then the relaxed one
+          j_drop_stage[j] = (stage == 3) ? DROP_AT_T2 : DROP_RANDOM;
+        end
+        submit(j);
+      end
+      wait_done($sformatf("drop in rung %0d", stage + 1), 100000);
+    end
 
     // drops at every stage
     for (int stage = 1; stage < DROP_KINDS; stage++) begin
@@ -1744,20 +2798,22 @@ module tb_recovery_seq;
       engines_paused = 0;
       wait_done("priority", 40000);
       // expected order from the guard rule, over the test frames
-      while (dispatch_order.size() > 0 && dispatch_order[0] / 4 < first_test_job) begin
+      while (dispatch_order.size() > 0 && pid_job(
+          dispatch_order[0]
+      ) < first_test_job) begin
         void'(dispatch_order.pop_front());
       end
       host_left = 0;
       gc_left   = 0;
       for (int n = 0; n < dispatch_order.size(); n++) begin
-        if (j_gc[dispatch_order[n]/4]) gc_left++;
+        if (j_gc[pid_job(dispatch_order[n])]) gc_left++;
         else host_left++;
       end
       run = 0;
       for (int n = 0; n < dispatch_order.size(); n++) begin
         bit want_gc;
         want_gc = (gc_left > 0) && (host_left == 0 || run >= ((guard == 0) ? 1 : guard));
-        if (j_gc[dispatch_order[n]/4] != want_gc) begin
+        if (j_gc[pid_job(dispatch_order[n])] != want_gc) begin
           fail($sformatf("dispatch %0d went to %s", n, want_gc ? "host" : "gc"));
         end
         if (want_gc) begin
@@ -1772,7 +2828,8 @@ module tb_recovery_seq;
       if (dispatch_order.size() != (host_jobs + gc_jobs) * FR) fail("priority: dispatch count");
     end
 
-    // random traffic with drops
+    // random traffic with drops, on a ladder of two retries
+    set_ladder(2, 1, RECOVERY_SLOTS, (RECOVERY_SLOTS > 2) ? 3 : 1, 3);
     gc_guard = 8'd3;
     for (int n = 0; n < 400; n++) begin
       j = random_job();
@@ -1826,6 +2883,13 @@ module tb_recovery_seq;
     if (count_withdraw == 0 || count_dropped_report == 0 || count_stop == 0 ||
         count_oc_dropped == 0 || count_reread < 5) begin
       fail("a drop or re-read case was not reached");
+    end
+    $display("soft reads %0d, relaxed decodes %0d, skips waiting %0d, skips read again %0d",
+             count_soft, count_relaxed, count_skip_wait, count_skip_reread);
+    $display("tier-2 stops %0d, reads by rung %p", count_t2_stop, count_rung_hist);
+    if (count_soft < 10 || count_relaxed < 5 || count_skip_reread == 0 || count_t2_stop == 0 ||
+        count_rung_hist[3] == 0) begin
+      fail("a ladder case was not reached");
     end
     if (count_status[ST_OK] == 0 || count_status[ST_ERASED] == 0 ||
         count_status[ST_UNCORRECTABLE] == 0 || count_status[ST_ECC_ERROR] == 0 ||
