@@ -923,7 +923,7 @@ without a decode (zero-syndrome bypass) is counted in ``RUNG_COUNT`` only. Words
    * - 1
      - detected miscorrection: a decode that converged but failed the re-check or the CRC
      - 0
-     - output checker
+     - sequencer, from the output checker's result
    * - 2
      - sector ``UNCORRECTABLE``
      - 0
@@ -931,19 +931,19 @@ without a decode (zero-syndrome bypass) is counted in ``RUNG_COUNT`` only. Words
    * - 3
      - corrected ECC error
      - memory
-     - frame buffer, tier 2
+     - frame buffer, tier 2 through the sequencer
    * - 4
      - uncorrectable ECC error
      - memory
-     - frame buffer, tier 2
+     - frame buffer, tier 2 through the sequencer
    * - 5
-     - read error of a plane
+     - read error of a plane, on any rung
      - 1 read-error bit, 2 wrong length
-     - channel port
+     - sequencer, from the plane report
    * - 6
-     - ``BUS_ERROR``
+     - ``BUS_ERROR``, or a refused soft-data write
      - 0
-     - sequencer result, job manager
+     - sequencer result, job manager; sequencer for the soft-data write
    * - 7
      - ``TIMEOUT``
      - 0
@@ -960,21 +960,28 @@ without a decode (zero-syndrome bypass) is counted in ``RUNG_COUNT`` only. Words
 The memory of an ECC event is the frame-buffer read stream that found it (0 precheck, 1 output
 checker, 2 soft combiner, 3 + i tier-1 engine i), or 12, 13 and 14 for the tier-2 APP, message and
 hard-decision memories. Tier is 0 when nothing was decoded, 1 or 2 for the tier that decoded the
-frame. Fields that a source does not know are zero.
+frame on its last rung. Events of the sequencer carry the channel, die, page (with ``frame``) and
+rung of their frame, and a tier-2 memory event those of the frame that tier 2 holds. Fields that a
+source does not know are zero, so the events of the sequencer and of tier 2 have a tag of 0.
 
 Soft data
 ---------
 
-A frame that ends ``UNCORRECTABLE`` leaves its soft data at ``soft_addr``, one 4-bit LLR for each of
-its n_tx transmitted bits (codec chapter), n_tx/2 bytes in all. The LLR of a bit is entry i of the
-``LLR_TABLE`` of the job's channel and die, unchanged, where bit p of i is the bit as read in plane
-p of the frame's soft read (rung R + 1), and 0 for a plane that the read did not return. Transmitted
+A frame that ends ``UNCORRECTABLE`` after its relaxed rung leaves its soft data at ``soft_addr``,
+one 4-bit LLR for each of its n_tx transmitted bits (codec chapter), n_tx/2 bytes in all. The LLR
+of a bit is entry i of the ``LLR_TABLE`` of the job's channel and die, unchanged, where bit p of i
+is the bit as read in plane p of the frame's soft read (rung R + 1), and 0 for a plane above the
+soft-read count. A frame whose soft read failed (a plane with a read error or a wrong length)
+reaches no relaxed rung and writes no soft data, and it ends ``UNCORRECTABLE`` with poison and
+``rung`` R + 2. Transmitted
 bit j, numbered as on the read-data stream, is placed in byte ⌊j/2⌋ from the start of the frame's
 soft data, in bits [3:0] when j is even and in bits [7:4] when j is odd. In the small build frame 0
 is written at ``soft_addr`` and frame 1 directly after it at ``soft_addr`` + n_tx/2, so a sector
 takes n_tx bytes. Every byte of that range is written, and no byte outside it.
 
-The frame ends ``UNCORRECTABLE`` with poison once every soft-data write has been answered OKAY.
+The soft data is written after the relaxed rung has failed, through the output checker, and the
+frame keeps its recovery slot until the write has been answered. The frame ends
+``UNCORRECTABLE`` with poison once every soft-data write has been answered OKAY.
 When any of them is answered SLVERR or DECERR, the frame ends ``BUS_ERROR`` instead, with poison
 set and ``rung`` R + 2, and the bytes at ``soft_addr`` are undefined. A word of the soft data read
 with an uncorrectable frame-buffer error is written as it was read and raises the ECC
@@ -1031,7 +1038,8 @@ or timeout, the report of a plane of the job that was in transfer on its channel
 to every AXI write the job issued. Drops are taken one per cycle, so a drop waits at most
 ``JOB_SLOTS`` cycles. The precheck then holds the longest work, four jobs ahead of the frame and
 its own, each a plane of at most 147 words that the frame buffer reads within 147·R cycles. Tier 1
-and tier 2 end a stopped frame at the end of its load, which is one such plane. A frame that waits
+and tier 2 end a stopped frame at the end of its load, which is one such plane. A frame whose
+soft data is being written ends after its last column, which is again one such plane. A frame that waits
 for tier 2 or for a recovery slot ends when it reaches the head of its queue, which adds the
 frames ahead of it in that queue to the bound.
 

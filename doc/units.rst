@@ -2129,12 +2129,13 @@ place in the update logic, where the next rung is chosen.
    * - ``cel_seq_recovery``
      - recovery slots in use, per channel and in all, and the queue of frames waiting for one
    * - ``cel_seq_t2_port``
-     - the frame held by tier 2, soft stream request, load context, stop and the count of skipped
-       reads waiting in hard-read slots
+     - the frame held by tier 2 or by a soft-data dump, soft stream request, load context, stop
+       and the count of skipped reads waiting in hard-read slots
    * - ``cel_seq_engine_port``
      - one per tier-1 engine: frames held, load request queue, load context, load ECC flag
    * - ``cel_seq_check_mux``
-     - output checker input, frame by frame from the bypass stream or an engine unload
+     - output checker input, frame by frame from the bypass stream, an engine unload or the soft
+       stream of a dump
    * - ``cel_seq_pkg``
      - ladder state, event and queue entry types
 
@@ -2143,11 +2144,12 @@ Table
 
 Each job slot has a context word, written when the job is taken (channel, die, page, code, GC
 class, metadata length and the three addresses), and a state word with the latched read-level
-base, the retry count R and soft-read count latched from ``LADDER`` when the job is taken, and,
-per frame, its ladder state, outcome, rung, ECC failure count, hard-read slot, engine, recovery
-slot, the offset of its last read, the lowest syndrome weight and its offset, the planes still to
-report, whether tier 2 holds or last decoded it, miscorrection flag, passes and corrected-bit
-counts. Both words sit in
+base and the die's tracker epoch latched with it, the retry count R and soft-read count latched
+from ``LADDER`` when the job is taken, and, per frame, its ladder state, outcome, rung, ECC
+failure count, hard-read slot, engine, recovery slot, the offset of its last read, the lowest
+syndrome weight and its offset, the planes still to report, whether tier 2 holds or last decoded
+it, the tier of its last decode, whether it writes its soft data, miscorrection flag, passes and
+corrected-bit counts. Both words sit in
 ``cel_sram_1r1w`` RAMs of ``JOB_SLOTS`` entries. The active, dropped and drop-pending bits of
 every slot are flops, so an event of a slot without a job is recognized without trusting RAM
 contents, which are not reset.
@@ -2194,7 +2196,7 @@ events cannot block each other.
      - the frame takes a recovery slot and queues its read
    * - tier-2 dispatch
      - head of the tier-2 queue, once tier 2 holds no frame
-     - a soft stream request and the frame's tier-2 context
+     - a soft stream request and the frame's tier-2 context, or the soft-data dump of the frame
    * - dispatch
      - retry, host and GC decode queues
      - a frame to an engine
@@ -2217,10 +2219,10 @@ handled.
      - dir
      - type or width
      - description
-   * - ``i_rl_offset``
+   * - ``i_rl_offset``, ``i_rl_epoch``
      - in
-     - 8 [``NUM_CHANNELS``][8]
-     - ``RL_OFFSET`` of every die
+     - 8, ``TRK_EPOCH_W`` [``NUM_CHANNELS``][8]
+     - ``RL_OFFSET`` of every die and the tracker's epoch of every die
    * - ``i_gc_guard``, ``i_code_dims``
      - in
      - 8, ``cel_code_dims_t`` [8]
@@ -2241,10 +2243,10 @@ handled.
      - in
      - 1, ``SLOT_W``
      - drop pulse from the job manager
-   * - ``o_rd_result_valid``, ``i_rd_result_ready``, ``o_rd_result``
-     - out, in, out
-     - ``cel_result_t``
-     - one result per job
+   * - ``o_rd_result_valid``, ``i_rd_result_ready``, ``o_rd_result``, ``o_rd_result_tier``
+     - out, in, out, out
+     - ``cel_result_t``, ``cel_log_tier_e``
+     - one result per job, with the highest tier of the frames' last decodes
    * - ``o_req_valid``, ``i_req_ready``, ``o_req``, ``o_req_target``
      - out, in, out, out
      - ``cel_chan_req_t``, ``cel_fb_target_t``, per channel
@@ -2337,10 +2339,18 @@ handled.
      - in, out
      - 
      - tier-2 unload stream (valid, data, last, slot, ECC failure)
+   * - ``i_t2_ecc_corrected``, ``i_t2_ecc_failed``
+     - in
+     - 3, 3
+     - SECDED reports of the tier-2 APP, message and hard-decision memories
    * - ``o_oc_word_valid``, ``i_oc_word_ready``, ``o_oc_word``, ``o_oc_job``
      - out, in, out, out
      - ``cel_oc_word_t``, ``cel_oc_job_t``
      - output checker input
+   * - ``o_oc_dump_job``, ``o_oc_dump``
+     - out
+     - ``cel_oc_dump_job_t``, ``cel_fb_llr_word_t``
+     - soft-data dump context and columns, beside the checker input
    * - ``o_oc_drop``, ``o_oc_drop_slot``
      - out
      - 1, ``SLOT_W``
@@ -2349,6 +2359,18 @@ handled.
      - in, out, in
      - ``cel_oc_result_t``
      - output checker results
+   * - ``o_trk_read_valid``, ``o_trk_read``
+     - out
+     - 1, ``cel_trk_read_t``
+     - tracker read events
+   * - ``o_trk_success_valid``, ``o_trk_success``
+     - out
+     - 1, ``cel_trk_success_t``
+     - tracker success events
+   * - ``o_log_valid``, ``o_log_event``
+     - out
+     - 4, ``cel_log_event_t`` [4]
+     - error-log events: the step's event, then one per tier-2 memory
 
 While ``i_rst_n`` is low, every ready, valid and pulse output is low, and every job is forgotten.
 
@@ -2405,7 +2427,7 @@ rung 0 reads the rung again at the same base, and a second one ends the frame ``
      - the worst frame outcome, ``OK`` < ``ERASED`` < ``UNCORRECTABLE`` < ``ECC_ERROR`` <
        ``BUS_ERROR``, or ``ABORTED`` for a dropped job
    * - ``poison``
-     - set with ``UNCORRECTABLE``
+     - set with ``UNCORRECTABLE``, and with ``BUS_ERROR`` when a soft-data write was refused
    * - ``miscorrection``
      - any frame had a checker result with ``miscorrection``
    * - ``rung``
@@ -2449,7 +2471,8 @@ the event that ends it, so every write of the frame has been answered by then.
      - tier 2 in relaxed mode on the same planes, when the soft read was taken whole
    * - end
      - none
-     - ``UNCORRECTABLE`` with poison, rung R + 2
+     - the soft-data dump when the soft read was taken whole, then ``UNCORRECTABLE`` with poison,
+       rung R + 2
 
 The weight of a read is taken from its precheck result when that result has no ``ecc_fail``, so a
 read that failed never takes part, and a later read replaces the lowest only with a lower weight.
@@ -2482,6 +2505,48 @@ result has more passes than ``T1_ITER_CAP`` and no tier-2 result more iterations
 ``T2_CTRL[7:0]`` unless it was stopped, that tier 2 holds at most one frame, and that at most one
 recovery slot is given back per event.
 
+Soft data
+^^^^^^^^^
+
+A frame whose relaxed rung fails, with its soft read taken whole, keeps its recovery slot and joins
+the tier-2 queue once more, marked for its soft data. At the head of the queue it takes the soft
+stream of its slot exactly as for its tier-2 loads (1 + soft count planes), but the columns go to
+the output checker instead of tier 2. A grant for the frame is pushed with the dispatch, so its
+columns reach the checker in grant order, with ``o_oc_dump_job.dump`` set and the descriptor's
+``soft_addr``. Tier 2 takes no frame until the last column has left, because the soft stream
+serves one request at a time anyway.
+
+The checker's result ends the frame. ``bus_error`` ends it ``BUS_ERROR`` with poison, and any
+other result ends it ``UNCORRECTABLE``, so a column read with an uncorrectable frame-buffer word
+is written as read. The recovery slot is given back in that event, after every write of the frame
+has been answered. A frame whose soft read failed has no relaxed rung and writes no soft data.
+
+Tracker and log events
+^^^^^^^^^^^^^^^^^^^^^^
+
+The sequencer reports to the read-level tracker one cycle after the event that decides:
+
+.. list-table:: Tracker events
+   :header-rows: 1
+
+   * - event
+     - when
+     - fields
+   * - read
+     - a precheck verdict of a hard read (rungs 0 to R), or the failed plane report of one
+     - channel, die, page type, the read's offset, the ones count of the verdict (0 for a failed
+       plane), n_tx, ``erased`` for a ``PC_ERASED`` verdict, ``failed`` for a failed plane or a
+       verdict with ``ecc_fail``
+   * - success
+     - a checker result with ``success`` on any rung
+     - channel, die, page type, the offset of the frame's last read, the decode's corrected-bit
+       counts (0 on a bypass), ``retry`` on rungs 1 to R, and the epoch latched with the base
+
+The log events of the step are a read error or wrong length of any plane report, a
+miscorrection from a checker result, and a refused soft-data write. A tier-2 memory report is
+logged with the slot, page and rung of the frame that tier 2 was last given, and tier 2. Each
+event names its job slot, from which the error log takes the channel and die.
+
 Drops
 ^^^^^
 
@@ -2492,7 +2557,9 @@ read in the channel port gets a channel drop and ends with its plane report or i
 frame in an engine gets a stop, and a frame in the checker a checker drop, and each ends with
 that unit's result. Tier 2 gets a stop that is held until its result, because the engine ignores
 a stop before the first load word. A frame at the precheck or waiting for an engine, tier 2 or a
-recovery slot ends at its next event, and its hard-read slot is freed then. The job is reported ``ABORTED`` once every frame has ended,
+recovery slot ends at its next event, and its hard-read slot is freed then. A frame writing its
+soft data gets a checker drop and ends with the checker's dropped result after its last column.
+The job is reported ``ABORTED`` once every frame has ended,
 which is after the checker's dropped result, so every write of the job has been answered. A drop
 for a slot without a job, or for a job already reported, is ignored.
 

@@ -91,11 +91,12 @@ module cel_top
   localparam int unsigned WR_CPL = 32'(WR_CLIENT_CPL);
   localparam int unsigned WR_DATA = 32'(WR_CLIENT_DATA);
 
-  // error log sources: the checker, each frame-buffer reader, each channel port
-  localparam int unsigned LOG_SRC_CHECK = 0;
-  localparam int unsigned LOG_SRC_FB = 1;
-  localparam int unsigned LOG_SRC_CHAN = LOG_SRC_FB + FB_STREAMS;
-  localparam int unsigned LOG_SOURCES = LOG_SRC_CHAN + NUM_CHANNELS;
+  // error log sources: the sequencer with the tier-2 memories, each frame-buffer reader
+  localparam int unsigned LOG_SRC_SEQ = 0;
+  localparam int unsigned T2_MEMORIES = cel_seq_pkg::T2_MEMORIES;
+  localparam int unsigned LOG_SEQ_EVENTS = 1 + T2_MEMORIES;
+  localparam int unsigned LOG_SRC_FB = LOG_SRC_SEQ + LOG_SEQ_EVENTS;
+  localparam int unsigned LOG_SOURCES = LOG_SRC_FB + FB_STREAMS;
 
   // register file
   logic                                                       ct_valid;
@@ -297,9 +298,17 @@ module cel_top
 
   // read-level tracker and error log
   cel_trk_cfg_t                                              tracker_cfg;
-  // verilator lint_off UNUSEDSIGNAL
   logic            [            TRK_EPOCH_W-1:0]                 rl_epoch       [NUM_CHANNELS][8];
-  // verilator lint_on UNUSEDSIGNAL
+  logic                                                      trk_read_valid;
+  cel_trk_read_t                                             trk_read;
+  logic                                                      trk_success_valid;
+  cel_trk_success_t                                          trk_success;
+  logic            [         LOG_SEQ_EVENTS-1:0]                 seq_log_valid;
+  cel_log_event_t                                            seq_log_event  [LOG_SEQ_EVENTS];
+  cel_oc_dump_job_t                                          oc_dump_job;
+  cel_fb_llr_word_t                                          oc_dump;
+  logic            [            T2_MEMORIES-1:0]                 t2_ecc_corrected;
+  logic            [            T2_MEMORIES-1:0]                 t2_ecc_failed;
   logic                                                      rl_write;
   logic            [             CHAN_W-1:0]                 rl_channel;
   logic            [              DIE_W-1:0]                 rl_die;
@@ -559,6 +568,7 @@ module cel_top
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_rl_offset         (rl_offset),
+      .i_rl_epoch          (rl_epoch),
       .i_gc_guard          (job_cfg.gc_guard),
       .i_code_dims         (code_dims),
       .i_ladder            (ladder),
@@ -574,6 +584,7 @@ module cel_top
       .o_rd_result_valid   (seq_valid),
       .i_rd_result_ready   (seq_ready),
       .o_rd_result         (seq_result.result),
+      .o_rd_result_tier    (seq_result.tier),
       .o_req_valid         (chan_req_valid),
       .i_req_ready         (chan_req_ready),
       .o_req               (chan_req),
@@ -648,15 +659,25 @@ module cel_top
       .i_t2_unload_last    (t2_unload_last),
       .i_t2_unload_slot    (t2_unload_slot),
       .i_t2_unload_ecc_fail(t2_unload_ecc_fail),
+      .i_t2_ecc_corrected  (t2_ecc_corrected),
+      .i_t2_ecc_failed     (t2_ecc_failed),
       .o_oc_word_valid     (oc_word_valid),
       .i_oc_word_ready     (oc_word_ready),
       .o_oc_word           (oc_word),
       .o_oc_job            (oc_job),
+      .o_oc_dump_job       (oc_dump_job),
+      .o_oc_dump           (oc_dump),
       .o_oc_drop           (oc_drop),
       .o_oc_drop_slot      (oc_drop_slot),
       .i_oc_result_valid   (oc_result_valid),
       .o_oc_result_ready   (oc_result_ready),
-      .i_oc_result         (oc_result)
+      .i_oc_result         (oc_result),
+      .o_trk_read_valid    (trk_read_valid),
+      .o_trk_read          (trk_read),
+      .o_trk_success_valid (trk_success_valid),
+      .o_trk_success       (trk_success),
+      .o_log_valid         (seq_log_valid),
+      .o_log_event         (seq_log_event)
   );
 
   cel_frame_buf u_frame_buf (
@@ -791,6 +812,8 @@ module cel_top
       .o_unload_last    (t2_unload_last),
       .o_unload_slot    (t2_unload_slot),
       .o_unload_ecc_fail(t2_unload_ecc_fail),
+      .o_ecc_corrected  (t2_ecc_corrected),
+      .o_ecc_failed     (t2_ecc_failed),
       // the sequencer knows which frame tier 2 holds, and the checker counts the columns itself
       /* verilator lint_off PINCONNECTEMPTY */
       .o_unload_col     (),
@@ -805,6 +828,8 @@ module cel_top
       .o_word_ready   (oc_word_ready),
       .i_word         (oc_word),
       .i_job          (oc_job),
+      .i_dump_job     (oc_dump_job),
+      .i_dump         (oc_dump),
       .i_drop         (oc_drop),
       .i_drop_slot    (oc_drop_slot),
       .o_result_valid (oc_result_valid),
@@ -903,7 +928,6 @@ module cel_top
   end
 
   // read-level tracker and error log
-  // The sequencer has no tracker event outputs, so the offsets move only by firmware writes.
   cel_rl_tracker u_rl_tracker (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -912,16 +936,13 @@ module cel_top
       .i_write_channel(rl_channel),
       .i_write_die    (rl_die),
       .i_write_offset (rl_value),
-      .i_read_valid   (1'b0),
-      .i_read         ('0),
-      .i_success_valid(1'b0),
-      .i_success      ('0),
+      .i_read_valid   (trk_read_valid),
+      .i_read         (trk_read),
+      .i_success_valid(trk_success_valid),
+      .i_success      (trk_success),
       .o_rl_offset    (rl_offset),
       .o_rl_epoch     (rl_epoch)
   );
-
-  // tier 2 is not wired, so every decode of a result is tier 1's
-  assign seq_result.tier = (seq_result.result.iterations != '0) ? LOG_TIER_1 : LOG_TIER_NONE;
 
   always_comb begin
     log_valid = '0;
@@ -929,27 +950,16 @@ module cel_top
       log_event[s] = '0;
     end
 
-    log_valid[LOG_SRC_CHECK] = miscorrection;
-    log_event[LOG_SRC_CHECK].entry.kind = LOG_MISCORRECTION;
-    log_event[LOG_SRC_CHECK].entry.tier = LOG_TIER_1;
-    log_event[LOG_SRC_CHECK].entry.rung = oc_result.attempt;
-    log_event[LOG_SRC_CHECK].slot_valid = 1'b1;
-    log_event[LOG_SRC_CHECK].slot = oc_result.slot;
+    for (int s = 0; s < LOG_SEQ_EVENTS; s++) begin
+      log_valid[LOG_SRC_SEQ+s] = seq_log_valid[s];
+      log_event[LOG_SRC_SEQ+s] = seq_log_event[s];
+    end
 
     for (int f = 0; f < FB_STREAMS; f++) begin
       log_valid[LOG_SRC_FB+f] = ecc_corrected[f] || ecc_uncorrectable[f];
       log_event[LOG_SRC_FB+f].entry.kind = ecc_uncorrectable[f] ? LOG_ECC_FAILED
                                                                 : LOG_ECC_CORRECTED;
       log_event[LOG_SRC_FB+f].entry.detail = 4'(f);
-    end
-
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      log_valid[LOG_SRC_CHAN+c] = port_done_valid[c] && port_done_ready[c]
-          && (port_done[c].status inside {PLANE_READ_ERR, PLANE_LEN_ERR});
-      log_event[LOG_SRC_CHAN+c].entry.kind = LOG_READ_ERROR;
-      log_event[LOG_SRC_CHAN+c].entry.detail = 4'(port_done[c].status);
-      log_event[LOG_SRC_CHAN+c].slot_valid = 1'b1;
-      log_event[LOG_SRC_CHAN+c].slot = port_done[c].slot;
     end
   end
 

@@ -2,12 +2,17 @@ module cel_recovery_seq
   import cel_pkg::*;
   import cel_oc_pkg::*;
   import cel_t2_pkg::*;
+  import cel_trk_pkg::*;
+  import cel_log_pkg::*;
   import cel_seq_pkg::*;
-(
+#(
+    parameter int unsigned LOG_EVENTS = 1 + T2_MEMORIES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic           [    OFFSET_W-1:0] i_rl_offset    [NUM_CHANNELS][DIES_PER_CHANNEL],
+    input logic           [ TRK_EPOCH_W-1:0] i_rl_epoch     [NUM_CHANNELS][DIES_PER_CHANNEL],
     input logic           [             7:0] i_gc_guard,
     input cel_code_dims_t                    i_code_dims    [   NUM_CODES],
     input logic           [            15:0] i_ladder,
@@ -24,6 +29,7 @@ module cel_recovery_seq
     output logic                       o_rd_result_valid,
     input  logic                       i_rd_result_ready,
     output cel_result_t                o_rd_result,
+    output cel_log_tier_e              o_rd_result_tier,
 
     output logic           [NUM_CHANNELS-1:0]             o_req_valid,
     input  logic           [NUM_CHANNELS-1:0]             i_req_ready,
@@ -93,31 +99,43 @@ module cel_recovery_seq
     input  logic [NUM_T1-1:0]             i_t1_unload_last,
     input  logic [NUM_T1-1:0][SLOT_W-1:0] i_t1_unload_slot,
 
-    output logic                          o_t2_load_valid,
-    input  logic                          i_t2_load_ready,
-    output cel_t2_job_t                   o_t2_load_job,
-    output cel_fb_llr_word_t              o_t2_load_word,
-    output logic                          o_t2_stop,
-    output logic             [SLOT_W-1:0] o_t2_stop_slot,
-    input  logic                          i_t2_result_valid,
-    output logic                          o_t2_result_ready,
-    input  cel_t2_result_t                i_t2_result,
-    input  logic                          i_t2_unload_valid,
-    output logic                          o_t2_unload_ready,
-    input  logic             [     Z-1:0] i_t2_unload_data,
-    input  logic                          i_t2_unload_last,
-    input  logic             [SLOT_W-1:0] i_t2_unload_slot,
-    input  logic                          i_t2_unload_ecc_fail,
+    output logic                               o_t2_load_valid,
+    input  logic                               i_t2_load_ready,
+    output cel_t2_job_t                        o_t2_load_job,
+    output cel_fb_llr_word_t                   o_t2_load_word,
+    output logic                               o_t2_stop,
+    output logic             [     SLOT_W-1:0] o_t2_stop_slot,
+    input  logic                               i_t2_result_valid,
+    output logic                               o_t2_result_ready,
+    input  cel_t2_result_t                     i_t2_result,
+    input  logic                               i_t2_unload_valid,
+    output logic                               o_t2_unload_ready,
+    input  logic             [          Z-1:0] i_t2_unload_data,
+    input  logic                               i_t2_unload_last,
+    input  logic             [     SLOT_W-1:0] i_t2_unload_slot,
+    input  logic                               i_t2_unload_ecc_fail,
+    input  logic             [T2_MEMORIES-1:0] i_t2_ecc_corrected,
+    input  logic             [T2_MEMORIES-1:0] i_t2_ecc_failed,
 
-    output logic                        o_oc_word_valid,
-    input  logic                        i_oc_word_ready,
-    output cel_oc_word_t                o_oc_word,
-    output cel_oc_job_t                 o_oc_job,
-    output logic                        o_oc_drop,
-    output logic           [SLOT_W-1:0] o_oc_drop_slot,
-    input  logic                        i_oc_result_valid,
-    output logic                        o_oc_result_ready,
-    input  cel_oc_result_t              i_oc_result
+    output logic                          o_oc_word_valid,
+    input  logic                          i_oc_word_ready,
+    output cel_oc_word_t                  o_oc_word,
+    output cel_oc_job_t                   o_oc_job,
+    output cel_oc_dump_job_t              o_oc_dump_job,
+    output cel_fb_llr_word_t              o_oc_dump,
+    output logic                          o_oc_drop,
+    output logic             [SLOT_W-1:0] o_oc_drop_slot,
+    input  logic                          i_oc_result_valid,
+    output logic                          o_oc_result_ready,
+    input  cel_oc_result_t                i_oc_result,
+
+    output logic             o_trk_read_valid,
+    output cel_trk_read_t    o_trk_read,
+    output logic             o_trk_success_valid,
+    output cel_trk_success_t o_trk_success,
+
+    output logic           [LOG_EVENTS-1:0] o_log_valid,
+    output cel_log_event_t                  o_log_event[LOG_EVENTS]
 );
 
   localparam int unsigned STATE_COUNT_W = $clog2(JOB_SLOTS * FRAMES_PER_SECTOR + 1);
@@ -235,6 +253,29 @@ module cel_recovery_seq
   logic               [            NUM_T1-1:0] step_t1_stop;
   logic                                        step_oc_drop;
   logic                                        step_unexpected;
+  logic                                        step_t2_dump;
+  logic                                        step_trk_read_valid;
+  cel_trk_read_t                               step_trk_read;
+  logic                                        step_trk_success_valid;
+  cel_trk_success_t                            step_trk_success;
+  logic                                        step_log_valid;
+  cel_log_event_t                              step_log_event;
+
+  // dump words from the soft stream to the checker
+  logic                                        dump_valid;
+  logic                                        dump_ready;
+  cel_fb_llr_word_t                            dump_word;
+
+  // tracker and log events, registered
+  logic                                        trk_read_valid_r;
+  cel_trk_read_t                               trk_read_r;
+  logic                                        trk_success_valid_r;
+  cel_trk_success_t                            trk_success_r;
+  logic                                        log_valid_r;
+  cel_log_event_t                              log_event_r;
+  logic               [       T2_MEMORIES-1:0] t2_corrected_r;
+  logic               [       T2_MEMORIES-1:0] t2_failed_r;
+  cel_log_event_t                              t2_context_r;
 
   // drop pulses
   logic               [      NUM_CHANNELS-1:0] chan_drop_r;
@@ -389,6 +430,7 @@ module cel_recovery_seq
       .i_dropped            (dropped[event_r.slot]),
       .i_dims               (i_code_dims[ctx.code]),
       .i_rl_offset          (i_rl_offset[ctx.channel][ctx.die]),
+      .i_rl_epoch           (i_rl_epoch[ctx.channel][ctx.die]),
       .i_out_valid          (out_valid_r[ctx.channel]),
       .i_out_slot           (out_req_r[ctx.channel].slot),
       .i_out_frame          (out_req_r[ctx.channel].page.frame),
@@ -428,6 +470,7 @@ module cel_recovery_seq
       .o_skip_hold          (step_skip_hold),
       .o_skip_unhold        (step_skip_unhold),
       .o_t2_dispatch        (step_t2_dispatch),
+      .o_t2_dump            (step_t2_dump),
       .o_t2_cancel          (step_t2_cancel),
       .o_t2_req             (step_t2_req),
       .o_t2_job             (step_t2_job),
@@ -440,7 +483,13 @@ module cel_recovery_seq
       .o_chan_drop          (step_chan_drop),
       .o_t1_stop            (step_t1_stop),
       .o_oc_drop            (step_oc_drop),
-      .o_unexpected         (step_unexpected)
+      .o_unexpected         (step_unexpected),
+      .o_trk_read_valid     (step_trk_read_valid),
+      .o_trk_read           (step_trk_read),
+      .o_trk_success_valid  (step_trk_success_valid),
+      .o_trk_success        (step_trk_success),
+      .o_log_valid          (step_log_valid),
+      .o_log_event          (step_log_event)
   );
 
 
@@ -523,6 +572,8 @@ module cel_recovery_seq
       .o_data (result_head),
       .o_count(result_count)
   );
+
+  assign o_rd_result_tier = result_head.tier;
 
   // frame counts of the sector
   always_comb begin
@@ -617,6 +668,7 @@ module cel_recovery_seq
       .i_dispatch_req  (step_t2_req),
       .i_dispatch_job  (step_t2_job),
       .i_dispatch_frame(step_decode_entry.frame),
+      .i_dispatch_dump (step_t2_dump),
       .o_held_frame    (t2_held_frame),
       .i_hold          (step_skip_hold),
       .i_unhold        (step_skip_unhold),
@@ -634,6 +686,9 @@ module cel_recovery_seq
       .i_stop          (t2_stop_r),
       .o_stop          (o_t2_stop),
       .o_stop_slot     (o_t2_stop_slot),
+      .o_dump_valid    (dump_valid),
+      .i_dump_ready    (dump_ready),
+      .o_dump          (dump_word),
       .i_result_taken  (o_t2_result_ready),
       .i_unload_end    (t2_unload_end)
   );
@@ -658,11 +713,60 @@ module cel_recovery_seq
       .i_t2_unload_last (i_t2_unload_last),
       .i_t2_unload_slot (i_t2_unload_slot),
       .i_t2_unload_ecc  (i_t2_unload_ecc_fail),
+      .i_dump_valid     (dump_valid),
+      .o_dump_ready     (dump_ready),
+      .i_dump           (dump_word),
       .o_word_valid     (o_oc_word_valid),
       .i_word_ready     (i_oc_word_ready),
       .o_word           (o_oc_word),
-      .o_job            (o_oc_job)
+      .o_job            (o_oc_job),
+      .o_dump_job       (o_oc_dump_job),
+      .o_dump           (o_oc_dump)
   );
+
+  // tracker and log events, one cycle after their step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trk_read_valid_r    <= 1'b0;
+      trk_success_valid_r <= 1'b0;
+      log_valid_r         <= 1'b0;
+      t2_corrected_r      <= '0;
+      t2_failed_r         <= '0;
+    end else begin
+      trk_read_valid_r    <= step_trk_read_valid && (event_r.kind != EV_NONE);
+      trk_success_valid_r <= step_trk_success_valid && (event_r.kind != EV_NONE);
+      log_valid_r         <= step_log_valid && (event_r.kind != EV_NONE);
+      t2_corrected_r      <= i_t2_ecc_corrected;
+      t2_failed_r         <= i_t2_ecc_failed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    trk_read_r    <= step_trk_read;
+    trk_success_r <= step_trk_success;
+    log_event_r   <= step_log_event;
+    if (step_t2_dispatch) begin
+      t2_context_r <= step_log_event;
+    end
+  end
+
+  assign o_trk_read_valid = trk_read_valid_r;
+  assign o_trk_read = trk_read_r;
+  assign o_trk_success_valid = trk_success_valid_r;
+  assign o_trk_success = trk_success_r;
+
+  // tier-2 memory reports name the frame that tier 2 holds
+  always_comb begin
+    o_log_valid[0] = log_valid_r;
+    o_log_event[0] = log_event_r;
+    for (int unsigned m = 0; m < T2_MEMORIES; m++) begin
+      o_log_valid[1+m] = t2_corrected_r[m] || t2_failed_r[m];
+      o_log_event[1+m] = t2_context_r;
+      o_log_event[1+m].entry.kind = t2_failed_r[m] ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+      o_log_event[1+m].entry.detail = 4'(LOG_T2_MEMORY + m);
+      o_log_event[1+m].entry.tier = LOG_TIER_2;
+    end
+  end
 
   // drop pulses to the channel ports, engines and checker
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel

@@ -27,10 +27,16 @@ module cel_seq_check_mux
     input  logic [SLOT_W-1:0] i_t2_unload_slot,
     input  logic              i_t2_unload_ecc,
 
-    output logic         o_word_valid,
-    input  logic         i_word_ready,
-    output cel_oc_word_t o_word,
-    output cel_oc_job_t  o_job
+    input  logic             i_dump_valid,
+    output logic             o_dump_ready,
+    input  cel_fb_llr_word_t i_dump,
+
+    output logic             o_word_valid,
+    input  logic             i_word_ready,
+    output cel_oc_word_t     o_word,
+    output cel_oc_job_t      o_job,
+    output cel_oc_dump_job_t o_dump_job,
+    output cel_fb_llr_word_t o_dump
 );
 
   logic                        grant_in_ready;
@@ -63,7 +69,13 @@ module cel_seq_check_mux
 
   // source of the head frame
   always_comb begin
-    if (head.bypass) begin
+    if (head.dump) begin
+      source_valid = i_dump_valid;
+      source_last  = i_dump.last;
+      source_data  = '0;
+      source_ecc   = i_dump.ecc_fail;
+      source_slot  = head.job.slot;
+    end else if (head.bypass) begin
       source_valid = i_fb_valid;
       source_last  = i_fb.last;
       source_data  = i_fb.data;
@@ -88,19 +100,23 @@ module cel_seq_check_mux
   assign source_ready = head_valid && (!head.forward || i_word_ready);
   assign frame_end = source_valid && source_ready && source_last;
 
-  assign o_fb_ready = source_ready && head.bypass;
+  assign o_dump_ready = source_ready && head.dump;
+  assign o_fb_ready = source_ready && !head.dump && head.bypass;
   always_comb begin
     o_unload_ready = '0;
-    o_unload_ready[head.engine] = source_ready && !head.bypass && !head.tier2;
+    o_unload_ready[head.engine] = source_ready && !head.dump && !head.bypass && !head.tier2;
   end
 
-  assign o_t2_unload_ready = source_ready && !head.bypass && head.tier2;
+  assign o_t2_unload_ready = source_ready && !head.dump && !head.bypass && head.tier2;
 
   assign o_word_valid = head_valid && head.forward && source_valid;
   assign o_word.last = source_last;
   assign o_word.ecc_fail = source_ecc;
   assign o_word.data = source_data;
   assign o_job = head.job;
+  assign o_dump_job.dump = head.dump;
+  assign o_dump_job.soft_addr = head.soft_addr;
+  assign o_dump = i_dump;
 
   assign unused_col = ^i_fb.col;
 
@@ -121,6 +137,9 @@ module cel_seq_check_mux
 
   a_idle_sources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !head_valid |-> !o_fb_ready && o_unload_ready == '0 && !o_t2_unload_ready);
+      !head_valid |-> !o_fb_ready && o_unload_ready == '0 && !o_t2_unload_ready && !o_dump_ready);
+
+  a_dump_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid && head.dump |-> head.forward);
 
 endmodule

@@ -473,6 +473,7 @@ module cel_seq_events
       event_nxt.verdict = i_pc_result.verdict;
       event_nxt.pc_ecc = i_pc_result.ecc_fail;
       event_nxt.weight = i_pc_result.weight;
+      event_nxt.ones = i_pc_result.ones;
     end else if (i_grant_valid && i_result_space) begin
       o_grant_take = 1'b1;
       event_nxt.kind = EV_GRANT;
@@ -481,7 +482,7 @@ module cel_seq_events
       event_nxt.channel = i_grant_entry.channel;
       event_nxt.reserved = i_grant_reserve;
       event_nxt.recovery_slot = i_grant_slot;
-    end else if (t2_dispatch_ok && i_free_space && i_result_space) begin
+    end else if (t2_dispatch_ok && i_free_space && i_grant_space && i_result_space) begin
       t2_wait_pop = 1'b1;
       event_nxt.kind = EV_T2_DISPATCH;
       event_nxt.slot = t2_wait_head.slot;
@@ -532,7 +533,7 @@ module cel_seq_events
 
   assign o_event = event_r;
 
-  assign unused_fields = ^{i_pc_result.ones, i_oc_result.attempt, i_oc_result.syndrome_fail,
+  assign unused_fields = ^{i_oc_result.attempt, i_oc_result.syndrome_fail,
                            i_oc_result.crc_fail, host_count, gc_count, retry_count,
                            t2_wait_count};
 

@@ -2,6 +2,8 @@ package cel_seq_pkg;
 
   import cel_pkg::*;
   import cel_oc_pkg::*;
+  import cel_trk_pkg::*;
+  import cel_log_pkg::*;
 
   localparam int unsigned ENGINE_W = (NUM_T1 > 1) ? $clog2(NUM_T1) : 1;
   localparam int unsigned RUNG_W = 5;
@@ -28,6 +30,10 @@ package cel_seq_pkg;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAMP_W = 8;
+
+  // tier-2 memories that report SECDED events (APP, message, hard decisions), logged from 12
+  localparam int unsigned T2_MEMORIES = 3;
+  localparam int unsigned LOG_T2_MEMORY = 12;
 
   // drop search, in groups of this many slots
   localparam int unsigned DROP_GROUP = 16;
@@ -77,7 +83,9 @@ package cel_seq_pkg;
     logic                          soft_valid;
     logic                          skip_held;
     logic                          tier2;
+    cel_log_tier_e                 tier;
     logic                          miscorrection;
+    logic                          dump;
     logic [7:0]                    passes;
     logic [15:0]                   corrected_0to1;
     logic [15:0]                   corrected_1to0;
@@ -87,12 +95,13 @@ package cel_seq_pkg;
 
   // ladder state of one job
   typedef struct packed {
-    logic [OFFSET_W-1:0] base;
-    logic                base_valid;
-    logic                first_out;
-    logic [RETRY_W-1:0]  retries;
-    logic [SOFT_W-1:0]   soft_count;
-    cel_seq_frames_t     frame;
+    logic [OFFSET_W-1:0]    base;
+    logic [TRK_EPOCH_W-1:0] epoch;
+    logic                   base_valid;
+    logic                   first_out;
+    logic [RETRY_W-1:0]     retries;
+    logic [SOFT_W-1:0]      soft_count;
+    cel_seq_frames_t        frame;
   } cel_seq_state_t;
 
   // descriptor fields kept for the life of the job
@@ -142,6 +151,7 @@ package cel_seq_pkg;
     cel_pc_verdict_e               verdict;
     logic                          pc_ecc;
     logic [PC_WEIGHT_W-1:0]        weight;
+    logic [PC_ONES_W-1:0]          ones;
     logic                          load_ecc;
     logic                          t2_ecc;
     logic                          converged;
@@ -171,11 +181,13 @@ package cel_seq_pkg;
 
   // one frame for the checker input, from the bypass stream or an engine unload
   typedef struct packed {
-    logic                bypass;
-    logic                tier2;
-    logic [ENGINE_W-1:0] engine;
-    logic                forward;
-    cel_oc_job_t         job;
+    logic                  bypass;
+    logic                  tier2;
+    logic                  dump;
+    logic [AXI_ADDR_W-1:0] soft_addr;
+    logic [ENGINE_W-1:0]   engine;
+    logic                  forward;
+    cel_oc_job_t           job;
   } cel_seq_grant_t;
 
   // job result before the frames are summed
@@ -188,6 +200,7 @@ package cel_seq_pkg;
     logic [FRAMES_PER_SECTOR-1:0][7:0]  passes;
     logic [FRAMES_PER_SECTOR-1:0][15:0] corrected_0to1;
     logic [FRAMES_PER_SECTOR-1:0][15:0] corrected_1to0;
+    cel_log_tier_e                      tier;
   } cel_seq_result_t;
 
   // a release waits until every plane report that left a channel port before it is taken

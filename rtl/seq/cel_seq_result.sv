@@ -1,5 +1,6 @@
 module cel_seq_result
   import cel_pkg::*;
+  import cel_log_pkg::*;
   import cel_seq_pkg::*;
 (
     input cel_seq_event_e              i_kind,
@@ -18,16 +19,20 @@ module cel_seq_result
   logic             [FRAMES-1:0] ok_frame;
   cel_seq_outcome_e              worst;
   logic                          any_miscorrection;
+  logic                          soft_refused;
+  cel_log_tier_e                 tier;
   logic             [RUNG_W-1:0] last_rung;
   logic                          unused_state;
 
-  assign unused_state = ^{i_state.base, i_state.base_valid, i_state.first_out, i_state.retries,
+  assign unused_state = ^{i_state.base, i_state.epoch, i_state.base_valid, i_state.first_out, i_state.retries,
                           i_state.soft_count};
 
   // job completion once every frame is done
   always_comb begin
     worst = OUT_OK;
     any_miscorrection = 1'b0;
+    soft_refused = 1'b0;
+    tier = LOG_TIER_NONE;
     last_rung = '0;
     for (int unsigned i = 0; i < FRAMES; i++) begin
       done_mask[i] = (i_state.frame[i].state == FS_DONE);
@@ -38,6 +43,11 @@ module cel_seq_result
         last_rung = i_state.frame[i].rung;
       end
       any_miscorrection = any_miscorrection || i_state.frame[i].miscorrection;
+      soft_refused = soft_refused ||
+          (i_state.frame[i].dump && (i_state.frame[i].outcome == OUT_BUS_ERROR));
+      if (i_state.frame[i].tier > tier) begin
+        tier = i_state.frame[i].tier;
+      end
       o_result.passes[i] = i_dropped ? 8'd0 : i_state.frame[i].passes;
       // corrected bits count only for a frame that ends OK
       ok_frame[i] = !i_dropped && (i_state.frame[i].outcome == OUT_OK);
@@ -47,7 +57,8 @@ module cel_seq_result
     o_complete = i_active && (i_kind != EV_JOB) && (i_kind != EV_NONE) && (&done_mask);
     o_result.slot = i_slot;
     o_result.status = i_dropped ? ST_ABORTED : seq_status(worst);
-    o_result.poison = !i_dropped && (worst == OUT_UNCORRECTABLE);
+    o_result.poison = !i_dropped && ((worst == OUT_UNCORRECTABLE) || soft_refused);
+    o_result.tier = i_dropped ? LOG_TIER_NONE : tier;
     o_result.miscorrection = !i_dropped && any_miscorrection;
     o_result.rung = last_rung;
   end

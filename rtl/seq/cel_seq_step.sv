@@ -2,6 +2,8 @@ module cel_seq_step
   import cel_pkg::*;
   import cel_oc_pkg::*;
   import cel_t2_pkg::*;
+  import cel_trk_pkg::*;
+  import cel_log_pkg::*;
   import cel_seq_pkg::*;
 (
     input cel_seq_event_t                    i_event,
@@ -11,6 +13,7 @@ module cel_seq_step
     input logic                              i_dropped,
     input cel_code_dims_t                    i_dims,
     input logic           [    OFFSET_W-1:0] i_rl_offset,
+    input logic           [ TRK_EPOCH_W-1:0] i_rl_epoch,
     input logic                              i_out_valid,
     input logic           [      SLOT_W-1:0] i_out_slot,
     input logic                              i_out_frame,
@@ -51,6 +54,7 @@ module cel_seq_step
     output logic                                        o_skip_hold,
     output logic                                        o_skip_unhold,
     output logic                                        o_t2_dispatch,
+    output logic                                        o_t2_dump,
     output logic                                        o_t2_cancel,
     output cel_fb_soft_req_t                            o_t2_req,
     output cel_t2_job_t                                 o_t2_job,
@@ -63,7 +67,14 @@ module cel_seq_step
     output logic                                        o_chan_drop,
     output logic               [            NUM_T1-1:0] o_t1_stop,
     output logic                                        o_oc_drop,
-    output logic                                        o_unexpected
+    output logic                                        o_unexpected,
+
+    output logic             o_trk_read_valid,
+    output cel_trk_read_t    o_trk_read,
+    output logic             o_trk_success_valid,
+    output cel_trk_success_t o_trk_success,
+    output logic             o_log_valid,
+    output cel_log_event_t   o_log_event
 );
 
   localparam int unsigned FRAMES = FRAMES_PER_SECTOR;
@@ -264,6 +275,7 @@ module cel_seq_step
     o_dispatch = 1'b0;
     o_dispatch_cancel = 1'b0;
     o_t2_dispatch = 1'b0;
+    o_t2_dump = 1'b0;
     o_t2_cancel = 1'b0;
     o_chan_drop = 1'b0;
     o_t1_stop = '0;
@@ -275,6 +287,8 @@ module cel_seq_step
 
     o_grant.bypass = 1'b1;
     o_grant.tier2 = 1'b0;
+    o_grant.dump = 1'b0;
+    o_grant.soft_addr = i_ctx.soft_addr;
     o_grant.engine = i_event.engine;
     o_grant.forward = 1'b1;
     o_grant.job = grant_job;
@@ -328,6 +342,7 @@ module cel_seq_step
           o_req_target.recovery = entry.recovery_valid;
           o_req_target.slot = entry.recovery_slot;
           state.base = i_state.base_valid ? i_state.base : i_rl_offset;
+          state.epoch = i_state.base_valid ? i_state.epoch : i_rl_epoch;
           state.base_valid = 1'b1;
           state.first_out = other_read ? !index : index;
           current.state = FS_READ;
@@ -337,6 +352,8 @@ module cel_seq_step
           current.read_failed = 1'b0;
           current.soft_valid = 1'b0;
           current.tier2 = 1'b0;
+          current.tier = LOG_TIER_NONE;
+          current.dump = 1'b0;
           current.passes = '0;
         end
       end
@@ -452,6 +469,7 @@ module cel_seq_step
         end else begin
           o_dispatch_cancel = 1'b0;
           o_dispatch = 1'b1;
+          current.tier = LOG_TIER_1;
           current.engine = i_event.engine;
           current.state = FS_DECODE;
         end
@@ -518,11 +536,20 @@ module cel_seq_step
           current.state = FS_DONE;
         end else if (!i_event.reserved) begin
           o_unexpected = 1'b1;
+        end else if (entry.dump) begin
+          // the soft stream goes to the checker as the frame's soft data
+          o_t2_cancel = 1'b0;
+          o_t2_dispatch = 1'b1;
+          o_t2_dump = 1'b1;
+          o_grant_push = 1'b1;
+          o_grant.dump = 1'b1;
+          current.state = FS_CHECK;
         end else begin
           o_t2_cancel = 1'b0;
           o_t2_dispatch = 1'b1;
           current.skip_held = 1'b0;
           current.tier2 = 1'b1;
+          current.tier = LOG_TIER_2;
           current.state = FS_T2;
         end
       end
@@ -563,6 +590,10 @@ module cel_seq_step
         end else if (i_dropped || i_event.oc_dropped) begin
           o_unexpected  = !i_dropped;
           current.state = FS_DONE;
+        end else if (entry.dump) begin
+          // an uncorrectable word of the soft data is written as read and changes nothing here
+          current.outcome = i_event.oc_bus_error ? OUT_BUS_ERROR : OUT_UNCORRECTABLE;
+          current.state   = FS_DONE;
         end else begin
           current.miscorrection = current.miscorrection || i_event.oc_miscorrection;
           if (i_event.oc_bus_error) begin
@@ -634,6 +665,12 @@ module cel_seq_step
         current.ecc_count = '0;
         current.state = FS_T2_WAIT;
         o_t2_wait_push = 1'b1;
+      end else if (current.soft_valid) begin
+        current.rung = relaxed_rung;
+        current.outcome = OUT_UNCORRECTABLE;
+        current.dump = 1'b1;
+        current.state = FS_T2_WAIT;
+        o_t2_wait_push = 1'b1;
       end else begin
         current.rung = relaxed_rung;
         current.outcome = OUT_UNCORRECTABLE;
@@ -645,6 +682,61 @@ module cel_seq_step
       state.frame[(FRAMES>1)?index : 1'b0] = current;
     end
     o_state = state;
+  end
+
+  // tracker events: each hard read with its verdict or failure, and each success
+  always_comb begin
+    o_trk_read_valid = i_active && found && !i_dropped && (entry.rung != soft_rung) &&
+        ((i_event.kind == EV_VERDICT) || ((i_event.kind == EV_PLANE) && fail));
+    o_trk_read.channel = i_ctx.channel;
+    o_trk_read.die = i_ctx.die;
+    o_trk_read.page_type = i_ctx.page.page_type;
+    o_trk_read.offset = entry.offset;
+    o_trk_read.ones = (i_event.kind == EV_VERDICT) ? TRK_COUNT_W'(i_event.ones) : '0;
+    o_trk_read.bits = seq_payload_bits(i_ctx.meta_len) + 16'(i_dims.mb) * 16'(Z);
+    o_trk_read.erased = (i_event.kind == EV_VERDICT) && !i_event.pc_ecc &&
+        (i_event.verdict == PC_ERASED);
+    o_trk_read.failed = (i_event.kind == EV_PLANE) || i_event.pc_ecc;
+
+    o_trk_success_valid = i_active && found && !i_dropped && (i_event.kind == EV_CHECKED) &&
+        !entry.dump && !i_event.oc_dropped && !i_event.oc_bus_error && i_event.oc_success;
+    o_trk_success.channel = i_ctx.channel;
+    o_trk_success.die = i_ctx.die;
+    o_trk_success.page_type = i_ctx.page.page_type;
+    o_trk_success.offset = entry.offset;
+    o_trk_success.retry = (entry.rung != '0) && (entry.rung < soft_rung);
+    o_trk_success.epoch = i_state.epoch;
+    o_trk_success.corrected_0to1 = entry.corrected_0to1;
+    o_trk_success.corrected_1to0 = entry.corrected_1to0;
+  end
+
+  // log events: a failed plane, a miscorrection and a refused soft-data write
+  always_comb begin
+    o_log_event = '0;
+    o_log_event.slot_valid = 1'b1;
+    o_log_event.slot = i_event.slot;
+    o_log_event.entry.page = i_ctx.page;
+    o_log_event.entry.page.frame = (FRAMES > 1) ? index : 1'b0;
+    o_log_event.entry.rung = 8'(entry.rung);
+    o_log_event.entry.tier = entry.tier;
+    o_log_valid = 1'b0;
+    if ((i_event.kind == EV_PLANE) &&
+        (i_event.plane_status inside {PLANE_READ_ERR, PLANE_LEN_ERR})) begin
+      o_log_valid = 1'b1;
+      o_log_event.entry.kind = LOG_READ_ERROR;
+      o_log_event.entry.detail = 4'(i_event.plane_status);
+      o_log_event.entry.tier = LOG_TIER_NONE;
+    end
+    if ((i_event.kind == EV_CHECKED) && i_active && found && entry.dump &&
+        i_event.oc_bus_error) begin
+      o_log_valid = 1'b1;
+      o_log_event.entry.kind = LOG_BUS_ERROR;
+    end
+    if ((i_event.kind == EV_CHECKED) && i_active && found && !entry.dump &&
+        i_event.oc_miscorrection) begin
+      o_log_valid = 1'b1;
+      o_log_event.entry.kind = LOG_MISCORRECTION;
+    end
   end
 
   // a frame that ends gives its recovery slot back; no event ends two frames holding one

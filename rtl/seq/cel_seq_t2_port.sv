@@ -14,6 +14,7 @@ module cel_seq_t2_port
     input cel_fb_soft_req_t i_dispatch_req,
     input cel_t2_job_t      i_dispatch_job,
     input logic             i_dispatch_frame,
+    input logic             i_dispatch_dump,
 
     output logic o_held_frame,
 
@@ -37,6 +38,10 @@ module cel_seq_t2_port
     output logic              o_stop,
     output logic [SLOT_W-1:0] o_stop_slot,
 
+    output logic             o_dump_valid,
+    input  logic             i_dump_ready,
+    output cel_fb_llr_word_t o_dump,
+
     input logic i_result_taken,
     input logic i_unload_end
 );
@@ -48,6 +53,8 @@ module cel_seq_t2_port
   cel_fb_soft_req_t                    req_r;
   cel_t2_job_t                         job_r;
   logic                                frame_r;
+  logic                                dump_r;
+  logic                                dump_taken;
   logic                                stop_r;
   logic             [WAIT_LIMIT_W-1:0] hold_r;
   logic                                word_taken;
@@ -59,12 +66,15 @@ module cel_seq_t2_port
   assign o_fb_req_valid = i_rst_n && req_valid_r;
   assign o_fb_req = req_r;
 
-  // load words pass straight through with the held context
-  assign o_load_valid = i_rst_n && loading_r && i_fb_valid;
-  assign o_fb_ready = i_rst_n && loading_r && i_load_ready;
+  // load words pass straight through with the held context, dump words go to the checker
+  assign o_load_valid = i_rst_n && loading_r && !dump_r && i_fb_valid;
+  assign o_dump_valid = i_rst_n && loading_r && dump_r && i_fb_valid;
+  assign o_fb_ready = i_rst_n && loading_r && (dump_r ? i_dump_ready : i_load_ready);
   assign o_load_job = job_r;
   assign o_load_word = i_fb;
-  assign word_taken = o_load_valid && i_load_ready;
+  assign o_dump = i_fb;
+  assign word_taken = (o_load_valid && i_load_ready) || (o_dump_valid && i_dump_ready);
+  assign dump_taken = o_dump_valid && i_dump_ready && i_fb.last;
 
   // a stop is repeated until the result, since the engine ignores it before the first word
   assign o_stop = i_rst_n && stop_r;
@@ -78,13 +88,15 @@ module cel_seq_t2_port
       req_valid_r <= 1'b0;
       stop_r      <= 1'b0;
       hold_r      <= '0;
+      dump_r      <= 1'b0;
     end else begin
       if (i_reserve) begin
         held_r <= 1'b1;
-      end else if (i_cancel || i_unload_end) begin
+      end else if (i_cancel || i_unload_end || dump_taken) begin
         held_r <= 1'b0;
       end
       if (i_dispatch) begin
+        dump_r      <= i_dispatch_dump;
         req_valid_r <= 1'b1;
         loading_r   <= 1'b1;
         resulted_r  <= 1'b0;
@@ -128,7 +140,12 @@ module cel_seq_t2_port
       i_result_taken |-> held_r && !loading_r && !resulted_r);
 
   a_unload_after_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unload_end |-> held_r && resulted_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unload_end |-> held_r && resulted_r && !dump_r);
+
+  a_dump_no_engine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dump_r |-> !i_result_taken && !i_unload_end && !i_stop);
 
   a_stop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> held_r);

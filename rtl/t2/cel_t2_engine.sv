@@ -33,6 +33,10 @@ module cel_t2_engine
     output logic [SLOT_W-1:0] o_unload_slot,
     output logic              o_unload_ecc_fail,
 
+    // APP, message and hard-decision memories
+    output logic [2:0] o_ecc_corrected,
+    output logic [2:0] o_ecc_failed,
+
     output logic o_busy
 );
 
@@ -74,7 +78,7 @@ module cel_t2_engine
   logic                                                               hard_re;
   logic           [      SLOTS-1:0][           Z-1:0]                 hard_rdata;
   logic           [      SLOTS-1:0]                                   hard_double;
-  logic           [      SLOTS-1:0][             1:0]                 unused_hard_flags;
+  logic           [      SLOTS-1:0]                                   hard_single;
 
   // decode control
   logic                                                               done;
@@ -137,8 +141,9 @@ module cel_t2_engine
   logic                                                               pop_next;
   logic           [      SLOTS-1:0][    Z*EDGE_W-1:0]                 edge_data;
   logic           [      SLOTS-1:0]                                   edge_double;
-  logic           [      SLOTS-1:0][             1:0]                 unused_ram_flags;
-  logic           [      SLOTS-1:0][             1:0]                 unused_store_flags;
+  logic           [      SLOTS-1:0]                                   app_single;
+  logic           [      SLOTS-1:0]                                   store_single;
+  logic           [      SLOTS-1:0][             2:0]                 unused_valid;
   logic                                                               unused_row;
   logic                                                               unused_pairs;
 
@@ -395,9 +400,9 @@ module cel_t2_engine
         .i_wdata     (app_wdata[s]),
         .i_re_next   (app_re[s]),
         .i_raddr_next(app_raddr[s]),
-        .o_valid     (unused_ram_flags[s][0]),
+        .o_valid     (unused_valid[s][0]),
         .o_rdata     (app_rdata[s]),
-        .o_single    (unused_ram_flags[s][1]),
+        .o_single    (app_single[s]),
         .o_double    (app_double[s])
     );
 
@@ -412,9 +417,9 @@ module cel_t2_engine
         .i_wdata     (write_store[s]),
         .i_re_next   (store_re[s]),
         .i_raddr_next(p1_request_pair.maddr[s]),
-        .o_valid     (unused_store_flags[s][0]),
+        .o_valid     (unused_valid[s][1]),
         .o_rdata     (store_rdata[s]),
-        .o_single    (unused_store_flags[s][1]),
+        .o_single    (store_single[s]),
         .o_double    (store_double[s])
     );
 
@@ -429,14 +434,29 @@ module cel_t2_engine
         .i_wdata     (load_hard_r),
         .i_re_next   (hard_re),
         .i_raddr_next(frame_app_raddr),
-        .o_valid     (unused_hard_flags[s][0]),
+        .o_valid     (unused_valid[s][2]),
         .o_rdata     (hard_rdata[s]),
-        .o_single    (unused_hard_flags[s][1]),
+        .o_single    (hard_single[s]),
         .o_double    (hard_double[s])
     );
   end
 
   assign o_busy = frame_busy || sched_busy;
+
+  // secded reports of every read, a double error taking precedence
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_corrected <= '0;
+      o_ecc_failed    <= '0;
+    end else begin
+      o_ecc_failed <= {|hard_double, |store_double, |app_double};
+      o_ecc_corrected <= {
+        (|hard_single) && !(|hard_double),
+        (|store_single) && !(|store_double),
+        (|app_single) && !(|app_double)
+      };
+    end
+  end
 
   // assertions
   a_load_idle :

@@ -5,6 +5,9 @@ module tb_recovery_seq;
   import cel_pkg::*;
   import cel_oc_pkg::*;
   import cel_t2_pkg::*;
+  import cel_trk_pkg::*;
+  import cel_log_pkg::*;
+  import cel_seq_pkg::T2_MEMORIES;
 
 `ifdef CEL_SMALL
   localparam string TEST_NAME = "seq_small";
@@ -53,6 +56,15 @@ module tb_recovery_seq;
   logic                                              clk = 1'b0;
   logic                                              rst_n = 1'b0;
   logic             [      OFFSET_W-1:0]             rl_offset         [      NCH] [NDIES];
+  logic             [   TRK_EPOCH_W-1:0]             rl_epoch          [      NCH] [NDIES];
+  logic             [   T2_MEMORIES-1:0]             t2_ecc_corrected;
+  logic             [   T2_MEMORIES-1:0]             t2_ecc_failed;
+  logic                                              trk_read_valid;
+  cel_trk_read_t                                     trk_read;
+  logic                                              trk_success_valid;
+  cel_trk_success_t                                  trk_success;
+  logic             [ 1+T2_MEMORIES-1:0]             log_valid;
+  cel_log_event_t                                    log_event         [1+T2_MEMORIES];
   logic             [               7:0]             gc_guard;
   cel_code_dims_t                                    code_dims         [NUM_CODES];
   logic             [              15:0]             ladder;
@@ -143,6 +155,8 @@ module tb_recovery_seq;
   logic                                              oc_word_valid;
   logic                                              oc_word_ready;
   cel_oc_word_t                                      oc_word;
+  cel_oc_dump_job_t                                  oc_dump_job;
+  cel_fb_llr_word_t                                  oc_dump;
   cel_oc_job_t                                       oc_job;
   logic                                              oc_drop;
   logic             [        SLOT_W-1:0]             oc_drop_slot;
@@ -156,6 +170,7 @@ module tb_recovery_seq;
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_rl_offset         (rl_offset),
+      .i_rl_epoch          (rl_epoch),
       .i_gc_guard          (gc_guard),
       .i_code_dims         (code_dims),
       .i_ladder            (ladder),
@@ -245,15 +260,25 @@ module tb_recovery_seq;
       .i_t2_unload_last    (t2_unload_last),
       .i_t2_unload_slot    (t2_unload_slot),
       .i_t2_unload_ecc_fail(t2_unload_ecc),
+      .i_t2_ecc_corrected  (t2_ecc_corrected),
+      .i_t2_ecc_failed     (t2_ecc_failed),
       .o_oc_word_valid     (oc_word_valid),
       .i_oc_word_ready     (oc_word_ready),
       .o_oc_word           (oc_word),
       .o_oc_job            (oc_job),
+      .o_oc_dump_job       (oc_dump_job),
+      .o_oc_dump           (oc_dump),
       .o_oc_drop           (oc_drop),
       .o_oc_drop_slot      (oc_drop_slot),
       .i_oc_result_valid   (oc_result_valid),
       .o_oc_result_ready   (oc_result_ready),
-      .i_oc_result         (oc_result)
+      .i_oc_result         (oc_result),
+      .o_trk_read_valid    (trk_read_valid),
+      .o_trk_read          (trk_read),
+      .o_trk_success_valid (trk_success_valid),
+      .o_trk_success       (trk_success),
+      .o_log_valid         (log_valid),
+      .o_log_event         (log_event)
   );
 
   // random numbers
@@ -341,6 +366,8 @@ module tb_recovery_seq;
     int              r_c10;
     int              r_oc;
     bit              r_unload_ecc;
+    // the soft-data write after the relaxed rung
+    bit              d_bus;
   } attempt_t;
 
   attempt_t        att                            [MAXJ] [ 2] [MAXR];
@@ -423,6 +450,7 @@ module tb_recovery_seq;
     att[j][f][a].r_c10 = range(0, 40);
     att[j][f][a].r_oc = OC_SUCCESS;
     att[j][f][a].r_unload_ecc = 0;
+    att[j][f][a].d_bus = 0;
   endfunction
 
   function automatic int new_job();
@@ -492,6 +520,7 @@ module tb_recovery_seq;
     att[j][f][a].r_unload_ecc = chance(4);
     pick = range(0, 99);
     att[j][f][a].r_oc = (pick < 85) ? OC_SUCCESS : (pick < 93) ? OC_CRC : OC_BUS;
+    att[j][f][a].d_bus = chance(15);
   endfunction
 
   function automatic int random_job();
@@ -526,6 +555,7 @@ module tb_recovery_seq;
   int    w_t1;
   int    w_t2;
   int    w_oc;
+  bit    w_dump;
 
   function automatic int saturate(int value);
     return (value > 127) ? 127 : (value < -128) ? -128 : value;
@@ -609,6 +639,7 @@ module tb_recovery_seq;
     w_t1 = 0;
     w_t2 = 0;
     w_oc = 0;
+    w_dump = 0;
     while (1) begin
       read_t    rd;
       attempt_t a;
@@ -728,6 +759,11 @@ module tb_recovery_seq;
             )) begin
           return;
         end
+        // the soft data goes through the checker, and a refused write ends the frame BUS_ERROR
+        w_dump = 1;
+        w_oc++;
+        w_rank = a.d_bus ? R_BUS : R_UNCORR;
+        return;
       end
       w_rank = R_UNCORR;
       return;
@@ -737,9 +773,10 @@ module tb_recovery_seq;
   // expected outcome of one frame
   function automatic void frame_outcome(int j, int f, output int rank, output bit misc,
                                         output int passes, output int c01, output int c10,
-                                        output int rung);
+                                        output int rung, output bit refused);
     walk(j, f, j_base[j]);
     rank = w_rank;
+    refused = w_dump && (w_rank == R_BUS);
     misc = w_misc;
     passes = w_passes;
     c01 = (w_rank == R_OK) ? w_c01 : 0;
@@ -929,6 +966,8 @@ module tb_recovery_seq;
   int count_skip_reread = 0;
   int count_soft = 0;
   int count_relaxed = 0;
+  int count_dump = 0;
+  int count_dump_refused = 0;
   int count_t2_stop = 0;
   int count_rung_hist [20];
 
@@ -951,6 +990,7 @@ module tb_recovery_seq;
     int k;
     bit ecc_word;
     bit relaxed;
+    bit dump;
   } soft_lane_t;
 
   soft_lane_t soft_lane[$];
@@ -1005,6 +1045,7 @@ module tb_recovery_seq;
     int slot;
     bit bypass;
     bit relaxed;
+    bit dump;
     int k;
     int words;
     bit ecc;
@@ -1136,6 +1177,7 @@ module tb_recovery_seq;
     int sum10;
     int rung;
     bit misc;
+    bit soft_refused;
     string where;
     j = slot_job[r.slot];
     if (j < 0) begin
@@ -1156,6 +1198,7 @@ module tb_recovery_seq;
     sum10 = 0;
     misc  = 0;
     rung  = 0;
+    soft_refused = 0;
     for (int f = 0; f < FR; f++) begin
       int rank;
       bit m;
@@ -1163,7 +1206,9 @@ module tb_recovery_seq;
       int c01;
       int c10;
       int rg;
-      frame_outcome(j, f, rank, m, p, c01, c10, rg);
+      bit rf;
+      frame_outcome(j, f, rank, m, p, c01, c10, rg, rf);
+      soft_refused |= rf;
       if (rg > rung) rung = rg;
       if (rank > worst) worst = rank;
       if (p > iters) iters = p;
@@ -1182,7 +1227,9 @@ module tb_recovery_seq;
     if (r.status != rank_status(worst)) begin
       fail($sformatf("job %0d status %0d, expected %0d", j, r.status, rank_status(worst)));
     end
-    if (r.poison != (worst == R_UNCORR)) fail($sformatf("job %0d poison %0d", j, r.poison));
+    if (r.poison != ((worst == R_UNCORR) || soft_refused)) begin
+      fail($sformatf("job %0d poison %0d", j, r.poison));
+    end
     if (r.miscorrection != misc) fail($sformatf("job %0d miscorrection %0d", j, r.miscorrection));
     if (r.rung != rung || r.refresh_hint) begin
       fail($sformatf(
@@ -2019,8 +2066,12 @@ module tb_recovery_seq;
         n.pid = pid_of(j, f, j_requests[j][f] - 1);
         n.slot = oc_job.slot;
         n.relaxed = (oc_job.attempt == j_retries[j] + 2);
+        n.dump = oc_dump_job.dump;
         n.bypass = (att[j][f][pid_read(n.pid)].verdict == PC_BYPASS) &&
-            (rung_of(n.pid) <= j_retries[j]);
+            (rung_of(n.pid) <= j_retries[j]) && !n.dump;
+        if (n.dump && (!n.relaxed || oc_dump_job.soft_addr != j_soft_addr[j])) begin
+          fail($sformatf("soft-data dump context of job %0d frame %0d", j, f));
+        end
         n.k = 0;
         n.words = words_of(j);
         n.ecc = 0;
@@ -2038,7 +2089,12 @@ module tb_recovery_seq;
         idx = oc_q.size() - 1;
         trigger(j, DROP_AT_CHECK);
       end
-      if (oc_word.data != (oc_q[idx].bypass ? pattern(
+      if (oc_q[idx].dump) begin
+        if (oc_dump.llr != llr_pattern(oc_q[idx].pid + 10, oc_q[idx].k) ||
+            oc_dump.last != (oc_q[idx].k == oc_q[idx].words - 1)) begin
+          fail($sformatf("dump word %0d of plane %0d", oc_q[idx].k, oc_q[idx].pid));
+        end
+      end else if (oc_word.data != (oc_q[idx].bypass ? pattern(
               oc_q[idx].pid, oc_q[idx].k
           ) : oc_q[idx].relaxed ? decoded_relaxed(
               oc_q[idx].pid, oc_q[idx].k
@@ -2047,7 +2103,7 @@ module tb_recovery_seq;
           )) || oc_word.last != (oc_q[idx].k == oc_q[idx].words - 1)) begin
         fail($sformatf("checker word %0d of plane %0d", oc_q[idx].k, oc_q[idx].pid));
       end
-      oc_q[idx].ecc |= oc_word.ecc_fail;
+      oc_q[idx].ecc |= oc_q[idx].dump ? oc_dump.ecc_fail : oc_word.ecc_fail;
       oc_q[idx].k++;
       if (oc_word.last) begin
         oc_q[idx].complete = 1;
@@ -2062,8 +2118,12 @@ module tb_recovery_seq;
       int pid;
       int kind;
       pid = oc_q[0].pid;
-      kind = oc_q[0].relaxed ? att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].r_oc :
+      kind = oc_q[0].dump ? (att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].d_bus ? OC_BUS :
+          OC_SUCCESS) : oc_q[0].relaxed ? att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].r_oc :
           att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].oc;
+      if (oc_q[0].dump && kind == OC_BUS && !oc_q[0].dropped && !oc_result_valid) begin
+        count_dump_refused++;
+      end
       oc_result_valid <= 1;
       oc_result <= '0;
       oc_result.slot <= SLOT_W'(oc_q[0].slot);
@@ -2146,16 +2206,18 @@ module tb_recovery_seq;
           hard_skip[l.hard] = 0;
         end
         l.pid = pid;
-        l.relaxed = (rd_t2[j][f][n] > 0);
+        l.dump = (rd_t2[j][f][n] == 2);
+        l.relaxed = (rd_t2[j][f][n] == 1);
         l.words = words_of(j);
         l.k = 0;
-        l.ecc_word = l.relaxed ? att[j][f][n].r_load_ecc : att[j][f][n].load_ecc;
+        l.ecc_word = l.dump ? 1'b0 : l.relaxed ? att[j][f][n].r_load_ecc : att[j][f][n].load_ecc;
         rd_t2[j][f][n]++;
-        if (rd_t2[j][f][n] > 2 || (rd_t2[j][f][n] == 2 && w_reads[n].planes_extra == 0)) begin
+        count_dump += l.dump;
+        if (rd_t2[j][f][n] > 3 || (rd_t2[j][f][n] >= 2 && w_reads[n].planes_extra == 0)) begin
           fail($sformatf(
                "job %0d frame %0d read %0d loaded into tier 2 %0d times", j, f, n, rd_t2[j][f][n]));
         end
-        count_soft += (w_reads[n].planes_extra > 0) && !l.relaxed;
+        count_soft += (w_reads[n].planes_extra > 0) && !l.relaxed && !l.dump;
         trace(j, $sformatf("soft request frame %0d read %0d relaxed %0d", f, n, l.relaxed));
         count_relaxed += l.relaxed;
         soft_lane.push_back(l);
@@ -2178,14 +2240,16 @@ module tb_recovery_seq;
       soft_word.last <= (soft_lane[0].k == soft_lane[0].words - 1);
       soft_word.ecc_fail <= soft_lane[0].ecc_word && (soft_lane[0].k == 3);
       soft_word.llr <= llr_pattern(
-          soft_lane[0].pid + (soft_lane[0].relaxed ? 5 : 0), soft_lane[0].k
+          soft_lane[0].pid + (soft_lane[0].dump ? 10 : soft_lane[0].relaxed ? 5 : 0), soft_lane[0].k
       );
     end else begin
       soft_valid <= 0;
     end
 
     // the engine takes the stream as it is passed on, with the frame's context
-    if (t2_load_valid != soft_valid || (soft_valid && (t2_load_ready != soft_ready))) begin
+    if (soft_lane.size() > 0 && soft_lane[0].dump) begin
+      if (t2_load_valid) fail("tier-2 load during a soft-data dump");
+    end else if (t2_load_valid != soft_valid || (soft_valid && (t2_load_ready != soft_ready))) begin
       fail("tier-2 load is not the soft stream");
     end
     if (t2_stop && (t2_state == T2_LOADING || t2_state == T2_DECODING) &&
@@ -2301,6 +2365,35 @@ module tb_recovery_seq;
   endtask
 
   bit progress = $test$plusargs("progress");
+
+  // tracker and log events: the die's epoch is fixed here, and a tier-2 memory report names the
+  // frame that tier 2 holds
+  int count_trk_read = 0;
+  int count_trk_success = 0;
+  int count_log = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && trk_read_valid) begin
+      count_trk_read++;
+      if (trk_read.bits == 0 || trk_read.erased && trk_read.failed) fail("tracker read event fields");
+    end
+    if (rst_n && trk_success_valid) begin
+      count_trk_success++;
+      if (trk_success.epoch != TRK_EPOCH_W'(3 * trk_success.channel + trk_success.die + 1)) begin
+        fail($sformatf("tracker success epoch %0d of channel %0d die %0d", trk_success.epoch,
+                       trk_success.channel, trk_success.die));
+      end
+    end
+    if (rst_n) begin
+      count_log += $countones(log_valid);
+      if (log_valid[0] && !(log_event[0].entry.kind inside {LOG_READ_ERROR, LOG_MISCORRECTION,
+                                                             LOG_BUS_ERROR})) begin
+        fail("sequencer log event kind");
+      end
+    end
+    t2_ecc_corrected <= T2_MEMORIES'(chance(1) ? 1 : 0);
+    t2_ecc_failed <= '0;
+  end
 
   // dispatch order, seen where the sequencer hands a frame to an engine
   always @(posedge clk) begin
@@ -2438,8 +2531,11 @@ module tb_recovery_seq;
     for (int c = 0; c < NCH; c++)
     for (int d = 0; d < NDIES; d++) begin
       rl_offset[c][d] = OFFSET_W'(c * 16 + d);
+      rl_epoch[c][d] = TRK_EPOCH_W'(3 * c + d + 1);
       offset_hist[c*NDIES+d].push_back('{0, c * 16 + d});
     end
+    t2_ecc_corrected = '0;
+    t2_ecc_failed = '0;
     for (int c = 0; c < NUM_CODES; c++) begin
       code_dims[c].mb = MB_W'(8 + c);
       code_dims[c].nb = COL_W'(PAYLOAD_MAX_COLS + (c % 3) + 8 + c);
@@ -2640,7 +2736,8 @@ module tb_recovery_seq;
         int c01;
         int c10;
         int rg;
-        frame_outcome(n, 0, rank, m, p, c01, c10, rg);
+        bit rf;
+        frame_outcome(n, 0, rank, m, p, c01, c10, rg, rf);
         $display("ladder case %0d: status %0d rung %0d passes %0d", n - first, rank_status(rank),
                  rg, p);
       end
@@ -2887,6 +2984,12 @@ module tb_recovery_seq;
     $display("soft reads %0d, relaxed decodes %0d, skips waiting %0d, skips read again %0d",
              count_soft, count_relaxed, count_skip_wait, count_skip_reread);
     $display("tier-2 stops %0d, reads by rung %p", count_t2_stop, count_rung_hist);
+    $display("soft-data dumps %0d, refused %0d, tracker reads %0d, successes %0d, log events %0d",
+             count_dump, count_dump_refused, count_trk_read, count_trk_success, count_log);
+    if (count_dump < 5 || count_dump_refused == 0 || count_trk_read == 0 ||
+        count_trk_success == 0 || count_log == 0) begin
+      fail("a dump, tracker or log case was not reached");
+    end
     if (count_soft < 10 || count_relaxed < 5 || count_skip_reread == 0 || count_t2_stop == 0 ||
         count_rung_hist[3] == 0) begin
       fail("a ladder case was not reached");
