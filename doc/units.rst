@@ -2595,8 +2595,11 @@ no unit holds a job when it is reported (unreleased drop entries and releases in
 included), that every hard-read slot is freed once, that no recovery slot is read into for another
 frame before the frame holding it has ended, that the slots in use never exceed ``LADDER[11:8]``
 or the channel share, that a skipped read waits for tier 2 only within the wait limit and is read
-again only at it, that each job is reported once and that no ready, valid or pulse output is
-asserted in reset. Each target runs the testbench twice with assertions on, from
+again only at it, that the soft data of an exhausted ladder is requested with the soft read's
+planes and reaches the checker column by column with ``soft_addr`` and no tier-2 load, that a
+refused soft-data write ends the frame ``BUS_ERROR`` with poison, that each success carries the
+die's epoch, that an aborted job has no tier and a decoded ``OK`` job has one, that each job is
+reported once and that no ready, valid or pulse output is asserted in reset. Each target runs the testbench twice with assertions on, from
 the random initial state and with the stimulus of seed 5 and of seed 11.
 
 .. list-table:: Recovery sequencer unit tests
@@ -2613,8 +2616,8 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
        converge, an exhausted ladder, a soft read failing on its last plane, a skip that converges
        in tier 2 and one that does not, one and two ECC failures on a retry rung and on the soft
        load, the soft offset from equal weights, a miscorrection followed by a later rung, tier-2
-       memory and unload errors, a read error and an erased page on retry rungs, and a bus error
-       on the soft rung
+       memory and unload errors, a read error and an erased page on retry rungs, a bus error
+       on the soft rung, and an exhausted ladder whose soft-data write is refused
    * - skip limit
      - a wait limit of 1 with tier 2 held, and more skipped reads than hard-read slots
    * - recovery queue

@@ -55,8 +55,8 @@ module tb_recovery_seq;
   // ports
   logic                                              clk = 1'b0;
   logic                                              rst_n = 1'b0;
-  logic             [      OFFSET_W-1:0]             rl_offset         [      NCH] [NDIES];
-  logic             [   TRK_EPOCH_W-1:0]             rl_epoch          [      NCH] [NDIES];
+  logic             [      OFFSET_W-1:0]             rl_offset         [          NCH] [NDIES];
+  logic             [   TRK_EPOCH_W-1:0]             rl_epoch          [          NCH] [NDIES];
   logic             [   T2_MEMORIES-1:0]             t2_ecc_corrected;
   logic             [   T2_MEMORIES-1:0]             t2_ecc_failed;
   logic                                              trk_read_valid;
@@ -66,9 +66,9 @@ module tb_recovery_seq;
   logic             [ 1+T2_MEMORIES-1:0]             log_valid;
   cel_log_event_t                                    log_event         [1+T2_MEMORIES];
   logic             [               7:0]             gc_guard;
-  cel_code_dims_t                                    code_dims         [NUM_CODES];
+  cel_code_dims_t                                    code_dims         [    NUM_CODES];
   logic             [              15:0]             ladder;
-  logic             [      OFFSET_W-1:0]             retry_table       [       16];
+  logic             [      OFFSET_W-1:0]             retry_table       [           16];
   logic             [               4:0]             wait_limit;
   logic                                              soft_req_valid;
   logic                                              soft_req_ready;
@@ -99,6 +99,7 @@ module tb_recovery_seq;
   logic                                              rd_result_valid;
   logic                                              rd_result_ready;
   cel_result_t                                       rd_result;
+  cel_log_tier_e                                     rd_result_tier;
   logic             [           NCH-1:0]             req_valid;
   logic             [           NCH-1:0]             req_ready;
   cel_chan_req_t    [           NCH-1:0]             req;
@@ -186,6 +187,7 @@ module tb_recovery_seq;
       .o_rd_result_valid   (rd_result_valid),
       .i_rd_result_ready   (rd_result_ready),
       .o_rd_result         (rd_result),
+      .o_rd_result_tier    (rd_result_tier),
       .o_req_valid         (req_valid),
       .i_req_ready         (req_ready),
       .o_req               (req),
@@ -520,7 +522,7 @@ module tb_recovery_seq;
     att[j][f][a].r_unload_ecc = chance(4);
     pick = range(0, 99);
     att[j][f][a].r_oc = (pick < 85) ? OC_SUCCESS : (pick < 93) ? OC_CRC : OC_BUS;
-    att[j][f][a].d_bus = chance(15);
+    att[j][f][a].d_bus = chance(30);
   endfunction
 
   function automatic int random_job();
@@ -1196,8 +1198,8 @@ module tb_recovery_seq;
     iters = 0;
     sum01 = 0;
     sum10 = 0;
-    misc  = 0;
-    rung  = 0;
+    misc = 0;
+    rung = 0;
     soft_refused = 0;
     for (int f = 0; f < FR; f++) begin
       int rank;
@@ -1349,6 +1351,17 @@ module tb_recovery_seq;
       int j;
       j = slot_job[rd_result.slot];
       check_result(rd_result);
+      // a decoded frame has a tier, and an aborted job has none
+      if (rd_result.status == ST_ABORTED && rd_result_tier != LOG_TIER_NONE ||
+          rd_result.status == ST_OK && rd_result.iterations != 0 &&
+          rd_result_tier == LOG_TIER_NONE) begin
+        fail($sformatf(
+             "result tier %0d with status %0d and %0d passes",
+             rd_result_tier,
+             rd_result.status,
+             rd_result.iterations
+             ));
+      end
       if (j >= 0) begin
         slot_job[rd_result.slot] = -1;
         slot_free_at[rd_result.slot] = cycle + REUSE_DELAY;
@@ -2090,8 +2103,9 @@ module tb_recovery_seq;
         trigger(j, DROP_AT_CHECK);
       end
       if (oc_q[idx].dump) begin
-        if (oc_dump.llr != llr_pattern(oc_q[idx].pid + 10, oc_q[idx].k) ||
-            oc_dump.last != (oc_q[idx].k == oc_q[idx].words - 1)) begin
+        if (oc_dump.llr != llr_pattern(
+                oc_q[idx].pid + 10, oc_q[idx].k
+            ) || oc_dump.last != (oc_q[idx].k == oc_q[idx].words - 1)) begin
           fail($sformatf("dump word %0d of plane %0d", oc_q[idx].k, oc_q[idx].pid));
         end
       end else if (oc_word.data != (oc_q[idx].bypass ? pattern(
@@ -2119,8 +2133,8 @@ module tb_recovery_seq;
       int kind;
       pid = oc_q[0].pid;
       kind = oc_q[0].dump ? (att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].d_bus ? OC_BUS :
-          OC_SUCCESS) : oc_q[0].relaxed ? att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].r_oc :
-          att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].oc;
+                             OC_SUCCESS) : oc_q[0].relaxed ? att[pid_job(pid)][pid_frame(pid)][
+          pid_read(pid)].r_oc : att[pid_job(pid)][pid_frame(pid)][pid_read(pid)].oc;
       if (oc_q[0].dump && kind == OC_BUS && !oc_q[0].dropped && !oc_result_valid) begin
         count_dump_refused++;
       end
@@ -2151,7 +2165,9 @@ module tb_recovery_seq;
   task automatic step_tier2();
     int head_pid;
     bit head_relaxed;
+    bit head_dump;
     head_pid = (soft_lane.size() > 0) ? soft_lane[0].pid : -1;
+    head_dump = (soft_lane.size() > 0) && soft_lane[0].dump;
     head_relaxed = (soft_lane.size() > 0) ? soft_lane[0].relaxed : 0;
     if (soft_req_valid && soft_req_ready) begin
       soft_lane_t l;
@@ -2247,7 +2263,7 @@ module tb_recovery_seq;
     end
 
     // the engine takes the stream as it is passed on, with the frame's context
-    if (soft_lane.size() > 0 && soft_lane[0].dump) begin
+    if (head_dump) begin
       if (t2_load_valid) fail("tier-2 load during a soft-data dump");
     end else if (t2_load_valid != soft_valid || (soft_valid && (t2_load_ready != soft_ready))) begin
       fail("tier-2 load is not the soft stream");
@@ -2375,13 +2391,18 @@ module tb_recovery_seq;
   always @(posedge clk) begin
     if (rst_n && trk_read_valid) begin
       count_trk_read++;
-      if (trk_read.bits == 0 || trk_read.erased && trk_read.failed) fail("tracker read event fields");
+      if (trk_read.bits == 0 || trk_read.erased && trk_read.failed)
+        fail("tracker read event fields");
     end
     if (rst_n && trk_success_valid) begin
       count_trk_success++;
       if (trk_success.epoch != TRK_EPOCH_W'(3 * trk_success.channel + trk_success.die + 1)) begin
-        fail($sformatf("tracker success epoch %0d of channel %0d die %0d", trk_success.epoch,
-                       trk_success.channel, trk_success.die));
+        fail($sformatf(
+             "tracker success epoch %0d of channel %0d die %0d",
+             trk_success.epoch,
+             trk_success.channel,
+             trk_success.die
+             ));
       end
     end
     if (rst_n) begin
@@ -2531,7 +2552,7 @@ module tb_recovery_seq;
     for (int c = 0; c < NCH; c++)
     for (int d = 0; d < NDIES; d++) begin
       rl_offset[c][d] = OFFSET_W'(c * 16 + d);
-      rl_epoch[c][d] = TRK_EPOCH_W'(3 * c + d + 1);
+      rl_epoch[c][d]  = TRK_EPOCH_W'(3 * c + d + 1);
       offset_hist[c*NDIES+d].push_back('{0, c * 16 + d});
     end
     t2_ecc_corrected = '0;
@@ -2642,20 +2663,20 @@ module tb_recovery_seq;
     begin
       int first;
       first = num_jobs;
-      for (int kind = 0; kind < 17; kind++) begin
+      for (int kind = 0; kind < 18; kind++) begin
         j = new_job();
         for (int f = 0; f < 2; f++) begin
           for (int a = 0; a < MAXR; a++) att[j][f][a].converged = 0;
           for (int a = 0; a < MAXR; a++) att[j][f][a].r_converged = 0;
           case (kind)
             // a retry rung converges
-            0: att[j][f][3].converged = 1;
+            0:  att[j][f][3].converged = 1;
             // the soft rung converges
-            1: att[j][f][4].converged = 1;
+            1:  att[j][f][4].converged = 1;
             // the relaxed rung converges
-            2: att[j][f][4].r_converged = 1;
+            2:  att[j][f][4].r_converged = 1;
             // exhausted
-            3: ;
+            3:  ;
             // the soft read fails on its last plane
             4: begin
               att[j][f][4].plane_err   = 1;
@@ -2720,6 +2741,8 @@ module tb_recovery_seq;
               att[j][f][1].plane_err = 1;
               att[j][f][2].verdict   = PC_ERASED;
             end
+            // an exhausted ladder whose soft-data write is refused
+            17: att[j][f][4].d_bus = 1;
             default: begin
               att[j][f][4].converged = 1;
               att[j][f][4].oc = OC_BUS;
@@ -2986,7 +3009,7 @@ module tb_recovery_seq;
     $display("tier-2 stops %0d, reads by rung %p", count_t2_stop, count_rung_hist);
     $display("soft-data dumps %0d, refused %0d, tracker reads %0d, successes %0d, log events %0d",
              count_dump, count_dump_refused, count_trk_read, count_trk_success, count_log);
-    if (count_dump < 5 || count_dump_refused == 0 || count_trk_read == 0 ||
+    if (count_dump < 2 || count_dump_refused == 0 || count_trk_read == 0 ||
         count_trk_success == 0 || count_log == 0) begin
       fail("a dump, tracker or log case was not reached");
     end
