@@ -2538,7 +2538,7 @@ The sequencer reports to the read-level tracker one cycle after the event that d
        plane), n_tx, ``erased`` for a ``PC_ERASED`` verdict, ``failed`` for a failed plane or a
        verdict with ``ecc_fail``
    * - success
-     - a checker result with ``success`` on any rung
+     - a checker result with ``success`` on a hard rung (0 to R)
      - channel, die, page type, the offset of the frame's last read, the decode's corrected-bit
        counts (0 on a bypass), ``retry`` on rungs 1 to R, and the epoch latched with the base
 

@@ -684,7 +684,7 @@ module cel_seq_step
     o_state = state;
   end
 
-  // tracker events: each hard read with its verdict or failure, and each success
+  // tracker events: each hard read with its verdict or failure, and each success of a hard rung
   always_comb begin
     o_trk_read_valid = i_active && found && !i_dropped && (entry.rung != soft_rung) &&
         ((i_event.kind == EV_VERDICT) || ((i_event.kind == EV_PLANE) && fail));
@@ -699,7 +699,8 @@ module cel_seq_step
     o_trk_read.failed = (i_event.kind == EV_PLANE) || i_event.pc_ecc;
 
     o_trk_success_valid = i_active && found && !i_dropped && (i_event.kind == EV_CHECKED) &&
-        !entry.dump && !i_event.oc_dropped && !i_event.oc_bus_error && i_event.oc_success;
+        !entry.dump && (entry.rung < soft_rung) && !i_event.oc_dropped && !i_event.oc_bus_error &&
+        i_event.oc_success;
     o_trk_success.channel = i_ctx.channel;
     o_trk_success.die = i_ctx.die;
     o_trk_success.page_type = i_ctx.page.page_type;
