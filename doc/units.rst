@@ -2650,25 +2650,25 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
      - results
      - outcome
    * - ``test-seq-large``, seed 5
-     - 697 jobs, 115 aborted, 16 dispatches ordered
-     - pass; 11 withdrawn requests, 12 dropped reads ended by their report, 83 reads of a
-       rung taken again, 45 soft reads, 13 relaxed decodes, 18 skipped reads taken again,
-       8 tier-2 stops
+     - 696 jobs, 119 aborted, 16 dispatches ordered
+     - pass; 12 withdrawn requests, 16 dropped reads ended by their report, 92 reads of a
+       rung taken again, 36 soft reads, 13 relaxed decodes, 39 skipped reads taken again,
+       6 tier-2 stops, 4 soft-data dumps of which 1 refused
    * - ``test-seq-large``, seed 11
-     - 698 jobs, 99 aborted, 16 dispatches ordered
-     - pass; 10 withdrawn requests, 11 dropped reads ended by their report, 69 reads of a
-       rung taken again, 35 soft reads, 9 relaxed decodes, 22 skipped reads taken again,
-       8 tier-2 stops
+     - 699 jobs, 108 aborted, 16 dispatches ordered
+     - pass; 11 withdrawn requests, 12 dropped reads ended by their report, 129 reads of a
+       rung taken again, 41 soft reads, 16 relaxed decodes, 48 skipped reads taken again,
+       5 tier-2 stops, 6 soft-data dumps of which 1 refused
    * - ``test-seq-small``, seed 5
-     - 629 jobs, 99 aborted, 4 dispatches ordered
-     - pass; 8 withdrawn requests, 31 dropped reads ended by their report, 127 reads of a
-       rung taken again, 68 soft reads, 25 relaxed decodes, 8 skipped reads taken again,
-       10 tier-2 stops
+     - 628 jobs, 104 aborted, 4 dispatches ordered
+     - pass; 9 withdrawn requests, 22 dropped reads ended by their report, 139 reads of a
+       rung taken again, 63 soft reads, 29 relaxed decodes, 6 skipped reads taken again,
+       7 tier-2 stops, 12 soft-data dumps of which 4 refused
    * - ``test-seq-small``, seed 11
-     - 625 jobs, 118 aborted, 4 dispatches ordered
-     - pass; 9 withdrawn requests, 31 dropped reads ended by their report, 138 reads of a
-       rung taken again, 68 soft reads, 34 relaxed decodes, 6 skipped reads taken again,
-       8 tier-2 stops
+     - 632 jobs, 97 aborted, 4 dispatches ordered
+     - pass; 10 withdrawn requests, 26 dropped reads ended by their report, 128 reads of a
+       rung taken again, 74 soft reads, 31 relaxed decodes, 6 skipped reads taken again,
+       9 tier-2 stops, 16 soft-data dumps of which 5 refused
 
 Read-level tracker
 ------------------
