@@ -201,9 +201,33 @@ class Fault:
         self.key = (self.channel, self.die, self.page)
 
 
+class T2Fault:
+    """A tier-2 memory fault that the bench put into a stored word while a frame of a read job
+    was held in the engine."""
+
+    MEMORIES = ("app", "message", "fifo", "hard")
+
+    def __init__(self, words, number):
+        names = ("tag", "frame", "mem", "part", "word", "bits")
+        if words[1:12:2] != list(names) or words[-4:-3] != ["relaxed"] or \
+                words[-2] != "cycle" or not 17 <= len(words) <= 18:
+            raise ValueError("keywords")
+        self.line = number
+        self.tag, self.frame = int(words[2]), int(words[4])
+        self.memory = words[6]
+        self.part, self.word = int(words[8]), int(words[10])
+        self.bits = [int(bit) for bit in words[12:-4]]
+        self.relaxed, self.cycle = int(words[-3]), int(words[-1])
+        if self.memory not in self.MEMORIES:
+            raise ValueError(f"memory {self.memory}")
+        if len(set(self.bits)) != len(self.bits) or not all(0 <= bit < 576 for bit in self.bits):
+            raise ValueError(f"flipped bits {self.bits}")
+        self.attempt = None
+
+
 def parse_job_log(path):
     run = {"build": None, "codefiles": {}, "jobs": {}, "order": [], "registers": None, "stray": [],
-           "faults": [], "bus_errors": []}
+           "faults": [], "bus_errors": [], "t2_faults": []}
     epoch = 0
     lines = pathlib.Path(path).read_text().splitlines()
     for number, line in enumerate(lines, 1):
@@ -251,6 +275,8 @@ def parse_job_log(path):
                     job.completions.append(fields)
             elif kind == "fbfault":
                 run["faults"].append(Fault(words, number))
+            elif kind == "t2fault":
+                run["t2_faults"].append(T2Fault(words, number))
             elif kind == "axierr":
                 fields = keyword_fields(words, ("tag", "frame", "addr", "beats", "resp", "cycle"))
                 fields["line"] = number
@@ -289,6 +315,7 @@ class Frame:
         self.length = self.payload_bits + self.mb * z
         self.bus_errors = []
         self.soft_refused = False
+        self.t2_faults = []
 
     def codeword(self, transmitted):
         word = np.zeros(self.code.nb * self.z, np.uint8)
@@ -473,6 +500,12 @@ def ladder(frame, requests, settings, outcome):
     """
     pending = list(requests)
     yield from walk(frame, pending, settings, outcome)
+    for fault in frame.t2_faults:
+        if fault.attempt is None and outcome.exact and not outcome.problems:
+            outcome.problems.append(f"frame {frame.index}: tier-2 {fault.memory} fault at cycle "
+                                    f"{fault.cycle} (job log line {fault.line}) met no tier-2 "
+                                    f"{'relaxed' if fault.relaxed else 'normal'} decode of the "
+                                    f"frame")
     if outcome.exact and not outcome.problems and pending:
         outcome.problems.append(f"frame {frame.index}: {len(pending)} more reads after rung "
                                 f"{outcome.rung} ended the frame")
@@ -605,6 +638,9 @@ def walk(frame, pending, settings, outcome):
         outcome.decoded += 1
         outcome.passes = result.passes if isinstance(decode, Decode) else result.iterations
         rung += 1
+        if isinstance(decode, SoftDecode) and t2_failed(frame, False, hard.cycle, pending):
+            outcome.passes = None
+            continue
         if not result.converged:
             continue
         check = Check(frame, result.xhat)
@@ -663,6 +699,9 @@ def walk(frame, pending, settings, outcome):
         result = decode.result
         outcome.decoded += 1
         outcome.passes = result.iterations
+        if t2_failed(frame, relaxed, request[0].cycle, pending):
+            outcome.passes = None
+            continue
         if not result.converged:
             continue
         check = Check(frame, result.xhat)
@@ -683,6 +722,21 @@ def walk(frame, pending, settings, outcome):
             outcome.exact = False
             outcome.statuses = {UNCORRECTABLE, BUS_ERROR}
             outcome.rungs = {outcome.rung}
+
+
+def t2_failed(frame, relaxed, start, pending):
+    """Whether a tier-2 memory fault met this attempt with two flipped bits, which fails the
+    attempt, so its passes are not known. A single flipped bit is corrected and changes nothing.
+
+    The attempt holds the faults of its frame in its mode from its read until the next read."""
+    until = pending[0][0].cycle if pending else None
+    failed = False
+    for fault in frame.t2_faults:
+        if fault.attempt is None and fault.relaxed == relaxed and fault.cycle >= start and \
+                (until is None or fault.cycle < until):
+            fault.attempt = True
+            failed |= len(fault.bits) == 2
+    return failed
 
 
 def read_again(pending, hard, retries, base, settings):
@@ -742,6 +796,7 @@ class Checker:
         self.counts = {}
         self.decoded = self.bypassed = self.inexact = 0
         self.faults = [0, 0]
+        self.t2_faults = [0, 0]
         self.refused_elsewhere = 0
 
     def fail(self, job, message):
@@ -839,6 +894,13 @@ class Checker:
                 self.refused_elsewhere += 1
         for message in self.run["stray"]:
             self.fail(None, message)
+        for fault in self.run["t2_faults"]:
+            job = self.run["jobs"].get(fault.tag)
+            if job is None or job.op != 2 or not 0 <= fault.frame < self.frames:
+                self.fail(None, f"job log line {fault.line}: tier-2 fault on tag {fault.tag} "
+                                f"frame {fault.frame}, which is no frame of a read job")
+            else:
+                self.t2_faults[len(fault.bits) - 1] += 1
         predictions = []
         for job in self.run["order"]:
             if len(job.completions) > 1:
@@ -949,6 +1011,8 @@ class Checker:
             frame = Frame(path, self.z, job.meta, job.die, job.page, index)
             frame.bus_errors = [error for error in errors if error["frame"] == index]
             frame.soft_refused = any(error["frame"] == -1 for error in errors)
+            frame.t2_faults = [fault for fault in self.run["t2_faults"]
+                               if fault.tag == job.tag and fault.frame == index]
             reads = [read for read in job.reads if read.frame == index]
             outcome = Outcome()
             frames.append({"frame": frame, "outcome": outcome,
@@ -1054,10 +1118,11 @@ class Checker:
         c01 = sum(o.corrected[0] for o in outcomes if o.status == OK)
         c10 = sum(o.corrected[1] for o in outcomes if o.status == OK)
         expected = {"status": status, "rung": max(o.rung for o in outcomes),
-                    "iter": max(o.passes for o in outcomes), "corrected": min(0xFFFF, c01 + c10),
+                    "iter": None if any(o.passes is None for o in outcomes) else
+                    max(o.passes for o in outcomes), "corrected": min(0xFFFF, c01 + c10),
                     "c01": c01, "c10": c10}
         differences = [f"{name} {cpl[name]}, expected {value}" for name, value in expected.items()
-                       if cpl[name] != value and name != "status"]
+                       if cpl[name] != value and name != "status" and value is not None]
         if cpl["status"] != status:
             differences.insert(0, f"status {STATUS_NAMES[cpl['status']]}, expected "
                                   f"{STATUS_NAMES[status]}")
@@ -1166,6 +1231,9 @@ def check_run(nand_path, job_path, rate=False, rung0_only=False):
         lines.append(f"frame-buffer faults: {checker.faults[0]} single-bit, {checker.faults[1]} "
                      f"double-bit; refused writes: {len(run['bus_errors'])}, "
                      f"{checker.refused_elsewhere} of them outside every read job's buffers")
+    if run["t2_faults"]:
+        lines.append(f"tier-2 memory faults: {checker.t2_faults[0]} single-bit, "
+                     f"{checker.t2_faults[1]} double-bit")
     if rate:
         sectors, cycles, rate = sustained_rate(run)
         shortest, errors, bits = rate_conditions(run)

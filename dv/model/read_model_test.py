@@ -90,6 +90,12 @@ class Run:
                          f"{page | frame << 31:08x} col 3 word 1 bits "
                          f"{' '.join(str(b) for b in bits)} cycle {self.cycle}")
 
+    def t2_fault(self, tag, frame, bits, relaxed):
+        """A tier-2 memory fault while the frame is held, logged as the bench logs it."""
+        self.cycle += 5
+        self.jobs.append(f"t2fault tag {tag} frame {frame} mem hard part 0 word 3 bits "
+                         f"{' '.join(str(b) for b in bits)} relaxed {relaxed} cycle {self.cycle}")
+
     def refuse(self, tag, frame, addr=0x10000):
         """A write burst of the job answered SLVERR, logged as the memory model logs it."""
         self.cycle += 20
@@ -315,6 +321,34 @@ def scenario_soft():
     run.soft_read(2, 3, page, 2, planes)
     run.complete(tag, read_model.OK, sector, 9, rung=2, iterations=result.iterations,
                  c01=result.corrected_0to1, c10=result.corrected_1to0)
+    return run
+
+
+def scenario_t2_fault():
+    """Tier-2 memory faults on the soft rung: two flipped bits fail the attempt and the relaxed
+    rung decodes the same LLRs, one flipped bit changes nothing."""
+    run = Run()
+    soft_setup(run, 1, 2, 3, 2)
+    code = run.codefiles[0]
+    for number, bits in enumerate(((5, 6), (9,))):
+        sector = run.sector(0)
+        page = 0x00670000 + number
+        transmitted = run.frame_bits(0, 3, page, sector, 0, 0)
+        hard, _ = noisy(transmitted, 2.5e-2, run.rng)
+        assert not direct_decode(code, 256, 0, 3, page, hard, rung=0, cap=2).converged
+        assert not direct_decode(code, 256, 0, 3, page, hard, rung=1, cap=2).converged
+        flips = (run.rng.random(len(transmitted)) < 5e-3).astype(np.uint8)
+        planes = planes_of(transmitted, flips, run.rng.random(len(transmitted)) < 0.5)
+        result = direct_soft(code, 256, 0, folded(planes), relaxed=len(bits) == 2)
+        assert result.converged
+        tag = run.job(0, 2, 3, page, 0, expect=sector)
+        run.read(2, 3, page, 2, hard)
+        run.read(2, 3, page, -2, hard)
+        run.soft_read(2, 3, page, 2, planes)
+        run.t2_fault(tag, 0, bits, 0)
+        run.complete(tag, read_model.OK, sector, 9, rung=2 + (len(bits) == 2),
+                     iterations=result.iterations, c01=result.corrected_0to1,
+                     c10=result.corrected_1to0)
     return run
 
 
@@ -677,7 +711,8 @@ def run_self_test():
                 "soft rung": scenario_soft, "exhausted ladder": scenario_exhausted,
                 "small-build exhausted frame": scenario_exhausted_small,
                 "tier-2 skip": scenario_skip, "relaxed rung": scenario_relaxed,
-                "refused soft data": scenario_soft_refused}
+                "refused soft data": scenario_soft_refused,
+                "tier-2 memory faults": scenario_t2_fault}
         for name, scenario in good.items():
             failures = built(scenario).check(folder, "good")
             if failures:
@@ -771,6 +806,16 @@ def run_self_test():
                 scenario_soft_refused, "cpl tag 1", lambda line: replace_field(line, "flags", "01")),
             "relaxed passes": (scenario_relaxed, "cpl tag 1",
                                lambda line: replace_field(line, "iter", 20)),
+            "tier-2 double fault taken as a soft success": (
+                scenario_t2_fault, "cpl tag 1", lambda line: replace_field(line, "rung", 2)),
+            "tier-2 single fault failing the soft rung": (
+                scenario_t2_fault, "cpl tag 2", lambda line: replace_field(line, "rung", 3)),
+            "tier-2 fault in a relaxed decode that never ran": (
+                scenario_t2_fault, "t2fault tag 2", lambda line: replace_field(line, "relaxed", 1)),
+            "tier-2 fault on a job without tier 2": (
+                scenario_retry, "cpl tag 1",
+                lambda line: "t2fault tag 1 frame 0 mem app part 1 word 0 bits 3 4 relaxed 0 "
+                             "cycle 999999\n" + line),
             "skip read again at another offset": (scenario_skip, "read 0 2 6 00640001",
                                                   lambda line: line.replace(" 0 0 ", " 1 0 ", 1)),
         }
