@@ -209,11 +209,22 @@ Top-level tests
    * - ``tb-read-ladder-abort``
      - pages on channels 0 and 1 at 520 mV of retention loss with R = 4, so every read climbs the
        whole ladder. Channel 0 is aborted once one of its reads has issued a retry, and every
-       aborted read must complete within the bound of ``tb-read-abort``. Then a page is read
-       once to time its rungs, and read again with a host timeout set to expire 1,500 cycles
-       after its soft read is taken, and once more to expire 1,500 cycles before the untimed
-       read's completion, during the relaxed decode. Both must complete ``TIMEOUT`` within the
-       same bound of the expiry, and no write may land after a completion.
+       aborted read must complete within the bound that the interface chapter gives for aborts
+       and timeouts on any rung (9,911 cycles, 6,012 in the small build), counted from the abort
+       or from the end of a plane of the read that was in transfer. Then a page is read once to
+       time its rungs, and read again with a host timeout set to expire 1,500 cycles after its
+       soft read is taken, and once more to expire 1,500 cycles before the untimed read's
+       completion, during the relaxed decode. Both must complete ``TIMEOUT`` exactly once within
+       the same bound of the expiry, and no write may land after a completion.
+   * - ``tb-read-ladder-ecc``
+     - tier-2 memory faults placed by the bench hook while a ladder case page is read alone. On
+       the ``relaxed`` case, whose frame 0 succeeds only on the relaxed rung, one flipped bit in a
+       hard-decision word of the relaxed decode (``OK`` with the data exact, ``IRQ_STATUS`` bit 5
+       and not 6, an error-log event of kind 3 for memory 14), then two flipped bits there and
+       two in an APP word (``UNCORRECTABLE`` at rung 2 with the soft data, bit 6 and not 5, an
+       event of kind 4 for memory 14 or 12). In the large build, two flipped bits in an APP word
+       of the soft decode of the ``soft`` case, after which the relaxed rung decides. The read
+       model predicts each outcome.
    * - ``tb-read-throughput``
      - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
        full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained
@@ -227,7 +238,7 @@ Small-build bench
 The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
-``read-ladder``, ``read-weak-die`` and ``read-ladder-abort``. The bench
+``read-ladder``, ``read-weak-die``, ``read-ladder-abort`` and ``read-ladder-ecc``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
@@ -299,6 +310,16 @@ Tests can place two kinds of fault, both in the bench models and never in the bl
        still hold the written data. Word and bits are drawn from the bench's random generator.
    * - ``fb_fault_left(channel)``, ``fb_fault_hits()``
      - hits still armed on the channel, faults placed since the start of the test
+   * - ``t2_fault_arm(memory, bank, part, word, bits, tag, frame, relaxed)``
+     - once the tier-2 engine starts to load a frame whose context has the given ``relaxed``
+       bit, the first write of word ``word`` (of any word when it is negative) into part ``part``
+       of bank ``bank`` of memory ``app``, ``message`` or ``hard`` (instances
+       ``u_t2_engine.g_bank[bank].u_app``, ``u_store`` and ``u_hard``, each with its parts
+       ``g_part[part].u_part``) gets ``bits`` (1 or 2) bits flipped among the first eight stored
+       bits of the word, four cycles after the write. Those bits belong to one SECDED group. The
+       job and frame are those the test names, so the test reads that page alone.
+   * - ``t2_fault_left()``
+     - 1 while a tier-2 fault is armed and not placed
    * - ``mem.add_error(low, high, write, resp)``
      - AXI beats in [``low``, ``high``) of reads (``write`` 0) or writes (``write`` 1) are
        answered with ``resp`` (``RESP_SLVERR`` or ``RESP_DECERR``). Such a write beat is not
@@ -325,10 +346,10 @@ request, and can stop returning data altogether.
 Every read completion is checked in the bench against the interface chapter, and then by
 ``dv/model/read_model.py``, which predicts each read job from the logs below and fails the target
 on any mismatch. The make variable ``TB_LADDER`` tells both which ladder to expect. With
-``rung0``, the default, a frame that fails rung 0 ends ``UNCORRECTABLE`` at rung 0 with no retry,
-soft read or soft data. With ``full`` the ladder of the interface chapter is expected. The
-targets ``tb-read-ladder``, ``tb-read-weak-die``, ``tb-read-ladder-abort`` and their small-build
-forms always run with ``full``.
+``full``, the default, the ladder of the interface chapter is expected. With ``rung0`` a frame
+that fails rung 0 ends ``UNCORRECTABLE`` at rung 0 with no retry, soft read or soft data. The
+ladder targets (``tb-read-ladder``, ``tb-read-weak-die``, ``tb-read-ladder-abort``,
+``tb-read-ladder-ecc`` and their small-build forms) always run with ``full``.
 
 .. list-table:: Bench checks on read jobs
    :header-rows: 1
@@ -390,6 +411,9 @@ forms always run with ``full``.
      - a frame-buffer fault: the bits of 64-bit word ``word`` of column ``col`` of the hard read
        of that frame page
    * -
+     - ``t2fault tag .. frame .. mem .. part .. word .. bits <b0> [<b1>] relaxed .. cycle ..``
+     - a tier-2 memory fault in a decode of that frame in the mode ``relaxed``
+   * -
      - ``axierr tag .. frame .. addr .. beats .. resp .. cycle ..``
      - a write burst answered with an error, with the job and frame whose data or metadata holds
        its first refused byte (frame −1 for a soft buffer, tag −1 outside every job)
@@ -445,11 +469,17 @@ LLRs.
    * - frame-buffer faults
      - a single-bit fault changes nothing. A double-bit fault fails its read, the rung is read
        again at the same offset, and a second one on the rung ends the frame ``ECC_ERROR``
+   * - tier-2 memory faults
+     - a single-bit fault changes nothing. A double-bit fault fails the tier-2 decode it met, and
+       the ladder goes on with the next rung. When that decode was the frame's last, its passes
+       are not checked. A fault that meets no tier-2 decode of its frame fails the target
    * - refused writes
      - a frame whose attempt at the output checker had a write refused ends ``BUS_ERROR``, and a
        refused write of a frame that reaches the checker on no rung fails the target
 
-A fault is tied to the last hard plane of its frame page read before it, and a refused write to
+A fault is tied to the last hard plane of its frame page read before it, and a tier-2 fault to
+the tier-2 decode of its frame in its mode whose read (the skipped hard read or the soft read)
+came last before it. A refused write to
 the frame's last attempt at the output checker whose read came before it. A refused write outside
 every read job's buffers is counted but not judged.
 
@@ -483,9 +513,10 @@ hard rungs that fail followed by a soft rung that succeeds (one with a tie of sy
 an exhausted ladder with R = 0 in each build (in the small build after frame 0 decoded) and one
 whose soft-data write is refused (``BUS_ERROR`` with poison at rung 2), a skip to tier 2 on the
 first read and on a read made again, and a relaxed rung that succeeds where the soft rung fails
-with normalization 0. The expected corrected counts are the injected errors
+with normalization 0, and a soft rung met by a double-bit tier-2 fault (the relaxed rung then
+succeeds) next to one met by a single-bit fault. The expected corrected counts are the injected errors
 or the counts of the tier-2 model, and the expected passes come from the tier-1 and tier-2 models
-called directly. Each of these logs must pass, and each of 41 damaged copies must fail: a wrong
+called directly. Each of these logs must pass, and each of 45 damaged copies must fail: a wrong
 status, pass count, corrected count, data byte, flag or retry offset, a write on an erased read,
 a second or a missing completion, a read of no job, a job on a disabled code, short soft data, an
 unparsed line, a fault that is not corrected or is taken as a success, a missing or misplaced
@@ -496,7 +527,9 @@ two tied rungs, a soft success at the wrong rung, tier-2 passes and counts, a mi
 and one with a plane missing, one changed LLR of the soft data (each build), an exhausted ladder
 reported at rung 1, a read after the ladder ended, a skip reported with tier-1 passes, a skipped
 page read again at another offset, a relaxed success reported at the soft rung or with other
-passes, and a refused soft-data write reported ``UNCORRECTABLE`` or without poison. An empty
+passes, a refused soft-data write reported ``UNCORRECTABLE`` or without poison, a soft success
+reported after a double-bit tier-2 fault, the relaxed rung reported after a single-bit one, and a
+tier-2 fault on a decode that never ran or on a job without tier 2. An empty
 NAND log and the rung-0-only log checked against the full ladder must fail too. Encoder logs of
 both builds written from ``codec.py`` must pass ``check_encoded.py``, which fails a small-build
 sector whose frame 1 comes first or twice and a wrong beat. The rate is checked on completions

@@ -205,6 +205,11 @@ module cel_tb_top;
       .i_rst_n(rst_n)
   );
 
+  cel_tb_t2_fault u_t2_fault (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_chan
     cel_tb_chan_seq #(
         .CHANNEL(c)
@@ -697,6 +702,17 @@ module cel_tb_top;
     return u_fb_fault.hits;
   endfunction
 
+  // tier-2 memory fault in a word of a part of a memory bank, placed once the next load of a frame
+  // in the given mode has started and the word is written (the first word written when word < 0)
+  task automatic t2_fault_arm(string memory, int bank, int part, int word, int bits, int tag,
+                              int frame, bit relaxed);
+    u_t2_fault.arm(memory, bank, part, word, bits, tag, frame, relaxed);
+  endtask
+
+  function automatic int t2_fault_left();
+    return u_t2_fault.left();
+  endfunction
+
   // exactly-once check, idle check, encoder log and verdict
   task automatic finish_test();
     logic [31:0] status;
@@ -708,6 +724,7 @@ module cel_tb_top;
       tb_error($sformatf("STATUS %08x after every job completed, expected idle", status));
     sb.final_check();
     u_fb_fault.check_applied();
+    u_t2_fault.check_applied();
     if (enc_log != "") begin
       logged = sb.write_log(enc_log, mem);
       $display("encoder log %s: %0d codewords", enc_log, logged);
@@ -762,6 +779,7 @@ module cel_tb_top;
   `include "tests/tb_read_ladder.sv"
   `include "tests/tb_read_weak_die.sv"
   `include "tests/tb_read_ladder_abort.sv"
+  `include "tests/tb_read_ladder_ecc.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -979,6 +997,14 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_read_ladder_abort();
+      finish_test();
+    end
+
+  initial
+    if (selected("read-ladder-ecc")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_read_ladder_ecc();
       finish_test();
     end
 

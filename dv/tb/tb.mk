@@ -5,13 +5,13 @@ TB_SMALL_DIR ?= $(if $(BUILD),$(BUILD),build)/tb-small
 TB_BIN := $(TB_DIR)/obj/Vcel_tb_top
 TB_SMALL_BIN := $(TB_SMALL_DIR)/obj/Vcel_tb_top
 TB_SEED ?= 1
-# rung0 while the block builds rung 0 of the ladder only, full for the ladder of the interface chapter
-TB_LADDER ?= rung0
+# full for the ladder of the interface chapter, rung0 for a block that ends every read at rung 0
+TB_LADDER ?= full
 PYTHON ?= python3
 TB_RTL_LIST := rtl/cel_large.f
 TB_SMALL_RTL_LIST := rtl/cel_small.f
 TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_apb.sv dv/tb/cel_tb_axi_mem.sv \
-	dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_top.sv
+	dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_top.sv
 TB_INCLUDES := $(wildcard dv/tb/tests/*.sv)
 TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
 TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race abort reset \
@@ -19,7 +19,7 @@ TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race 
 TB_MODEL_TESTS := nand-model
 TB_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
 	read-ecc
-TB_LADDER_TESTS := read-ladder read-weak-die read-ladder-abort
+TB_LADDER_TESTS := read-ladder read-weak-die read-ladder-abort read-ladder-ecc
 TB_READ_TESTS += $(TB_LADDER_TESTS)
 TB_WRITE_TARGETS := $(addprefix tb-,$(TB_WRITE_TESTS))
 TB_MODEL_TARGETS := $(addprefix tb-,$(TB_MODEL_TESTS))

@@ -90,7 +90,8 @@ endfunction
 // tick, so only the bound is checked there.
 localparam int unsigned KILL_BOUND = 4000;
 
-function automatic void check_kill_time(cel_tb_job job, longint unsigned killed, bit exact = 1);
+function automatic void check_kill_time(cel_tb_job job, longint unsigned killed, bit exact = 1,
+                                         int unsigned bound = KILL_BOUND);
   longint unsigned limit = killed;
   foreach (chan_reads[r]) begin
     if (!read_of(chan_reads[r], job) || chan_reads[r].first_beat == 0 ||
@@ -102,9 +103,9 @@ function automatic void check_kill_time(cel_tb_job job, longint unsigned killed,
                          chan_reads[r].ended));
     if (chan_reads[r].ended > limit) limit = chan_reads[r].ended;
   end
-  if (job.cpl_cycle > limit + KILL_BOUND)
+  if (job.cpl_cycle > limit + bound)
     tb_error($sformatf("%s killed at %0d completed %s at %0d, more than %0d cycles after %0d",
-                       job.describe(), killed, status_name(job.status), job.cpl_cycle, KILL_BOUND,
+                       job.describe(), killed, status_name(job.status), job.cpl_cycle, bound,
                        limit));
 endfunction
 

@@ -1,3 +1,6 @@
+// completion bound of an aborted or timed-out read on any rung, from the interface chapter
+localparam int unsigned LADDER_KILL_BOUND = NUM_CHANNELS > 2 ? 9911 : 6012;
+
 // first retry or soft read of a job taken by its channel, or 0
 function automatic longint unsigned ladder_read_taken(cel_tb_job job, bit soft_read);
   foreach (chan_reads[r])
@@ -48,7 +51,7 @@ task automatic ladder_timeout(cel_tb_job source, bit relaxed, int prescale);
   $display("timeout in the %s rung: soft read at +%0d, completed %s at +%0d, expiry at +%0d",
            relaxed ? "relaxed" : "soft", soft_taken - first.doorbell_cycle, status_name(
            timed.status), timed.cpl_cycle - timed.doorbell_cycle, expiry - timed.doorbell_cycle);
-  if (timed.completions != 0) check_kill_time(timed, expiry, 0);
+  if (timed.completions != 0) check_kill_time(timed, expiry, 0, LADDER_KILL_BOUND);
 endtask
 
 task automatic test_read_ladder_abort();
@@ -89,7 +92,8 @@ task automatic test_read_ladder_abort();
   fw_drain(600_000);
   $display("abort in the retries: %0d reads of channel 0 in flight", hit);
   foreach (victims[i])
-    if (victims[i].status == ST_ABORTED) check_kill_time(victims[i], aborted_at);
+    if (victims[i].status == ST_ABORTED)
+      check_kill_time(victims[i], aborted_at, 1, LADDER_KILL_BOUND);
   check_no_late_writes(reads);
 
   // timeouts in the soft and the relaxed rung, on a page of channel 1
