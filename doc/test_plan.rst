@@ -501,8 +501,9 @@ computes the sustained rate of corrected user data, 4,096 bytes per ``OK`` read 
 window from the ``OK`` completion at one tenth of their count to the last, at 425 MHz. The target
 fails when the rate is below 8.9 GB/s, when the window is shorter than two sensing times (42,500
 cycles) or holds fewer than ten completions, when the raw bit error rate of the hard planes
-against the model's encoding of each ``expect`` sector is below 0.9e-3, or when a job's first
-plane returned sooner than 21,250 cycles (50 µs) after its doorbell.
+against the model's encoding of each ``expect`` sector is below 0.9e-3, when a job's first
+plane returned sooner than 21,250 cycles (50 µs) after its doorbell, or when a read job did not
+end ``OK``, so that its sector would be missing from the rate.
 
 ``make model-read`` runs ``dv/model/read_model_test.py``. It writes logs by hand for a clean read,
 an erased page, three noisy reads, a failed rung 0 followed by a clean retry read, a planted

@@ -1244,6 +1244,11 @@ def check_run(nand_path, job_path, rate=False, rung0_only=False):
                      f"raw bit error rate {errors / bits:.2e} over {bits} bits; first plane of a "
                      f"job {shortest} cycles after its doorbell at the soonest")
         failures += rate_failures(rate, errors / bits, shortest)
+        missing = [job for job in read_jobs if not job.completions
+                   or job.completions[0]["status"] != OK]
+        if missing and not rung0_only:
+            failures.append(f"{len(missing)} read jobs did not end OK, so their sectors are "
+                            f"missing from the rate (first {missing[0].describe()})")
     return failures, lines, len(read_jobs)
 
 
