@@ -201,11 +201,14 @@ Top-level tests
        ``UNCORRECTABLE`` at rung 4 with the miscorrection flag.
    * - ``tb-read-weak-die``
      - design review finding 4: 48 pages (24 in the small build) on one die of channel 0 are read
-       from the GC ring at 210 mV of retention loss with R = 4, all queued at once so that every
-       recovery slot is taken and the rest wait in the recovery queue, while host reads of 24
-       pages on the other channels run beside them. At least half of the weak-die reads must end
-       past rung 0. Every host read must complete within twice the longest latency of the same
-       reads run alone just before, plus 2,000 cycles.
+       from the GC ring at 210 mV of retention loss with R = 4, all queued at once, while host
+       reads of 24 pages on the other channels run beside them. ``LADDER`` allows every recovery
+       slot (8, 2 in the small build) to the weak die's channel, so every slot is taken and the
+       rest wait in the recovery queue. A frame holds its slot at least from the acceptance of its
+       second read request to the end of its last plane, and the most frames held at once that
+       way must equal the slot count. At least half of the weak-die reads must end past rung 0.
+       Every host read must complete within twice the longest latency of the same reads run alone
+       just before, plus 2,000 cycles.
    * - ``tb-read-ladder-abort``
      - pages on channels 0 and 1 at 520 mV of retention loss with R = 4, so every read climbs the
        whole ladder. Channel 0 is aborted once one of its reads has issued a retry, and every
@@ -228,9 +231,8 @@ Top-level tests
    * - ``tb-read-throughput``
      - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
        full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained
-       rate of corrected data must reach 8.9 GB/s. With ``TB_LADDER=full`` every read must end
-       ``OK``, so every sector counts in the rate. It is kept out of ``make test`` because of its
-       length.
+       rate of corrected data must reach 8.9 GB/s. Every read must end ``OK``, so every sector
+       counts in the rate. It is kept out of ``make test`` because of its length.
 
 Small-build bench
 -----------------
@@ -345,11 +347,7 @@ request, and can stop returning data altogether.
 
 Every read completion is checked in the bench against the interface chapter, and then by
 ``dv/model/read_model.py``, which predicts each read job from the logs below and fails the target
-on any mismatch. The make variable ``TB_LADDER`` tells both which ladder to expect. With
-``full``, the default, the ladder of the interface chapter is expected. With ``rung0`` a frame
-that fails rung 0 ends ``UNCORRECTABLE`` at rung 0 with no retry, soft read or soft data. The
-ladder targets (``tb-read-ladder``, ``tb-read-weak-die``, ``tb-read-ladder-abort``,
-``tb-read-ladder-ecc`` and their small-build forms) always run with ``full``.
+on any mismatch. Both expect the whole ladder of the interface chapter in every read test.
 
 .. list-table:: Bench checks on read jobs
    :header-rows: 1
@@ -491,12 +489,10 @@ does not say which frame it belongs to), and a job whose decode registers
 (``T1_*``, ``T2_CTRL``, the thresholds, ``LADDER``, ``TRACKER``) are written in flight or whose
 channel is reset. For them the status and rung must be among those the remaining rungs can
 give, the miscorrection flag must be set after a failed re-check, and the data of an ``OK``
-completion must equal the ``expect`` line. With ``--ladder-rung0-only`` a skip verdict is also
-checked this way. An unparsed line, an empty NAND log, a log without a read job, or a job without
-a completion fails the target.
+completion must equal the ``expect`` line. An unparsed line, an empty NAND log, a log without a
+read job, or a job without a completion fails the target.
 
-With ``--ladder-rung0-only``, a frame that fails rung 0 must end ``UNCORRECTABLE`` at rung 0,
-with the passes of its rung-0 decode, no further read and no soft data. With ``--rate`` the model
+With ``--rate`` the model
 computes the sustained rate of corrected user data, 4,096 bytes per ``OK`` read completion over the
 window from the ``OK`` completion at one tenth of their count to the last, at 425 MHz. The target
 fails when the rate is below 8.9 GB/s, when the window is shorter than two sensing times (42,500
@@ -508,7 +504,7 @@ end ``OK``, so that its sector would be missing from the rate.
 ``make model-read`` runs ``dv/model/read_model_test.py``. It writes logs by hand for a clean read,
 an erased page, three noisy reads, a failed rung 0 followed by a clean retry read, a planted
 ``twin`` codeword that converges to itself on the soft and relaxed rungs, a small-build sector of
-two frames, a rung-0-only failure, single-bit and double-bit frame-buffer faults (corrected, read
+two frames, single-bit and double-bit frame-buffer faults (corrected, read
 again, ``ECC_ERROR``), refused writes on a bypassed, a miscorrected and a small-build frame, two
 hard rungs that fail followed by a soft rung that succeeds (one with a tie of syndrome weights),
 an exhausted ladder with R = 0 in each build (in the small build after frame 0 decoded) and one
@@ -531,11 +527,13 @@ page read again at another offset, a relaxed success reported at the soft rung o
 passes, a refused soft-data write reported ``UNCORRECTABLE`` or without poison, a soft success
 reported after a double-bit tier-2 fault, the relaxed rung reported after a single-bit one, and a
 tier-2 fault on a decode that never ran or on a job without tier 2. An empty
-NAND log and the rung-0-only log checked against the full ladder must fail too. Encoder logs of
+NAND log and a frame that ends ``UNCORRECTABLE`` at rung 0 with no later rung must fail too.
+Encoder logs of
 both builds written from ``codec.py`` must pass ``check_encoded.py``, which fails a small-build
 sector whose frame 1 comes first or twice and a wrong beat. The rate is checked on completions
 at known cycles, on the target and each of its conditions, on the raw bit error rate
-and sensing time of a run of eight reads, and on that run being too short for a rate.
+and sensing time of a run of eight reads (two of them corrected by tier 1), and on that run being
+too short for a rate.
 
 Ladder cases
 ~~~~~~~~~~~~

@@ -2,7 +2,6 @@
 """Transaction-level model of the read path, checked against a testbench run.
 
 Usage: python3 dv/model/read_model.py --nand <nand log> --read <job log> [--rate]
-       [--ladder-rung0-only]
 """
 import argparse
 import functools
@@ -575,8 +574,7 @@ def checked(frame, check, hard, pending, outcome):
 
 
 def walk(frame, pending, settings, outcome):
-    rung0_only = settings["rung0_only"]
-    retries = 0 if rung0_only else settings["ladder"] & 0xF
+    retries = settings["ladder"] & 0xF
     soft_count = (settings["ladder"] >> 4) & 3
     base = settings["base"]
     weights = {}
@@ -604,12 +602,6 @@ def walk(frame, pending, settings, outcome):
         weights[rung] = (weight, hard.offset)
         if verdict == "erased":
             outcome.status = ERASED
-            return
-        if verdict == "skip" and rung0_only:
-            # tier 2 decides from here on
-            outcome.exact = False
-            outcome.statuses = {OK, UNCORRECTABLE}
-            outcome.rungs = set(range(rung, retries + 3))
             return
         if verdict == "skip" and rung == 0 and not reread and read_again(pending, hard, retries,
                                                                           base, settings):
@@ -649,10 +641,6 @@ def walk(frame, pending, settings, outcome):
             if outcome.status == OK:
                 outcome.corrected = (result.corrected_0to1, result.corrected_1to0)
             return
-
-    if rung0_only:
-        outcome.status = UNCORRECTABLE
-        return
 
     # soft rung at the hard rung of the lowest syndrome weight, the earliest on a tie
     rung = retries + 1
@@ -755,7 +743,7 @@ def retry_offset(base, retry):
 
 # jobs
 
-def job_settings(job, registers, rung0_only):
+def job_settings(job, registers):
     def value(addr):
         return registers.value(addr, job.cycle)
 
@@ -773,7 +761,6 @@ def job_settings(job, registers, rung0_only):
         "t1": (value(REG_T1_CTRL), value(REG_T1_ITER_CAP) & 0xFF, value(REG_T1_SEED)),
         "t2": (t2_ctrl & 0xFF, t2_ctrl >> 8 & 3, t2_ctrl >> 12 & 0xF),
         "llr": None if table is None else [signed4(table >> 4 * i) for i in range(8)],
-        "rung0_only": rung0_only,
     }
 
 
@@ -788,8 +775,8 @@ def requests_of(reads):
 
 
 class Checker:
-    def __init__(self, run, reads, rung0_only=False):
-        self.run, self.reads, self.rung0_only = run, reads, rung0_only
+    def __init__(self, run, reads):
+        self.run, self.reads = run, reads
         self.build = run["build"]
         self.z, self.frames = self.build["z"], self.build["frames"]
         self.failures = []
@@ -919,12 +906,11 @@ class Checker:
                 self.fail(job, f"completion GC flag {cpl['flags'] >> 4 & 1} on ring {job.ring}")
             soft_refused = any(error["tag"] == job.tag and error["frame"] == -1
                                for error in self.run["bus_errors"])
-            poison = cpl["status"] == UNCORRECTABLE or (cpl["status"] == BUS_ERROR and soft_refused
-                                                        and not self.rung0_only)
+            poison = cpl["status"] == UNCORRECTABLE or (cpl["status"] == BUS_ERROR and soft_refused)
             if bool(cpl["flags"] & FLAG_POISON) != poison:
                 self.fail(job, f"poison flag {cpl['flags'] >> 1 & 1} with status "
                                f"{STATUS_NAMES[cpl['status']]}")
-            if job.op == 2 and cpl["status"] == UNCORRECTABLE and not self.rung0_only:
+            if job.op == 2 and cpl["status"] == UNCORRECTABLE:
                 self.check_soft(job)
             if job.op == 2:
                 predictions.append(self.predict(job))
@@ -995,17 +981,15 @@ class Checker:
             self.check_success_data(job, None)
             return None
 
-        settings = job_settings(job, registers, self.rung0_only)
+        settings = job_settings(job, registers)
         errors = [dict(error) for error in self.run["bus_errors"] if error["tag"] == job.tag]
         for error in errors:
             if not -1 <= error["frame"] < self.frames:
                 self.fail(job, f"job log line {error['line']}: write error on frame "
                                f"{error['frame']}")
-            elif error["frame"] == -1 and (self.rung0_only
-                                           or status not in (UNCORRECTABLE, BUS_ERROR)):
+            elif error["frame"] == -1 and status not in (UNCORRECTABLE, BUS_ERROR):
                 self.fail(job, f"job log line {error['line']}: write to the soft buffer of a "
-                               f"job that completed {STATUS_NAMES[status]}"
-                          + (" with the rung-0 ladder" if self.rung0_only else ""))
+                               f"job that completed {STATUS_NAMES[status]}")
         frames = []
         for index in range(self.frames):
             frame = Frame(path, self.z, job.meta, job.die, job.page, index)
@@ -1213,7 +1197,7 @@ def rate_failures(rate, raw_ber, shortest):
     return failures
 
 
-def check_run(nand_path, job_path, rate=False, rung0_only=False):
+def check_run(nand_path, job_path, rate=False):
     reads = parse_nand(nand_path)
     if not reads:
         raise LogError("NAND log holds no plane")
@@ -1221,7 +1205,7 @@ def check_run(nand_path, job_path, rate=False, rung0_only=False):
     read_jobs = [job for job in run["order"] if job.op == 2]
     if not read_jobs:
         raise LogError("job log has no read job")
-    checker = Checker(run, reads, rung0_only)
+    checker = Checker(run, reads)
     failures = checker.check()
     summary = ", ".join(f"{name} {count}" for name, count in sorted(checker.counts.items()))
     lines = [f"jobs: {len(run['order'])} ({len(read_jobs)} reads); completions: {summary}; "
@@ -1246,7 +1230,7 @@ def check_run(nand_path, job_path, rate=False, rung0_only=False):
         failures += rate_failures(rate, errors / bits, shortest)
         missing = [job for job in read_jobs if not job.completions
                    or job.completions[0]["status"] != OK]
-        if missing and not rung0_only:
+        if missing:
             failures.append(f"{len(missing)} read jobs did not end OK, so their sectors are "
                             f"missing from the rate (first {missing[0].describe()})")
     return failures, lines, len(read_jobs)
@@ -1258,15 +1242,11 @@ def main():
     parser.add_argument("--read")
     parser.add_argument("--rate", action="store_true",
                         help="print the sustained rate of OK read completions")
-    parser.add_argument("--ladder-rung0-only", action="store_true",
-                        help="expect a frame that fails rung 0 to end UNCORRECTABLE at rung 0 "
-                             "with no retry, soft read or soft data")
     args = parser.parse_args()
     if not args.nand or not args.read:
         parser.error("--nand and --read are required")
     try:
-        failures, lines, count = check_run(args.nand, args.read, args.rate,
-                                           args.ladder_rung0_only)
+        failures, lines, count = check_run(args.nand, args.read, args.rate)
     except (LogError, OSError, ValueError) as error:
         print(f"FAIL: read_model: {error}")
         sys.exit(1)

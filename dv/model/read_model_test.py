@@ -114,13 +114,13 @@ class Run:
         if soft is not None:
             self.jobs.append(f"soft {tag} {soft.hex()}")
 
-    def check(self, folder, name, rung0_only=False, rate=False):
+    def check(self, folder, name, rate=False):
         nand = pathlib.Path(folder) / f"{name}.nand.log"
         jobs = pathlib.Path(folder) / f"{name}.job.log"
         nand.write_text("\n".join(self.nand) + "\n")
         jobs.write_text("\n".join(self.jobs) + "\n")
         try:
-            failures, _, _ = read_model.check_run(nand, jobs, rate=rate, rung0_only=rung0_only)
+            failures, _, _ = read_model.check_run(nand, jobs, rate=rate)
         except read_model.LogError as error:
             failures = [str(error)]
         return failures
@@ -234,7 +234,7 @@ def scenario_retry():
 
 
 def scenario_rung0_only():
-    """The ladder as built today: a failed rung 0 ends the frame, with the passes of its decode."""
+    """A failed rung 0 that ends the frame, with the passes of its decode and no later rung."""
     run = Run()
     run.code(0, "code_mb9.txt")
     run.reg(read_model.REG_T1_ITER_CAP, 3)
@@ -586,12 +586,10 @@ RELAXED_BER = 3.5e-3
 
 
 def scenario_rate():
-    """Reads in flight together: six clean pages and two noisy ones that stay uncorrectable with
-    a pass limit of 1, read a sensing time after their doorbells. Returns the run and the number
-    of bits flipped."""
+    """Reads in flight together: six clean pages and two noisy ones that tier 1 corrects, read a
+    sensing time after their doorbells. Returns the run and the number of bits flipped."""
     run = Run()
     run.code(0, "code_mb9.txt")
-    run.reg(read_model.REG_T1_ITER_CAP, 1)
     pages = []
     flipped = 0
     first = run.cycle + 10
@@ -599,19 +597,26 @@ def scenario_rate():
         sector = run.sector(0)
         die, page, channel = index % 8, 0x01000000 + index, index % 4
         bits = run.frame_bits(0, die, page, sector, 0, 0)
+        result = None
         if index >= 6:
-            bits, flips = noisy(bits, 3e-2, run.rng)
+            clean = bits
+            bits, flips = noisy(bits, 1e-3, run.rng)
             flipped += int(flips.sum())
+            result = direct_decode(run.codefiles[0], 256, 0, die, page, bits)
+            assert result.converged
+            result.c01 = int(np.count_nonzero(flips & (clean == 1)))
+            result.c10 = int(np.count_nonzero(flips & (clean == 0)))
         pages.append((run.job(0, channel, die, page, 0, expect=sector), channel, die, page, bits,
-                      sector))
+                      sector, result))
     run.cycle = first + RATE_SENSE
-    for tag, channel, die, page, bits, sector in pages:
+    for tag, channel, die, page, bits, sector, _ in pages:
         run.read(channel, die, page, 0, bits)
-    for tag, channel, die, page, bits, sector in pages:
-        if tag <= 6:
+    for tag, channel, die, page, bits, sector, result in pages:
+        if result is None:
             run.complete(tag, read_model.OK, sector, 9)
         else:
-            run.complete(tag, read_model.UNCORRECTABLE, sector, 0, iterations=1)
+            run.complete(tag, read_model.OK, sector, 9, iterations=result.passes, c01=result.c01,
+                         c10=result.c10)
     return run, flipped
 
 
@@ -717,16 +722,8 @@ def run_self_test():
             failures = built(scenario).check(folder, "good")
             if failures:
                 errors.append(f"{name}: {failures[:3]}")
-        for name in ("frame-buffer faults", "bus errors", "small-build bus error"):
-            failures = built(good[name]).check(folder, "good", rung0_only=True)
-            if failures:
-                errors.append(f"{name}, rung 0 only: {failures[:3]}")
-        rung0 = scenario_rung0_only()
-        failures = rung0.check(folder, "good", rung0_only=True)
-        if failures:
-            errors.append(f"rung 0 only: {failures[:3]}")
-        if not rung0.check(folder, "broken"):
-            errors.append("full ladder: a missing retry read was not found")
+        if not scenario_rung0_only().check(folder, "broken"):
+            errors.append("a ladder ended at rung 0: not found")
 
         # every one of these must be found
         broken = {
@@ -855,10 +852,10 @@ def run_self_test():
     # raw bit error rate and sensing time of a run, and a run too short for a rate
     run, flips = scenario_rate()
     with tempfile.TemporaryDirectory() as folder:
-        run.check(folder, "rate", rung0_only=True)
+        run.check(folder, "rate")
         parsed = read_model.parse_job_log(pathlib.Path(folder) / "rate.job.log")
         checker = read_model.Checker(parsed, read_model.parse_nand(
-            pathlib.Path(folder) / "rate.nand.log"), True)
+            pathlib.Path(folder) / "rate.nand.log"))
         if checker.check():
             errors.append(f"rate run: {checker.failures[:2]}")
         shortest, wrong, bits = read_model.rate_conditions(parsed)
@@ -866,12 +863,12 @@ def run_self_test():
         if (shortest, wrong, bits) != (RATE_SENSE + 50, flips, 8 * frame_bits):
             errors.append(f"rate run: shortest {shortest}, {wrong} of {bits} bits wrong, "
                           f"expected {RATE_SENSE + 50}, {flips} of {8 * frame_bits}")
-        if not run.check(folder, "rate", rung0_only=True, rate=True):
+        if not run.check(folder, "rate", rate=True):
             errors.append("rate run: eight jobs were enough for a rate")
 
     for error in errors:
         print("error:", error)
-    total = len(good) + len(broken) + 21
+    total = len(good) + len(broken) + 17
     print(f"FAIL: read_model self-test: {len(errors)} of {total} cases wrong" if errors
           else f"PASS: read_model self-test ({total} cases)")
     return not errors

@@ -87,10 +87,6 @@ package cel_tb_pkg;
   // settings and results read by the read-path model
   int job_fd = 0;
 
-  // set when the block runs rung 0 of the ladder only: a failed rung 0 ends the read uncorrectable,
-  // with no retry, soft read or soft data
-  bit ladder_rung0 = 0;
-
   // observed register state that the channel models depend on
   int chan_credits = 32;
   longint unsigned chan_reset_cycle[NUM_CHANNELS];
@@ -902,7 +898,7 @@ package cel_tb_pkg;
       int wrong;
       int first_wrong;
       if (cpl.poison != (cpl.status == ST_UNCORRECTABLE) &&
-          !(cpl.poison && cpl.status == ST_BUS_ERROR && job.soft_refused && !ladder_rung0))
+          !(cpl.poison && cpl.status == ST_BUS_ERROR && job.soft_refused))
         tb_error($sformatf("%s: %s with poison %0d", job.describe(), status_name(cpl.status),
                            cpl.poison));
       if (cpl.miscorrection && !job.may_miscorrect)
@@ -946,11 +942,9 @@ package cel_tb_pkg;
                                            job.describe(), wrong));
       end
 
-      if (cpl.status == ST_UNCORRECTABLE && !ladder_rung0 &&
+      if (cpl.status == ST_UNCORRECTABLE &&
           memory.touches(job.soft_addr, job.soft_addr + job.soft_bytes(), job.doorbell_cycle, 1) == 0)
         tb_error($sformatf("%s completed UNCORRECTABLE with no soft data written", job.describe()));
-      if (ladder_rung0 && cpl.rung != 0)
-        tb_error($sformatf("%s completed at rung %0d on the rung-0 ladder", job.describe(), cpl.rung));
     endfunction
 
     // rung-0 decode: the corrections are the raw errors of the hard reads

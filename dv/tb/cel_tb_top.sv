@@ -251,7 +251,6 @@ module cel_tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     if (!$value$plusargs("ENC_LOG=%s", enc_log)) enc_log = "";
-    ladder_rung0 = $test$plusargs("LADDER=rung0");
     cfg = new;
     mem = new;
     sb  = new;

@@ -5,8 +5,6 @@ TB_SMALL_DIR ?= $(if $(BUILD),$(BUILD),build)/tb-small
 TB_BIN := $(TB_DIR)/obj/Vcel_tb_top
 TB_SMALL_BIN := $(TB_SMALL_DIR)/obj/Vcel_tb_top
 TB_SEED ?= 1
-# full for the ladder of the interface chapter, rung0 for a block that ends every read at rung 0
-TB_LADDER ?= full
 PYTHON ?= python3
 TB_RTL_LIST := rtl/cel_large.f
 TB_SMALL_RTL_LIST := rtl/cel_small.f
@@ -56,10 +54,6 @@ TB_SMALL_FULL_READ_TARGETS := \
 TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
 	$(TB_SMALL_FULL_WRITE_TARGETS) $(TB_SMALL_FULL_READ_TARGETS)
 
-# the ladder tests expect the ladder of the interface chapter whatever TB_LADDER says
-TB_LADDER_TARGETS := $(addprefix tb-,$(TB_LADDER_TESTS)) $(addprefix tb-small-,$(TB_LADDER_TESTS))
-$(TB_LADDER_TARGETS): TB_LADDER = full
-
 # lint belongs to its own target, so only lint and style warnings are off here
 # the generated code is compiled at -O1, because -O0 simulated the read path five times slower
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
@@ -94,12 +88,11 @@ $(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_INCLUDES)
 # one test run: $(1) bench folder, $(2) target name, $(3) test name, $(4) set for the full length
 TB_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log +LADDER=$(TB_LADDER) $(if $(4),,$(TB_SHORT_$(3))) \
+	+JOB_LOG=$(1)/$(2).job.log $(if $(4),,$(TB_SHORT_$(3))) \
 	> $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # read tests check the codewords they programmed, then every read job against the read-path model
-TB_READ_MODEL_IN = $(PYTHON) dv/model/read_model.py \
-	$(if $(filter rung0,$(TB_LADDER)),--ladder-rung0-only) --nand $(1)/$(2).nand.log \
+TB_READ_MODEL_IN = $(PYTHON) dv/model/read_model.py --nand $(1)/$(2).nand.log \
 	--read $(1)/$(2).job.log
 
 TB_RUN = $(call TB_RUN_IN,$(TB_DIR),tb-$*,$*)

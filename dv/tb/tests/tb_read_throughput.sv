@@ -49,13 +49,8 @@ task automatic test_read_throughput();
   fw_write_pages(count, code_ids, 0, DIES_PER_CHANNEL - 1, written);
   u_apb.write_ok(REG_CHAN_CREDITS, 63);
 
-  // the rung-0 ladder ends a frame that tier 1 cannot correct UNCORRECTABLE, which the read model
-  // checks, and such a sector is left out of the rate
-  foreach (written[i]) begin
-    cel_tb_job job = new_read(RING_HOST, written[i]);
-    if (ladder_rung0) job.allowed |= mask_of(ST_UNCORRECTABLE);
-    reads.push_back(job);
-  end
+  // every read must end OK, so every sector counts in the rate
+  foreach (written[i]) reads.push_back(new_read(RING_HOST, written[i]));
   foreach (reads[i]) begin
     fw_place(reads[i]);
     if (i % 32 == 31 || i == count - 1) fw_doorbell(RING_HOST);

@@ -10,6 +10,40 @@ function automatic longint unsigned longest_latency(cel_tb_job reads[$]);
   return longest;
 endfunction
 
+// recovery slots of the build, from the interface chapter
+localparam int RECOVERY_SLOTS = NUM_CHANNELS > 2 ? 8 : 2;
+
+// Largest number of frames that held a recovery slot at once. A frame holds its slot at least from
+// the acceptance of its second read request, a retry, to the end of its last plane.
+function automatic int recovery_overlap(cel_tb_job reads[$]);
+  longint unsigned starts[$];
+  longint unsigned ends[$];
+  int best = 0;
+  foreach (reads[i]) begin
+    for (int f = 0; f < FRAMES_PER_SECTOR; f++) begin
+      int count = 0;
+      longint unsigned second = 0;
+      longint unsigned last = 0;
+      foreach (chan_reads[r]) begin
+        if (!read_of(chan_reads[r], reads[i]) || chan_reads[r].page[31] != f) continue;
+        count++;
+        if (count == 2) second = chan_reads[r].accepted;
+        if (chan_reads[r].ended > last) last = chan_reads[r].ended;
+      end
+      if (count >= 2 && last > second) begin
+        starts.push_back(second);
+        ends.push_back(last);
+      end
+    end
+  end
+  foreach (starts[i]) begin
+    int held = 0;
+    foreach (starts[j]) if (starts[j] <= starts[i] && ends[j] > starts[i]) held++;
+    if (held > best) best = held;
+  end
+  return best;
+endfunction
+
 task automatic test_read_weak_die();
   int weak_die = 3;
   int weak_count = 3 * NUM_CHANNELS * 4;
@@ -20,10 +54,14 @@ task automatic test_read_weak_die();
   cel_tb_job weak_reads[$];
   longint unsigned bound;
   int climbed = 0;
+  int held;
+  reads_watched = 1;
   start_test(7, 6, 8);
   fw_load_code(0, code_file("code_mb9.txt"));
   fw_read_tables();
-  u_apb.write_ok(REG_LADDER, 32'(ladder_word(4)));
+
+  // every recovery slot may go to the weak die's channel
+  u_apb.write_ok(REG_LADDER, 32'((RECOVERY_SLOTS << 12) | (RECOVERY_SLOTS << 8) | LADDER_SOFT2 | 4));
   u_apb.write_ok(REG_GC_GUARD, 2);
 
   // weak die on channel 0, healthy pages on the other channels
@@ -64,6 +102,15 @@ task automatic test_read_weak_die();
   foreach (weak_reads[i]) if (weak_reads[i].completions != 0 && weak_reads[i].cpl_rung > 0) climbed++;
   $display("weak die: %0d of %0d reads past rung 0; host reads took up to %0d cycles alone and %0d under load, bound %0d",
            climbed, weak_reads.size(), longest_latency(alone), longest_latency(loaded), bound);
+  held = recovery_overlap(weak_reads);
+  $display("weak die: up to %0d frames held a recovery slot at once, %0d slots", held,
+           RECOVERY_SLOTS);
+  if (held > RECOVERY_SLOTS)
+    tb_error($sformatf("%0d frames held a recovery slot at once, above the %0d slots", held,
+                       RECOVERY_SLOTS));
+  if (held < RECOVERY_SLOTS)
+    tb_error($sformatf("at most %0d of %0d recovery slots were seen busy at once", held,
+                       RECOVERY_SLOTS));
   if (2 * climbed < weak_reads.size())
     tb_error($sformatf("only %0d of %0d weak-die reads climbed past rung 0", climbed,
                        weak_reads.size()));
