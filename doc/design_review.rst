@@ -46,9 +46,10 @@ in the design, and the test or run that covers it. A row without one says none.
        first reads on all channels.
      - high
      - Separate recovery slots; a waiting job holds only its ladder state.
-     - ``tb-read-weak-die`` and ``tb-small-read-weak-die`` (GC reads of one drifted die fill every
-       recovery slot and the queue behind them, while host reads on the other channels complete
-       within twice their latency alone plus 2,000 cycles).
+     - ``tb-read-weak-die`` and ``tb-small-read-weak-die`` (GC reads of one drifted die, whose
+       channel may take every recovery slot, are seen holding all of them at once with a queue
+       behind them, while host reads on the other channels complete within twice their latency
+       alone plus 2,000 cycles).
    * - 5
      - A channel that stops returning data could neither time its jobs out nor keep them off
        the other channels.
@@ -77,7 +78,8 @@ in the design, and the test or run that covers it. A row without one says none.
      - ``model-t2`` compares messages and APP values of mirrored inputs after every iteration,
        normal and relaxed with m = 1 to 3. ``test-t2-large`` and ``test-t2-small`` decode mirrored
        frame pairs in relaxed mode with each m and check the decisions of each pair against each
-       other and against the model.
+       other and against the model. ``tb-read-ladder`` reads a page that only the relaxed rung
+       corrects, and its completion and data are checked against the model at the top level.
    * - 9
      - On pages read at an even number of levels, uniform drift moves the disparities in opposite
        directions, so a per-page-type tracker never moves.
