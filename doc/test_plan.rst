@@ -483,8 +483,9 @@ every read job's buffers is counted but not judged.
 
 A skipped rung-0 plane followed by a hard read at the same offset, where the next rung would
 read elsewhere, is taken as the page read again in a recovery slot past the tier-2 wait limit,
-and the frame goes on from that read. Some frames cannot be predicted bit for bit: a soft read
-with a read error or a wrong length, a refused soft-data write of a small-build sector (the log
+and the frame goes on from that read. A soft read with a read error or a wrong length ends the
+frame ``UNCORRECTABLE`` at rung R + 2 with no passes and no soft data. Some frames cannot be
+predicted bit for bit: a refused soft-data write of a small-build sector (the log
 does not say which frame it belongs to), and a job whose decode registers
 (``T1_*``, ``T2_CTRL``, the thresholds, ``LADDER``, ``TRACKER``) are written in flight or whose
 channel is reset. For them the status and rung must be among those the remaining rungs can
@@ -511,9 +512,10 @@ an exhausted ladder with R = 0 in each build (in the small build after frame 0 d
 whose soft-data write is refused (``BUS_ERROR`` with poison at rung 2), a skip to tier 2 on the
 first read and on a read made again, and a relaxed rung that succeeds where the soft rung fails
 with normalization 0, and a soft rung met by a double-bit tier-2 fault (the relaxed rung then
-succeeds) next to one met by a single-bit fault. The expected corrected counts are the injected errors
+succeeds) next to one met by a single-bit fault, and a soft read with a read error on one plane.
+The expected corrected counts are the injected errors
 or the counts of the tier-2 model, and the expected passes come from the tier-1 and tier-2 models
-called directly. Each of these logs must pass, and each of 45 damaged copies must fail: a wrong
+called directly. Each of these logs must pass, and each of 46 damaged copies must fail: a wrong
 status, pass count, corrected count, data byte, flag or retry offset, a write on an erased read,
 a second or a missing completion, a read of no job, a job on a disabled code, short soft data, an
 unparsed line, a fault that is not corrected or is taken as a success, a missing or misplaced
@@ -526,7 +528,8 @@ reported at rung 1, a read after the ladder ended, a skip reported with tier-1 p
 page read again at another offset, a relaxed success reported at the soft rung or with other
 passes, a refused soft-data write reported ``UNCORRECTABLE`` or without poison, a soft success
 reported after a double-bit tier-2 fault, the relaxed rung reported after a single-bit one, and a
-tier-2 fault on a decode that never ran or on a job without tier 2. An empty
+tier-2 fault on a decode that never ran or on a job without tier 2, and a failed soft read
+reported at rung 1. An empty
 NAND log and a frame that ends ``UNCORRECTABLE`` at rung 0 with no later rung must fail too.
 Encoder logs of
 both builds written from ``codec.py`` must pass ``check_encoded.py``, which fails a small-build

@@ -670,9 +670,8 @@ def walk(frame, pending, settings, outcome):
         outcome.status = ECC_ERROR
         return
     if any(plane.error or plane.length != frame.length for plane in request):
-        outcome.exact = False
-        outcome.statuses = {UNCORRECTABLE}
-        outcome.rungs = {rung, rung + 1}
+        # a failed soft read reaches no relaxed rung and writes no soft data
+        outcome.status, outcome.rung = UNCORRECTABLE, rung + 1
         return
     if settings["llr"] is None:
         outcome.problems.append(f"frame {frame.index}: LLR_TABLE used before it was written")

@@ -373,6 +373,25 @@ def scenario_exhausted():
     return run
 
 
+def scenario_soft_error():
+    """A soft read with a read error on plane 1: no relaxed rung and no soft data, UNCORRECTABLE
+    at rung 2 with no passes."""
+    run = Run()
+    soft_setup(run, 0, 1, 6, 0)
+    sector = run.sector(0)
+    page = 0x00680000
+    bits = run.frame_bits(0, 6, page, sector, 0, 0)
+    hard, flips = noisy(bits, 8e-2, run.rng)
+    planes = planes_of(bits, flips, run.rng.random(len(bits)) < 0.3)
+    tag = run.job(0, 1, 6, page, 0)
+    run.read(1, 6, page, 0, hard)
+    for plane, (bits_read, delta) in enumerate(zip(planes, (0, -4, 4))):
+        run.read(1, 6, page, delta, bits_read, plane=plane, soft=2, error=int(plane == 1))
+    run.complete(tag, read_model.UNCORRECTABLE, b"\xa5" * 4096, 0, rung=2,
+                 soft=b"\x00" * (len(bits) // 2))
+    return run
+
+
 def scenario_soft_refused():
     """An exhausted ladder whose soft-data write is refused: BUS_ERROR at rung 2 with poison."""
     run = Run()
@@ -717,7 +736,8 @@ def run_self_test():
                 "small-build exhausted frame": scenario_exhausted_small,
                 "tier-2 skip": scenario_skip, "relaxed rung": scenario_relaxed,
                 "refused soft data": scenario_soft_refused,
-                "tier-2 memory faults": scenario_t2_fault}
+                "tier-2 memory faults": scenario_t2_fault,
+                "failed soft read": scenario_soft_error}
         for name, scenario in good.items():
             failures = built(scenario).check(folder, "good")
             if failures:
@@ -813,6 +833,8 @@ def run_self_test():
                 scenario_retry, "cpl tag 1",
                 lambda line: "t2fault tag 1 frame 0 mem app part 1 word 0 bits 3 4 relaxed 0 "
                              "cycle 999999\n" + line),
+            "failed soft read reported at the soft rung": (
+                scenario_soft_error, "cpl tag 1", lambda line: replace_field(line, "rung", 1)),
             "skip read again at another offset": (scenario_skip, "read 0 2 6 00640001",
                                                   lambda line: line.replace(" 0 0 ", " 1 0 ", 1)),
         }
