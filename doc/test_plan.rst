@@ -201,25 +201,38 @@ Top-level tests
        ``UNCORRECTABLE`` at rung 4 with the miscorrection flag.
    * - ``tb-read-weak-die``
      - design review finding 4: 48 pages (24 in the small build) on one die of channel 0 are read
-       from the GC ring at 210 mV of retention loss with R = 4, all queued at once so that every
-       recovery slot is taken and the rest wait in the recovery queue, while host reads of 24
-       pages on the other channels run beside them. At least half of the weak-die reads must end
-       past rung 0. Every host read must complete within twice the longest latency of the same
-       reads run alone just before, plus 2,000 cycles.
+       from the GC ring at 210 mV of retention loss with R = 4, all queued at once, while host
+       reads of 24 pages on the other channels run beside them. ``LADDER`` allows every recovery
+       slot (8, 2 in the small build) to the weak die's channel, so every slot is taken and the
+       rest wait in the recovery queue. A frame holds its slot at least from the acceptance of its
+       second read request to the end of its last plane, and the most frames held at once that
+       way must equal the slot count. At least half of the weak-die reads must end past rung 0.
+       Every host read must complete within twice the longest latency of the same reads run alone
+       just before, plus 2,000 cycles.
    * - ``tb-read-ladder-abort``
      - pages on channels 0 and 1 at 520 mV of retention loss with R = 4, so every read climbs the
        whole ladder. Channel 0 is aborted once one of its reads has issued a retry, and every
-       aborted read must complete within the bound of ``tb-read-abort``. Then a page is read
-       once to time its rungs, and read again with a host timeout set to expire 1,500 cycles
-       after its soft read is taken, and once more to expire 1,500 cycles before the untimed
-       read's completion, during the relaxed decode. Both must complete ``TIMEOUT`` within the
-       same bound of the expiry, and no write may land after a completion.
+       aborted read must complete within the bound that the interface chapter gives for aborts
+       and timeouts on any rung (9,911 cycles, 6,012 in the small build), counted from the abort
+       or from the end of a plane of the read that was in transfer. Then a page is read once to
+       time its rungs, and read again with a host timeout set to expire 1,500 cycles after its
+       soft read is taken, and once more to expire 1,500 cycles before the untimed read's
+       completion, during the relaxed decode. Both must complete ``TIMEOUT`` exactly once within
+       the same bound of the expiry, and no write may land after a completion.
+   * - ``tb-read-ladder-ecc``
+     - tier-2 memory faults placed by the bench hook while a ladder case page is read alone. On
+       the ``relaxed`` case, whose frame 0 succeeds only on the relaxed rung, one flipped bit in a
+       hard-decision word of the relaxed decode (``OK`` with the data exact, ``IRQ_STATUS`` bit 5
+       and not 6, an error-log event of kind 3 for memory 14), then two flipped bits there and
+       two in an APP word (``UNCORRECTABLE`` at rung 2 with the soft data, bit 6 and not 5, an
+       event of kind 4 for memory 14 or 12). In the large build, two flipped bits in an APP word
+       of the soft decode of the ``soft`` case, after which the relaxed rung decides. The read
+       model predicts each outcome.
    * - ``tb-read-throughput``
      - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
        full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained
-       rate of corrected data must reach 8.9 GB/s. With ``TB_LADDER=full`` every read must end
-       ``OK``, so every sector counts in the rate. It is kept out of ``make test`` because of its
-       length.
+       rate of corrected data must reach 8.9 GB/s. Every read must end ``OK``, so every sector
+       counts in the rate. It is kept out of ``make test`` because of its length.
 
 Small-build bench
 -----------------
@@ -227,7 +240,7 @@ Small-build bench
 The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
-``read-ladder``, ``read-weak-die`` and ``read-ladder-abort``. The bench
+``read-ladder``, ``read-weak-die``, ``read-ladder-abort`` and ``read-ladder-ecc``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
@@ -305,6 +318,16 @@ Tests can place two kinds of fault, both in the bench models and never in the bl
        still hold the written data. Word and bits are drawn from the bench's random generator.
    * - ``fb_fault_left(channel)``, ``fb_fault_hits()``
      - hits still armed on the channel, faults placed since the start of the test
+   * - ``t2_fault_arm(memory, bank, part, word, bits, tag, frame, relaxed)``
+     - once the tier-2 engine starts to load a frame whose context has the given ``relaxed``
+       bit, the first write of word ``word`` (of any word when it is negative) into part ``part``
+       of bank ``bank`` of memory ``app``, ``message`` or ``hard`` (instances
+       ``u_t2_engine.g_bank[bank].u_app``, ``u_store`` and ``u_hard``, each with its parts
+       ``g_part[part].u_part``) gets ``bits`` (1 or 2) bits flipped among the first eight stored
+       bits of the word, four cycles after the write. Those bits belong to one SECDED group. The
+       job and frame are those the test names, so the test reads that page alone.
+   * - ``t2_fault_left()``
+     - 1 while a tier-2 fault is armed and not placed
    * - ``mem.add_error(low, high, write, resp)``
      - AXI beats in [``low``, ``high``) of reads (``write`` 0) or writes (``write`` 1) are
        answered with ``resp`` (``RESP_SLVERR`` or ``RESP_DECERR``). Such a write beat is not
@@ -330,11 +353,7 @@ request, and can stop returning data altogether.
 
 Every read completion is checked in the bench against the interface chapter, and then by
 ``dv/model/read_model.py``, which predicts each read job from the logs below and fails the target
-on any mismatch. The make variable ``TB_LADDER`` tells both which ladder to expect. With
-``rung0``, the default, a frame that fails rung 0 ends ``UNCORRECTABLE`` at rung 0 with no retry,
-soft read or soft data. With ``full`` the ladder of the interface chapter is expected. The
-targets ``tb-read-ladder``, ``tb-read-weak-die``, ``tb-read-ladder-abort`` and their small-build
-forms always run with ``full``.
+on any mismatch. Both expect the whole ladder of the interface chapter in every read test.
 
 .. list-table:: Bench checks on read jobs
    :header-rows: 1
@@ -396,6 +415,9 @@ forms always run with ``full``.
      - a frame-buffer fault: the bits of 64-bit word ``word`` of column ``col`` of the hard read
        of that frame page
    * -
+     - ``t2fault tag .. frame .. mem .. part .. word .. bits <b0> [<b1>] relaxed .. cycle ..``
+     - a tier-2 memory fault in a decode of that frame in the mode ``relaxed``
+   * -
      - ``axierr tag .. frame .. addr .. beats .. resp .. cycle ..``
      - a write burst answered with an error, with the job and frame whose data or metadata holds
        its first refused byte (frame −1 for a soft buffer, tag −1 outside every job)
@@ -451,47 +473,55 @@ LLRs.
    * - frame-buffer faults
      - a single-bit fault changes nothing. A double-bit fault fails its read, the rung is read
        again at the same offset, and a second one on the rung ends the frame ``ECC_ERROR``
+   * - tier-2 memory faults
+     - a single-bit fault changes nothing. A double-bit fault fails the tier-2 decode it met, and
+       the ladder goes on with the next rung. When that decode was the frame's last, its passes
+       are not checked. A fault that meets no tier-2 decode of its frame fails the target
    * - refused writes
      - a frame whose attempt at the output checker had a write refused ends ``BUS_ERROR``, and a
        refused write of a frame that reaches the checker on no rung fails the target
 
-A fault is tied to the last hard plane of its frame page read before it, and a refused write to
+A fault is tied to the last hard plane of its frame page read before it, and a tier-2 fault to
+the tier-2 decode of its frame in its mode whose read (the skipped hard read or the soft read)
+came last before it. A refused write to
 the frame's last attempt at the output checker whose read came before it. A refused write outside
 every read job's buffers is counted but not judged.
 
 A skipped rung-0 plane followed by a hard read at the same offset, where the next rung would
 read elsewhere, is taken as the page read again in a recovery slot past the tier-2 wait limit,
-and the frame goes on from that read. Some frames cannot be predicted bit for bit: a soft read
-with a read error or a wrong length, a refused soft-data write of a small-build sector (the log
+and the frame goes on from that read. A soft read with a read error or a wrong length ends the
+frame ``UNCORRECTABLE`` at rung R + 2 with no passes and no soft data. Some frames cannot be
+predicted bit for bit: a refused soft-data write of a small-build sector (the log
 does not say which frame it belongs to), and a job whose decode registers
 (``T1_*``, ``T2_CTRL``, the thresholds, ``LADDER``, ``TRACKER``) are written in flight or whose
 channel is reset. For them the status and rung must be among those the remaining rungs can
 give, the miscorrection flag must be set after a failed re-check, and the data of an ``OK``
-completion must equal the ``expect`` line. With ``--ladder-rung0-only`` a skip verdict is also
-checked this way. An unparsed line, an empty NAND log, a log without a read job, or a job without
-a completion fails the target.
+completion must equal the ``expect`` line. An unparsed line, an empty NAND log, a log without a
+read job, or a job without a completion fails the target.
 
-With ``--ladder-rung0-only``, a frame that fails rung 0 must end ``UNCORRECTABLE`` at rung 0,
-with the passes of its rung-0 decode, no further read and no soft data. With ``--rate`` the model
+With ``--rate`` the model
 computes the sustained rate of corrected user data, 4,096 bytes per ``OK`` read completion over the
 window from the ``OK`` completion at one tenth of their count to the last, at 425 MHz. The target
 fails when the rate is below 8.9 GB/s, when the window is shorter than two sensing times (42,500
 cycles) or holds fewer than ten completions, when the raw bit error rate of the hard planes
-against the model's encoding of each ``expect`` sector is below 0.9e-3, or when a job's first
-plane returned sooner than 21,250 cycles (50 µs) after its doorbell.
+against the model's encoding of each ``expect`` sector is below 0.9e-3, when a job's first
+plane returned sooner than 21,250 cycles (50 µs) after its doorbell, or when a read job did not
+end ``OK``, so that its sector would be missing from the rate.
 
 ``make model-read`` runs ``dv/model/read_model_test.py``. It writes logs by hand for a clean read,
 an erased page, three noisy reads, a failed rung 0 followed by a clean retry read, a planted
 ``twin`` codeword that converges to itself on the soft and relaxed rungs, a small-build sector of
-two frames, a rung-0-only failure, single-bit and double-bit frame-buffer faults (corrected, read
+two frames, single-bit and double-bit frame-buffer faults (corrected, read
 again, ``ECC_ERROR``), refused writes on a bypassed, a miscorrected and a small-build frame, two
 hard rungs that fail followed by a soft rung that succeeds (one with a tie of syndrome weights),
 an exhausted ladder with R = 0 in each build (in the small build after frame 0 decoded) and one
 whose soft-data write is refused (``BUS_ERROR`` with poison at rung 2), a skip to tier 2 on the
 first read and on a read made again, and a relaxed rung that succeeds where the soft rung fails
-with normalization 0. The expected corrected counts are the injected errors
+with normalization 0, and a soft rung met by a double-bit tier-2 fault (the relaxed rung then
+succeeds) next to one met by a single-bit fault, and a soft read with a read error on one plane.
+The expected corrected counts are the injected errors
 or the counts of the tier-2 model, and the expected passes come from the tier-1 and tier-2 models
-called directly. Each of these logs must pass, and each of 41 damaged copies must fail: a wrong
+called directly. Each of these logs must pass, and each of 46 damaged copies must fail: a wrong
 status, pass count, corrected count, data byte, flag or retry offset, a write on an erased read,
 a second or a missing completion, a read of no job, a job on a disabled code, short soft data, an
 unparsed line, a fault that is not corrected or is taken as a success, a missing or misplaced
@@ -502,12 +532,17 @@ two tied rungs, a soft success at the wrong rung, tier-2 passes and counts, a mi
 and one with a plane missing, one changed LLR of the soft data (each build), an exhausted ladder
 reported at rung 1, a read after the ladder ended, a skip reported with tier-1 passes, a skipped
 page read again at another offset, a relaxed success reported at the soft rung or with other
-passes, and a refused soft-data write reported ``UNCORRECTABLE`` or without poison. An empty
-NAND log and the rung-0-only log checked against the full ladder must fail too. Encoder logs of
+passes, a refused soft-data write reported ``UNCORRECTABLE`` or without poison, a soft success
+reported after a double-bit tier-2 fault, the relaxed rung reported after a single-bit one, and a
+tier-2 fault on a decode that never ran or on a job without tier 2, and a failed soft read
+reported at rung 1. An empty
+NAND log and a frame that ends ``UNCORRECTABLE`` at rung 0 with no later rung must fail too.
+Encoder logs of
 both builds written from ``codec.py`` must pass ``check_encoded.py``, which fails a small-build
 sector whose frame 1 comes first or twice and a wrong beat. The rate is checked on completions
 at known cycles, on the target and each of its conditions, on the raw bit error rate
-and sensing time of a run of eight reads, and on that run being too short for a rate.
+and sensing time of a run of eight reads (two of them corrected by tier 1), and on that run being
+too short for a rate.
 
 Ladder cases
 ~~~~~~~~~~~~

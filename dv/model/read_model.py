@@ -2,7 +2,6 @@
 """Transaction-level model of the read path, checked against a testbench run.
 
 Usage: python3 dv/model/read_model.py --nand <nand log> --read <job log> [--rate]
-       [--ladder-rung0-only]
 """
 import argparse
 import functools
@@ -201,9 +200,33 @@ class Fault:
         self.key = (self.channel, self.die, self.page)
 
 
+class T2Fault:
+    """A tier-2 memory fault that the bench put into a stored word while a frame of a read job
+    was held in the engine."""
+
+    MEMORIES = ("app", "message", "fifo", "hard")
+
+    def __init__(self, words, number):
+        names = ("tag", "frame", "mem", "part", "word", "bits")
+        if words[1:12:2] != list(names) or words[-4:-3] != ["relaxed"] or \
+                words[-2] != "cycle" or not 17 <= len(words) <= 18:
+            raise ValueError("keywords")
+        self.line = number
+        self.tag, self.frame = int(words[2]), int(words[4])
+        self.memory = words[6]
+        self.part, self.word = int(words[8]), int(words[10])
+        self.bits = [int(bit) for bit in words[12:-4]]
+        self.relaxed, self.cycle = int(words[-3]), int(words[-1])
+        if self.memory not in self.MEMORIES:
+            raise ValueError(f"memory {self.memory}")
+        if len(set(self.bits)) != len(self.bits) or not all(0 <= bit < 576 for bit in self.bits):
+            raise ValueError(f"flipped bits {self.bits}")
+        self.attempt = None
+
+
 def parse_job_log(path):
     run = {"build": None, "codefiles": {}, "jobs": {}, "order": [], "registers": None, "stray": [],
-           "faults": [], "bus_errors": []}
+           "faults": [], "bus_errors": [], "t2_faults": []}
     epoch = 0
     lines = pathlib.Path(path).read_text().splitlines()
     for number, line in enumerate(lines, 1):
@@ -251,6 +274,8 @@ def parse_job_log(path):
                     job.completions.append(fields)
             elif kind == "fbfault":
                 run["faults"].append(Fault(words, number))
+            elif kind == "t2fault":
+                run["t2_faults"].append(T2Fault(words, number))
             elif kind == "axierr":
                 fields = keyword_fields(words, ("tag", "frame", "addr", "beats", "resp", "cycle"))
                 fields["line"] = number
@@ -289,6 +314,7 @@ class Frame:
         self.length = self.payload_bits + self.mb * z
         self.bus_errors = []
         self.soft_refused = False
+        self.t2_faults = []
 
     def codeword(self, transmitted):
         word = np.zeros(self.code.nb * self.z, np.uint8)
@@ -473,6 +499,12 @@ def ladder(frame, requests, settings, outcome):
     """
     pending = list(requests)
     yield from walk(frame, pending, settings, outcome)
+    for fault in frame.t2_faults:
+        if fault.attempt is None and outcome.exact and not outcome.problems:
+            outcome.problems.append(f"frame {frame.index}: tier-2 {fault.memory} fault at cycle "
+                                    f"{fault.cycle} (job log line {fault.line}) met no tier-2 "
+                                    f"{'relaxed' if fault.relaxed else 'normal'} decode of the "
+                                    f"frame")
     if outcome.exact and not outcome.problems and pending:
         outcome.problems.append(f"frame {frame.index}: {len(pending)} more reads after rung "
                                 f"{outcome.rung} ended the frame")
@@ -542,8 +574,7 @@ def checked(frame, check, hard, pending, outcome):
 
 
 def walk(frame, pending, settings, outcome):
-    rung0_only = settings["rung0_only"]
-    retries = 0 if rung0_only else settings["ladder"] & 0xF
+    retries = settings["ladder"] & 0xF
     soft_count = (settings["ladder"] >> 4) & 3
     base = settings["base"]
     weights = {}
@@ -572,12 +603,6 @@ def walk(frame, pending, settings, outcome):
         if verdict == "erased":
             outcome.status = ERASED
             return
-        if verdict == "skip" and rung0_only:
-            # tier 2 decides from here on
-            outcome.exact = False
-            outcome.statuses = {OK, UNCORRECTABLE}
-            outcome.rungs = set(range(rung, retries + 3))
-            return
         if verdict == "skip" and rung == 0 and not reread and read_again(pending, hard, retries,
                                                                           base, settings):
             # past the tier-2 wait limit the page is read again in a recovery slot
@@ -605,6 +630,9 @@ def walk(frame, pending, settings, outcome):
         outcome.decoded += 1
         outcome.passes = result.passes if isinstance(decode, Decode) else result.iterations
         rung += 1
+        if isinstance(decode, SoftDecode) and t2_failed(frame, False, hard.cycle, pending):
+            outcome.passes = None
+            continue
         if not result.converged:
             continue
         check = Check(frame, result.xhat)
@@ -613,10 +641,6 @@ def walk(frame, pending, settings, outcome):
             if outcome.status == OK:
                 outcome.corrected = (result.corrected_0to1, result.corrected_1to0)
             return
-
-    if rung0_only:
-        outcome.status = UNCORRECTABLE
-        return
 
     # soft rung at the hard rung of the lowest syndrome weight, the earliest on a tie
     rung = retries + 1
@@ -646,9 +670,8 @@ def walk(frame, pending, settings, outcome):
         outcome.status = ECC_ERROR
         return
     if any(plane.error or plane.length != frame.length for plane in request):
-        outcome.exact = False
-        outcome.statuses = {UNCORRECTABLE}
-        outcome.rungs = {rung, rung + 1}
+        # a failed soft read reaches no relaxed rung and writes no soft data
+        outcome.status, outcome.rung = UNCORRECTABLE, rung + 1
         return
     if settings["llr"] is None:
         outcome.problems.append(f"frame {frame.index}: LLR_TABLE used before it was written")
@@ -663,6 +686,9 @@ def walk(frame, pending, settings, outcome):
         result = decode.result
         outcome.decoded += 1
         outcome.passes = result.iterations
+        if t2_failed(frame, relaxed, request[0].cycle, pending):
+            outcome.passes = None
+            continue
         if not result.converged:
             continue
         check = Check(frame, result.xhat)
@@ -685,6 +711,21 @@ def walk(frame, pending, settings, outcome):
             outcome.rungs = {outcome.rung}
 
 
+def t2_failed(frame, relaxed, start, pending):
+    """Whether a tier-2 memory fault met this attempt with two flipped bits, which fails the
+    attempt, so its passes are not known. A single flipped bit is corrected and changes nothing.
+
+    The attempt holds the faults of its frame in its mode from its read until the next read."""
+    until = pending[0][0].cycle if pending else None
+    failed = False
+    for fault in frame.t2_faults:
+        if fault.attempt is None and fault.relaxed == relaxed and fault.cycle >= start and \
+                (until is None or fault.cycle < until):
+            fault.attempt = True
+            failed |= len(fault.bits) == 2
+    return failed
+
+
 def read_again(pending, hard, retries, base, settings):
     """Whether the next request reads a skipped rung 0 again: a hard read at the same offset that
     the next rung would not make. A retry at the same offset is taken as rung 1."""
@@ -701,7 +742,7 @@ def retry_offset(base, retry):
 
 # jobs
 
-def job_settings(job, registers, rung0_only):
+def job_settings(job, registers):
     def value(addr):
         return registers.value(addr, job.cycle)
 
@@ -719,7 +760,6 @@ def job_settings(job, registers, rung0_only):
         "t1": (value(REG_T1_CTRL), value(REG_T1_ITER_CAP) & 0xFF, value(REG_T1_SEED)),
         "t2": (t2_ctrl & 0xFF, t2_ctrl >> 8 & 3, t2_ctrl >> 12 & 0xF),
         "llr": None if table is None else [signed4(table >> 4 * i) for i in range(8)],
-        "rung0_only": rung0_only,
     }
 
 
@@ -734,14 +774,15 @@ def requests_of(reads):
 
 
 class Checker:
-    def __init__(self, run, reads, rung0_only=False):
-        self.run, self.reads, self.rung0_only = run, reads, rung0_only
+    def __init__(self, run, reads):
+        self.run, self.reads = run, reads
         self.build = run["build"]
         self.z, self.frames = self.build["z"], self.build["frames"]
         self.failures = []
         self.counts = {}
         self.decoded = self.bypassed = self.inexact = 0
         self.faults = [0, 0]
+        self.t2_faults = [0, 0]
         self.refused_elsewhere = 0
 
     def fail(self, job, message):
@@ -839,6 +880,13 @@ class Checker:
                 self.refused_elsewhere += 1
         for message in self.run["stray"]:
             self.fail(None, message)
+        for fault in self.run["t2_faults"]:
+            job = self.run["jobs"].get(fault.tag)
+            if job is None or job.op != 2 or not 0 <= fault.frame < self.frames:
+                self.fail(None, f"job log line {fault.line}: tier-2 fault on tag {fault.tag} "
+                                f"frame {fault.frame}, which is no frame of a read job")
+            else:
+                self.t2_faults[len(fault.bits) - 1] += 1
         predictions = []
         for job in self.run["order"]:
             if len(job.completions) > 1:
@@ -857,12 +905,11 @@ class Checker:
                 self.fail(job, f"completion GC flag {cpl['flags'] >> 4 & 1} on ring {job.ring}")
             soft_refused = any(error["tag"] == job.tag and error["frame"] == -1
                                for error in self.run["bus_errors"])
-            poison = cpl["status"] == UNCORRECTABLE or (cpl["status"] == BUS_ERROR and soft_refused
-                                                        and not self.rung0_only)
+            poison = cpl["status"] == UNCORRECTABLE or (cpl["status"] == BUS_ERROR and soft_refused)
             if bool(cpl["flags"] & FLAG_POISON) != poison:
                 self.fail(job, f"poison flag {cpl['flags'] >> 1 & 1} with status "
                                f"{STATUS_NAMES[cpl['status']]}")
-            if job.op == 2 and cpl["status"] == UNCORRECTABLE and not self.rung0_only:
+            if job.op == 2 and cpl["status"] == UNCORRECTABLE:
                 self.check_soft(job)
             if job.op == 2:
                 predictions.append(self.predict(job))
@@ -933,22 +980,22 @@ class Checker:
             self.check_success_data(job, None)
             return None
 
-        settings = job_settings(job, registers, self.rung0_only)
+        settings = job_settings(job, registers)
         errors = [dict(error) for error in self.run["bus_errors"] if error["tag"] == job.tag]
         for error in errors:
             if not -1 <= error["frame"] < self.frames:
                 self.fail(job, f"job log line {error['line']}: write error on frame "
                                f"{error['frame']}")
-            elif error["frame"] == -1 and (self.rung0_only
-                                           or status not in (UNCORRECTABLE, BUS_ERROR)):
+            elif error["frame"] == -1 and status not in (UNCORRECTABLE, BUS_ERROR):
                 self.fail(job, f"job log line {error['line']}: write to the soft buffer of a "
-                               f"job that completed {STATUS_NAMES[status]}"
-                          + (" with the rung-0 ladder" if self.rung0_only else ""))
+                               f"job that completed {STATUS_NAMES[status]}")
         frames = []
         for index in range(self.frames):
             frame = Frame(path, self.z, job.meta, job.die, job.page, index)
             frame.bus_errors = [error for error in errors if error["frame"] == index]
             frame.soft_refused = any(error["frame"] == -1 for error in errors)
+            frame.t2_faults = [fault for fault in self.run["t2_faults"]
+                               if fault.tag == job.tag and fault.frame == index]
             reads = [read for read in job.reads if read.frame == index]
             outcome = Outcome()
             frames.append({"frame": frame, "outcome": outcome,
@@ -1054,10 +1101,11 @@ class Checker:
         c01 = sum(o.corrected[0] for o in outcomes if o.status == OK)
         c10 = sum(o.corrected[1] for o in outcomes if o.status == OK)
         expected = {"status": status, "rung": max(o.rung for o in outcomes),
-                    "iter": max(o.passes for o in outcomes), "corrected": min(0xFFFF, c01 + c10),
+                    "iter": None if any(o.passes is None for o in outcomes) else
+                    max(o.passes for o in outcomes), "corrected": min(0xFFFF, c01 + c10),
                     "c01": c01, "c10": c10}
         differences = [f"{name} {cpl[name]}, expected {value}" for name, value in expected.items()
-                       if cpl[name] != value and name != "status"]
+                       if cpl[name] != value and name != "status" and value is not None]
         if cpl["status"] != status:
             differences.insert(0, f"status {STATUS_NAMES[cpl['status']]}, expected "
                                   f"{STATUS_NAMES[status]}")
@@ -1148,7 +1196,7 @@ def rate_failures(rate, raw_ber, shortest):
     return failures
 
 
-def check_run(nand_path, job_path, rate=False, rung0_only=False):
+def check_run(nand_path, job_path, rate=False):
     reads = parse_nand(nand_path)
     if not reads:
         raise LogError("NAND log holds no plane")
@@ -1156,7 +1204,7 @@ def check_run(nand_path, job_path, rate=False, rung0_only=False):
     read_jobs = [job for job in run["order"] if job.op == 2]
     if not read_jobs:
         raise LogError("job log has no read job")
-    checker = Checker(run, reads, rung0_only)
+    checker = Checker(run, reads)
     failures = checker.check()
     summary = ", ".join(f"{name} {count}" for name, count in sorted(checker.counts.items()))
     lines = [f"jobs: {len(run['order'])} ({len(read_jobs)} reads); completions: {summary}; "
@@ -1166,6 +1214,9 @@ def check_run(nand_path, job_path, rate=False, rung0_only=False):
         lines.append(f"frame-buffer faults: {checker.faults[0]} single-bit, {checker.faults[1]} "
                      f"double-bit; refused writes: {len(run['bus_errors'])}, "
                      f"{checker.refused_elsewhere} of them outside every read job's buffers")
+    if run["t2_faults"]:
+        lines.append(f"tier-2 memory faults: {checker.t2_faults[0]} single-bit, "
+                     f"{checker.t2_faults[1]} double-bit")
     if rate:
         sectors, cycles, rate = sustained_rate(run)
         shortest, errors, bits = rate_conditions(run)
@@ -1176,6 +1227,11 @@ def check_run(nand_path, job_path, rate=False, rung0_only=False):
                      f"raw bit error rate {errors / bits:.2e} over {bits} bits; first plane of a "
                      f"job {shortest} cycles after its doorbell at the soonest")
         failures += rate_failures(rate, errors / bits, shortest)
+        missing = [job for job in read_jobs if not job.completions
+                   or job.completions[0]["status"] != OK]
+        if missing:
+            failures.append(f"{len(missing)} read jobs did not end OK, so their sectors are "
+                            f"missing from the rate (first {missing[0].describe()})")
     return failures, lines, len(read_jobs)
 
 
@@ -1185,15 +1241,11 @@ def main():
     parser.add_argument("--read")
     parser.add_argument("--rate", action="store_true",
                         help="print the sustained rate of OK read completions")
-    parser.add_argument("--ladder-rung0-only", action="store_true",
-                        help="expect a frame that fails rung 0 to end UNCORRECTABLE at rung 0 "
-                             "with no retry, soft read or soft data")
     args = parser.parse_args()
     if not args.nand or not args.read:
         parser.error("--nand and --read are required")
     try:
-        failures, lines, count = check_run(args.nand, args.read, args.rate,
-                                           args.ladder_rung0_only)
+        failures, lines, count = check_run(args.nand, args.read, args.rate)
     except (LogError, OSError, ValueError) as error:
         print(f"FAIL: read_model: {error}")
         sys.exit(1)

@@ -90,6 +90,12 @@ class Run:
                          f"{page | frame << 31:08x} col 3 word 1 bits "
                          f"{' '.join(str(b) for b in bits)} cycle {self.cycle}")
 
+    def t2_fault(self, tag, frame, bits, relaxed):
+        """A tier-2 memory fault while the frame is held, logged as the bench logs it."""
+        self.cycle += 5
+        self.jobs.append(f"t2fault tag {tag} frame {frame} mem hard part 0 word 3 bits "
+                         f"{' '.join(str(b) for b in bits)} relaxed {relaxed} cycle {self.cycle}")
+
     def refuse(self, tag, frame, addr=0x10000):
         """A write burst of the job answered SLVERR, logged as the memory model logs it."""
         self.cycle += 20
@@ -108,13 +114,13 @@ class Run:
         if soft is not None:
             self.jobs.append(f"soft {tag} {soft.hex()}")
 
-    def check(self, folder, name, rung0_only=False, rate=False):
+    def check(self, folder, name, rate=False):
         nand = pathlib.Path(folder) / f"{name}.nand.log"
         jobs = pathlib.Path(folder) / f"{name}.job.log"
         nand.write_text("\n".join(self.nand) + "\n")
         jobs.write_text("\n".join(self.jobs) + "\n")
         try:
-            failures, _, _ = read_model.check_run(nand, jobs, rate=rate, rung0_only=rung0_only)
+            failures, _, _ = read_model.check_run(nand, jobs, rate=rate)
         except read_model.LogError as error:
             failures = [str(error)]
         return failures
@@ -228,7 +234,7 @@ def scenario_retry():
 
 
 def scenario_rung0_only():
-    """The ladder as built today: a failed rung 0 ends the frame, with the passes of its decode."""
+    """A failed rung 0 that ends the frame, with the passes of its decode and no later rung."""
     run = Run()
     run.code(0, "code_mb9.txt")
     run.reg(read_model.REG_T1_ITER_CAP, 3)
@@ -318,6 +324,34 @@ def scenario_soft():
     return run
 
 
+def scenario_t2_fault():
+    """Tier-2 memory faults on the soft rung: two flipped bits fail the attempt and the relaxed
+    rung decodes the same LLRs, one flipped bit changes nothing."""
+    run = Run()
+    soft_setup(run, 1, 2, 3, 2)
+    code = run.codefiles[0]
+    for number, bits in enumerate(((5, 6), (9,))):
+        sector = run.sector(0)
+        page = 0x00670000 + number
+        transmitted = run.frame_bits(0, 3, page, sector, 0, 0)
+        hard, _ = noisy(transmitted, 2.5e-2, run.rng)
+        assert not direct_decode(code, 256, 0, 3, page, hard, rung=0, cap=2).converged
+        assert not direct_decode(code, 256, 0, 3, page, hard, rung=1, cap=2).converged
+        flips = (run.rng.random(len(transmitted)) < 5e-3).astype(np.uint8)
+        planes = planes_of(transmitted, flips, run.rng.random(len(transmitted)) < 0.5)
+        result = direct_soft(code, 256, 0, folded(planes), relaxed=len(bits) == 2)
+        assert result.converged
+        tag = run.job(0, 2, 3, page, 0, expect=sector)
+        run.read(2, 3, page, 2, hard)
+        run.read(2, 3, page, -2, hard)
+        run.soft_read(2, 3, page, 2, planes)
+        run.t2_fault(tag, 0, bits, 0)
+        run.complete(tag, read_model.OK, sector, 9, rung=2 + (len(bits) == 2),
+                     iterations=result.iterations, c01=result.corrected_0to1,
+                     c10=result.corrected_1to0)
+    return run
+
+
 def scenario_exhausted():
     """R = 0 on a page past every rung: UNCORRECTABLE at rung 2 with the folded LLRs as soft data,
     and the small build with frame 1 exhausted after frame 0 decoded."""
@@ -336,6 +370,25 @@ def scenario_exhausted():
     run.soft_read(1, 5, page, -3, planes)
     run.complete(tag, read_model.UNCORRECTABLE, b"\xa5" * 4104, 0, rung=2,
                  iterations=relaxed.iterations, soft=soft_data(llrs))
+    return run
+
+
+def scenario_soft_error():
+    """A soft read with a read error on plane 1: no relaxed rung and no soft data, UNCORRECTABLE
+    at rung 2 with no passes."""
+    run = Run()
+    soft_setup(run, 0, 1, 6, 0)
+    sector = run.sector(0)
+    page = 0x00680000
+    bits = run.frame_bits(0, 6, page, sector, 0, 0)
+    hard, flips = noisy(bits, 8e-2, run.rng)
+    planes = planes_of(bits, flips, run.rng.random(len(bits)) < 0.3)
+    tag = run.job(0, 1, 6, page, 0)
+    run.read(1, 6, page, 0, hard)
+    for plane, (bits_read, delta) in enumerate(zip(planes, (0, -4, 4))):
+        run.read(1, 6, page, delta, bits_read, plane=plane, soft=2, error=int(plane == 1))
+    run.complete(tag, read_model.UNCORRECTABLE, b"\xa5" * 4096, 0, rung=2,
+                 soft=b"\x00" * (len(bits) // 2))
     return run
 
 
@@ -552,12 +605,10 @@ RELAXED_BER = 3.5e-3
 
 
 def scenario_rate():
-    """Reads in flight together: six clean pages and two noisy ones that stay uncorrectable with
-    a pass limit of 1, read a sensing time after their doorbells. Returns the run and the number
-    of bits flipped."""
+    """Reads in flight together: six clean pages and two noisy ones that tier 1 corrects, read a
+    sensing time after their doorbells. Returns the run and the number of bits flipped."""
     run = Run()
     run.code(0, "code_mb9.txt")
-    run.reg(read_model.REG_T1_ITER_CAP, 1)
     pages = []
     flipped = 0
     first = run.cycle + 10
@@ -565,19 +616,26 @@ def scenario_rate():
         sector = run.sector(0)
         die, page, channel = index % 8, 0x01000000 + index, index % 4
         bits = run.frame_bits(0, die, page, sector, 0, 0)
+        result = None
         if index >= 6:
-            bits, flips = noisy(bits, 3e-2, run.rng)
+            clean = bits
+            bits, flips = noisy(bits, 1e-3, run.rng)
             flipped += int(flips.sum())
+            result = direct_decode(run.codefiles[0], 256, 0, die, page, bits)
+            assert result.converged
+            result.c01 = int(np.count_nonzero(flips & (clean == 1)))
+            result.c10 = int(np.count_nonzero(flips & (clean == 0)))
         pages.append((run.job(0, channel, die, page, 0, expect=sector), channel, die, page, bits,
-                      sector))
+                      sector, result))
     run.cycle = first + RATE_SENSE
-    for tag, channel, die, page, bits, sector in pages:
+    for tag, channel, die, page, bits, sector, _ in pages:
         run.read(channel, die, page, 0, bits)
-    for tag, channel, die, page, bits, sector in pages:
-        if tag <= 6:
+    for tag, channel, die, page, bits, sector, result in pages:
+        if result is None:
             run.complete(tag, read_model.OK, sector, 9)
         else:
-            run.complete(tag, read_model.UNCORRECTABLE, sector, 0, iterations=1)
+            run.complete(tag, read_model.OK, sector, 9, iterations=result.passes, c01=result.c01,
+                         c10=result.c10)
     return run, flipped
 
 
@@ -677,21 +735,15 @@ def run_self_test():
                 "soft rung": scenario_soft, "exhausted ladder": scenario_exhausted,
                 "small-build exhausted frame": scenario_exhausted_small,
                 "tier-2 skip": scenario_skip, "relaxed rung": scenario_relaxed,
-                "refused soft data": scenario_soft_refused}
+                "refused soft data": scenario_soft_refused,
+                "tier-2 memory faults": scenario_t2_fault,
+                "failed soft read": scenario_soft_error}
         for name, scenario in good.items():
             failures = built(scenario).check(folder, "good")
             if failures:
                 errors.append(f"{name}: {failures[:3]}")
-        for name in ("frame-buffer faults", "bus errors", "small-build bus error"):
-            failures = built(good[name]).check(folder, "good", rung0_only=True)
-            if failures:
-                errors.append(f"{name}, rung 0 only: {failures[:3]}")
-        rung0 = scenario_rung0_only()
-        failures = rung0.check(folder, "good", rung0_only=True)
-        if failures:
-            errors.append(f"rung 0 only: {failures[:3]}")
-        if not rung0.check(folder, "broken"):
-            errors.append("full ladder: a missing retry read was not found")
+        if not scenario_rung0_only().check(folder, "broken"):
+            errors.append("a ladder ended at rung 0: not found")
 
         # every one of these must be found
         broken = {
@@ -771,6 +823,18 @@ def run_self_test():
                 scenario_soft_refused, "cpl tag 1", lambda line: replace_field(line, "flags", "01")),
             "relaxed passes": (scenario_relaxed, "cpl tag 1",
                                lambda line: replace_field(line, "iter", 20)),
+            "tier-2 double fault taken as a soft success": (
+                scenario_t2_fault, "cpl tag 1", lambda line: replace_field(line, "rung", 2)),
+            "tier-2 single fault failing the soft rung": (
+                scenario_t2_fault, "cpl tag 2", lambda line: replace_field(line, "rung", 3)),
+            "tier-2 fault in a relaxed decode that never ran": (
+                scenario_t2_fault, "t2fault tag 2", lambda line: replace_field(line, "relaxed", 1)),
+            "tier-2 fault on a job without tier 2": (
+                scenario_retry, "cpl tag 1",
+                lambda line: "t2fault tag 1 frame 0 mem app part 1 word 0 bits 3 4 relaxed 0 "
+                             "cycle 999999\n" + line),
+            "failed soft read reported at the soft rung": (
+                scenario_soft_error, "cpl tag 1", lambda line: replace_field(line, "rung", 1)),
             "skip read again at another offset": (scenario_skip, "read 0 2 6 00640001",
                                                   lambda line: line.replace(" 0 0 ", " 1 0 ", 1)),
         }
@@ -810,10 +874,10 @@ def run_self_test():
     # raw bit error rate and sensing time of a run, and a run too short for a rate
     run, flips = scenario_rate()
     with tempfile.TemporaryDirectory() as folder:
-        run.check(folder, "rate", rung0_only=True)
+        run.check(folder, "rate")
         parsed = read_model.parse_job_log(pathlib.Path(folder) / "rate.job.log")
         checker = read_model.Checker(parsed, read_model.parse_nand(
-            pathlib.Path(folder) / "rate.nand.log"), True)
+            pathlib.Path(folder) / "rate.nand.log"))
         if checker.check():
             errors.append(f"rate run: {checker.failures[:2]}")
         shortest, wrong, bits = read_model.rate_conditions(parsed)
@@ -821,12 +885,12 @@ def run_self_test():
         if (shortest, wrong, bits) != (RATE_SENSE + 50, flips, 8 * frame_bits):
             errors.append(f"rate run: shortest {shortest}, {wrong} of {bits} bits wrong, "
                           f"expected {RATE_SENSE + 50}, {flips} of {8 * frame_bits}")
-        if not run.check(folder, "rate", rung0_only=True, rate=True):
+        if not run.check(folder, "rate", rate=True):
             errors.append("rate run: eight jobs were enough for a rate")
 
     for error in errors:
         print("error:", error)
-    total = len(good) + len(broken) + 21
+    total = len(good) + len(broken) + 17
     print(f"FAIL: read_model self-test: {len(errors)} of {total} cases wrong" if errors
           else f"PASS: read_model self-test ({total} cases)")
     return not errors

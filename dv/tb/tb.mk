@@ -5,13 +5,11 @@ TB_SMALL_DIR ?= $(if $(BUILD),$(BUILD),build)/tb-small
 TB_BIN := $(TB_DIR)/obj/Vcel_tb_top
 TB_SMALL_BIN := $(TB_SMALL_DIR)/obj/Vcel_tb_top
 TB_SEED ?= 1
-# rung0 while the block builds rung 0 of the ladder only, full for the ladder of the interface chapter
-TB_LADDER ?= rung0
 PYTHON ?= python3
 TB_RTL_LIST := rtl/cel_large.f
 TB_SMALL_RTL_LIST := rtl/cel_small.f
 TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_apb.sv dv/tb/cel_tb_axi_mem.sv \
-	dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_top.sv
+	dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_top.sv
 TB_INCLUDES := $(wildcard dv/tb/tests/*.sv)
 TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
 TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race abort reset \
@@ -19,7 +17,7 @@ TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race 
 TB_MODEL_TESTS := nand-model
 TB_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
 	read-ecc
-TB_LADDER_TESTS := read-ladder read-weak-die read-ladder-abort
+TB_LADDER_TESTS := read-ladder read-weak-die read-ladder-abort read-ladder-ecc
 TB_READ_TESTS += $(TB_LADDER_TESTS)
 TB_WRITE_TARGETS := $(addprefix tb-,$(TB_WRITE_TESTS))
 TB_MODEL_TARGETS := $(addprefix tb-,$(TB_MODEL_TESTS))
@@ -55,10 +53,6 @@ TB_SMALL_FULL_READ_TARGETS := \
 	$(patsubst %,tb-small-%-full,$(filter $(TB_SMALL_READ_TESTS),$(TB_LONG_TESTS)))
 TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
 	$(TB_SMALL_FULL_WRITE_TARGETS) $(TB_SMALL_FULL_READ_TARGETS)
-
-# the ladder tests expect the ladder of the interface chapter whatever TB_LADDER says
-TB_LADDER_TARGETS := $(addprefix tb-,$(TB_LADDER_TESTS)) $(addprefix tb-small-,$(TB_LADDER_TESTS))
-$(TB_LADDER_TARGETS): TB_LADDER = full
 
 # lint belongs to its own target, so only lint and style warnings are off here
 # The tier-1 engine is a hierarchical block (dv/tb/cel_tb_hier.vlt), so its C++ is generated and
@@ -110,12 +104,11 @@ $(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(
 # one test run: $(1) bench folder, $(2) target name, $(3) test name, $(4) set for the full length
 TB_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log +LADDER=$(TB_LADDER) $(if $(4),,$(TB_SHORT_$(3))) \
+	+JOB_LOG=$(1)/$(2).job.log $(if $(4),,$(TB_SHORT_$(3))) \
 	> $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # read tests check the codewords they programmed, then every read job against the read-path model
-TB_READ_MODEL_IN = $(PYTHON) dv/model/read_model.py \
-	$(if $(filter rung0,$(TB_LADDER)),--ladder-rung0-only) --nand $(1)/$(2).nand.log \
+TB_READ_MODEL_IN = $(PYTHON) dv/model/read_model.py --nand $(1)/$(2).nand.log \
 	--read $(1)/$(2).job.log
 
 TB_RUN = $(call TB_RUN_IN,$(TB_DIR),tb-$*,$*)
