@@ -120,23 +120,82 @@ the reference chapter on stochastic decoders.
 Schedule
 --------
 
-The active entries are the code table's entries of the payload and parity columns, in the code
-table's order (column ascending, row ascending inside a column), numbered n = 0 to E − 1. A pass
-issues them in N = ⌈E/8⌉ cycles: entry n goes in cycle ⌊n/8⌋ of the pass, in slot n mod 8. The last
-cycle of a pass may leave slots empty. Pass p + 1 starts in the cycle after the last cycle of pass
-p. The cycles of a frame are numbered q = 0, 1, 2, ... from the first cycle of pass 0, so pass p
-occupies cycles p·N to (p + 1)·N − 1.
+Check network
+~~~~~~~~~~~~~
 
-A block column whose entries fall in two cycles is held for one cycle. Its first part reads the
-check totals in the first cycle and the rest in the second. The column is evaluated once all its
-entries have been read.
+The engine issues up to eight entries (circulants) per cycle, one in each of eight slots. The
+check totals T and syndrome bits S of block row r are read and updated only by slots r mod 8,
+(r + 1) mod 8 and (r + 2) mod 8, so every row has three slots and every slot serves six rows.
 
-Visibility. Let c be the cycle in which the last entry of a block column is issued. Its updates of
-T, S, the decisions and its edge states are visible to reads issued in cycle c + D and later, and
-to none issued before. D = 8. There is no forwarding, and no bubble between passes, so the first
-cycles of a pass read totals that still lack the last columns of the previous pass. Every legal
-frame has at least 129 payload columns of weight 3 or more, so E ≥ 404 and N ≥ 51 > D. An edge is
-therefore always read after its own update of the previous pass is visible.
+.. list-table:: Rows served by each slot
+   :header-rows: 1
+
+   * - slot
+     - block rows
+   * - 0
+     - 0, 6, 7, 8, 14, 15
+   * - 1
+     - 0, 1, 7, 8, 9, 15
+   * - 2
+     - 0, 1, 2, 8, 9, 10
+   * - 3
+     - 1, 2, 3, 9, 10, 11
+   * - 4
+     - 2, 3, 4, 10, 11, 12
+   * - 5
+     - 3, 4, 5, 11, 12, 13
+   * - 6
+     - 4, 5, 6, 12, 13, 14
+   * - 7
+     - 5, 6, 7, 13, 14, 15
+
+Every entry of a block column is issued in the same cycle (W = 1), so no column is held across
+cycles, and the entries of one cycle sit in distinct slots.
+
+Packing
+~~~~~~~
+
+The engine packs each code into cycles and slots once, when the code is broadcast, and keeps the
+result in its code copy. The packing depends on the code alone. The information columns 0 to
+kb − 1 form the first segment and the parity columns kb to nb − 1 the second, and each segment is
+packed on its own. Cycles are numbered from 0 over the whole code, the parity segment starting
+with the cycle after the last information cycle.
+
+Within a segment the columns are taken in ascending order. The packer keeps up to three open
+cycles, the three latest of the segment. A column is placed as follows:
+
+1. Its rows are ordered by row mod 8, then by row.
+2. For an open cycle, the column fits when no column of the same bank (column mod 8) is already
+   in that cycle, and when each row in turn finds a free slot of its set in the first preference
+   order: r mod 8, then (r + 2) mod 8, then (r + 1) mod 8. If a row finds none, the second
+   preference order is tried from the start: (r + 2) mod 8, r mod 8, (r + 1) mod 8.
+3. The column goes into the oldest open cycle where it fits, in the first order that fits.
+4. If it fits no open cycle, a new cycle is opened after the latest one, the oldest open cycle is
+   closed when three are already open, and the column goes into the new cycle.
+
+Every set of up to five rows fits an empty cycle in one of the two orders, so every legal code
+packs, in at most one cycle per column. A code that crowds its circulants into a few rows costs
+cycles, up to nb, but is never refused. The segment sizes I (information cycles) and P (parity
+cycles) and, for every information column j, the reach R_j (one more than the highest cycle that
+holds a column up to j) are kept with the packing.
+
+Issue order
+~~~~~~~~~~~
+
+A frame with K_p payload columns uses the information cycles 0 to R_{K_p − 1} − 1 and then every
+parity cycle, so a pass takes N = R_{K_p − 1} + P cycles. Entries of shortened columns that fall
+in the information cycles used are not issued. Their slots stay idle, as do empty slots. Step n of
+a pass (n = 0 to N − 1) issues information cycle n when n < R_{K_p − 1}, else parity cycle
+n − R_{K_p − 1} + I. Pass p + 1 starts in the cycle after the last cycle of pass p. The cycles of
+a frame are numbered q = 0, 1, 2, ... from the first cycle of pass 0, so pass p occupies cycles
+p·N to (p + 1)·N − 1.
+
+Visibility. Let c be the cycle in which a block column is issued. Its updates of T, S, the
+decisions and its edge states are visible to reads issued in cycle c + D and later, and to none
+issued before. D = 8. There is no forwarding, and no bubble between passes, so the first cycles of
+a pass read totals that still lack the last columns of the previous pass. Every legal frame has at
+least 129 payload columns of weight 3 or more, so E ≥ 404 active entries and N ≥ ⌈E/8⌉ ≥ 51 > D.
+An edge is therefore always read after its own update of the previous pass is visible.
 
 Pass 0 loads. T and S start at zero. Each column is evaluated as in a decoding pass, with these
 differences: the new edge states are 0, the old messages X_e and the old decisions are taken as 0,
@@ -159,7 +218,7 @@ as the codec chapter states.
 5. X'_e bit i, for i < k, is 1 when η_e ≤ θ_i, where θ_i is the threshold of the edge's slot and
    of message bit i in the edge's issue cycle (see `Thresholds`_). Bits k to 3 are 0. On a
    shortened lane X'_e = 0 and x̂_v = 0.
-6. The commit, D cycles after the column's last issue cycle, applies T_c ⊕= X_e ⊕ X'_e and
+6. The commit, D cycles after the column's issue cycle, applies T_c ⊕= X_e ⊕ X'_e and
    S_c ⊕= x̂_v(old) ⊕ x̂_v(new) for every edge, and writes s_e, X'_e and x̂_v. Updates of several
    edges of one check in one commit combine by XOR.
 

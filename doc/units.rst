@@ -1155,7 +1155,7 @@ Tier-1 engine microarchitecture
 
 ``cel_t1_engine`` implements the tier-1 chapter. Eight slots are issued per cycle into a pipeline
 of fixed depth with no stall, so that a column committed in stage 7 is seen by the row read of a
-word issued eight cycles after its last entry, which is the D = 8 of that chapter. The check
+word issued eight cycles after it, which is the D = 8 of that chapter. The check
 totals T and the syndrome S are flops. Edge states and messages, channel bits and decisions are
 RAMs behind ``cel_sram_1r1w``. Frame setup, the corrected-bit count, the load and the unload run
 beside the decode, so a frame that is loaded in time starts pass 0 six cycles after the previous
@@ -1167,9 +1167,9 @@ frame ends (G = 6).
    * - stage
      - work
    * - fetch
-     - code word read and realigned to the compacted schedule, frame column of each slot
+     - packed code word read, live slots and frame column of each slot
    * - 0
-     - row read of T for the eight slots, generators leap
+     - row read of T, each slot from its six rows, generators leap
    * - 1
      - shift of T into variable order (``cel_circ_shift``, inverse), edge RAM read
    * - 2
@@ -1177,14 +1177,14 @@ frame ends (G = 6).
    * - 3
      - offset, clamp and sign of the new edge state, priors and old decisions read
    * - 4
-     - wait for the next word, which may hold the rest of a column
+     - edge states registered for the variable-node stage
    * - 5
-     - Λ and η over a window of four slots either side, decisions, threshold compares, edge write
+     - Λ and η over the slots of the word that hold the same column, decisions, threshold
+       compares, edge write
    * - 6
      - shift of the deltas into check order (``cel_circ_shift``, forward)
    * - 7
-     - commit to T and S; the first part of a column that goes on in the next word waits one
-       cycle and commits with it
+     - commit to T and S, each row from its three slots
    * - 8
      - decision write, one column per bank
 
@@ -1192,19 +1192,23 @@ The stop check reads S in the cycle after a commit. A stop, by convergence, by t
 by request, clears every valid bit of the pipeline in that cycle, so no later commit or decision
 write takes place.
 
-The code copy keeps the full entry list of every code, eight entries a word. The issue stage
-rebuilds the compacted schedule of a frame with one read per cycle. Words before the shortened
-columns are used as read. After them, each issued word is cut from two consecutive code words at
-a rotation equal to the number of skipped entries modulo 8. The word that holds the start of the
-shortened columns and the first word after them are read once at the start of the frame.
+The code copy packs every code as the tier-1 chapter states while the code is broadcast. One
+column is gathered while the one before is placed. The placing step sorts the column's rows, tries
+both preference orders on the three open cycles and on an empty one in parallel, and writes the
+changed word to the code RAM and the column's reach to the reach table, one column every two
+cycles at most, which the weight of two or more of every column allows. The broadcast is
+acknowledged four cycles after the commit, once the last column is written. The issue stage reads
+one packed word per cycle: the information words up to the reach of the last payload column, then
+the parity words. Slots that are empty or hold a shortened column are issued idle.
 
 The threshold magnitudes, the transfer-function parameters and the prior magnitudes are constant
 tables (``cel_t1_thr_rom``, ``cel_t1_xfer_rom``, ``cel_t1_prior_rom``) written from the model by
 ``dv/model/t1_gen_tables.py``, whose ``--check`` option fails when a committed table is stale.
 
 Channel bits and decisions are stored by frame column, numbered in load order, and banked by
-frame column modulo 8. Within one issued word the touched columns are consecutive frame columns,
-so they always fall in different banks, also across the gap of the shortened columns. The channel
+frame column modulo 8. The packing puts no two columns of one bank (column modulo 8) in a word and
+never mixes information and parity columns in a word, so the columns of a word fall in different
+banks for every payload length. The channel
 bits and the decisions of a column share one word, which keeps every bank above the flip-flop
 limit of the RAM wrapper in both builds. The wrapper has no write mask, so the load writes the
 channel bits with zero decisions, and a decision write in stage 8 carries the column's channel
@@ -1217,14 +1221,15 @@ bits, read in stage 3, along with it.
      - organization
      - use
    * - code copy
-     - 704 words of 160 bits
-     - written by the broadcast, read once per issued word
-   * - column starts
-     - 1,280 words of 10 bits
-     - entry index of the first entry of each column of each code, read once per frame setup
+     - 1,280 words of 168 bits (160 per code)
+     - packed words, written by the broadcast, read once per issued word
+   * - reach table
+     - 1,280 words of 8 bits
+     - reach of each information column of each code, read once per frame setup
    * - edge state
-     - 8 banks of 88 words of Z·10 bits
-     - s_e and X_e in variable order, read in stage 1 and written in stage 5
+     - 2 × 8 banks of 88 words of Z·10 bits
+     - s_e and X_e in variable order, by packed word, read in stage 1 and written in stage 5; words
+       from 88 on sit in the second set of banks
    * - channel bits and decisions
      - 2 buffers, 8 banks of 20 words of 2·Z bits
      - written by the load and in stage 8, read in stage 3, by the count and by the unload

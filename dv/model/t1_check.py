@@ -65,6 +65,55 @@ def check_tables():
         check(len(set(seeds)) == len(seeds), "repeated seed within a frame")
 
 
+class RandomCode:
+    """A legal code with random information columns, as the code table accepts it."""
+
+    def __init__(self, rng, mb, nb, weights, rows=None):
+        self.mb, self.nb, self.kb = mb, nb, nb - mb
+        entries = []
+        for col in range(self.kb):
+            weight = int(rng.choice(weights))
+            pool = rows if rows is not None else range(mb)
+            picks = sorted(int(r) for r in rng.choice(list(pool), weight, replace=False))
+            entries += [(r, col, int(rng.integers(256))) for r in picks]
+        r_mid = mb // 2
+        entries += [(0, self.kb, 1), (r_mid, self.kb, 0), (mb - 1, self.kb, 1)]
+        for t in range(1, mb):
+            entries += [(t - 1, self.kb + t, 0), (t, self.kb + t, 0)]
+        self.rows, self.cols, self.shifts = (np.array(x, np.int64) for x in zip(*entries))
+
+
+def check_packing():
+    # every set of up to five rows fits an empty cycle in one of the two preference orders
+    import itertools
+    for size in range(1, model.COLUMN_WEIGHT_MAX + 1):
+        for rows in itertools.combinations(range(16), size):
+            check(model.place_column(rows, 0) is not None, f"rows {rows} do not fit a cycle")
+    for slot in range(model.SLOTS):
+        check(len(model.slot_rows(slot)) <= 6, f"slot {slot} reads more than six rows")
+    for row in range(16):
+        check(len(set(model.row_slots(row))) == 3, f"row {row} is not served by three slots")
+
+    # random and skewed legal codes: one cycle per column at most, slots in the row's set,
+    # one entry per slot and one column per bank in every cycle
+    rng = np.random.default_rng(11)
+    codes = [RandomCode(rng, int(rng.integers(8, 17)), 160, (3, 4, 5)) for _ in range(20)]
+    codes += [RandomCode(rng, 16, 140, (5,), rows=(1, 2, 3, 4, 5, 9, 10, 11, 12, 13)),
+              RandomCode(rng, 8, 160, (3,), rows=(0, 1, 2))]
+    for code in codes:
+        pk = model.Packing(code)
+        check(pk.words <= code.nb, f"a code of {code.nb} columns packs into {pk.words} cycles")
+        for cycle in range(pk.words):
+            members = np.flatnonzero(pk.cycle == cycle)
+            check(len(set(pk.slot[members])) == len(members), f"cycle {cycle} reuses a slot")
+            cols = sorted(set(code.cols[members]))
+            check(len(set(c % model.SLOTS for c in cols)) == len(cols), f"cycle {cycle} bank")
+        for e in range(len(code.rows)):
+            check(pk.slot[e] in model.row_slots(int(code.rows[e])), "slot outside the row's set")
+        for col in range(code.nb):
+            check(len(set(pk.cycle[code.cols == col])) == 1, f"column {col} spans two cycles")
+
+
 def check_decoder(code):
     z, meta = 256, 64
     sch = model.Schedule(code, z, model.payload_bits(z, meta))
@@ -154,6 +203,7 @@ def compare_spa(code):
 
 def main():
     check_tables()
+    check_packing()
     code = codec.Code(CASES / "code_mb9.txt")
     check_decoder(code)
     compare_spa(code)

@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 """Choose the tier-1 parameters on the bit-exact model.
 
-A grid of k, beta and alpha runs on a few frames of the 9-row code at raw BER 1e-3, then the best
-settings and the recommended one run on 200 frames, which gives the cycle figure of the target.
+The packing table gives the cycles per pass of every test code for the unbound schedule, for the
+bound network with every column in one cycle and window sizes 1 to 4, and for columns allowed
+over two cycles. A grid of k, beta and alpha then runs on a few frames of the 9-row code at raw
+BER 1e-3, and the best settings and the recommended one run on 200 frames, which gives the cycle
+figure of the target.
 """
 import argparse
 import multiprocessing
@@ -83,6 +86,49 @@ def run(args, count, seed, settings):
         return pool.map(work, settings)
 
 
+def pack_spread(code, window):
+    """Cycles of each segment when a column may spread over two adjacent cycles."""
+    def segment(cols):
+        cycles = []
+        for col in cols:
+            rows = sorted(code.rows[code.cols == col], key=lambda r: (r % model.SLOTS, r))
+            first = max(0, len(cycles) - window)
+            for start in range(first, len(cycles) + 1):
+                while len(cycles) < start + 2:
+                    cycles.append(0)
+                used = [cycles[start], cycles[start + 1]]
+                ok = True
+                for row in rows:
+                    for k in range(2):
+                        free = [s for s in model.row_slots(row) if not (used[k] >> s) & 1]
+                        if free:
+                            used[k] |= 1 << free[0]
+                            break
+                    else:
+                        ok = False
+                if ok:
+                    cycles[start], cycles[start + 1] = used
+                    break
+            while cycles and cycles[-1] == 0:
+                cycles.pop()
+        return len(cycles)
+    return segment(range(code.kb)), segment(range(code.kb, code.nb))
+
+
+def packing_table(z, meta):
+    bits = model.payload_bits(z, meta)
+    print(f"cycles per pass at Z = {z}, M = {meta}: unbound, one cycle per column with window "
+          f"1 to 4, two cycles per column with window {model.WINDOW}")
+    for path in sorted(CASES.glob("code_*.txt")):
+        code = codec.Code(path)
+        payload_cols = -(-bits // z)
+        active = int(np.count_nonzero((code.cols < payload_cols) | (code.cols >= code.kb)))
+        bound = [model.Schedule(code, z, bits, model.Packing(code, w)).length for w in range(1, 5)]
+        info, parity = pack_spread(code, model.WINDOW)
+        print(f"{path.stem:>10} E {active:>3} unbound {-(-active // model.SLOTS):>3} "
+              f"bound {' '.join(f'{n:>3}' for n in bound)} spread {info + parity:>3}")
+
+
 def show(rows, gap):
     print(f"{'k':>2} {'beta':>4} {'alpha':>5} {'frames':>6} {'failed':>6} {'wrong':>5} "
           f"{'passes':>6} {'max':>4} {'cycles':>7} {'with G':>7}")
@@ -109,6 +155,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=min(8, multiprocessing.cpu_count()))
     args = parser.parse_args()
     start = time.time()
+
+    packing_table(args.z, args.meta)
+    print()
 
     grid = [(k, beta, alpha) for k in range(1, model.KMAX + 1) for beta in range(4)
             for alpha in range(8)]

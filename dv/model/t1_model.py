@@ -163,20 +163,124 @@ def leap(states):
     return ((states & 0x7FFF) << 16) | fresh, fresh
 
 
+# check-network binding and code packing
+
+SLOT_SPAN = 3
+WINDOW = 3
+COLUMN_WEIGHT_MAX = 5
+PREFERENCES = ((0, 2, 1), (2, 0, 1))
+
+
+def row_slots(row):
+    """Slots that may carry an entry of block row row: row mod 8 and the two slots after it."""
+    base = row % SLOTS
+    return tuple((base + i) % SLOTS for i in range(SLOT_SPAN))
+
+
+def slot_rows(slot, mb=16):
+    """Block rows that slot reads and updates."""
+    return [row for row in range(mb) if slot in row_slots(row)]
+
+
+def fit_column(rows, used, preference):
+    """Slots of one column's rows in a cycle with occupied slots used, or None.
+
+    The rows are taken in order of row mod 8, then row, and each takes the first free slot of its
+    set in the given preference order.
+    """
+    picks = {}
+    for row in sorted(rows, key=lambda r: (r % SLOTS, r)):
+        options = row_slots(row)
+        for i in preference:
+            if not (used >> options[i]) & 1:
+                used |= 1 << options[i]
+                picks[row] = options[i]
+                break
+        else:
+            return None
+    return used, picks
+
+
+def place_column(rows, used):
+    for preference in PREFERENCES:
+        fit = fit_column(rows, used, preference)
+        if fit is not None:
+            return fit
+    return None
+
+
+class Packing:
+    """Cycles and slots of every entry of a code, as the code copy packs them at broadcast.
+
+    Columns are taken in order. A column goes into the oldest of the WINDOW open cycles that has
+    its bank (column mod 8) free and room for its rows, else into a new cycle, which drops the
+    oldest open cycle. The parity columns start a new segment with no open cycle.
+    """
+
+    def __init__(self, code, window=WINDOW):
+        self.code = code
+        count = len(code.rows)
+        self.cycle = np.zeros(count, np.int64)
+        self.slot = np.zeros(count, np.int64)
+        self.column_end = np.zeros(code.nb, np.int64)
+        self.info_words = self._segment(range(code.kb), 0, window)
+        self.words = self._segment(range(code.kb, code.nb), self.info_words, window)
+        self.parity_words = self.words - self.info_words
+
+    def _segment(self, cols, start, window):
+        code = self.code
+        open_cycles = []
+        top = start - 1
+        reach = start
+        for col in cols:
+            members = np.flatnonzero(code.cols == col)
+            rows = [int(code.rows[e]) for e in members]
+            bank = 1 << (col % SLOTS)
+            chosen = None
+            for cycle in open_cycles:
+                if cycle[2] & bank:
+                    continue
+                fit = place_column(rows, cycle[1])
+                if fit is not None:
+                    chosen = cycle
+                    break
+            if chosen is None:
+                top += 1
+                chosen = [top, 0, 0]
+                open_cycles = (open_cycles + [chosen])[-window:]
+                fit = place_column(rows, 0)
+            chosen[1] = fit[0]
+            chosen[2] |= bank
+            for e, row in zip(members, rows):
+                self.cycle[e] = chosen[0]
+                self.slot[e] = fit[1][row]
+            reach = max(reach, chosen[0] + 1)
+            self.column_end[col] = reach
+        return top + 1
+
+
 # schedule
 
 class Schedule:
-    def __init__(self, code, z, payload_bits):
+    def __init__(self, code, z, payload_bits, packing=None):
         self.code, self.z = code, z
         self.mb, self.nb, self.kb = code.mb, code.nb, code.kb
         self.payload_bits = payload_bits
         self.payload_cols = -(-payload_bits // z)
+        self.packing = packing or Packing(code)
+        pk = self.packing
+        self.info_length = int(pk.column_end[self.payload_cols - 1])
+        self.length = self.info_length + pk.parity_words
         active = (code.cols < self.payload_cols) | (code.cols >= code.kb)
-        self.rows = code.rows[active]
-        self.cols = code.cols[active]
-        self.shifts = code.shifts[active] % z
+        step = np.where(code.cols < code.kb, pk.cycle, pk.cycle - pk.info_words + self.info_length)
+        order = np.lexsort((code.rows[active], code.cols[active]))
+        self.rows = code.rows[active][order]
+        self.cols = code.cols[active][order]
+        self.shifts = code.shifts[active][order] % z
+        self.slots = pk.slot[active][order]
+        self.steps = step[active][order]
+        self.words = pk.cycle[active][order]
         self.edges = len(self.rows)
-        self.length = -(-self.edges // SLOTS)
         lanes = np.arange(z)
         self.gather = (lanes[None, :] - self.shifts[:, None]) % z
         self.scatter = (lanes[None, :] + self.shifts[:, None]) % z
@@ -187,20 +291,15 @@ class Schedule:
         self.col_list = np.unique(self.cols)
 
         edge_ids = np.arange(self.edges)
-        self.issue = [edge_ids[c * SLOTS:(c + 1) * SLOTS] for c in range(self.length)]
-        last = {}
-        for e, col in enumerate(self.cols):
-            last[int(col)] = e
-        done = [[] for _ in range(self.length)]
-        for col, e in last.items():
-            done[e // SLOTS].append(col)
+        self.issue = [edge_ids[self.steps == c] for c in range(self.length)]
         self.complete = []
         for cycle in range(self.length):
-            cols = sorted(done[cycle])
-            members = [edge_ids[self.cols == col] for col in cols]
-            edges = np.concatenate(members) if members else np.zeros(0, np.int64)
-            starts = np.cumsum([0] + [len(m) for m in members[:-1]]).astype(np.int64)
-            owner = np.repeat(np.arange(len(cols)), [len(m) for m in members])
+            members = self.issue[cycle]
+            cols = sorted(set(int(c) for c in self.cols[members]))
+            groups = [members[self.cols[members] == col] for col in cols]
+            edges = np.concatenate(groups) if groups else np.zeros(0, np.int64)
+            starts = np.cumsum([0] + [len(g) for g in groups[:-1]]).astype(np.int64)
+            owner = np.repeat(np.arange(len(cols)), [len(g) for g in groups])
             self.complete.append((np.array(cols, np.int64), edges, starts, owner))
 
 
@@ -314,7 +413,7 @@ def decode(schedule, frames, k=4, beta=0, alpha=4, cap=16, t1_seed=0, depth=DEPT
         states, fresh = leap(states)
         theta = tlut[fresh].reshape(len(live), SLOTS, KMAX)
         issued = sch.issue[step]
-        slots = issued % SLOTS
+        slots = sch.slots[issued]
         thr[:, issued, :] = theta[:, slots, :]
         if pass_index > 0:
             read = totals[:, sch.rows[issued][:, None], sch.gather[issued]]

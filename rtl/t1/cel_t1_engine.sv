@@ -50,151 +50,160 @@ module cel_t1_engine
   localparam int unsigned PRIOR_W = 6;
   localparam int unsigned PASS_W = 8;
   localparam int unsigned STAGES = 8;
-  localparam int unsigned HOLD = COL_WEIGHT_MAX - 1;
-  localparam int unsigned SOURCES = SLOTS + HOLD;
   localparam int unsigned BANKS = 8;
   localparam int unsigned COL_WORDS = NB_MAX / BANKS;
   localparam int unsigned COL_ADDR_W = $clog2(COL_WORDS);
-  localparam int unsigned ENTRY_W = ROW_W + COL_W + SHIFT_W;
+  localparam int unsigned ENTRY_W = 1 + ROW_W + COL_W + SHIFT_W;
   localparam int unsigned CODE_WORD_W = SLOTS * ENTRY_W;
-  localparam int unsigned CODE_WORDS = MAX_CIRC / SLOTS;
+  localparam int unsigned CODE_WORDS = NB_MAX;
   localparam int unsigned WORD_ADDR_W = $clog2(NUM_CODES * CODE_WORDS);
   localparam int unsigned START_ADDR_W = $clog2(NUM_CODES * NB_MAX);
   localparam int unsigned WIDX_W = $clog2(CODE_WORDS + 1);
   localparam int unsigned WORD_W = $clog2(CODE_WORDS);
   localparam int unsigned COUNT_W = 16;
+  localparam int unsigned EDGE_WORDS = MAX_CIRC / SLOTS;
+  localparam int unsigned EDGE_ADDR_W = $clog2(EDGE_WORDS);
 
   // code copy
-  cel_code_dims_t [   NUM_CODES-1:0]                            dims;
-  logic           [   NUM_CODES-1:0][      MB_W-1:0]            dims_mb;
-  logic           [   NUM_CODES-1:0][     COL_W-1:0]            dims_nb;
-  logic                                                         word_re;
-  logic           [ WORD_ADDR_W-1:0]                            word_addr;
-  logic           [ CODE_WORD_W-1:0]                            code_word;
-  logic                                                         start_re;
-  logic           [START_ADDR_W-1:0]                            start_addr;
-  logic           [      CIRC_W-1:0]                            start_data;
+  cel_code_dims_t [   NUM_CODES-1:0]                             dims;
+  logic           [   NUM_CODES-1:0][       MB_W-1:0]            dims_mb;
+  logic           [   NUM_CODES-1:0][      COL_W-1:0]            dims_nb;
+  logic                                                          word_re;
+  logic           [ WORD_ADDR_W-1:0]                             word_addr;
+  logic           [ CODE_WORD_W-1:0]                             code_word;
+  logic                                                          start_re;
+  logic           [START_ADDR_W-1:0]                             start_addr;
+  logic           [      WIDX_W-1:0]                             start_data;
+  logic           [   NUM_CODES-1:0][     WIDX_W-1:0]            code_info_words;
+  logic           [   NUM_CODES-1:0][     WIDX_W-1:0]            code_parity_words;
 
   // frame control
-  logic                                                         mem_load_we;
-  logic                                                         mem_load_buf;
-  logic           [       COL_W-1:0]                            mem_load_fc;
-  logic           [           Z-1:0]                            mem_load_data;
-  logic                                                         prep_go;
-  cel_t1_job_t                                                  prep_job;
-  logic                                                         go;
-  logic                                                         cur_buf;
-  logic                                                         cur_stop;
-  logic                                                         count_go;
-  logic                                                         count_buf;
-  logic           [       COL_W-1:0]                            count_nfc;
-  logic                                                         count_busy;
-  logic                                                         count_done;
-  logic           [     COUNT_W-1:0]                            count_0to1;
-  logic           [     COUNT_W-1:0]                            count_1to0;
-  logic                                                         unl_go;
-  logic                                                         unl_buf;
-  logic           [      SLOT_W-1:0]                            unl_slot;
-  logic           [       COL_W-1:0]                            unl_pc;
-  logic           [       COL_W-1:0]                            unl_kb;
-  logic           [       COL_W-1:0]                            unl_nfc;
-  logic                                                         unl_busy;
-  logic                                                         unl_done;
-  logic                                                         unl_rd_re;
-  logic                                                         unl_rd_buf;
-  logic           [       COL_W-1:0]                            unl_rd_fc;
-  logic           [           Z-1:0]                            unl_rd_data;
-  logic                                                         scan_re;
-  logic                                                         scan_buf;
-  logic           [  COL_ADDR_W-1:0]                            scan_addr;
-  logic           [       BANKS-1:0][         Z-1:0]            scan_hard;
-  logic           [       BANKS-1:0][         Z-1:0]            scan_dec;
+  logic                                                          mem_load_we;
+  logic                                                          mem_load_buf;
+  logic           [       COL_W-1:0]                             mem_load_fc;
+  logic           [           Z-1:0]                             mem_load_data;
+  logic                                                          prep_go;
+  cel_t1_job_t                                                   prep_job;
+  logic                                                          go;
+  logic                                                          cur_buf;
+  logic                                                          cur_stop;
+  logic                                                          count_go;
+  logic                                                          count_buf;
+  logic           [       COL_W-1:0]                             count_nfc;
+  logic                                                          count_busy;
+  logic                                                          count_done;
+  logic           [     COUNT_W-1:0]                             count_0to1;
+  logic           [     COUNT_W-1:0]                             count_1to0;
+  logic                                                          unl_go;
+  logic                                                          unl_buf;
+  logic           [      SLOT_W-1:0]                             unl_slot;
+  logic           [       COL_W-1:0]                             unl_pc;
+  logic           [       COL_W-1:0]                             unl_kb;
+  logic           [       COL_W-1:0]                             unl_nfc;
+  logic                                                          unl_busy;
+  logic                                                          unl_done;
+  logic                                                          unl_rd_re;
+  logic                                                          unl_rd_buf;
+  logic           [       COL_W-1:0]                             unl_rd_fc;
+  logic           [           Z-1:0]                             unl_rd_data;
+  logic                                                          scan_re;
+  logic                                                          scan_buf;
+  logic           [  COL_ADDR_W-1:0]                             scan_addr;
+  logic           [       BANKS-1:0][          Z-1:0]            scan_hard;
+  logic           [       BANKS-1:0][          Z-1:0]            scan_dec;
 
   // frame setup
-  logic                                                         prep_done;
-  logic                                                         prep_fresh;
-  logic                                                         unused_prep_busy;
-  logic           [ WORD_ADDR_W-1:0]                            prep_base;
-  logic           [      CIRC_W-1:0]                            prep_live;
-  logic           [      WIDX_W-1:0]                            prep_length;
-  logic           [      CIRC_W-1:0]                            prep_gap_start;
-  logic           [      WIDX_W-1:0]                            prep_pre_words;
-  logic           [      WIDX_W-1:0]                            prep_skip_words;
-  logic           [             2:0]                            prep_rotate;
-  logic                                                         prep_gap;
-  logic           [       COL_W-1:0]                            prep_pc;
-  logic           [       COL_W-1:0]                            prep_kb;
-  logic           [       COL_W-1:0]                            prep_nfc;
-  logic           [           Z_W:0]                            prep_tail;
-  logic           [             2:0]                            prep_k;
-  logic           [             1:0]                            prep_beta;
-  logic           [     PRIOR_W-1:0]                            prep_prior;
-  logic           [      PASS_W-1:0]                            prep_cap;
-  logic           [      CIRC_W-1:0]                            prep_count;
-  logic           [  GENERATORS-1:0][    SEED_W-1:0]            seeds;
+  logic                                                          prep_done;
+  logic                                                          prep_fresh;
+  logic                                                          unused_prep_busy;
+  logic           [ WORD_ADDR_W-1:0]                             prep_base;
+  logic           [      WIDX_W-1:0]                             prep_info_words;
+  logic           [      WIDX_W-1:0]                             prep_parity_base;
+  logic           [      WIDX_W-1:0]                             prep_length;
+  logic           [       COL_W-1:0]                             prep_pc;
+  logic           [       COL_W-1:0]                             prep_kb;
+  logic           [       COL_W-1:0]                             prep_nfc;
+  logic           [           Z_W:0]                             prep_tail;
+  logic           [             2:0]                             prep_k;
+  logic           [             1:0]                             prep_beta;
+  logic           [     PRIOR_W-1:0]                             prep_prior;
+  logic           [      PASS_W-1:0]                             prep_cap;
+  logic           [  GENERATORS-1:0][     SEED_W-1:0]            seeds;
 
   // decode control
-  logic                                                         run_busy;
-  logic                                                         run_done;
-  logic                                                         run_converged;
-  logic                                                         run_stopped;
-  logic           [      PASS_W-1:0]                            run_passes;
-  logic                                                         clear;
-  logic                                                         kill;
-  logic                                                         zero;
-  logic           [             2:0]                            cur_k;
-  logic           [             1:0]                            cur_beta;
-  logic           [     PRIOR_W-1:0]                            cur_prior;
-  logic           [       COL_W-1:0]                            cur_pc;
-  logic           [           Z_W:0]                            cur_tail;
+  logic                                                          run_busy;
+  logic                                                          run_done;
+  logic                                                          run_converged;
+  logic                                                          run_stopped;
+  logic           [      PASS_W-1:0]                             run_passes;
+  logic                                                          clear;
+  logic                                                          kill;
+  logic                                                          zero;
+  logic           [             2:0]                             cur_k;
+  logic           [             1:0]                             cur_beta;
+  logic           [     PRIOR_W-1:0]                             cur_prior;
+  logic           [       COL_W-1:0]                             cur_pc;
+  logic           [           Z_W:0]                             cur_tail;
 
   // word pipeline
-  logic                                                         issue_valid;
-  logic           [      PASS_W-1:0]                            issue_pass;
-  logic                                                         issue_last_in_pass;
-  logic                                                         issue_last_issue;
-  logic           [      WORD_W-1:0]                            issue_word;
-  logic           [       SLOTS-1:0]                            issue_live;
-  logic           [       SLOTS-1:0][     ROW_W-1:0]            issue_row;
-  logic           [       SLOTS-1:0][     COL_W-1:0]            issue_fc;
-  logic           [       SLOTS-1:0][       Z_W-1:0]            issue_shift;
-  logic           [        STAGES:0]                            pipe_valid;
-  logic           [        STAGES:0][    PASS_W-1:0]            pipe_pass;
-  logic           [        STAGES:0]                            pipe_last_in_pass;
-  logic           [        STAGES:0]                            pipe_last_issue;
-  logic           [        STAGES:0][    WORD_W-1:0]            pipe_word;
-  logic           [        STAGES:0][     SLOTS-1:0]            pipe_live;
-  logic           [        STAGES:0][     SLOTS-1:0][ROW_W-1:0] pipe_row;
-  logic           [        STAGES:0][     SLOTS-1:0][COL_W-1:0] pipe_fc;
-  logic           [        STAGES:0][     SLOTS-1:0][  Z_W-1:0] pipe_shift;
-  logic           [        STAGES:0]                            pipe_pass0;
-  logic                                                         unused_pipe;
+  logic                                                          issue_valid;
+  logic           [      PASS_W-1:0]                             issue_pass;
+  logic                                                          issue_last_in_pass;
+  logic                                                          issue_last_issue;
+  logic           [      WORD_W-1:0]                             issue_word;
+  logic           [       SLOTS-1:0]                             issue_live;
+  logic           [       SLOTS-1:0][      ROW_W-1:0]            issue_row;
+  logic           [       SLOTS-1:0][      COL_W-1:0]            issue_fc;
+  logic           [       SLOTS-1:0][        Z_W-1:0]            issue_shift;
+  logic           [        STAGES:0]                             pipe_valid;
+  logic           [        STAGES:0][     PASS_W-1:0]            pipe_pass;
+  logic           [        STAGES:0]                             pipe_last_in_pass;
+  logic           [        STAGES:0]                             pipe_last_issue;
+  logic           [        STAGES:0][     WORD_W-1:0]            pipe_word;
+  logic           [        STAGES:0][      SLOTS-1:0]            pipe_live;
+  logic           [        STAGES:0][      SLOTS-1:0][ROW_W-1:0] pipe_row;
+  logic           [        STAGES:0][      SLOTS-1:0][COL_W-1:0] pipe_fc;
+  logic           [        STAGES:0][      SLOTS-1:0][  Z_W-1:0] pipe_shift;
+  logic           [        STAGES:0]                             pipe_pass0;
+  logic                                                          unused_pipe;
 
   // datapath
-  logic           [       SLOTS-1:0][   TOTAL_W-1:0]            rd_total;
-  logic           [       SLOTS-1:0]                            edge_re;
-  logic           [       SLOTS-1:0][    WORD_W-1:0]            edge_raddr;
-  logic           [       SLOTS-1:0][  Z*EDGE_W-1:0]            edge_rdata;
-  logic           [       SLOTS-1:0]                            edge_we;
-  logic           [       SLOTS-1:0][    WORD_W-1:0]            edge_waddr;
-  logic           [       SLOTS-1:0][  Z*EDGE_W-1:0]            edge_wdata;
-  logic           [       SLOTS-1:0][     Z*S_W-1:0]            state4;
-  logic           [       SLOTS-1:0][   TOTAL_W-1:0]            msg4;
-  logic           [       SLOTS-1:0][         Z-1:0]            hard5;
-  logic           [       SLOTS-1:0][         Z-1:0]            dec_old5;
-  logic           [       SLOTS-1:0][      KMAX-1:0][THR_W-1:0] thr5;
-  logic           [       SLOTS-1:0][  Z*LANE_W-1:0]            delta6;
-  logic           [       SLOTS-1:0][         Z-1:0]            dec6;
-  logic           [       SLOTS-1:0][         Z-1:0]            hard6;
-  logic           [       SLOTS-1:0]                            carry6;
-  logic           [       SLOTS-1:0]                            last6;
-  logic           [     SOURCES-1:0]                            up_valid;
-  logic           [     SOURCES-1:0][     ROW_W-1:0]            up_row;
-  logic           [     SOURCES-1:0][  Z*LANE_W-1:0]            up_delta;
-  logic           [       BANKS-1:0]                            dec_we;
-  logic           [       BANKS-1:0][COL_ADDR_W-1:0]            dec_waddr;
-  logic           [       BANKS-1:0][         Z-1:0]            dec_wdata;
-  logic           [       BANKS-1:0][         Z-1:0]            dec_whard;
+  logic           [       SLOTS-1:0][    TOTAL_W-1:0]            rd_total;
+  logic           [       SLOTS-1:0]                             edge_re;
+  logic           [       SLOTS-1:0][     WORD_W-1:0]            edge_raddr;
+  logic           [       SLOTS-1:0][   Z*EDGE_W-1:0]            edge_rdata;
+  logic           [       SLOTS-1:0]                             edge_we;
+  logic           [       SLOTS-1:0][     WORD_W-1:0]            edge_waddr;
+  logic           [       SLOTS-1:0][   Z*EDGE_W-1:0]            edge_wdata;
+  logic           [       SLOTS-1:0]                             edge_high_w;
+  logic           [       SLOTS-1:0]                             edge_high_r;
+  logic           [       SLOTS-1:0]                             edge_high_q;
+  logic           [       SLOTS-1:0]                             edge_lo_we;
+  logic           [       SLOTS-1:0]                             edge_hi_we;
+  logic           [       SLOTS-1:0]                             edge_lo_re;
+  logic           [       SLOTS-1:0]                             edge_hi_re;
+  logic           [       SLOTS-1:0][EDGE_ADDR_W-1:0]            edge_lo_waddr;
+  logic           [       SLOTS-1:0][EDGE_ADDR_W-1:0]            edge_hi_waddr;
+  logic           [       SLOTS-1:0][EDGE_ADDR_W-1:0]            edge_lo_raddr;
+  logic           [       SLOTS-1:0][EDGE_ADDR_W-1:0]            edge_hi_raddr;
+  logic           [       SLOTS-1:0][   Z*EDGE_W-1:0]            edge_lo_rdata;
+  logic           [       SLOTS-1:0][   Z*EDGE_W-1:0]            edge_hi_rdata;
+  logic           [       SLOTS-1:0][      Z*S_W-1:0]            state4;
+  logic           [       SLOTS-1:0][    TOTAL_W-1:0]            msg4;
+  logic           [       SLOTS-1:0][          Z-1:0]            hard5;
+  logic           [       SLOTS-1:0][          Z-1:0]            dec_old5;
+  logic           [       SLOTS-1:0][       KMAX-1:0][THR_W-1:0] thr5;
+  logic           [       SLOTS-1:0][   Z*LANE_W-1:0]            delta6;
+  logic           [       SLOTS-1:0][          Z-1:0]            dec6;
+  logic           [       SLOTS-1:0][          Z-1:0]            hard6;
+  logic           [       SLOTS-1:0]                             last6;
+  logic           [       SLOTS-1:0]                             up_valid;
+  logic           [       SLOTS-1:0][      ROW_W-1:0]            up_row;
+  logic           [       SLOTS-1:0][   Z*LANE_W-1:0]            up_delta;
+  logic           [       BANKS-1:0]                             dec_we;
+  logic           [       BANKS-1:0][ COL_ADDR_W-1:0]            dec_waddr;
+  logic           [       BANKS-1:0][          Z-1:0]            dec_wdata;
+  logic           [       BANKS-1:0][          Z-1:0]            dec_whard;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CODES; c++) begin
@@ -211,18 +220,20 @@ module cel_t1_engine
       pipe_row, pipe_fc, pipe_shift, pipe_pass0};
 
   cel_t1_code_copy u_code (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_bcast_valid(i_bcast_valid),
-      .i_bcast      (i_bcast),
-      .o_bcast_ack  (o_bcast_ack),
-      .i_word_re    (word_re),
-      .i_word_addr  (word_addr),
-      .o_word       (code_word),
-      .i_start_re   (start_re),
-      .i_start_addr (start_addr),
-      .o_start      (start_data),
-      .o_dims       (dims)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bcast_valid (i_bcast_valid),
+      .i_bcast       (i_bcast),
+      .o_bcast_ack   (o_bcast_ack),
+      .i_word_re     (word_re),
+      .i_word_addr   (word_addr),
+      .o_word        (code_word),
+      .i_start_re    (start_re),
+      .i_start_addr  (start_addr),
+      .o_start       (start_data),
+      .o_dims        (dims),
+      .o_info_words  (code_info_words),
+      .o_parity_words(code_parity_words)
   );
 
   cel_t1_frame_ctrl u_frames (
@@ -279,40 +290,37 @@ module cel_t1_engine
   );
 
   cel_t1_prep u_prep (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_go        (prep_go),
-      .i_job       (prep_job),
-      .i_dims      (dims),
-      .i_k         (i_k),
-      .i_beta      (i_beta),
-      .i_alpha     (i_alpha),
-      .i_iter_cap  (i_iter_cap),
-      .i_seed      (i_seed),
-      .o_busy      (unused_prep_busy),
-      .o_start_re  (start_re),
-      .o_start_addr(start_addr),
-      .i_start_data(start_data),
-      .o_done      (prep_done),
-      .o_fresh     (prep_fresh),
-      .o_base      (prep_base),
-      .o_count     (prep_count),
-      .o_live      (prep_live),
-      .o_length    (prep_length),
-      .o_gap_start (prep_gap_start),
-      .o_pre_words (prep_pre_words),
-      .o_skip_words(prep_skip_words),
-      .o_rotate    (prep_rotate),
-      .o_gap       (prep_gap),
-      .o_pc        (prep_pc),
-      .o_kb        (prep_kb),
-      .o_nfc       (prep_nfc),
-      .o_tail      (prep_tail),
-      .o_k         (prep_k),
-      .o_beta      (prep_beta),
-      .o_prior     (prep_prior),
-      .o_cap       (prep_cap),
-      .o_seeds     (seeds)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_go          (prep_go),
+      .i_job         (prep_job),
+      .i_dims        (dims),
+      .i_info_words  (code_info_words),
+      .i_parity_words(code_parity_words),
+      .i_k           (i_k),
+      .i_beta        (i_beta),
+      .i_alpha       (i_alpha),
+      .i_iter_cap    (i_iter_cap),
+      .i_seed        (i_seed),
+      .o_busy        (unused_prep_busy),
+      .o_start_re    (start_re),
+      .o_start_addr  (start_addr),
+      .i_start_data  (start_data),
+      .o_done        (prep_done),
+      .o_fresh       (prep_fresh),
+      .o_base        (prep_base),
+      .o_info_words  (prep_info_words),
+      .o_parity_base (prep_parity_base),
+      .o_length      (prep_length),
+      .o_pc          (prep_pc),
+      .o_kb          (prep_kb),
+      .o_nfc         (prep_nfc),
+      .o_tail        (prep_tail),
+      .o_k           (prep_k),
+      .o_beta        (prep_beta),
+      .o_prior       (prep_prior),
+      .o_cap         (prep_cap),
+      .o_seeds       (seeds)
   );
 
   cel_t1_sched u_sched (
@@ -320,14 +328,9 @@ module cel_t1_engine
       .i_rst_n        (i_rst_n),
       .i_go           (go),
       .i_base         (prep_base),
-      .i_count        (prep_count),
-      .i_live         (prep_live),
+      .i_info_words   (prep_info_words),
+      .i_parity_base  (prep_parity_base),
       .i_length       (prep_length),
-      .i_gap_start    (prep_gap_start),
-      .i_pre_words    (prep_pre_words),
-      .i_skip_words   (prep_skip_words),
-      .i_rotate       (prep_rotate),
-      .i_gap          (prep_gap),
       .i_pc           (prep_pc),
       .i_kb           (prep_kb),
       .i_tail         (prep_tail),
@@ -402,9 +405,7 @@ module cel_t1_engine
       .o_thr5   (thr5)
   );
 
-  cel_t1_checks #(
-      .SOURCES(SOURCES)
-  ) u_checks (
+  cel_t1_checks u_checks (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_clear   (clear),
@@ -437,16 +438,54 @@ module cel_t1_engine
       .o_msg4      (msg4)
   );
 
+  // A code packs into at most NB_MAX words, more than one edge memory holds, so a second one
+  // takes the words from EDGE_WORDS on.
+  always_comb begin
+    for (int unsigned j = 0; j < SLOTS; j++) begin
+      edge_high_w[j] = (edge_waddr[j] >= WORD_W'(EDGE_WORDS));
+      edge_high_r[j] = (edge_raddr[j] >= WORD_W'(EDGE_WORDS));
+      edge_lo_we[j] = edge_we[j] && !edge_high_w[j];
+      edge_hi_we[j] = edge_we[j] && edge_high_w[j];
+      edge_lo_re[j] = edge_re[j] && !edge_high_r[j];
+      edge_hi_re[j] = edge_re[j] && edge_high_r[j];
+      edge_lo_waddr[j] = EDGE_ADDR_W'(edge_waddr[j]);
+      edge_hi_waddr[j] = EDGE_ADDR_W'(edge_waddr[j] - WORD_W'(EDGE_WORDS));
+      edge_lo_raddr[j] = EDGE_ADDR_W'(edge_raddr[j]);
+      edge_hi_raddr[j] = EDGE_ADDR_W'(edge_raddr[j] - WORD_W'(EDGE_WORDS));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    edge_high_q <= edge_high_r;
+  end
+
   cel_t1_edge_mem u_edges (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (edge_we),
-      .i_waddr(edge_waddr),
+      .i_we   (edge_lo_we),
+      .i_waddr(edge_lo_waddr),
       .i_wdata(edge_wdata),
-      .i_re   (edge_re),
-      .i_raddr(edge_raddr),
-      .o_rdata(edge_rdata)
+      .i_re   (edge_lo_re),
+      .i_raddr(edge_lo_raddr),
+      .o_rdata(edge_lo_rdata)
   );
+
+  cel_t1_edge_mem u_edges_high (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (edge_hi_we),
+      .i_waddr(edge_hi_waddr),
+      .i_wdata(edge_wdata),
+      .i_re   (edge_hi_re),
+      .i_raddr(edge_hi_raddr),
+      .o_rdata(edge_hi_rdata)
+  );
+
+  always_comb begin
+    for (int unsigned j = 0; j < SLOTS; j++) begin
+      edge_rdata[j] = edge_high_q[j] ? edge_hi_rdata[j] : edge_lo_rdata[j];
+    end
+  end
 
   cel_t1_vn u_vn (
       .i_clk       (i_clk),
@@ -458,7 +497,6 @@ module cel_t1_engine
       .i_valid4    (pipe_valid[4]),
       .i_live4     (pipe_live[4]),
       .i_word4     (pipe_word[4]),
-      .i_fc4       (pipe_fc[4]),
       .i_state4    (state4),
       .i_msg4      (msg4),
       .i_valid5    (pipe_valid[5]),
@@ -468,29 +506,23 @@ module cel_t1_engine
       .i_hard5     (hard5),
       .i_dec_old5  (dec_old5),
       .i_thr5      (thr5),
-      .i_valid6    (pipe_valid[6]),
-      .i_live6     (pipe_live[6]),
-      .i_fc6       (pipe_fc[6]),
       .o_edge_we   (edge_we),
       .o_edge_waddr(edge_waddr),
       .o_edge_wdata(edge_wdata),
       .o_delta6    (delta6),
       .o_dec6      (dec6),
       .o_hard6     (hard6),
-      .o_carry6    (carry6),
       .o_last6     (last6)
   );
 
   cel_t1_back u_back (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_kill     (kill),
       .i_valid6   (pipe_valid[6]),
       .i_shift6   (pipe_shift[6]),
       .i_delta6   (delta6),
       .i_dec6     (dec6),
       .i_hard6    (hard6),
-      .i_carry6   (carry6),
       .i_last6    (last6),
       .i_valid7   (pipe_valid[7]),
       .i_live7    (pipe_live[7]),

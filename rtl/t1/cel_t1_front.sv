@@ -8,7 +8,7 @@ module cel_t1_front
     localparam int unsigned ROWS = KMAX / 2 + 1,
     localparam int unsigned EDGE_W = S_W + KMAX,
     localparam int unsigned TOTAL_W = Z * KMAX,
-    localparam int unsigned CODE_WORDS = MAX_CIRC / SLOTS,
+    localparam int unsigned CODE_WORDS = NB_MAX,
     localparam int unsigned WORD_W = $clog2(CODE_WORDS)
 ) (
     input logic i_clk,

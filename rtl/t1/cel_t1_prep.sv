@@ -5,7 +5,7 @@ module cel_t1_prep
     localparam int unsigned KMAX = 4,
     localparam int unsigned GENERATORS = SLOTS * KMAX,
     localparam int unsigned SEED_W = 31,
-    localparam int unsigned CODE_WORDS = MAX_CIRC / SLOTS,
+    localparam int unsigned CODE_WORDS = NB_MAX,
     localparam int unsigned WORD_ADDR_W = $clog2(NUM_CODES * CODE_WORDS),
     localparam int unsigned START_ADDR_W = $clog2(NUM_CODES * NB_MAX),
     localparam int unsigned WIDX_W = $clog2(CODE_WORDS + 1),
@@ -14,31 +14,28 @@ module cel_t1_prep
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                           i_go,
-    input  cel_t1_job_t                    i_job,
-    input  cel_code_dims_t [NUM_CODES-1:0] i_dims,
-    input  logic           [          2:0] i_k,
-    input  logic           [          1:0] i_beta,
-    input  logic           [          2:0] i_alpha,
-    input  logic           [          7:0] i_iter_cap,
-    input  logic           [         31:0] i_seed,
-    output logic                           o_busy,
+    input  logic                                       i_go,
+    input  cel_t1_job_t                                i_job,
+    input  cel_code_dims_t [NUM_CODES-1:0]             i_dims,
+    input  logic           [NUM_CODES-1:0][WIDX_W-1:0] i_info_words,
+    input  logic           [NUM_CODES-1:0][WIDX_W-1:0] i_parity_words,
+    input  logic           [          2:0]             i_k,
+    input  logic           [          1:0]             i_beta,
+    input  logic           [          2:0]             i_alpha,
+    input  logic           [          7:0]             i_iter_cap,
+    input  logic           [         31:0]             i_seed,
+    output logic                                       o_busy,
 
     output logic                    o_start_re,
     output logic [START_ADDR_W-1:0] o_start_addr,
-    input  logic [      CIRC_W-1:0] i_start_data,
+    input  logic [      WIDX_W-1:0] i_start_data,
 
     output logic                               o_done,
     output logic                               o_fresh,
     output logic [WORD_ADDR_W-1:0]             o_base,
-    output logic [     CIRC_W-1:0]             o_count,
-    output logic [     CIRC_W-1:0]             o_live,
+    output logic [     WIDX_W-1:0]             o_info_words,
+    output logic [     WIDX_W-1:0]             o_parity_base,
     output logic [     WIDX_W-1:0]             o_length,
-    output logic [     CIRC_W-1:0]             o_gap_start,
-    output logic [     WIDX_W-1:0]             o_pre_words,
-    output logic [     WIDX_W-1:0]             o_skip_words,
-    output logic [            2:0]             o_rotate,
-    output logic                               o_gap,
     output logic [      COL_W-1:0]             o_pc,
     output logic [      COL_W-1:0]             o_kb,
     output logic [      COL_W-1:0]             o_nfc,
@@ -75,21 +72,19 @@ module cel_t1_prep
   logic   [           31:0] seed_r;
   logic   [       MB_W-1:0] mb_r;
   logic   [      COL_W-1:0] nb_r;
-  logic   [     CIRC_W-1:0] count_r;
+  logic   [     WIDX_W-1:0] code_info_r;
+  logic   [     WIDX_W-1:0] code_parity_r;
+  logic   [     WIDX_W-1:0] info_words_r;
+  logic   [     WIDX_W-1:0] length_r;
   logic   [      COL_W-1:0] pc_r;
   logic   [      COL_W-1:0] kb_r;
   logic   [          Z_W:0] tail_r;
-  logic   [     CIRC_W-1:0] parity_start_r;
-  logic   [     CIRC_W-1:0] gap_start_r;
-  logic   [     CIRC_W-1:0] dead_r;
-  logic   [     CIRC_W-1:0] live_r;
   logic   [WORD_ADDR_W-1:0] base_r;
   logic   [           31:0] mix_base_r;
   logic                     seed_start_r;
 
   logic   [           15:0] payload_bits;
   logic   [      COL_W-1:0] payload_cols;
-  logic   [     CIRC_W-1:0] parity_start;
   logic   [           31:0] die_mix;
   logic                     seeds_done;
   logic   [    PRIOR_W-1:0] prior;
@@ -109,8 +104,6 @@ module cel_t1_prep
       end
     end
   end
-
-  assign parity_start = count_r - CIRC_W'({mb_r, 1'b0}) - 1'b1;
 
   always_comb begin
     state_nxt = state_r;
@@ -139,39 +132,38 @@ module cel_t1_prep
   // frame constants
   always_ff @(posedge i_clk) begin
     if (i_go) begin
-      code_r  <= i_job.code;
-      die_r   <= i_job.die;
-      page_r  <= i_job.page;
-      rung_r  <= i_job.attempt;
-      k_r     <= i_k;
-      beta_r  <= i_beta;
+      code_r <= i_job.code;
+      die_r <= i_job.die;
+      page_r <= i_job.page;
+      rung_r <= i_job.attempt;
+      k_r <= i_k;
+      beta_r <= i_beta;
       alpha_r <= i_alpha;
-      cap_r   <= i_iter_cap;
-      seed_r  <= i_seed;
-      mb_r    <= i_dims[i_job.code].mb;
-      nb_r    <= i_dims[i_job.code].nb;
-      count_r <= i_dims[i_job.code].count;
-      pc_r    <= payload_cols;
-      tail_r  <= (payload_bits[Z_W-1:0] == '0) ? (Z_W + 1)'(Z) : {1'b0, payload_bits[Z_W-1:0]};
+      cap_r <= i_iter_cap;
+      seed_r <= i_seed;
+      mb_r <= i_dims[i_job.code].mb;
+      nb_r <= i_dims[i_job.code].nb;
+      code_info_r <= i_info_words[i_job.code];
+      code_parity_r <= i_parity_words[i_job.code];
+      pc_r <= payload_cols;
+      tail_r <= (payload_bits[Z_W-1:0] == '0) ? (Z_W + 1)'(Z) : {1'b0, payload_bits[Z_W-1:0]};
     end
     if (state_r == ST_DIMS) begin
-      kb_r           <= nb_r - COL_W'(mb_r);
-      parity_start_r <= parity_start;
-      base_r         <= WORD_ADDR_W'(code_r) * WORD_ADDR_W'(CODE_WORDS);
-      mix_base_r     <= seed_r ^ page_r ^ die_mix;
+      kb_r       <= nb_r - COL_W'(mb_r);
+      base_r     <= WORD_ADDR_W'(code_r) * WORD_ADDR_W'(CODE_WORDS);
+      mix_base_r <= seed_r ^ page_r ^ die_mix;
     end
     if (state_r == ST_GAP) begin
-      gap_start_r <= (pc_r < kb_r) ? i_start_data : parity_start_r;
+      info_words_r <= i_start_data;
     end
     if (state_r == ST_SIZES) begin
-      dead_r <= parity_start_r - gap_start_r;
-      live_r <= count_r - (parity_start_r - gap_start_r);
+      length_r <= info_words_r + code_parity_r;
     end
   end
 
-  // column start of the first shortened column
-  assign o_start_re   = (state_r == ST_LOOKUP) && (pc_r < kb_r);
-  assign o_start_addr = START_ADDR_W'(code_r) * START_ADDR_W'(NB_MAX) + START_ADDR_W'(pc_r);
+  // information words up to the one that holds the last payload column
+  assign o_start_re   = (state_r == ST_LOOKUP);
+  assign o_start_addr = START_ADDR_W'(code_r) * START_ADDR_W'(NB_MAX) + START_ADDR_W'(pc_r - 1'b1);
 
   cel_t1_seed_gen #(
       .GENERATORS(GENERATORS),
@@ -201,14 +193,9 @@ module cel_t1_prep
   assign o_fresh = (k_r == i_k) && (beta_r == i_beta) && (alpha_r == i_alpha)
       && (cap_r == i_iter_cap) && (seed_r == i_seed);
   assign o_base = base_r;
-  assign o_count = count_r;
-  assign o_live = live_r;
-  assign o_length = WIDX_W'((live_r + CIRC_W'(SLOTS - 1)) >> 3);
-  assign o_gap_start = gap_start_r;
-  assign o_pre_words = WIDX_W'(gap_start_r >> 3);
-  assign o_skip_words = WIDX_W'(dead_r >> 3);
-  assign o_rotate = dead_r[2:0];
-  assign o_gap = (dead_r != '0);
+  assign o_info_words = info_words_r;
+  assign o_parity_base = code_info_r;
+  assign o_length = length_r;
   assign o_pc = pc_r;
   assign o_kb = kb_r;
   assign o_nfc = pc_r + COL_W'(mb_r);
@@ -225,6 +212,6 @@ module cel_t1_prep
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_GAP |-> pc_r <= kb_r);
 
   a_pass_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_length >= WIDX_W'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_length > WIDX_W'(SLOTS));
 
 endmodule

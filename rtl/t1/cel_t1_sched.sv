@@ -2,9 +2,9 @@ module cel_t1_sched
   import cel_pkg::*;
 #(
     localparam int unsigned SLOTS = 8,
-    localparam int unsigned ENTRY_W = ROW_W + COL_W + SHIFT_W,
+    localparam int unsigned ENTRY_W = 1 + ROW_W + COL_W + SHIFT_W,
     localparam int unsigned CODE_WORD_W = SLOTS * ENTRY_W,
-    localparam int unsigned CODE_WORDS = MAX_CIRC / SLOTS,
+    localparam int unsigned CODE_WORDS = NB_MAX,
     localparam int unsigned WORD_ADDR_W = $clog2(NUM_CODES * CODE_WORDS),
     localparam int unsigned WIDX_W = $clog2(CODE_WORDS + 1),
     localparam int unsigned WORD_W = $clog2(CODE_WORDS),
@@ -17,14 +17,9 @@ module cel_t1_sched
     // frame constants, taken at i_go
     input logic                   i_go,
     input logic [WORD_ADDR_W-1:0] i_base,
-    input logic [     CIRC_W-1:0] i_count,
-    input logic [     CIRC_W-1:0] i_live,
+    input logic [     WIDX_W-1:0] i_info_words,
+    input logic [     WIDX_W-1:0] i_parity_base,
     input logic [     WIDX_W-1:0] i_length,
-    input logic [     CIRC_W-1:0] i_gap_start,
-    input logic [     WIDX_W-1:0] i_pre_words,
-    input logic [     WIDX_W-1:0] i_skip_words,
-    input logic [            2:0] i_rotate,
-    input logic                   i_gap,
     input logic [      COL_W-1:0] i_pc,
     input logic [      COL_W-1:0] i_kb,
     input logic [          Z_W:0] i_tail,
@@ -74,136 +69,100 @@ module cel_t1_sched
     output logic [PASS_W-1:0] o_passes
 );
 
-  localparam int unsigned ROT_W = 3;
-  localparam int unsigned PAIR = 2 * SLOTS;
-
   typedef logic [SLOTS-1:0][ENTRY_W-1:0] word_t;
-  typedef logic [PAIR-1:0][ENTRY_W-1:0] pair_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
-    ST_PRE,
-    ST_POST,
+    ST_LEAD,
+    ST_ALIGN,
     ST_RUN,
     ST_DRAIN
   } state_e;
 
-  typedef enum logic [1:0] {
-    FETCH_NONE,
-    FETCH_PRE,
-    FETCH_POST,
-    FETCH_WORD
-  } fetch_e;
+  state_e                              state_r;
+  state_e                              state_nxt;
+  logic   [WORD_ADDR_W-1:0]            base_r;
+  logic   [     WIDX_W-1:0]            info_words_r;
+  logic   [     WIDX_W-1:0]            parity_base_r;
+  logic   [     WIDX_W-1:0]            length_r;
+  logic   [      COL_W-1:0]            pc_r;
+  logic   [      COL_W-1:0]            kb_r;
+  logic   [          Z_W:0]            tail_r;
+  logic   [            2:0]            k_r;
+  logic   [            1:0]            beta_r;
+  logic   [    PRIOR_W-1:0]            prior_r;
+  logic   [     PASS_W-1:0]            cap_r;
+  logic   [      COL_W-1:0]            shortened_r;
 
-  state_e                                state_r;
-  state_e                                state_nxt;
-  logic   [WORD_ADDR_W-1:0]              base_r;
-  logic   [     CIRC_W-1:0]              count_r;
-  logic   [     CIRC_W-1:0]              live_r;
-  logic   [     WIDX_W-1:0]              length_r;
-  logic   [     CIRC_W-1:0]              gap_start_r;
-  logic   [     WIDX_W-1:0]              pre_words_r;
-  logic   [     WIDX_W-1:0]              skip_words_r;
-  logic   [      ROT_W-1:0]              rotate_r;
-  logic                                  gap_r;
-  logic   [      COL_W-1:0]              pc_r;
-  logic   [      COL_W-1:0]              kb_r;
-  logic   [          Z_W:0]              tail_r;
-  logic   [            2:0]              k_r;
-  logic   [            1:0]              beta_r;
-  logic   [    PRIOR_W-1:0]              prior_r;
-  logic   [     PASS_W-1:0]              cap_r;
+  logic                                fetch;
+  logic   [     WIDX_W-1:0]            fetch_index_r;
+  logic   [     WIDX_W-1:0]            fetch_index_nxt;
+  logic   [     PASS_W-1:0]            fetch_pass_r;
+  logic   [     PASS_W-1:0]            fetch_pass_nxt;
+  logic   [     WIDX_W-1:0]            fetch_word;
+  logic                                arrive_r;
+  logic   [     WIDX_W-1:0]            arrive_word_r;
+  logic   [     PASS_W-1:0]            arrive_pass_r;
+  logic                                last_in_pass_r;
 
-  logic   [     WIDX_W-1:0]              code_words;
-  logic   [     WIDX_W-1:0]              fetch_index_r;
-  logic   [     WIDX_W-1:0]              fetch_index_nxt;
-  logic   [     PASS_W-1:0]              fetch_pass_r;
-  logic   [     PASS_W-1:0]              fetch_pass_nxt;
-  fetch_e                                fetch_kind;
-  fetch_e                                arrive_kind_r;
-  logic   [     WIDX_W-1:0]              arrive_index_r;
-  logic   [     PASS_W-1:0]              arrive_pass_r;
-  logic   [     WIDX_W-1:0]              fetch_word;
-  logic                                  fetch_in_code;
+  word_t                               fetched;
+  logic                                valid0_r;
+  logic                                valid0_nxt;
+  logic   [     PASS_W-1:0]            pass0_r;
+  logic                                last_in_pass0_r;
+  logic                                last_issue0_r;
+  logic   [     WORD_W-1:0]            word0_r;
+  logic   [      SLOTS-1:0]            live0_r;
+  logic   [      SLOTS-1:0][ROW_W-1:0] row0_r;
+  logic   [      SLOTS-1:0][COL_W-1:0] fc0_r;
+  logic   [      SLOTS-1:0][  Z_W-1:0] shift0_r;
+  logic   [      SLOTS-1:0]            live_nxt;
+  logic   [      SLOTS-1:0][ROW_W-1:0] row_nxt;
+  logic   [      SLOTS-1:0][COL_W-1:0] fc_nxt;
+  logic   [      SLOTS-1:0][  Z_W-1:0] shift_nxt;
 
-  logic   [      SLOTS-1:0][ENTRY_W-1:0] fetched;
-  logic   [      SLOTS-1:0][ENTRY_W-1:0] pre_r;
-  logic   [      SLOTS-1:0][ENTRY_W-1:0] post_r;
-  logic   [      SLOTS-1:0][ENTRY_W-1:0] prev_r;
-  logic   [      SLOTS-1:0][ENTRY_W-1:0] left;
-  logic   [       PAIR-1:0][ENTRY_W-1:0] pair;
-  logic   [      SLOTS-1:0][ENTRY_W-1:0] aligned;
-  logic   [     CIRC_W-1:0]              entry_base;
-  logic   [      SLOTS-1:0]              pre_sel_nxt;
-  logic   [      SLOTS-1:0]              live_sel_nxt;
-  logic                                  tail_phase_r;
-  logic                                  at_gap_r;
-  logic   [      SLOTS-1:0]              pre_sel_r;
-  logic   [      SLOTS-1:0]              live_sel_r;
-  logic                                  last_in_pass_r;
-  logic   [      COL_W-1:0]              shortened_r;
-
-  logic                                  valid0_r;
-  logic                                  valid0_nxt;
-  logic   [     PASS_W-1:0]              pass0_r;
-  logic                                  last_in_pass0_r;
-  logic                                  last_issue0_r;
-  logic   [     WORD_W-1:0]              word0_r;
-  logic   [      SLOTS-1:0]              live0_r;
-  logic   [      SLOTS-1:0][  ROW_W-1:0] row0_r;
-  logic   [      SLOTS-1:0][  COL_W-1:0] fc0_r;
-  logic   [      SLOTS-1:0][    Z_W-1:0] shift0_r;
-  logic   [      SLOTS-1:0]              live_nxt;
-  logic   [      SLOTS-1:0][  ROW_W-1:0] row_nxt;
-  logic   [      SLOTS-1:0][  COL_W-1:0] fc_nxt;
-  logic   [      SLOTS-1:0][    Z_W-1:0] shift_nxt;
-
-  logic                                  armed_r;
-  logic                                  final_r;
-  logic   [     PASS_W-1:0]              commit_pass_r;
-  logic                                  running;
-  logic                                  stop_zero;
-  logic                                  stop_now;
-  logic                                  last_fetch;
-  logic                                  done_r;
-  logic                                  converged_r;
-  logic                                  stopped_r;
-  logic   [     PASS_W-1:0]              passes_r;
+  logic                                armed_r;
+  logic                                final_r;
+  logic   [     PASS_W-1:0]            commit_pass_r;
+  logic                                running;
+  logic                                stop_zero;
+  logic                                stop_now;
+  logic                                last_fetch;
+  logic                                done_r;
+  logic                                converged_r;
+  logic                                stopped_r;
+  logic   [     PASS_W-1:0]            passes_r;
 
   assign running = (state_r != ST_IDLE);
   assign stop_zero = armed_r && i_zero;
   assign stop_now = running && (stop_zero || final_r || i_stop);
   assign last_fetch = (fetch_pass_r == cap_r) && (fetch_index_r == length_r - 1'b1);
-  assign code_words = WIDX_W'((count_r + CIRC_W'(SLOTS - 1)) >> 3);
 
   // frame constants
   always_ff @(posedge i_clk) begin
     if (i_go) begin
-      base_r       <= i_base;
-      count_r      <= i_count;
-      live_r       <= i_live;
-      length_r     <= i_length;
-      gap_start_r  <= i_gap_start;
-      pre_words_r  <= i_pre_words;
-      skip_words_r <= i_skip_words;
-      rotate_r     <= i_rotate;
-      gap_r        <= i_gap;
-      pc_r         <= i_pc;
-      kb_r         <= i_kb;
-      tail_r       <= i_tail;
-      k_r          <= i_k;
-      beta_r       <= i_beta;
-      prior_r      <= i_prior;
-      cap_r        <= i_cap;
+      base_r        <= i_base;
+      info_words_r  <= i_info_words;
+      parity_base_r <= i_parity_base;
+      length_r      <= i_length;
+      pc_r          <= i_pc;
+      kb_r          <= i_kb;
+      tail_r        <= i_tail;
+      k_r           <= i_k;
+      beta_r        <= i_beta;
+      prior_r       <= i_prior;
+      cap_r         <= i_cap;
+      shortened_r   <= i_kb - i_pc;
     end
   end
 
+  // two lead cycles keep the frame gap G at six
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      ST_IDLE:  if (i_go) state_nxt = ST_PRE;
-      ST_PRE:   state_nxt = ST_POST;
-      ST_POST:  state_nxt = ST_RUN;
+      ST_IDLE:  if (i_go) state_nxt = ST_LEAD;
+      ST_LEAD:  state_nxt = ST_ALIGN;
+      ST_ALIGN: state_nxt = ST_RUN;
       ST_RUN:   if (last_fetch) state_nxt = ST_DRAIN;
       ST_DRAIN: state_nxt = ST_DRAIN;
       default:  state_nxt = ST_IDLE;
@@ -213,34 +172,11 @@ module cel_t1_sched
     end
   end
 
-  // code word reads: the first word of the gap and the first word after it, then one a cycle
-  always_comb begin
-    fetch_kind = FETCH_NONE;
-    fetch_word = fetch_index_r;
-    if (!stop_now) begin
-      case (state_r)
-        ST_PRE: begin
-          fetch_kind = FETCH_PRE;
-          fetch_word = pre_words_r;
-        end
-        ST_POST: begin
-          fetch_kind = FETCH_POST;
-          fetch_word = pre_words_r + skip_words_r;
-        end
-        ST_RUN: begin
-          fetch_kind = FETCH_WORD;
-          if (gap_r && fetch_index_r >= pre_words_r) begin
-            fetch_word = fetch_index_r + skip_words_r + 1'b1;
-          end
-        end
-        ST_IDLE, ST_DRAIN: ;
-        default: ;
-      endcase
-    end
-  end
-
-  assign fetch_in_code = (fetch_word < code_words);
-  assign o_word_re = (fetch_kind != FETCH_NONE) && fetch_in_code;
+  // code words: the information words up to the last payload column, then the parity words
+  assign fetch = (state_r == ST_RUN) && !stop_now;
+  assign fetch_word = (fetch_index_r < info_words_r) ? fetch_index_r :
+      fetch_index_r - info_words_r + parity_base_r;
+  assign o_word_re = fetch;
   assign o_word_addr = base_r + WORD_ADDR_W'(fetch_word);
 
   always_comb begin
@@ -249,7 +185,7 @@ module cel_t1_sched
     if (state_r == ST_IDLE) begin
       fetch_index_nxt = '0;
       fetch_pass_nxt  = '0;
-    end else if (fetch_kind == FETCH_WORD) begin
+    end else if (fetch) begin
       if (fetch_index_r == length_r - 1'b1) begin
         fetch_index_nxt = '0;
         fetch_pass_nxt  = fetch_pass_r + 1'b1;
@@ -261,79 +197,40 @@ module cel_t1_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_IDLE;
-      arrive_kind_r <= FETCH_NONE;
+      state_r  <= ST_IDLE;
+      arrive_r <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      arrive_kind_r <= fetch_kind;
-    end
-  end
-
-  // selects of the realignment, worked out while the word is read
-  assign entry_base = {fetch_index_r, 3'b000};
-
-  always_comb begin
-    for (int unsigned j = 0; j < SLOTS; j++) begin
-      pre_sel_nxt[j]  = (entry_base + CIRC_W'(j) < gap_start_r);
-      live_sel_nxt[j] = (entry_base + CIRC_W'(j) < live_r);
+      state_r  <= state_nxt;
+      arrive_r <= fetch;
     end
   end
 
   always_ff @(posedge i_clk) begin
     fetch_index_r  <= fetch_index_nxt;
     fetch_pass_r   <= fetch_pass_nxt;
-    arrive_index_r <= fetch_index_r;
+    arrive_word_r  <= fetch_word;
     arrive_pass_r  <= fetch_pass_r;
-    tail_phase_r   <= gap_r && (fetch_index_r >= pre_words_r);
-    at_gap_r       <= (fetch_index_r == pre_words_r);
-    pre_sel_r      <= pre_sel_nxt;
-    live_sel_r     <= live_sel_nxt;
     last_in_pass_r <= (fetch_index_r == length_r - 1'b1);
-    shortened_r    <= kb_r - pc_r;
   end
 
-  // realign: after the shortened columns the entries move down by the dead entry count
+  // slots of shortened columns and empty slots stay idle
   assign fetched = word_t'(i_word);
-  assign left = at_gap_r ? post_r : prev_r;
-  assign pair = pair_t'({fetched, left});
 
   always_comb begin
     for (int unsigned j = 0; j < SLOTS; j++) begin
-      if (!tail_phase_r) begin
-        aligned[j] = fetched[j];
-      end else if (pre_sel_r[j]) begin
-        aligned[j] = pre_r[j];
-      end else begin
-        aligned[j] = pair[4'(j)+4'(rotate_r)];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned j = 0; j < SLOTS; j++) begin
+      logic             filled;
       logic [COL_W-1:0] col;
-      col          = aligned[j][SHIFT_W+:COL_W];
-      live_nxt[j]  = live_sel_r[j];
-      row_nxt[j]   = aligned[j][SHIFT_W+COL_W+:ROW_W];
-      shift_nxt[j] = aligned[j][Z_W-1:0];
+      filled       = fetched[j][ENTRY_W-1];
+      col          = fetched[j][SHIFT_W+:COL_W];
+      live_nxt[j]  = filled && (col < pc_r || col >= kb_r);
+      row_nxt[j]   = fetched[j][SHIFT_W+COL_W+:ROW_W];
+      shift_nxt[j] = fetched[j][Z_W-1:0];
       fc_nxt[j]    = (col >= kb_r) ? col - shortened_r : col;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (arrive_kind_r == FETCH_PRE) begin
-      pre_r <= fetched;
-    end
-    if (arrive_kind_r == FETCH_POST) begin
-      post_r <= fetched;
-    end
-    if (arrive_kind_r == FETCH_WORD) begin
-      prev_r <= fetched;
-    end
-  end
-
   // issue register
-  assign valid0_nxt = (arrive_kind_r == FETCH_WORD) && !stop_now;
+  assign valid0_nxt = arrive_r && !stop_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,7 +244,7 @@ module cel_t1_sched
     pass0_r         <= arrive_pass_r;
     last_in_pass0_r <= last_in_pass_r;
     last_issue0_r   <= last_in_pass_r && (arrive_pass_r == cap_r);
-    word0_r         <= arrive_index_r[WORD_W-1:0];
+    word0_r         <= WORD_W'(arrive_word_r);
     live0_r         <= live_nxt;
     row0_r          <= row_nxt;
     fc0_r           <= fc_nxt;
@@ -424,7 +321,7 @@ module cel_t1_sched
 
   a_pass_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_RUN |-> length_r >= WIDX_W'(SLOTS));
+      state_r == ST_RUN |-> length_r > WIDX_W'(SLOTS));
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);

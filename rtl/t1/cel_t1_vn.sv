@@ -9,8 +9,7 @@ module cel_t1_vn
     localparam int unsigned TOTAL_W = Z * KMAX,
     localparam int unsigned THR_W = 7,
     localparam int unsigned PRIOR_W = 6,
-    localparam int unsigned REACH = COL_WEIGHT_MAX - 1,
-    localparam int unsigned CODE_WORDS = MAX_CIRC / SLOTS,
+    localparam int unsigned CODE_WORDS = NB_MAX,
     localparam int unsigned WORD_W = $clog2(CODE_WORDS)
 ) (
     input logic i_clk,
@@ -25,7 +24,6 @@ module cel_t1_vn
     input logic                           i_valid4,
     input logic [ SLOTS-1:0]              i_live4,
     input logic [WORD_W-1:0]              i_word4,
-    input logic [ SLOTS-1:0][  COL_W-1:0] i_fc4,
     input logic [ SLOTS-1:0][  Z*S_W-1:0] i_state4,
     input logic [ SLOTS-1:0][TOTAL_W-1:0] i_msg4,
 
@@ -38,11 +36,6 @@ module cel_t1_vn
     input logic [SLOTS-1:0][    Z-1:0]            i_dec_old5,
     input logic [SLOTS-1:0][ KMAX-1:0][THR_W-1:0] i_thr5,
 
-    // previous word, stage 6
-    input logic                        i_valid6,
-    input logic [SLOTS-1:0]            i_live6,
-    input logic [SLOTS-1:0][COL_W-1:0] i_fc6,
-
     output logic [SLOTS-1:0]               o_edge_we,
     output logic [SLOTS-1:0][  WORD_W-1:0] o_edge_waddr,
     output logic [SLOTS-1:0][Z*EDGE_W-1:0] o_edge_wdata,
@@ -51,45 +44,35 @@ module cel_t1_vn
     output logic [SLOTS-1:0][Z*LANE_W-1:0] o_delta6,
     output logic [SLOTS-1:0][       Z-1:0] o_dec6,
     output logic [SLOTS-1:0][       Z-1:0] o_hard6,
-    output logic [SLOTS-1:0]               o_carry6,
     output logic [SLOTS-1:0]               o_last6
 );
 
-  localparam int unsigned WINDOW = SLOTS + 2 * REACH;
-  localparam int unsigned TERMS = 2 * REACH + 1;
+  localparam int unsigned TERMS = SLOTS - 1;
   localparam int unsigned GROUP_LANES = 64;
   localparam int unsigned GROUPS = Z / GROUP_LANES;
 
-  logic [ SLOTS-1:0][   Z*S_W-1:0] state5_r;
-  logic [ SLOTS-1:0][ TOTAL_W-1:0] msg5_r;
-  logic [ REACH-1:0][   Z*S_W-1:0] state6_r;
-  logic [ SLOTS-1:0][  WORD_W-1:0] waddr_r;
+  logic [SLOTS-1:0][   Z*S_W-1:0] state5_r;
+  logic [SLOTS-1:0][ TOTAL_W-1:0] msg5_r;
+  logic [SLOTS-1:0][  WORD_W-1:0] waddr_r;
 
-  logic [WINDOW-1:0]               win_live;
-  logic [WINDOW-1:0][   COL_W-1:0] win_fc;
-  logic [WINDOW-1:0][   Z*S_W-1:0] win_state;
-  logic [ SLOTS-1:0][  WINDOW-1:0] same;
-  logic [ SLOTS-1:0]               tail_col;
-  logic [     Z-1:0]               tail_mask_r;
-  logic [  KMAX-1:0]               kmask;
+  logic [SLOTS-1:0]               live;
+  logic [SLOTS-1:0][   SLOTS-1:0] same;
+  logic [SLOTS-1:0][   TERMS-1:0] other;
+  logic [SLOTS-1:0]               tail_col;
+  logic [    Z-1:0]               tail_mask_r;
+  logic [ KMAX-1:0]               kmask;
 
-  logic [ SLOTS-1:0][Z*LANE_W-1:0] delta_nxt;
-  logic [ SLOTS-1:0][       Z-1:0] dec_nxt;
-  logic [ SLOTS-1:0][Z*LANE_W-1:0] delta_r;
-  logic [ SLOTS-1:0][       Z-1:0] dec_r;
-  logic [ SLOTS-1:0][       Z-1:0] hard_r;
-  logic [ SLOTS-1:0]               carry_r;
-  logic [ SLOTS-1:0]               last_r;
-  logic [ SLOTS-1:0]               carry_nxt;
-  logic [ SLOTS-1:0]               last_nxt;
+  logic [SLOTS-1:0][Z*LANE_W-1:0] delta_nxt;
+  logic [SLOTS-1:0][       Z-1:0] dec_nxt;
+  logic [SLOTS-1:0][Z*LANE_W-1:0] delta_r;
+  logic [SLOTS-1:0][       Z-1:0] dec_r;
+  logic [SLOTS-1:0][       Z-1:0] hard_r;
+  logic [SLOTS-1:0]               last_r;
+  logic [SLOTS-1:0]               last_nxt;
 
-  // stage 4 to 5, and the tail of the word before
   always_ff @(posedge i_clk) begin
     state5_r <= i_state4;
     msg5_r   <= i_msg4;
-    for (int unsigned d = 0; d < REACH; d++) begin
-      state6_r[d] <= state5_r[SLOTS-REACH+d];
-    end
   end
 
   // lanes of the last payload column that lie past the payload
@@ -105,33 +88,24 @@ module cel_t1_vn
     end
   end
 
-  // window: four slots of the word before, the word itself, four slots of the next word
-  always_comb begin
-    for (int unsigned d = 0; d < REACH; d++) begin
-      win_live[d]  = i_valid6 && i_live6[SLOTS-REACH+d];
-      win_fc[d]    = i_fc6[SLOTS-REACH+d];
-      win_state[d] = state6_r[d];
-      win_live[REACH+SLOTS+d]  = i_valid4 && i_live4[d];
-      win_fc[REACH+SLOTS+d]    = i_fc4[d];
-      win_state[REACH+SLOTS+d] = i_state4[d];
-    end
-    for (int unsigned j = 0; j < SLOTS; j++) begin
-      win_live[REACH+j]  = i_valid5 && i_live5[j];
-      win_fc[REACH+j]    = i_fc5[j];
-      win_state[REACH+j] = state5_r[j];
-    end
-  end
-
-  // edges of one column are contiguous, so an equal column index marks every member
+  // every edge of a column is issued in one word, so an equal column index marks every member;
+  // the lowest slot of a column writes its decision
   always_comb begin
     for (int unsigned j = 0; j < SLOTS; j++) begin
-      for (int unsigned p = 0; p < WINDOW; p++) begin
-        same[j][p] = win_live[REACH+j] && win_live[p] && (win_fc[p] == win_fc[REACH+j])
-            && (p != REACH + j);
+      live[j] = i_valid5 && i_live5[j];
+    end
+    for (int unsigned j = 0; j < SLOTS; j++) begin
+      last_nxt[j] = live[j];
+      for (int unsigned p = 0; p < SLOTS; p++) begin
+        same[j][p] = live[j] && live[p] && (i_fc5[p] == i_fc5[j]) && (p != j);
+        if (same[j][p] && p < j) begin
+          last_nxt[j] = 1'b0;
+        end
       end
-      carry_nxt[j] = same[j][REACH+SLOTS];
-      last_nxt[j]  = win_live[REACH+j] && !same[j][REACH+j+1];
-      tail_col[j]  = (i_fc5[j] == i_pc - 1'b1);
+      for (int unsigned t = 0; t < TERMS; t++) begin
+        other[j][t] = same[j][(j+1+t)%SLOTS];
+      end
+      tail_col[j] = (i_fc5[j] == i_pc - 1'b1);
     end
   end
 
@@ -144,7 +118,7 @@ module cel_t1_vn
       logic [TERMS-1:0][GROUP_LANES*S_W-1:0] state;
 
       for (genvar t = 0; t < TERMS; t++) begin : g_term
-        assign state[t] = win_state[j+t][L0*S_W+:GROUP_LANES*S_W];
+        assign state[t] = state5_r[(j+1+t)%SLOTS][L0*S_W+:GROUP_LANES*S_W];
       end
 
       cel_t1_vn_lanes #(
@@ -155,7 +129,7 @@ module cel_t1_vn
           .i_pass0     (i_pass0_5),
           .i_tail_col  (tail_col[j]),
           .i_tail_mask (tail_mask_r[L0+:GROUP_LANES]),
-          .i_same      (same[j][j+:TERMS]),
+          .i_same      (other[j]),
           .i_state     (state),
           .i_own       (state5_r[j][L0*S_W+:GROUP_LANES*S_W]),
           .i_msg       (msg5_r[j][L0*KMAX+:GROUP_LANES*KMAX]),
@@ -186,24 +160,20 @@ module cel_t1_vn
     delta_r <= delta_nxt;
     dec_r   <= dec_nxt;
     hard_r  <= i_hard5;
-    carry_r <= carry_nxt;
     last_r  <= last_nxt;
   end
 
   assign o_delta6 = delta_r;
   assign o_dec6   = dec_r;
   assign o_hard6  = hard_r;
-  assign o_carry6 = carry_r;
   assign o_last6  = last_r;
 
-  // a column never reaches past the window
-  a_window_reach :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid5 && i_live5[0] && i_valid6 && i_live6[SLOTS-REACH-1] |->
-      i_fc6[SLOTS-REACH-1] != i_fc5[0]);
-
-  a_carry_only_high_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid5 |-> carry_nxt[SLOTS-REACH-1:0] == '0);
+  for (genvar j = 0; j < SLOTS; j++) begin : g_bank_check
+    for (genvar p = j + 1; p < SLOTS; p++) begin : g_pair
+      a_column_banks :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          last_nxt[j] && last_nxt[p] |-> i_fc5[j][2:0] != i_fc5[p][2:0]);
+    end
+  end
 
 endmodule

@@ -8,7 +8,7 @@ module cel_t1_vn_lanes
     localparam int unsigned LANE_W = KMAX + 1,
     localparam int unsigned THR_W = 7,
     localparam int unsigned PRIOR_W = 6,
-    localparam int unsigned TERMS = 2 * (COL_WEIGHT_MAX - 1) + 1
+    localparam int unsigned TERMS = 7
 ) (
     input logic [   KMAX-1:0] i_kmask,
     input logic [PRIOR_W-1:0] i_prior,
@@ -31,26 +31,23 @@ module cel_t1_vn_lanes
 
   localparam int unsigned ETA_W = 9;
 
-  logic signed [ETA_W-1:0] term     [TERMS];
+  logic signed [ETA_W-1:0] term    [TERMS];
   logic signed [ETA_W-1:0] prior;
   logic signed [ETA_W-1:0] own;
-  logic signed [ETA_W-1:0] pair     [    5];
-  logic signed [ETA_W-1:0] quad     [    2];
-  logic signed [ETA_W-1:0] rest;
-  logic signed [ETA_W-1:0] rest_own;
+  logic signed [ETA_W-1:0] pair    [    4];
+  logic signed [ETA_W-1:0] quad    [    2];
   logic signed [ETA_W-1:0] eta;
   logic signed [ETA_W-1:0] lambda;
   logic        [ KMAX-1:0] x_new;
   logic                    x_hat;
   logic                    lane_ok;
 
-  if (TERMS != 9) begin : g_tree_size
-    $error("the column sum tree is laid out for a window of nine slots");
+  if (TERMS != 7) begin : g_tree_size
+    $error("the column sum tree is laid out for the seven other slots of a word");
   end
 
-  // The column sum is a balanced tree rather than a chain, so that eta and lambda each take
-  // four adder levels. The prior and the own state join at the shallow end of the tree. The
-  // terms are written out so that the lane loop has no inner loop over the window.
+  // The prior joins the column sum at the leaves, so that eta takes three adder levels and lambda
+  // four. The terms are written out so that the lane loop has no inner loop over the word.
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       lane_ok = !i_tail_col || i_tail_mask[l];
@@ -65,21 +62,16 @@ module cel_t1_vn_lanes
       term[4] = i_same[4] ? ETA_W'($signed(i_state[4][l*S_W+:S_W])) : '0;
       term[5] = i_same[5] ? ETA_W'($signed(i_state[5][l*S_W+:S_W])) : '0;
       term[6] = i_same[6] ? ETA_W'($signed(i_state[6][l*S_W+:S_W])) : '0;
-      term[7] = i_same[7] ? ETA_W'($signed(i_state[7][l*S_W+:S_W])) : '0;
-      term[8] = i_same[8] ? ETA_W'($signed(i_state[8][l*S_W+:S_W])) : '0;
       own = ETA_W'($signed(i_own[l*S_W+:S_W]));
 
       pair[0] = term[0] + term[1];
       pair[1] = term[2] + term[3];
       pair[2] = term[4] + term[5];
-      pair[3] = term[6] + term[7];
-      pair[4] = term[8] + prior;
+      pair[3] = term[6] + prior;
       quad[0] = pair[0] + pair[1];
       quad[1] = pair[2] + pair[3];
-      rest = quad[0] + quad[1];
-      rest_own = pair[4] + own;
-      eta = rest + pair[4];
-      lambda = rest + rest_own;
+      eta = quad[0] + quad[1];
+      lambda = eta + own;
 
       x_hat = lane_ok && (lambda < 0 || (lambda == 0 && i_hard[l]));
       for (int unsigned i = 0; i < KMAX; i++) begin

@@ -3,7 +3,7 @@ module cel_t1_word_pipe
 #(
     parameter int unsigned STAGES = 8,
     localparam int unsigned SLOTS = 8,
-    localparam int unsigned CODE_WORDS = MAX_CIRC / SLOTS,
+    localparam int unsigned CODE_WORDS = NB_MAX,
     localparam int unsigned WORD_W = $clog2(CODE_WORDS),
     localparam int unsigned PASS_W = 8
 ) (
