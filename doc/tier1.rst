@@ -538,18 +538,59 @@ Cycle budget
 
 A frame that ends in cycle t uses t + 1 issue cycles. Back to back, the next frame starts pass 0
 a fixed G = 6 cycles after the end of the previous one, and its load overlaps the previous decode,
-so a codeword costs t + 1 + G cycles, or (passes + 1)·N + D + G at most. On the 9-row test code,
-E = 440 and N = 55.
+so a codeword costs t + 1 + G cycles, or (passes + 1)·N + D + G at most.
+
+The pass length N of each test code follows from its packing. The figures below hold for both
+builds with 64 bytes of metadata (K_p = 131 at Z = 256, and at Z = 128 with half the metadata).
+The unbound schedule, which issued the active entries eight per cycle in table order with a
+column held over two cycles where needed, is given for comparison.
+
+.. list-table:: Cycles per pass
+   :header-rows: 1
+
+   * - code
+     - active entries E
+     - unbound, ⌈E/8⌉
+     - bound, one cycle per column
+   * - ``code_mb8``
+     - 440
+     - 55
+     - 69
+   * - ``code_mb9``
+     - 440
+     - 55
+     - 69
+   * - ``code_mb16``
+     - 466
+     - 59
+     - 71
+   * - ``code_twin``
+     - 430
+     - 54
+     - 69
+   * - ``code_w5``
+     - 688
+     - 86
+     - 136
+
+A column must sit in one cycle, so two columns share a cycle only when their weights sum to eight
+or less. Weight-3 columns therefore pair with a weight-2 or weight-3 column at best, and each
+weight-5 column of ``code_w5`` leaves three slots idle. Letting a column spread over two cycles
+would bring the passes within two cycles of the unbound ones (56 on ``code_mb9``, 88 on
+``code_w5``), at the cost of a variable-node stage that sums over three words and of commits held
+for a cycle. One cycle per column meets the target below, and it keeps the variable-node stage to
+the slots of one word. Windows of one to four open cycles give 74, 70, 69 and 69 cycles on
+``code_mb9``, so three are kept.
 
 Parameter choice
 ----------------
 
 The parameters were chosen on the model with the 9-row test code (``code_mb9``, E = 440), hard
 reads at a raw bit error rate of 10^−3 over the transmitted bits, random payloads with 64 bytes of
-metadata, and ``T1_SEED`` = 1. The figures below are produced by ``make t1-explore``, which runs
-``python3 dv/model/t1_explore.py``.
+metadata, and ``T1_SEED`` = 1. ``make t1-explore`` runs ``python3 dv/model/t1_explore.py``, which
+prints the packing figures above, runs the grid of settings and then the finalists on 200 frames.
 
-.. list-table:: Best settings on 200 frames (pass limit 16, G = 6)
+.. list-table:: Recommended setting on 200 frames (pass limit 16, G = 6, N = 69)
    :header-rows: 1
 
    * - k
@@ -564,33 +605,16 @@ metadata, and ``T1_SEED`` = 1. The figures below are produced by ``make t1-explo
      - 0
      - 5
      - 0
-     - 6.73
+     - 6.59
      - 10
-     - 415.4
-     - 421.4
-   * - 4
-     - 0
-     - 4
-     - 0
-     - 6.94
-     - 11
-     - 426.8
-     - 432.8
-   * - 4
-     - 0
-     - 6
-     - 0
-     - 7.21
-     - 12
-     - 439.0
-     - 445.0
+     - 510.5
+     - 516.5
 
 The grid covered every k, beta and alpha on 24 frames first. Its ten best settings all have
-beta = 0, k of 2 to 4 and alpha of 4 to 7, and stay below 470 cycles. With β of 1/4 or less,
-message 0 raises an edge state by one LSB per pass instead of three, and decoding is several times
-slower. The recommended setting (k = 4, β = 1/2, α = 3/4) meets the 600-cycle target with 421
-cycles per codeword, and no frame failed or converged to a wrong codeword. The run takes about
-five minutes on eight cores.
+beta = 0, k of 2 to 4 and alpha of 4 to 7. With β of 1/4 or less, message 0 raises an edge state
+by one LSB per pass instead of three, and decoding is several times slower. The recommended
+setting (k = 4, β = 1/2, α = 3/4) meets the 600-cycle target with 517 cycles per codeword, and no
+frame failed or converged to a wrong codeword.
 
 Sum-product check. ``python3 dv/model/t1_check.py`` decodes the same frames with floating-point
 sum-product (flooding, 50 iterations, exact channel LLRs) and with the model at the recommended

@@ -1248,7 +1248,7 @@ bits, read in stage 3, along with it.
    * - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``
      - in, in, out
      - 1, ``cel_bcast_t``, 1
-     - code broadcast; the acknowledgement follows ``BC_COMMIT`` by two cycles
+     - code broadcast; the acknowledgement follows ``BC_COMMIT`` by four cycles
    * - ``i_load_valid``, ``o_load_ready``
      - in, out
      - 1, 1
