@@ -722,8 +722,8 @@ load word to its result beyond the model's cycle count. The simulation starts fr
      - 83 and 200
      - 83 (the target group is not run)
    * - cycles of one extra pass on ``code_mb9``, ``code_mb16``, ``code_w5``
-     - 55, 59 and 86, equal to N
-     - 55, 59 and 86, equal to N
+     - 69, 71 and 136, equal to N
+     - 69, 71 and 136, equal to N
    * - last load word to result, beyond the model's t + 1
      - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
      - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
