@@ -120,23 +120,82 @@ the reference chapter on stochastic decoders.
 Schedule
 --------
 
-The active entries are the code table's entries of the payload and parity columns, in the code
-table's order (column ascending, row ascending inside a column), numbered n = 0 to E − 1. A pass
-issues them in N = ⌈E/8⌉ cycles: entry n goes in cycle ⌊n/8⌋ of the pass, in slot n mod 8. The last
-cycle of a pass may leave slots empty. Pass p + 1 starts in the cycle after the last cycle of pass
-p. The cycles of a frame are numbered q = 0, 1, 2, ... from the first cycle of pass 0, so pass p
-occupies cycles p·N to (p + 1)·N − 1.
+Check network
+~~~~~~~~~~~~~
 
-A block column whose entries fall in two cycles is held for one cycle. Its first part reads the
-check totals in the first cycle and the rest in the second. The column is evaluated once all its
-entries have been read.
+The engine issues up to eight entries (circulants) per cycle, one in each of eight slots. The
+check totals T and syndrome bits S of block row r are read and updated only by slots r mod 8,
+(r + 1) mod 8 and (r + 2) mod 8, so every row has three slots and every slot serves six rows.
 
-Visibility. Let c be the cycle in which the last entry of a block column is issued. Its updates of
-T, S, the decisions and its edge states are visible to reads issued in cycle c + D and later, and
-to none issued before. D = 8. There is no forwarding, and no bubble between passes, so the first
-cycles of a pass read totals that still lack the last columns of the previous pass. Every legal
-frame has at least 129 payload columns of weight 3 or more, so E ≥ 404 and N ≥ 51 > D. An edge is
-therefore always read after its own update of the previous pass is visible.
+.. list-table:: Rows served by each slot
+   :header-rows: 1
+
+   * - slot
+     - block rows
+   * - 0
+     - 0, 6, 7, 8, 14, 15
+   * - 1
+     - 0, 1, 7, 8, 9, 15
+   * - 2
+     - 0, 1, 2, 8, 9, 10
+   * - 3
+     - 1, 2, 3, 9, 10, 11
+   * - 4
+     - 2, 3, 4, 10, 11, 12
+   * - 5
+     - 3, 4, 5, 11, 12, 13
+   * - 6
+     - 4, 5, 6, 12, 13, 14
+   * - 7
+     - 5, 6, 7, 13, 14, 15
+
+Every entry of a block column is issued in the same cycle (W = 1), so no column is held across
+cycles, and the entries of one cycle sit in distinct slots.
+
+Packing
+~~~~~~~
+
+The engine packs each code into cycles and slots once, when the code is broadcast, and keeps the
+result in its code copy. The packing depends on the code alone. The information columns 0 to
+kb − 1 form the first segment and the parity columns kb to nb − 1 the second, and each segment is
+packed on its own. Cycles are numbered from 0 over the whole code, the parity segment starting
+with the cycle after the last information cycle.
+
+Within a segment the columns are taken in ascending order. The packer keeps up to three open
+cycles, the three latest of the segment. A column is placed as follows:
+
+1. Its rows are ordered by row mod 8, then by row.
+2. For an open cycle, the column fits when no column of the same bank (column mod 8) is already
+   in that cycle, and when each row in turn finds a free slot of its set in the first preference
+   order: r mod 8, then (r + 2) mod 8, then (r + 1) mod 8. If a row finds none, the second
+   preference order is tried from the start: (r + 2) mod 8, r mod 8, (r + 1) mod 8.
+3. The column goes into the oldest open cycle where it fits, in the first order that fits.
+4. If it fits no open cycle, a new cycle is opened after the latest one, the oldest open cycle is
+   closed when three are already open, and the column goes into the new cycle.
+
+Every set of up to five rows fits an empty cycle in one of the two orders, so every legal code
+packs, in at most one cycle per column. A code that crowds its circulants into a few rows costs
+cycles, up to nb, but is never refused. The segment sizes I (information cycles) and P (parity
+cycles) and, for every information column j, the reach R_j (one more than the highest cycle that
+holds a column up to j) are kept with the packing.
+
+Issue order
+~~~~~~~~~~~
+
+A frame with K_p payload columns uses the information cycles 0 to R_{K_p − 1} − 1 and then every
+parity cycle, so a pass takes N = R_{K_p − 1} + P cycles. Entries of shortened columns that fall
+in the information cycles used are not issued. Their slots stay idle, as do empty slots. Step n of
+a pass (n = 0 to N − 1) issues information cycle n when n < R_{K_p − 1}, else parity cycle
+n − R_{K_p − 1} + I. Pass p + 1 starts in the cycle after the last cycle of pass p. The cycles of
+a frame are numbered q = 0, 1, 2, ... from the first cycle of pass 0, so pass p occupies cycles
+p·N to (p + 1)·N − 1.
+
+Visibility. Let c be the cycle in which a block column is issued. Its updates of T, S, the
+decisions and its edge states are visible to reads issued in cycle c + D and later, and to none
+issued before. D = 8. There is no forwarding, and no bubble between passes, so the first cycles of
+a pass read totals that still lack the last columns of the previous pass. Every legal frame has at
+least 129 payload columns of weight 3 or more, so E ≥ 404 active entries and N ≥ ⌈E/8⌉ ≥ 51 > D.
+An edge is therefore always read after its own update of the previous pass is visible.
 
 Pass 0 loads. T and S start at zero. Each column is evaluated as in a decoding pass, with these
 differences: the new edge states are 0, the old messages X_e and the old decisions are taken as 0,
@@ -159,7 +218,7 @@ as the codec chapter states.
 5. X'_e bit i, for i < k, is 1 when η_e ≤ θ_i, where θ_i is the threshold of the edge's slot and
    of message bit i in the edge's issue cycle (see `Thresholds`_). Bits k to 3 are 0. On a
    shortened lane X'_e = 0 and x̂_v = 0.
-6. The commit, D cycles after the column's last issue cycle, applies T_c ⊕= X_e ⊕ X'_e and
+6. The commit, D cycles after the column's issue cycle, applies T_c ⊕= X_e ⊕ X'_e and
    S_c ⊕= x̂_v(old) ⊕ x̂_v(new) for every edge, and writes s_e, X'_e and x̂_v. Updates of several
    edges of one check in one commit combine by XOR.
 
@@ -479,18 +538,59 @@ Cycle budget
 
 A frame that ends in cycle t uses t + 1 issue cycles. Back to back, the next frame starts pass 0
 a fixed G = 6 cycles after the end of the previous one, and its load overlaps the previous decode,
-so a codeword costs t + 1 + G cycles, or (passes + 1)·N + D + G at most. On the 9-row test code,
-E = 440 and N = 55.
+so a codeword costs t + 1 + G cycles, or (passes + 1)·N + D + G at most.
+
+The pass length N of each test code follows from its packing. The figures below hold for both
+builds with 64 bytes of metadata (K_p = 131 at Z = 256, and at Z = 128 with half the metadata).
+The unbound schedule, which issued the active entries eight per cycle in table order with a
+column held over two cycles where needed, is given for comparison.
+
+.. list-table:: Cycles per pass
+   :header-rows: 1
+
+   * - code
+     - active entries E
+     - unbound, ⌈E/8⌉
+     - bound, one cycle per column
+   * - ``code_mb8``
+     - 440
+     - 55
+     - 69
+   * - ``code_mb9``
+     - 440
+     - 55
+     - 69
+   * - ``code_mb16``
+     - 466
+     - 59
+     - 71
+   * - ``code_twin``
+     - 430
+     - 54
+     - 69
+   * - ``code_w5``
+     - 688
+     - 86
+     - 136
+
+A column must sit in one cycle, so two columns share a cycle only when their weights sum to eight
+or less. Weight-3 columns therefore pair with a weight-2 or weight-3 column at best, and each
+weight-5 column of ``code_w5`` leaves three slots idle. Letting a column spread over two cycles
+would bring the passes within two cycles of the unbound ones (56 on ``code_mb9``, 88 on
+``code_w5``), at the cost of a variable-node stage that sums over three words and of commits held
+for a cycle. One cycle per column meets the target below, and it keeps the variable-node stage to
+the slots of one word. Windows of one to four open cycles give 74, 70, 69 and 69 cycles on
+``code_mb9``, so three are kept.
 
 Parameter choice
 ----------------
 
 The parameters were chosen on the model with the 9-row test code (``code_mb9``, E = 440), hard
 reads at a raw bit error rate of 10^−3 over the transmitted bits, random payloads with 64 bytes of
-metadata, and ``T1_SEED`` = 1. The figures below are produced by ``make t1-explore``, which runs
-``python3 dv/model/t1_explore.py``.
+metadata, and ``T1_SEED`` = 1. ``make t1-explore`` runs ``python3 dv/model/t1_explore.py``, which
+prints the packing figures above, runs the grid of settings and then the finalists on 200 frames.
 
-.. list-table:: Best settings on 200 frames (pass limit 16, G = 6)
+.. list-table:: Recommended setting on 200 frames (pass limit 16, G = 6, N = 69)
    :header-rows: 1
 
    * - k
@@ -505,33 +605,16 @@ metadata, and ``T1_SEED`` = 1. The figures below are produced by ``make t1-explo
      - 0
      - 5
      - 0
-     - 6.73
+     - 6.59
      - 10
-     - 415.4
-     - 421.4
-   * - 4
-     - 0
-     - 4
-     - 0
-     - 6.94
-     - 11
-     - 426.8
-     - 432.8
-   * - 4
-     - 0
-     - 6
-     - 0
-     - 7.21
-     - 12
-     - 439.0
-     - 445.0
+     - 510.5
+     - 516.5
 
 The grid covered every k, beta and alpha on 24 frames first. Its ten best settings all have
-beta = 0, k of 2 to 4 and alpha of 4 to 7, and stay below 470 cycles. With β of 1/4 or less,
-message 0 raises an edge state by one LSB per pass instead of three, and decoding is several times
-slower. The recommended setting (k = 4, β = 1/2, α = 3/4) meets the 600-cycle target with 421
-cycles per codeword, and no frame failed or converged to a wrong codeword. The run takes about
-five minutes on eight cores.
+beta = 0, k of 2 to 4 and alpha of 4 to 7. With β of 1/4 or less, message 0 raises an edge state
+by one LSB per pass instead of three, and decoding is several times slower. The recommended
+setting (k = 4, β = 1/2, α = 3/4) meets the 600-cycle target with 517 cycles per codeword, and no
+frame failed or converged to a wrong codeword.
 
 Sum-product check. ``python3 dv/model/t1_check.py`` decodes the same frames with floating-point
 sum-product (flooding, 50 iterations, exact channel LLRs) and with the model at the recommended
@@ -639,8 +722,8 @@ load word to its result beyond the model's cycle count. The simulation starts fr
      - 83 and 200
      - 83 (the target group is not run)
    * - cycles of one extra pass on ``code_mb9``, ``code_mb16``, ``code_w5``
-     - 55, 59 and 86, equal to N
-     - 55, 59 and 86, equal to N
+     - 69, 71 and 136, equal to N
+     - 69, 71 and 136, equal to N
    * - last load word to result, beyond the model's t + 1
      - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
      - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
