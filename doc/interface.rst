@@ -440,9 +440,24 @@ bit set, so firmware resumes it by writing 0 and then 1.
    * - 0x21C
      - ``TRACKER``
      - RW
-     - 0x0126_0040
-     - [15:0] disparity threshold T; [16] tracker enable; [19:17] corrected-bit weight shift c;
-       [23:20] ones-count shift s; [24] ones-count term enable
+     - 0x0F44_0040
+     - [15:0] threshold T1 of one step; [16] tracker enable; [19:17] corrected-bit weight shift
+       c; [23:20] ones-count shift s; [24] ones-count term enable; [27:25] maximum step M, 0 to 7
+   * - 0x220
+     - ``TRACKER_STEP0``
+     - RW
+     - 0x0100_0080
+     - [15:0] threshold T2 of two steps; [31:16] threshold T3 of three steps
+   * - 0x224
+     - ``TRACKER_STEP1``
+     - RW
+     - 0x0400_0200
+     - [15:0] threshold T4; [31:16] threshold T5
+   * - 0x228
+     - ``TRACKER_STEP2``
+     - RW
+     - 0x1000_0800
+     - [15:0] threshold T6; [31:16] threshold T7
    * - 0x400 + 4·(8·ch + die)
      - ``LLR_TABLE``
      - RW
@@ -457,7 +472,8 @@ bit set, so firmware resumes it by writing 0 and then 1.
      - ``RL_OFFSET``
      - RW
      - 0
-     - [7:0] signed tracked read-level offset of the die; a write also clears its disparity
+     - [7:0] signed tracked read-level offset of the die; a write also clears its disparity and
+       increments its epoch
 
 Code table
 ----------
@@ -783,18 +799,19 @@ A field of 0 takes no part in the rule, so the flag stays clear after reset.
 Read-level tracker
 ------------------
 
-Each die has a signed read-level offset (``RL_OFFSET``) and a signed disparity D, both 0 after
-reset. Rung 0 of a read job reads at the die's offset, which is latched as the job's base. The
-tracker moves the offset from the reads that rung 0 makes, so that it follows retention drift.
+Each die has a signed read-level offset (``RL_OFFSET``), a signed disparity D and a 4-bit epoch,
+all 0 after reset. Rung 0 of a read job reads at the die's offset, which is latched with the
+die's epoch as the job's base. The tracker moves the offset from the reads and successes of rung
+0, so that it follows retention drift, and adopts the offset of a retry rung that succeeds.
 
-Only page types read at an odd number of levels move it. The lower, middle and upper pages of a
+Only page types read at an odd number of levels add to D. The lower, middle and upper pages of a
 TLC wordline are read at one, two and four levels, so only the lower page (``page_type`` 0) does.
 On the middle and upper pages a uniform drift pushes the errors of their levels in opposite
 directions, so their disparities carry no sign. Lower-page cells below the read level read 1, so
 a surplus of ones or of 1-to-0 corrections means the level is too high, and the polarity of the
-lower page is +1.
+lower page is +1. The one offset of a die is applied to every page type.
 
-Two events update the disparity of a die, both only while ``TRACKER.enable`` is set and only when
+Two events add to the disparity of a die, both only while ``TRACKER.enable`` is set and only when
 the offset that the read used equals the die's offset at the time of the update:
 
 .. list-table:: Tracker terms
@@ -808,26 +825,68 @@ the offset that the read used equals the die's offset at the time of the update:
        the frame and ones its ones count
      - ``TRACKER.ones enable`` set, verdict not erased, no read error, wrong length or
        uncorrectable buffer word
-   * - successful decode of that read
-     - polarity × (``corrected_1to0`` − ``corrected_0to1``) × 2^c
-     - the frame ends ``OK`` at that rung
+   * - successful decode of that read at rung 0
+     - polarity × (``corrected_1to0`` − ``corrected_0to1``) × 2^c, saturated to ±131,071
+     - the frame ends ``OK`` at rung 0
 
 The shift of the ones term rounds toward zero for either sign. Both events of one die in one cycle
-add both terms. After an update, when |D| > T the offset moves one step, down for a positive D and
-up for a negative one, and D returns to 0. Otherwise D keeps its new value. The offset saturates
-at −128 and 127 (D still returns to 0). Reads that were judged erased, failed, or never reached a
-verdict never update the tracker, and neither do reads at an offset other than the die's current
-one, such as retry rungs and reads issued before the offset last moved.
+add both terms to D, giving D'. The step is the number of thresholds among T1 to TM that |D'|
+exceeds, where M is ``TRACKER.max step``, T1 is ``TRACKER.threshold`` and T2 to T7 are held in
+``TRACKER_STEP0`` to ``TRACKER_STEP2``. A step of 1 or more moves the offset by that many steps,
+down for a positive D' and up for a negative one, saturating at −128 and 127, and clears D.
+Otherwise D takes D', saturated to ±65,535 (only reachable with M = 0). The thresholds need not
+be in order, because each one that is exceeded counts once.
 
-A firmware write of ``RL_OFFSET`` sets the offset and clears D, and wins over an update of the same
-die in the same cycle. Clearing ``TRACKER.enable`` freezes every offset and disparity, while
-firmware writes still apply. Because |D| never exceeds T after an update, D fits in 17 bits and
-needs no saturation.
+A success at a retry rung (1 to R) adds no term. Its die's offset takes the offset that the rung
+read at, and D is cleared, when ``TRACKER.enable`` is set and the epoch that the job latched with
+its base equals the die's epoch. Otherwise the success changes nothing. The epoch of a die
+increments, wrapping at 16, on every firmware write of its ``RL_OFFSET`` and, for every die, in
+the cycle in which ``TRACKER.enable`` is cleared, so a write or a freeze after the job latched its
+base refuses the adoption even when the tracker has been enabled again since. A job whose base was
+latched exactly 16 epoch changes earlier is not told apart.
+
+In one cycle and for one die a firmware write wins over an adoption, and an adoption wins over
+the terms, which are then dropped. Reads judged erased or failed, reads that never reached a
+verdict, and reads or rung-0 successes at an offset other than the die's current one (such as
+retry reads, and reads issued before the offset last moved) never update the tracker. Clearing
+``TRACKER.enable`` freezes every offset and disparity, while firmware writes still apply.
+
+The reset values of ``TRACKER`` and ``TRACKER_STEP0`` to ``TRACKER_STEP2`` are the setting that
+the model measured against the target below (T1 to T7 = 64, 128, 256, 512, 1,024, 2,048 and
+4,096, M = 7, s = 4, c = 2, ones term on). The tracker itself is disabled after reset.
 
 The model of the tracker is ``dv/model/rl_tracker.py``. Its target is an offset within one step of
 the best level on 95% of drifted pages. The best level of a page is the offset with the fewest raw
 bit errors for that page, found by sweeping every offset on the NAND model. On a tie any offset
 with the fewest errors counts. Every read after the first 16 of its die counts.
+
+.. list-table:: Tracker target in the model (``make rl-tracker-drift``, seed 11, 64 reads per die)
+   :header-rows: 1
+
+   * - retention
+     - counted reads
+     - within one step
+     - retry offsets adopted
+   * - 60 mV
+     - 384
+     - 99.7%
+     - 5
+   * - 120 mV
+     - 384
+     - 100.0%
+     - 5
+   * - 180 mV
+     - 384
+     - 99.5%
+     - 13
+   * - 240 mV
+     - 384
+     - 95.8%
+     - 8
+   * - all
+     - 1,536
+     - 98.8%
+     - 31
 
 Error log and statistics
 ------------------------

@@ -251,8 +251,9 @@ The following rules are not spelled out in the interface chapter:
   in the large build and 0x0000_2224 in the small build, so that every field starts inside its
   range.
 - ``STATUS`` reads 0x0000_0008 after reset, because the idle block reports ``idle``.
-- ``TRACKER`` resets to 0x0126_0040 (T = 64, c = 3, s = 2, ones term on) with the tracker
-  disabled.
+- ``TRACKER`` resets to 0x0F44_0040 (T1 = 64, c = 2, s = 4, ones term on, M = 7) with the
+  tracker disabled, and ``TRACKER_STEP0`` to ``TRACKER_STEP2`` to T2 to T7 = 128, 256, 512,
+  1,024, 2,048 and 4,096. ``o_tracker`` carries all four words.
 - An ``i_irq_events`` pulse and a write-one-to-clear of the same bit in one cycle leave the bit set.
 - ``ABORT_CHAN`` pulses ``o_abort.abort_chan`` on every write, with the mask as written.
   ``FLUSH`` and ``CHAN_RESET`` pulse only for bits written as 1.

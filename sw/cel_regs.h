@@ -116,6 +116,7 @@
 #define CEL_SKIP_THRESHOLD        0x214u
 #define CEL_LADDER                0x218u
 #define CEL_TRACKER               0x21Cu
+#define CEL_TRACKER_STEP(i)       (0x220u + 4u * (i))   /* i = 0 to 2 */
 
 #define CEL_T1_CTRL_K_SHIFT       0
 #define CEL_T1_CTRL_K_MASK        0x00000007u
@@ -154,7 +155,17 @@
 #define CEL_TRACKER_ONES_SHIFT_SHIFT 20
 #define CEL_TRACKER_ONES_SHIFT_MASK 0x00F00000u
 #define CEL_TRACKER_ONES_ENABLE   (1u << 24)
-#define CEL_TRACKER_RESET         0x01260040u
+#define CEL_TRACKER_MAX_STEP_SHIFT 25
+#define CEL_TRACKER_MAX_STEP_MASK 0x0E000000u
+#define CEL_TRACKER_RESET         0x0F440040u
+
+/* TRACKER_STEP(i) holds the thresholds of steps 2i + 2 and 2i + 3 */
+#define CEL_TRACKER_STEP_LOW_MASK 0x0000FFFFu
+#define CEL_TRACKER_STEP_HIGH_SHIFT 16
+#define CEL_TRACKER_STEP_HIGH_MASK 0xFFFF0000u
+#define CEL_TRACKER_STEP0_RESET   0x01000080u
+#define CEL_TRACKER_STEP1_RESET   0x04000200u
+#define CEL_TRACKER_STEP2_RESET   0x10000800u
 
 /* per-die tables, ch below the channel count of the build */
 #define CEL_DIES_PER_CHANNEL      8u

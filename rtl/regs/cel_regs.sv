@@ -70,7 +70,8 @@ module cel_regs
   localparam int unsigned IDX_W = 12;
   localparam int unsigned RETRY_ENTRIES = 16;
   localparam int unsigned IRQ_W = 10;
-  localparam int unsigned TRACKER_W = $bits(cel_trk_cfg_t);
+  localparam int unsigned TRACKER_W = 28;
+  localparam int unsigned TRACKER_STEPS = 3;
 
   localparam logic [31:0] ID_VALUE = 32'h4345_4C31;
   localparam logic [31:0] BUILD_VALUE = {
@@ -96,7 +97,8 @@ module cel_regs
   localparam logic [4:0] T2_WAIT_RESET = 5'd2;
   localparam logic [3:0] RECOVERY_FLIGHT_RESET = 4'((RECOVERY_SLOTS < 4) ? RECOVERY_SLOTS : 4);
   localparam logic [15:0] LADDER_RESET = {4'd2, RECOVERY_FLIGHT_RESET, 2'd0, 2'd2, 4'd4};
-  localparam logic [TRACKER_W-1:0] TRACKER_RESET = TRACKER_W'(32'h0126_0040);
+  localparam logic [27:0] TRACKER_RESET = 28'hF44_0040;
+  localparam logic [31:0] TRACKER_STEP_RESET[3] = '{32'h0100_0080, 32'h0400_0200, 32'h1000_0800};
 
   // field masks
   localparam logic [10:0] T1_CTRL_MASK = 11'h733;
@@ -127,6 +129,9 @@ module cel_regs
   localparam logic [APB_ADDR_W-1:0] A_SKIP_THRESHOLD = 16'h0214;
   localparam logic [APB_ADDR_W-1:0] A_LADDER = 16'h0218;
   localparam logic [APB_ADDR_W-1:0] A_TRACKER = 16'h021C;
+  localparam logic [APB_ADDR_W-1:0] A_TRACKER_STEP0 = 16'h0220;
+  localparam logic [APB_ADDR_W-1:0] A_TRACKER_STEP1 = 16'h0224;
+  localparam logic [APB_ADDR_W-1:0] A_TRACKER_STEP2 = 16'h0228;
 
   // ring registers: host at 0x100, gc at 0x120, completion at 0x140
   localparam logic [2:0] R_BASE_LO = 3'd0;
@@ -231,6 +236,8 @@ module cel_regs
   logic           [            15:0] ladder_nxt;
   logic           [   TRACKER_W-1:0] tracker_r;
   logic           [   TRACKER_W-1:0] tracker_nxt;
+  logic           [            31:0] tracker_step_r   [TRACKER_STEPS];
+  logic           [            31:0] tracker_step_nxt [TRACKER_STEPS];
   logic           [            31:0] llr_r            [ NUM_CHANNELS] [8];
   logic           [            31:0] llr_nxt          [ NUM_CHANNELS] [8];
   logic           [             7:0] retry_r          [RETRY_ENTRIES];
@@ -416,6 +423,9 @@ module cel_regs
                 || (wdata_r[15:12] == 4'd0) || (32'(wdata_r[15:12]) > RECOVERY_SLOTS);
           end
           A_TRACKER: rdata = 32'(tracker_r);
+          A_TRACKER_STEP0: rdata = tracker_step_r[0];
+          A_TRACKER_STEP1: rdata = tracker_step_r[1];
+          A_TRACKER_STEP2: rdata = tracker_step_r[2];
           default: hit = 1'b0;
         endcase
       end else if ((page == PAGE_LLR) && die_chan_valid) begin
@@ -460,6 +470,7 @@ module cel_regs
     t2_wait_nxt = t2_wait_r;
     ladder_nxt = ladder_r;
     tracker_nxt = tracker_r;
+    tracker_step_nxt = tracker_step_r;
     ring_base_nxt = ring_base_r;
     ring_size_nxt = ring_size_r;
     ring_index_nxt = ring_index_r;
@@ -522,6 +533,9 @@ module cel_regs
           end
           A_LADDER: ladder_nxt = wdata_r[15:0] & LADDER_MASK;
           A_TRACKER: tracker_nxt = wdata_r[TRACKER_W-1:0];
+          A_TRACKER_STEP0: tracker_step_nxt[0] = wdata_r;
+          A_TRACKER_STEP1: tracker_step_nxt[1] = wdata_r;
+          A_TRACKER_STEP2: tracker_step_nxt[2] = wdata_r;
           default: ;
         endcase
       end else if (page == PAGE_LLR) begin
@@ -572,6 +586,7 @@ module cel_regs
       t2_wait_r <= T2_WAIT_RESET;
       ladder_r <= LADDER_RESET;
       tracker_r <= TRACKER_RESET;
+      tracker_step_r <= TRACKER_STEP_RESET;
       for (int r = 0; r < NUM_RINGS; r++) begin
         ring_base_r[r]  <= '0;
         ring_size_r[r]  <= RING_SIZE_RESET;
@@ -606,6 +621,7 @@ module cel_regs
       t2_wait_r <= t2_wait_nxt;
       ladder_r <= ladder_nxt;
       tracker_r <= tracker_nxt;
+      tracker_step_r <= tracker_step_nxt;
       ring_base_r <= ring_base_nxt;
       ring_size_r <= ring_size_nxt;
       ring_index_r <= ring_index_nxt;
@@ -662,7 +678,7 @@ module cel_regs
   assign o_skip_threshold = skip_r;
   assign o_t2_wait_limit = t2_wait_r;
   assign o_ladder = ladder_r;
-  assign o_tracker = tracker_r;
+  assign o_tracker = {tracker_step_r[2], tracker_step_r[1], tracker_step_r[0], tracker_r};
   assign o_llr_table = llr_r;
   assign o_retry_table = retry_r;
   assign o_rl_write_valid = rl_write_r;

@@ -7,9 +7,11 @@ package cel_trk_pkg;
   localparam int unsigned TRK_COUNT_W = 16;
   localparam int unsigned TRK_THRESHOLD_W = 16;
   localparam int unsigned TRK_DISPARITY_W = TRK_THRESHOLD_W + 1;
-  localparam int unsigned TRK_TERM_W = TRK_COUNT_W + 9;
-  localparam int unsigned TRK_SUM_W = TRK_TERM_W + 1;
+  localparam int unsigned TRK_TERM_W = TRK_THRESHOLD_W + 2;
+  localparam int unsigned TRK_SUM_W = TRK_TERM_W + 2;
   localparam int unsigned TRK_EPOCH_W = 4;
+  localparam int unsigned TRK_STEPS_MAX = 7;
+  localparam int unsigned TRK_STEP_W = $clog2(TRK_STEPS_MAX + 1);
 
   // The lower page is read at one level and the middle and upper pages at two and four, so only
   // the lower page moves the tracker. Its cells below the level read 1, which makes a surplus of
@@ -17,8 +19,11 @@ package cel_trk_pkg;
   localparam logic [TRK_PAGE_TYPES-1:0] TRK_PAGE_ODD = 4'b0001;
   localparam logic [TRK_PAGE_TYPES-1:0] TRK_PAGE_INVERTED = 4'b0000;
 
-  // TRACKER register fields
+  // TRACKER fields in the low 28 bits, then the thresholds of steps 2 to 7 from TRACKER_STEP0
+  // to TRACKER_STEP2
   typedef struct packed {
+    logic [TRK_STEPS_MAX-2:0][TRK_THRESHOLD_W-1:0] step_threshold;
+    logic [TRK_STEP_W-1:0]                         max_step;
     logic                       ones_enable;
     logic [3:0]                 ones_shift;
     logic [2:0]                 corrected_shift;

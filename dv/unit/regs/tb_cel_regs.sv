@@ -306,7 +306,10 @@ module tb_cel_regs;
     add("ERASED_THRESHOLD", 16'h210, RW, 1, 0, 32'hFFFF);
     add("SKIP_THRESHOLD", 16'h214, RW, 1, 32'h2_0000, 32'h1F_FFFF);
     add("LADDER", 16'h218, RW, 1, ladder_reset(), 32'hFF3F);
-    add("TRACKER", 16'h21C, RW, 1, 32'h0126_0040, 32'h01FF_FFFF);
+    add("TRACKER", 16'h21C, RW, 1, 32'h0F44_0040, 32'h0FFF_FFFF);
+    add("TRACKER_STEP0", 16'h220, RW, 1, 32'h0100_0080, 32'hFFFF_FFFF);
+    add("TRACKER_STEP1", 16'h224, RW, 1, 32'h0400_0200, 32'hFFFF_FFFF);
+    add("TRACKER_STEP2", 16'h228, RW, 1, 32'h1000_0800, 32'hFFFF_FFFF);
     for (int i = 0; i < NUM_CHANNELS * 8; i++) begin
       add($sformatf("LLR_TABLE[%0d]", i), 16'h400 + 16'(4 * i), RW, 0, 0, 32'hFFFF_FFFF);
       add($sformatf("RL_OFFSET[%0d]", i), 16'h600 + 16'(4 * i), RW, 1, 0, 32'hFF);
@@ -418,7 +421,7 @@ module tb_cel_regs;
         16'h154,
         16'h160,
         16'h1FC,
-        16'h220,
+        16'h22C,
         16'h300,
         16'h3FC,
         16'h400 + 16'(32 * NUM_CHANNELS),
@@ -725,6 +728,7 @@ module tb_cel_regs;
     wr(16'h214, 32'h0003_8888, 1'b0);
     wr(16'h218, 32'h0000_1117, 1'b0);
     wr(16'h21C, 32'hFFAB_4321, 1'b0);
+    wr(16'h224, 32'h1234_5678, 1'b0);
     check(job_cfg.host.base == 64'h9ABC_DEF0_1234_5640, "host base");
     check(job_cfg.host.size_log2 == 5 && job_cfg.host.tail == 16'h1F && job_cfg.host.enable,
           "host size, tail or enable");
@@ -744,7 +748,9 @@ module tb_cel_regs;
     check(t2_wait_limit == 4'd3, "t2 wait limit");
     check(ladder == 16'h1117, "ladder");
     check(tracker.threshold == 16'h4321 && tracker.enable && tracker.corrected_shift == 3'd5
-          && tracker.ones_shift == 4'hA && tracker.ones_enable, "tracker fields");
+          && tracker.ones_shift == 4'hA && tracker.ones_enable && tracker.max_step == 3'd7
+          && tracker.step_threshold[2] == 16'h5678 && tracker.step_threshold[3] == 16'h1234,
+          "tracker fields");
     rl_writes = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int d = 0; d < 8; d++) begin

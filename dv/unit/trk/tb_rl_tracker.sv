@@ -10,9 +10,12 @@ module tb_rl_tracker;
   localparam int unsigned DIES = NUM_CHANNELS * DIES_PER_CHANNEL;
   localparam int unsigned LATENCY = 2;
 
+  localparam int unsigned INPUTS = 26;
+
   typedef struct {
     int offset[DIES];
     int disparity[DIES];
+    int epoch[DIES];
   } state_t;
 
   logic clk = 1'b0;
@@ -28,6 +31,7 @@ module tb_rl_tracker;
   logic success_valid;
   cel_trk_success_t success;
   logic [OFFSET_W-1:0] rl_offset[NUM_CHANNELS][DIES_PER_CHANNEL];
+  logic [TRK_EPOCH_W-1:0] rl_epoch[NUM_CHANNELS][DIES_PER_CHANNEL];
 
   state_t expected[$];
   int errors = 0;
@@ -52,41 +56,46 @@ module tb_rl_tracker;
       .i_success_valid(success_valid),
       .i_success      (success),
       .o_rl_offset    (rl_offset),
-      .o_rl_epoch     ()
+      .o_rl_epoch     (rl_epoch)
   );
 
   // one vector line: the inputs of a cycle, then the model state after them
   function automatic bit load_line(output state_t after);
-    int v[21];
-    for (int i = 0; i < 21; i++) begin
+    int v[INPUTS];
+    for (int i = 0; i < INPUTS; i++) begin
       if ($fscanf(fd, "%d", v[i]) != 1) return 1'b0;
     end
-    {cfg.ones_enable, cfg.ones_shift, cfg.corrected_shift, cfg.enable, cfg.threshold} = 25'(v[0]);
-    write_valid = v[1][0];
-    write_channel = CHAN_W'(v[2]);
-    write_die = DIE_W'(v[3]);
-    write_offset = OFFSET_W'(v[4]);
-    read_valid = v[5][0];
-    read.channel = CHAN_W'(v[6]);
-    read.die = DIE_W'(v[7]);
-    read.page_type = 2'(v[8]);
-    read.offset = OFFSET_W'(v[9]);
-    read.ones = 16'(v[10]);
-    read.bits = 16'(v[11]);
-    read.erased = v[12][0];
-    read.failed = v[13][0];
-    success_valid = v[14][0];
-    success.channel = CHAN_W'(v[15]);
-    success.die = DIE_W'(v[16]);
-    success.page_type = 2'(v[17]);
-    success.offset = OFFSET_W'(v[18]);
-    success.corrected_0to1 = 16'(v[19]);
-    success.corrected_1to0 = 16'(v[20]);
+    cfg = {v[3], v[2], v[1], v[0][27:0]};
+    write_valid = v[4][0];
+    write_channel = CHAN_W'(v[5]);
+    write_die = DIE_W'(v[6]);
+    write_offset = OFFSET_W'(v[7]);
+    read_valid = v[8][0];
+    read.channel = CHAN_W'(v[9]);
+    read.die = DIE_W'(v[10]);
+    read.page_type = 2'(v[11]);
+    read.offset = OFFSET_W'(v[12]);
+    read.ones = 16'(v[13]);
+    read.bits = 16'(v[14]);
+    read.erased = v[15][0];
+    read.failed = v[16][0];
+    success_valid = v[17][0];
+    success.channel = CHAN_W'(v[18]);
+    success.die = DIE_W'(v[19]);
+    success.page_type = 2'(v[20]);
+    success.offset = OFFSET_W'(v[21]);
+    success.retry = v[22][0];
+    success.epoch = TRK_EPOCH_W'(v[23]);
+    success.corrected_0to1 = 16'(v[24]);
+    success.corrected_1to0 = 16'(v[25]);
     for (int d = 0; d < DIES; d++) begin
       if ($fscanf(fd, "%d", after.offset[d]) != 1) return 1'b0;
     end
     for (int d = 0; d < DIES; d++) begin
       if ($fscanf(fd, "%d", after.disparity[d]) != 1) return 1'b0;
+    end
+    for (int d = 0; d < DIES; d++) begin
+      if ($fscanf(fd, "%d", after.epoch[d]) != 1) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -97,18 +106,22 @@ module tb_rl_tracker;
         int index = c * DIES_PER_CHANNEL + d;
         int offset = int'($signed(rl_offset[c][d]));
         int disparity = int'(dut.disparity_r[c][d]);
+        int epoch = int'(rl_epoch[c][d]);
         checks++;
-        if (offset != want.offset[index] || disparity != want.disparity[index]) begin
+        if (offset != want.offset[index] || disparity != want.disparity[index]
+            || epoch != want.epoch[index]) begin
           if (errors < 10)
             $display(
-                "line %0d channel %0d die %0d: offset %0d disparity %0d, model %0d %0d",
+                "line %0d channel %0d die %0d: offset %0d disparity %0d epoch %0d, model %0d %0d %0d",
                 lines - LATENCY,
                 c,
                 d,
                 offset,
                 disparity,
+                epoch,
                 want.offset[index],
-                want.disparity[index]
+                want.disparity[index],
+                want.epoch[index]
             );
           errors++;
         end
@@ -142,6 +155,7 @@ module tb_rl_tracker;
     for (int d = 0; d < DIES; d++) begin
       previous.offset[d] = 0;
       previous.disparity[d] = 0;
+      previous.epoch[d] = 0;
     end
     for (int i = 0; i < LATENCY; i++) expected.push_back(previous);
 
