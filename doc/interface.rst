@@ -936,7 +936,7 @@ every dropped event is counted in ``LOG_DROPPED`` and raises ``IRQ_STATUS`` bit 
      - RO
      - 0
      - [3:0] kind, [7:4] detail, [9:8] tier, [12:10] channel, [15:13] die, [23:16] rung,
-       [31] valid; zero when the log is empty
+       [29:24] memory, [31] valid; zero when the log is empty
    * - 0x724
      - ``LOG_HEAD1``
      - RO
@@ -969,6 +969,11 @@ holds 2^(b−1) to 2^b − 1 corrected bits, bin 15 also holding every larger co
 without a decode (zero-syndrome bypass) is counted in ``RUNG_COUNT`` only. Words of the window
 0x700 to 0x8FF not listed above are unmapped.
 
+Every event of the log carries its kind, a detail, the tier, channel, die, rung, tag and page of
+the job it belongs to, and for an ECC event the memory. A source that reports for a job in flight
+may give the job slot instead of the channel and die, which the log then fills in from the read
+job's handshake. Fields that do not apply to an event are zero.
+
 .. list-table:: Log entry kinds
    :header-rows: 1
 
@@ -986,37 +991,73 @@ without a decode (zero-syndrome bypass) is counted in ``RUNG_COUNT`` only. Words
      - sequencer result
    * - 3
      - corrected ECC error
-     - memory
-     - frame buffer, tier 2
+     - 0
+     - every protected memory
    * - 4
      - uncorrectable ECC error
-     - memory
-     - frame buffer, tier 2
+     - 0
+     - every protected memory
    * - 5
-     - read error of a plane
-     - 1 read-error bit, 2 wrong length
-     - channel port
+     - read error of a rung's plane
+     - 1 read-error bit, 2 wrong length or plane index
+     - sequencer, channel port
    * - 6
      - ``BUS_ERROR``
-     - 0
+     - 0 read job, 1 write job
      - sequencer result, job manager
    * - 7
      - ``TIMEOUT``
-     - 0
-     - job manager
+     - 0 read job, 1 write job
+     - sequencer result, job manager
    * - 8
      - ``ABORTED``
-     - 0
-     - job manager
+     - 0 read job, 1 write job
+     - sequencer result, job manager
    * - 9
      - sector ``ECC_ERROR``
      - 0
      - sequencer result
+   * - 10
+     - syndrome-weight skip of a hard read
+     - 0 decoded by tier 2, 1 read again in a recovery slot
+     - sequencer
+   * - 11
+     - soft-data write answered SLVERR or DECERR
+     - AXI response
+     - sequencer
+   * - 12
+     - code copy marked bad
+     - code number
+     - the reader holding the copy, memory named
 
-The memory of an ECC event is the frame-buffer read stream that found it (0 precheck, 1 output
-checker, 2 soft combiner, 3 + i tier-1 engine i), or 12, 13 and 14 for the tier-2 APP, message and
-hard-decision memories. Tier is 0 when nothing was decoded, 1 or 2 for the tier that decoded the
-frame. Fields that a source does not know are zero.
+.. list-table:: Memory of an ECC or code-copy event
+   :header-rows: 1
+
+   * - memory
+     - protected memory
+   * - 0 + i
+     - frame buffer, read stream i (0 precheck, 1 output checker, 2 soft combiner, 3 + e tier-1
+       engine e)
+   * - 12
+     - code table entries
+   * - 13, 14, 15
+     - tier-2 APP, message and hard-decision memories
+   * - 16, 17, 18, 19
+     - code copy of the encoder, the precheck, the output checker and tier 2
+   * - 24 + e
+     - code copy of tier-1 engine e
+   * - 32 + e, 40 + e, 48 + e
+     - tier-1 engine e edge state, channel and decision memories
+   * - 56
+     - encoder output buffers
+
+The tier of an event is 0 when nothing was decoded, 1 or 2 for the tier that decoded the frame or
+owns the memory. The rung is the rung of the job when the event happened.
+
+``IRQ_STATUS`` bit 5 is set in every cycle in which a source reports a corrected ECC event, and
+bit 6 in every cycle in which a source reports an uncorrectable one, including events that the log
+drops when full. A frame-buffer word of the soft data read with an uncorrectable error also sets
+bit 6, as described below.
 
 Soft data
 ---------

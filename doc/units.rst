@@ -2000,7 +2000,11 @@ each read result on its way from the sequencer to the job manager. Its types are
      - [0] log not empty, in every cycle, [1] an event dropped
 
 An event carries a log entry and, when ``slot_valid`` is set, the job slot whose channel and die
-are filled in as the event leaves the merge. The slot table holds ``CHAN_W`` + 3 bits for each of
+are filled in as the event leaves the merge. The source fills in every other field of the entry
+(tag, page, rung, tier, detail and memory). The kinds, details and memory identifiers are the
+constants of ``cel_log_pkg``, named as in the interface chapter. The function ``log_ecc_causes``
+of ``cel_log_pkg`` gives the ``IRQ_STATUS`` ECC causes (bits 5 and 6) of one source's event, and
+the top level ORs it over every source, so an event that the log drops still raises its cause. The slot table holds ``CHAN_W`` + 3 bits for each of
 the ``JOB_SLOTS`` slots in flops and is written on the read-job handshake. A source reports while
 its job is in flight, so the slot cannot be reused before its event leaves the merge. Results are
 the exception, because their handshake ends the job, so they are located in the cycle they pass.
@@ -2018,7 +2022,7 @@ round robin from the source after the one served last, and is registered. Events
 in one cycle are therefore all kept and enter the log over the following cycles in round-robin
 order. An event that finds its source's queue full is dropped and counted, which takes a source
 reporting on more than two cycles while its queue waits its turn. The log itself is a 32-entry
-``cel_fifo`` of 72-bit entries (2,304 bits, so it is held in flops), written one cycle after the
+``cel_fifo`` of 78-bit entries (2,496 bits, so it is held in flops), written one cycle after the
 merge. When it is full the event is dropped and counted, and the log keeps its oldest entries. Up
 to ``SOURCES`` + 2 drops are added to ``LOG_DROPPED`` in one cycle.
 
@@ -2028,9 +2032,9 @@ to ``SOURCES`` + 2 drops are added to ``LOG_DROPPED`` in one cycle.
    * - bits
      - field
    * - [3:0]
-     - kind
+     - kind, ``cel_log_kind_e``
    * - [7:4]
-     - detail (memory of an ECC event, plane status of a read error)
+     - detail (plane status of a read error, code of a bad copy, job type of a job-manager event)
    * - [9:8]
      - tier
    * - [12:10], [15:13]
@@ -2041,6 +2045,8 @@ to ``SOURCES`` + 2 drops are added to ``LOG_DROPPED`` in one cycle.
      - tag
    * - [71:40]
      - page
+   * - [77:72]
+     - memory of an ECC or code-copy event, ``LOG_MEM_*``
 
 Counters
 ^^^^^^^^
@@ -2078,8 +2084,11 @@ port and matches it against the oldest unmatched event of its source.
      - a histogram clear one cycle before, in and one cycle after the cycle that counts a sector
    * - random
      - 600 results of random status, counts, rung and tier through the pass with the hint checked
-       combinationally, ``REFRESH`` rewritten every 50 results, random events with and without
-       slots, every counter compared at the end
+       combinationally, ``REFRESH`` rewritten every 50 results, random events of every kind 1 to
+       12 with random fields and memory, with and without slots, every counter compared at the
+       end
+   * - ECC causes
+     - ``log_ecc_causes`` of every event sent, against the kind
 
 .. list-table:: Last results
    :header-rows: 1
@@ -2088,10 +2097,10 @@ port and matches it against the oldest unmatched event of its source.
      - checks
      - outcome
    * - ``unit-log-large``
-     - 6,247
+     - 7,896
      - pass; 673 entries popped and matched
    * - ``unit-log-small``
-     - 5,974
+     - 7,594
      - pass; 644 entries popped and matched
 
 Recovery sequencer
@@ -2450,10 +2459,10 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
 Read-level tracker
 ------------------
 
-``cel_rl_tracker`` (``rtl/trk/cel_rl_tracker.sv``, types in ``cel_trk_pkg``) holds the offset and
-the disparity of every die and applies the rule of the interface chapter. Its events are given
-below. The sequencer is their source, because only it knows the die, page type and offset of a
-read.
+``cel_rl_tracker`` (``rtl/trk/cel_rl_tracker.sv``, types in ``cel_trk_pkg``) holds the offset,
+the disparity and the epoch of every die and applies the rule of the interface chapter. Its events
+are given below. The sequencer is their source, because only it knows the die, page type, offset,
+rung and latched epoch of a read.
 
 .. list-table:: cel_rl_tracker ports
    :header-rows: 1
@@ -2465,7 +2474,7 @@ read.
    * - ``i_cfg``
      - in
      - ``cel_trk_cfg_t``
-     - ``TRACKER`` fields
+     - ``TRACKER`` fields and the thresholds T2 to T7
    * - ``i_write_valid``, ``i_write_channel``, ``i_write_die``, ``i_write_offset``
      - in
      - 1, ``CHAN_W``, 3, 8
@@ -2478,33 +2487,41 @@ read.
    * - ``i_success_valid``, ``i_success``
      - in
      - 1, ``cel_trk_success_t``
-     - successful decode of a hard read: channel, die, page type, offset used and the two
-       corrected-bit counts
+     - successful decode of a hard read: channel, die, page type, offset used, ``retry`` (rung 1
+       to R), ``epoch`` latched with the job's base and the two corrected-bit counts
    * - ``o_rl_offset``
      - out
      - [ch][die] 8
      - offsets, from flops
+   * - ``o_rl_epoch``
+     - out
+     - [ch][die] ``TRK_EPOCH_W`` (4)
+     - epochs, from flops, latched by the sequencer with the base at rung 0
 
 Every input is registered in the first stage, where each event's term is formed (the ones term as
 an 18-bit difference, its magnitude shifted and the sign restored; the corrected-bit difference
-shifted left). The page types that move the tracker and their polarity are the constants
-``TRK_PAGE_ODD`` and ``TRK_PAGE_INVERTED``. In the second stage each die has its own comparators
-and 26-bit three-input adder, so a read and a success on two dies, or on one, are applied in the
-same cycle and no event waits. The die compares the event's offset with its own offset in that
-stage, which makes a move and a following event of the same die see each other. An offset changes
-two cycles after its event. The offset saturates and D is 17 bits, as the interface chapter
-explains.
+shifted left and saturated to 18 bits). The page types that move the tracker and their polarity
+are the constants ``TRK_PAGE_ODD`` and ``TRK_PAGE_INVERTED``. In the second stage each die has its
+own 20-bit three-input adder and seven threshold comparators, so a read and a success on two
+dies, or on one, are applied in the same cycle and no event waits. The comparison with a negative
+sum uses its one's complement (|D'| > T when ¬D' ≥ T), which keeps a negation off the path. The
+step is the count of exceeded thresholds, and the new offset is the old one plus or minus the step,
+clamped. The die compares the event's offset and epoch with its own in that stage, which makes a
+move and a following event of the same die see each other. An offset and an epoch change two
+cycles after their event. A freeze is seen as ``enable`` falling between two registered copies,
+and increments every epoch in the same cycle as a write of the die would.
 
-Assertions check that D stays within ±0xFFFF, that an offset moves at most one step in a cycle
-unless it is written, and that a disabled tracker changes nothing but written offsets.
+Assertions check that D stays within ±0xFFFF, that an offset moves by at most seven steps in a
+cycle unless it is written or adopted, that a disabled tracker changes nothing but written
+offsets, and that a retry success with a stale epoch leaves the offset alone.
 
 Tests
 ^^^^^
 
 ``make unit-trk-large`` and ``make unit-trk-small`` run ``dv/unit/trk/gen_trk_vectors.py``, which
 drives the model ``dv/model/rl_tracker.py`` cycle by cycle and writes each cycle's inputs with the
-offsets and disparities that the model holds after them. ``dv/unit/trk/tb_rl_tracker.sv`` applies
-the inputs and compares every offset and disparity of every die two cycles later. It runs from
+offsets, disparities and epochs that the model holds after them. ``dv/unit/trk/tb_rl_tracker.sv`` applies
+the inputs and compares every offset, disparity and epoch of every die two cycles later. It runs from
 random initial state with assertions on.
 
 .. list-table:: Tracker unit tests
@@ -2530,10 +2547,20 @@ random initial state with assertions on.
      - a read and a success of one die in one cycle, of two dies, back to back on one die
    * - every die
      - each die of every channel moved down and up
+   * - several steps
+     - D' just below, at and above each of T1 to T7 in both directions with M = 7, 4, 1 and 0;
+       thresholds out of order; a negative D' equal to a threshold
+   * - multi-step saturation
+     - offsets three and four steps from −128 and 127 moved by up to seven steps into the rail
+   * - adoption
+     - a retry success adopted, then refused with a stale epoch, after a write, while frozen and
+       after a freeze that has ended; an adoption in the cycle of a write of the die, of a read of
+       the die and of a read of another die
    * - random
      - 20,000 cycles of reads and successes near each die's offset, 20% at a random offset,
-       10% erased and 10% failed, random page types, occasional writes, settings redrawn every
-       400 cycles
+       10% erased and 10% failed, random page types, 15% of successes at a retry rung with the
+       die's epoch 70% of the time, occasional writes and freezes, settings and thresholds
+       redrawn every 400 cycles
 
 .. list-table:: Last results
    :header-rows: 1
@@ -2542,15 +2569,29 @@ random initial state with assertions on.
      - cycles
      - outcome
    * - ``unit-trk-large``
-     - 20,184
-     - pass; 645,952 offset and disparity checks, 1,748 offset changes
+     - 20,277
+     - pass; 648,928 offset, disparity and epoch checks, 2,078 offset changes
    * - ``unit-trk-small``
-     - 20,136
-     - pass; 322,208 offset and disparity checks, 1,696 offset changes
+     - 20,229
+     - pass; 323,696 offset, disparity and epoch checks, 2,042 offset changes
 
 ``make model-rl-tracker`` checks the model's page-type table against the NAND model's Gray code
-and a few hand-computed updates. ``make rl-tracker-drift`` measures the model on
-``dv/model/tlc_channel.py``: one channel at each of four retention levels (60, 120, 180 and
-240 mV), 64 reads per die of random page type and wordline, every die starting at offset 0, with
-``TRACKER`` at its reset value plus the enable. A read decodes when its raw errors are at most
-2·10^−3 of its 35,616 bits, about where the tier-1 model starts to fail in the tier-1 chapter.
+and a few hand-computed updates, steps, saturation and adoptions. ``make rl-tracker-drift``
+measures the model on ``dv/model/tlc_channel.py``: one channel at each of four retention levels
+(60, 120, 180 and 240 mV), 64 reads per die of random page type and wordline, every die starting
+at offset 0, with ``TRACKER`` and ``TRACKER_STEP0`` to ``TRACKER_STEP2`` at their reset values
+plus the enable. A read decodes when its raw errors are at most 2·10^−3 of its 35,616 bits, about
+where the tier-1 model starts to fail in the tier-1 chapter. A page whose rung-0 read does not
+decode climbs four retry rungs at base −2, −4, −6 and −8 (``LADDER`` at reset with the retry table
+of the ladder tests) until one decodes, and that success is sent to the tracker as a retry
+success with the epoch latched at rung 0. The measured figures are in the interface chapter.
+
+The NAND model reads only the lower page at an odd number of levels, so a die sees a disparity
+on about a third of its reads. The thresholds double from step to step because the error count of
+a lower-page read roughly doubles with every step away from the best level. The ones term is
+shifted by 4, which keeps its noise from the data itself (a standard deviation of about 190 in
+2·ones − n) near one threshold T1 and lets only a large imbalance move several steps, while the
+exact corrected-bit term (weight 4) settles the last steps. On its own the step rule keeps 73.1%
+of the counted reads within one step (``dv/model/rl_tracker.py --measure --no-retry``), because a die far from its level decodes no read at rung 0
+and its ones term is small against T1 after the shift. Adopting the retry offset is what brings
+a die seven steps out to within one step on its first failing read.

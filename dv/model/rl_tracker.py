@@ -320,11 +320,13 @@ def main():
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--tracker", type=lambda s: int(s, 0), default=TRACKER_RESET | TRACKER_ENABLE)
     parser.add_argument("--steps", type=lambda s: int(s, 0), nargs=3, default=STEP_RESET)
+    parser.add_argument("--no-retry", action="store_true", help="rung 0 only, no adoption")
     parser.add_argument("--target", type=float, default=0.95)
     args = parser.parse_args()
     if not args.measure:
         return 0 if self_test() else 1
-    rows = measure(args.pages, args.seed, Config(args.tracker, args.steps))
+    rows = measure(args.pages, args.seed, Config(args.tracker, args.steps),
+                   () if args.no_retry else RETRY_TABLE)
     counted = within = 0
     for retention, n, w, decoded, offsets, adopted in rows:
         print(f"retention {retention:5.0f} mV: {w}/{n} = {100 * w / n:.1f}% within one step, "

@@ -297,7 +297,15 @@ module cel_err_log
         end
         LOG_A_HEAD: begin
           reg_rdata_nxt = {
-            log_valid, 7'h00, head.rung, head.die, head.channel, head.tier, head.detail, head.kind
+            log_valid,
+            1'b0,
+            head.memory,
+            head.rung,
+            head.die,
+            head.channel,
+            head.tier,
+            head.detail,
+            head.kind
           };
         end
         LOG_A_HEAD + 16'h4: reg_rdata_nxt = {16'h0000, head.tag};

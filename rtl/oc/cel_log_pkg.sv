@@ -14,6 +14,8 @@ package cel_log_pkg;
   localparam int unsigned LOG_DIE_W = $clog2(LOG_DIES);
   localparam int unsigned LOG_COUNTER_W = 32;
 
+  localparam int unsigned LOG_MEMORY_W = 6;
+
   typedef enum logic [3:0] {
     LOG_NONE          = 4'd0,
     LOG_MISCORRECTION = 4'd1,
@@ -24,8 +26,44 @@ package cel_log_pkg;
     LOG_BUS_ERROR     = 4'd6,
     LOG_TIMEOUT       = 4'd7,
     LOG_ABORT         = 4'd8,
-    LOG_ECC_ERROR     = 4'd9
+    LOG_ECC_ERROR     = 4'd9,
+    LOG_SKIP          = 4'd10,
+    LOG_SOFT_REFUSED  = 4'd11,
+    LOG_COPY_BAD      = 4'd12
   } cel_log_kind_e;
+
+  // details and memories are set by the sources at the top level, never read in the log itself
+  // verilator lint_off UNUSEDPARAM
+
+  // detail of a read error, as the plane status of the channel port
+  localparam logic [3:0] LOG_READ_FLAGGED = 4'd1;
+  localparam logic [3:0] LOG_READ_LENGTH = 4'd2;
+
+  // detail of a skip
+  localparam logic [3:0] LOG_SKIP_TIER2 = 4'd0;
+  localparam logic [3:0] LOG_SKIP_REREAD = 4'd1;
+
+  // detail of a bus error, timeout or abort reported by the job manager
+  localparam logic [3:0] LOG_JOB_READ = 4'd0;
+  localparam logic [3:0] LOG_JOB_WRITE = 4'd1;
+
+  // protected memories; an engine or stream index is added to the first identifier of its group
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_FB = 6'd0;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_CODE_TABLE = 6'd12;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T2_APP = 6'd13;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T2_MESSAGE = 6'd14;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T2_DECISION = 6'd15;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_ENCODER = 6'd16;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_PRECHECK = 6'd17;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_CHECKER = 6'd18;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_T2 = 6'd19;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_T1 = 6'd24;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_EDGE = 6'd32;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_CHANNEL = 6'd40;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_DECISION = 6'd48;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_ENC_OUT = 6'd56;
+
+  // verilator lint_on UNUSEDPARAM
 
   // tier of a result or an event: 0 when nothing was decoded
   typedef enum logic [1:0] {
@@ -36,17 +74,24 @@ package cel_log_pkg;
 
   // one log entry, three register words
   typedef struct packed {
-    cel_page_t     page;
-    logic [15:0]   tag;
-    logic [7:0]    rung;
-    logic [2:0]    die;
-    logic [2:0]    channel;
-    cel_log_tier_e tier;
-    logic [3:0]    detail;
-    cel_log_kind_e kind;
+    logic [LOG_MEMORY_W-1:0] memory;
+    cel_page_t               page;
+    logic [15:0]             tag;
+    logic [7:0]              rung;
+    logic [2:0]              die;
+    logic [2:0]              channel;
+    cel_log_tier_e           tier;
+    logic [3:0]              detail;
+    cel_log_kind_e           kind;
   } cel_log_entry_t;
 
   localparam int unsigned LOG_ENTRY_W = $bits(cel_log_entry_t);
+
+  // IRQ_STATUS causes of one source's event: [0] ECC corrected, [1] ECC uncorrectable
+  function automatic logic [1:0] log_ecc_causes(input logic valid, input cel_log_kind_e kind);
+    log_ecc_causes[0] = valid && (kind == LOG_ECC_CORRECTED);
+    log_ecc_causes[1] = valid && (kind == LOG_ECC_FAILED);
+  endfunction
 
   // event of a source; with slot_valid the channel and die are looked up from the job's slot
   typedef struct packed {

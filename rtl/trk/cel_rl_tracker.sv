@@ -69,12 +69,12 @@ module cel_rl_tracker
   logic signed [     TRK_TERM_W-1:0] success_term_r;
 
   // per-die state
-  logic signed [       OFFSET_W-1:0] offset_r            [NUM_CHANNELS][DIES_PER_CHANNEL];
-  logic signed [       OFFSET_W-1:0] offset_nxt          [NUM_CHANNELS][DIES_PER_CHANNEL];
-  logic signed [TRK_DISPARITY_W-1:0] disparity_r         [NUM_CHANNELS][DIES_PER_CHANNEL];
-  logic signed [TRK_DISPARITY_W-1:0] disparity_nxt       [NUM_CHANNELS][DIES_PER_CHANNEL];
-  logic        [    TRK_EPOCH_W-1:0] epoch_r             [NUM_CHANNELS][DIES_PER_CHANNEL];
-  logic        [    TRK_EPOCH_W-1:0] epoch_nxt           [NUM_CHANNELS][DIES_PER_CHANNEL];
+  logic signed [       OFFSET_W-1:0] offset_r            [ NUM_CHANNELS] [DIES_PER_CHANNEL];
+  logic signed [       OFFSET_W-1:0] offset_nxt          [ NUM_CHANNELS] [DIES_PER_CHANNEL];
+  logic signed [TRK_DISPARITY_W-1:0] disparity_r         [ NUM_CHANNELS] [DIES_PER_CHANNEL];
+  logic signed [TRK_DISPARITY_W-1:0] disparity_nxt       [ NUM_CHANNELS] [DIES_PER_CHANNEL];
+  logic        [    TRK_EPOCH_W-1:0] epoch_r             [ NUM_CHANNELS] [DIES_PER_CHANNEL];
+  logic        [    TRK_EPOCH_W-1:0] epoch_nxt           [ NUM_CHANNELS] [DIES_PER_CHANNEL];
 
   // read term: ones minus zeros, shifted toward zero
   assign read_moves = i_read_valid && !i_read.erased && !i_read.failed && i_cfg.ones_enable
@@ -87,8 +87,7 @@ module cel_rl_tracker
   assign read_term = read_negative ? -read_magnitude : read_magnitude;
 
   // success term: 1-to-0 corrections minus 0-to-1 corrections, weighted and saturated
-  assign success_moves = i_success_valid && !i_success.retry
-      && TRK_PAGE_ODD[i_success.page_type];
+  assign success_moves = i_success_valid && !i_success.retry && TRK_PAGE_ODD[i_success.page_type];
   assign success_adopts = i_success_valid && i_success.retry;
   assign to_zero = {1'b0, i_success.corrected_1to0};
   assign to_one = {1'b0, i_success.corrected_0to1};
@@ -152,15 +151,15 @@ module cel_rl_tracker
   // update stage, one adder per die so that events on two dies never wait
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     for (genvar d = 0; d < DIES_PER_CHANNEL; d++) begin : g_die
-      logic                        written;
-      logic                        adopted;
-      logic                        read_taken;
-      logic                        success_taken;
-      logic signed [TRK_SUM_W-1:0] sum;
-      logic        [TRK_SUM_W-1:0] folded;
+      logic                            written;
+      logic                            adopted;
+      logic                            read_taken;
+      logic                            success_taken;
+      logic signed [    TRK_SUM_W-1:0] sum;
+      logic        [    TRK_SUM_W-1:0] folded;
       logic        [TRK_STEPS_MAX-1:0] exceeded;
-      logic        [TRK_STEP_W-1:0] step;
-      logic signed [MOVE_W-1:0] moved;
+      logic        [   TRK_STEP_W-1:0] step;
+      logic signed [       MOVE_W-1:0] moved;
 
       assign written = write_valid_r && (32'(write_channel_r) == c) && (32'(write_die_r) == d);
       assign adopted = adopt_r && (32'(success_channel_r) == c) && (32'(success_die_r) == d)

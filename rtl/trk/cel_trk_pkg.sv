@@ -24,11 +24,11 @@ package cel_trk_pkg;
   typedef struct packed {
     logic [TRK_STEPS_MAX-2:0][TRK_THRESHOLD_W-1:0] step_threshold;
     logic [TRK_STEP_W-1:0]                         max_step;
-    logic                       ones_enable;
-    logic [3:0]                 ones_shift;
-    logic [2:0]                 corrected_shift;
-    logic                       enable;
-    logic [TRK_THRESHOLD_W-1:0] threshold;
+    logic                                          ones_enable;
+    logic [3:0]                                    ones_shift;
+    logic [2:0]                                    corrected_shift;
+    logic                                          enable;
+    logic [TRK_THRESHOLD_W-1:0]                    threshold;
   } cel_trk_cfg_t;
 
   // a hard read with its precheck verdict

@@ -49,6 +49,7 @@ module tb_err_log;
   int errors = 0;
   int checks = 0;
   int logged = 0;
+  int ecc_checks = 0;
 
   always #5 clk = ~clk;
 
@@ -121,7 +122,7 @@ module tb_err_log;
   function automatic cel_log_entry_t random_entry(int source);
     cel_log_entry_t e;
     e = cel_log_entry_t'({$urandom(), $urandom(), $urandom()});
-    e.kind = cel_log_kind_e'(4'($urandom_range(1, 9)));
+    e.kind = cel_log_kind_e'(4'($urandom_range(1, 12)));
     e.tier = cel_log_tier_e'(2'($urandom_range(0, 2)));
     e.detail = 4'(source);
     return e;
@@ -148,6 +149,10 @@ module tb_err_log;
       events[s].slot = SLOT_W'($urandom_range(0, JOB_SLOTS / 2 - 1));
       if (with_slot) {e.channel, e.die} = 6'(location[events[s].slot]);
       if (mask[s]) sent[s+1].push_back(e);
+      ecc_checks++;
+      check(log_ecc_causes(mask[s], e.kind
+            ) == {mask[s] && e.kind == 4'd4, mask[s] && e.kind == 4'd3}, $sformatf(
+            "ecc causes of kind %0d", e.kind));
     end
     event_valid = mask;
     @(negedge clk);
@@ -181,16 +186,23 @@ module tb_err_log;
     #1;
     check(result_valid_out && !result_ready_out, "valid or ready not passed through");
     check(result_out.refresh_hint == (hint || hint_in), $sformatf(
-          "hint %0b for %0d corrected at rung %0d, thresholds %0d %0d", result_out.refresh_hint,
-          corrected, rung, refresh_corrected, refresh_rung));
-    check(result_out.slot == SLOT_W'(slot) && result_out.corrected_0to1 == 16'(c01)
-          && result_out.rung == 8'(rung) && result_out.status == status, "result changed");
+          "hint %0b for %0d corrected at rung %0d, thresholds %0d %0d",
+          result_out.refresh_hint,
+          corrected,
+          rung,
+          refresh_corrected,
+          refresh_rung
+          ));
+    check(
+        result_out.slot == SLOT_W'(slot) && result_out.corrected_0to1 == 16'(c01)
+          && result_out.rung == 8'(rung) && result_out.status == status,
+        "result changed");
     @(negedge clk);
     result_ready = 1'b1;
     @(negedge clk);
     result_valid = 1'b0;
-    if (ok && tier != LOG_TIER_NONE) hist_expected[tier == LOG_TIER_2][bin_of(corrected)]++;
-    rungs_expected[rung < LOG_RUNGS ? rung : LOG_RUNGS - 1]++;
+    if (ok && tier != LOG_TIER_NONE) hist_expected[tier==LOG_TIER_2][bin_of(corrected)]++;
+    rungs_expected[rung<LOG_RUNGS?rung : LOG_RUNGS-1]++;
     if (hint) hints_expected[location[slot]]++;
     if (status inside {ST_UNCORRECTABLE, ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_ECC_ERROR}) begin
       cel_log_entry_t e = '0;
@@ -226,9 +238,11 @@ module tb_err_log;
       if (!word[0][31]) break;
       got = '0;
       {got.rung, got.die, got.channel, got.tier, got.detail, got.kind} = word[0][23:0];
-      got.tag = word[1][15:0];
+      got.memory = word[0][29:24];
+      check(word[0][30] == 1'b0, "reserved bit 30 of LOG_HEAD0 set");
+      got.tag  = word[1][15:0];
       got.page = word[2];
-      source = int'(got.detail);
+      source   = int'(got.detail);
       if (source >= MERGED || sent[source].size() == 0) begin
         check(1'b0, $sformatf("entry %h of no waiting event", got));
       end else begin
@@ -291,7 +305,7 @@ module tb_err_log;
     for (int i = 0; i < LOG_DEPTH + extra; i++) begin
       logic [SOURCES-1:0] mask = SOURCES'(1) << (i % SOURCES);
       report(mask);
-      if (i >= LOG_DEPTH) void'(sent[i % SOURCES + 1].pop_back());
+      if (i >= LOG_DEPTH) void'(sent[i%SOURCES+1].pop_back());
       repeat (2) @(negedge clk);
     end
     repeat (4) @(negedge clk);
@@ -424,7 +438,8 @@ module tb_err_log;
       $display("FAIL: %s: %0d of %0d checks", TEST_NAME, errors, checks);
       $fatal(1);
     end
-    $display("PASS: %s: %0d checks, %0d entries", TEST_NAME, checks, logged);
+    $display("PASS: %s: %0d checks, %0d entries, %0d events with their ECC causes", TEST_NAME,
+             checks, logged, ecc_checks);
     $finish;
   end
 

@@ -747,10 +747,11 @@ module tb_cel_regs;
           "t2 ctrl or thresholds");
     check(t2_wait_limit == 4'd3, "t2 wait limit");
     check(ladder == 16'h1117, "ladder");
-    check(tracker.threshold == 16'h4321 && tracker.enable && tracker.corrected_shift == 3'd5
+    check(
+        tracker.threshold == 16'h4321 && tracker.enable && tracker.corrected_shift == 3'd5
           && tracker.ones_shift == 4'hA && tracker.ones_enable && tracker.max_step == 3'd7
           && tracker.step_threshold[2] == 16'h5678 && tracker.step_threshold[3] == 16'h1234,
-          "tracker fields");
+        "tracker fields");
     rl_writes = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int d = 0; d < 8; d++) begin

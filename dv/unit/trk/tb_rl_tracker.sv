@@ -160,7 +160,9 @@ module tb_rl_tracker;
     for (int i = 0; i < LATENCY; i++) expected.push_back(previous);
 
     // inputs after each rising edge, outputs checked previous the next
-    while (load_line(after)) begin
+    while (load_line(
+        after
+    )) begin
       lines++;
       expected.push_back(after);
       @(negedge clk);
