@@ -83,7 +83,9 @@ in the design, and the test or run that covers it. A row without one says none.
        directions, so a per-page-type tracker never moves.
      - medium
      - One offset per die, updated only from odd-level page types with their polarity.
-     - None.
+     - ``rl-tracker-drift`` reads every page type at four retention levels and counts every read
+       after the first 16 of its die; ``unit-trk-*`` checks that page types 1 to 3 never move
+       the tracker.
    * - 10
      - Retry offsets taken from the live tracker value could repeat one level and skip another
        when the tracker moved mid-ladder.
@@ -142,7 +144,7 @@ in the design, and the test or run that covers it. A row without one says none.
        from the right level.
      - medium
      - The tracker is updated after the precheck verdict and ignores erased reads and read errors.
-     - None.
+     - ``unit-trk-*`` (erased and failed reads ignored).
    * - 16
      - First reads skipped to tier 2 kept their hard-read slots while tier 2 fell behind, filling
        every slot and stalling all channels.
@@ -150,3 +152,13 @@ in the design, and the test or run that covers it. A row without one says none.
      - A register bounds the hard-read slots waiting for tier 2; past it, the slot is freed and the
        job re-reads the page into a recovery slot.
      - None.
+   * - 17
+     - A tracker that moved one step per threshold crossing, fed only by the lower page, kept
+       84.6% of drifted reads within one step of the best level (65.1% at 240 mV), because a die
+       seven or eight steps out needed as many lower-page reads to get there.
+     - medium
+     - The disparity's magnitude selects up to seven steps through thresholds in the tracker's
+       registers, and a success at a retry rung moves its die to that rung's offset unless the
+       die's epoch changed (firmware write or freeze) after the job latched its base.
+     - ``rl-tracker-drift`` (98.8% in the model), ``unit-trk-*`` (steps, saturation, adoption
+       accepted and refused). The top-level tracker target run is not built.

@@ -821,7 +821,7 @@ the offset that the read used equals the die's offset at the time of the update:
      - term added to D
      - condition
    * - hard read with its precheck verdict
-     - polarity × sign(2·ones − n) × (|2·ones − n| >> s), where n is the transmitted bit count of
+     - polarity × sign(2·ones − n) × (abs(2·ones − n) >> s), where n is the transmitted bit count of
        the frame and ones its ones count
      - ``TRACKER.ones enable`` set, verdict not erased, no read error, wrong length or
        uncorrectable buffer word
@@ -830,11 +830,11 @@ the offset that the read used equals the die's offset at the time of the update:
      - the frame ends ``OK`` at rung 0
 
 The shift of the ones term rounds toward zero for either sign. Both events of one die in one cycle
-add both terms to D, giving D'. The step is the number of thresholds among T1 to TM that |D'|
-exceeds, where M is ``TRACKER.max step``, T1 is ``TRACKER.threshold`` and T2 to T7 are held in
-``TRACKER_STEP0`` to ``TRACKER_STEP2``. A step of 1 or more moves the offset by that many steps,
-down for a positive D' and up for a negative one, saturating at −128 and 127, and clears D.
-Otherwise D takes D', saturated to ±65,535 (only reachable with M = 0). The thresholds need not
+add both terms to D, giving D'. The step is the number of thresholds among T1 to TM that the
+magnitude of D' exceeds, where M is ``TRACKER.max step``, T1 is ``TRACKER.threshold`` and T2 to T7
+are held in ``TRACKER_STEP0`` to ``TRACKER_STEP2``. A step of 1 or more moves the offset by that
+many steps, down for a positive D' and up for a negative one, saturating at −128 and 127, and clears
+D. Otherwise D takes D', saturated to ±65,535 (only reachable with M = 0). The thresholds need not
 be in order, because each one that is exceeded counts once.
 
 A success at a retry rung (1 to R) adds no term. Its die's offset takes the offset that the rung

@@ -27,10 +27,10 @@ Models
      - the read-path model on hand-built logs, see `Read-path model`_
    * - ``model-rl-tracker``
      - the tracker model's page-type table against the NAND model's Gray code, hand-computed
-       updates
+       updates, steps, saturation, and adoptions accepted and refused
    * - ``rl-tracker-drift``
-     - the tracker model on the NAND channel model against the 95% target of the interface
-       chapter
+     - the tracker model on the NAND channel model, with the retry rungs of the ladder tests,
+       against the 95% target of the interface chapter
 
 Unit tests
 ----------
@@ -75,8 +75,9 @@ Unit tests
        burst splitting, error routing
    * - ``unit-trk-*``
      - read-level tracker
-     - every offset and disparity of every die against the model in every cycle: odd and even page
-       types, polarity, ignored reads, threshold, rounding, freeze, writes, saturation, random
+     - every offset, disparity and epoch of every die against the model in every cycle: odd and
+       even page types, polarity, ignored reads, threshold, rounding, freeze, writes, saturation,
+       moves of several steps, adoption accepted and refused, random
    * - ``unit-log-*``
      - error log
      - simultaneous events, overflow and drop count, interrupt causes, a clear in the cycle of a

@@ -2498,18 +2498,18 @@ rung and latched epoch of a read.
      - [ch][die] ``TRK_EPOCH_W`` (4)
      - epochs, from flops, latched by the sequencer with the base at rung 0
 
-Every input is registered in the first stage, where each event's term is formed (the ones term as
-an 18-bit difference, its magnitude shifted and the sign restored; the corrected-bit difference
-shifted left and saturated to 18 bits). The page types that move the tracker and their polarity
-are the constants ``TRK_PAGE_ODD`` and ``TRK_PAGE_INVERTED``. In the second stage each die has its
-own 20-bit three-input adder and seven threshold comparators, so a read and a success on two
-dies, or on one, are applied in the same cycle and no event waits. The comparison with a negative
-sum uses its one's complement (|D'| > T when ¬D' ≥ T), which keeps a negation off the path. The
-step is the count of exceeded thresholds, and the new offset is the old one plus or minus the step,
-clamped. The die compares the event's offset and epoch with its own in that stage, which makes a
-move and a following event of the same die see each other. An offset and an epoch change two
-cycles after their event. A freeze is seen as ``enable`` falling between two registered copies,
-and increments every epoch in the same cycle as a write of the die would.
+Every input is registered in the first stage, where each event's term is formed (the ones term as an
+18-bit difference, its magnitude shifted and the sign restored; the corrected-bit difference shifted
+left and saturated to 18 bits). The page types that move the tracker and their polarity are the
+constants ``TRK_PAGE_ODD`` and ``TRK_PAGE_INVERTED``. In the second stage each die has its own
+20-bit three-input adder and seven threshold comparators, so a read and a success on two dies, or on
+one, are applied in the same cycle and no event waits. The comparison with a negative sum uses its
+one's complement (the magnitude of D' exceeds T when ¬D' ≥ T), which keeps a negation off the path.
+The step is the count of exceeded thresholds, and the new offset is the old one plus or minus the
+step, clamped. The die compares the event's offset and epoch with its own in that stage, which makes
+a move and a following event of the same die see each other. An offset and an epoch change two
+cycles after their event. A freeze is seen as ``enable`` falling between two registered copies, and
+increments every epoch in the same cycle as a write of the die would.
 
 Assertions check that D stays within ±0xFFFF, that an offset moves by at most seven steps in a
 cycle unless it is written or adopted, that a disabled tracker changes nothing but written
@@ -2520,9 +2520,9 @@ Tests
 
 ``make unit-trk-large`` and ``make unit-trk-small`` run ``dv/unit/trk/gen_trk_vectors.py``, which
 drives the model ``dv/model/rl_tracker.py`` cycle by cycle and writes each cycle's inputs with the
-offsets, disparities and epochs that the model holds after them. ``dv/unit/trk/tb_rl_tracker.sv`` applies
-the inputs and compares every offset, disparity and epoch of every die two cycles later. It runs from
-random initial state with assertions on.
+offsets, disparities and epochs that the model holds after them. ``dv/unit/trk/tb_rl_tracker.sv``
+applies the inputs and compares every offset, disparity and epoch of every die two cycles later. It
+runs from random initial state with assertions on.
 
 .. list-table:: Tracker unit tests
    :header-rows: 1
@@ -2586,12 +2586,13 @@ decode climbs four retry rungs at base −2, −4, −6 and −8 (``LADDER`` at 
 of the ladder tests) until one decodes, and that success is sent to the tracker as a retry
 success with the epoch latched at rung 0. The measured figures are in the interface chapter.
 
-The NAND model reads only the lower page at an odd number of levels, so a die sees a disparity
-on about a third of its reads. The thresholds double from step to step because the error count of
-a lower-page read roughly doubles with every step away from the best level. The ones term is
-shifted by 4, which keeps its noise from the data itself (a standard deviation of about 190 in
-2·ones − n) near one threshold T1 and lets only a large imbalance move several steps, while the
-exact corrected-bit term (weight 4) settles the last steps. On its own the step rule keeps 73.1%
-of the counted reads within one step (``dv/model/rl_tracker.py --measure --no-retry``), because a die far from its level decodes no read at rung 0
-and its ones term is small against T1 after the shift. Adopting the retry offset is what brings
-a die seven steps out to within one step on its first failing read.
+The NAND model reads only the lower page at an odd number of levels, so a die sees a disparity on
+about a third of its reads. The thresholds double from step to step because the error count of a
+lower-page read roughly doubles with every step away from the best level. The ones term is shifted
+by 4, which brings the noise of the data itself (a standard deviation of about 190 in 2·ones − n, 12
+after the shift) well below T1, so only a large imbalance moves several steps, while the exact
+corrected-bit term (weight 4) settles the last steps. On its own the step rule keeps 73.1% of the
+counted reads within one step (``dv/model/rl_tracker.py --measure --no-retry``: 99.7%, 100.0%, 63.0%
+and 29.7%), because a die far from its level decodes no read at rung 0 and its ones term stays small
+against the thresholds. Adopting the offset of the retry rung that decodes brings such a die to
+within one step of its level at once.
