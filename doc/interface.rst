@@ -843,7 +843,7 @@ its base equals the die's epoch. Otherwise the success changes nothing. The epoc
 increments, wrapping at 16, on every firmware write of its ``RL_OFFSET`` and, for every die, in
 the cycle in which ``TRACKER.enable`` is cleared, so a write or a freeze after the job latched its
 base refuses the adoption even when the tracker has been enabled again since. A job whose base was
-latched exactly 16 epoch changes earlier is not told apart.
+latched a multiple of 16 epoch changes earlier is not told apart.
 
 In one cycle and for one die a firmware write wins over an adoption, and an adoption wins over
 the terms, which are then dropped. Reads judged erased or failed, reads that never reached a
