@@ -762,6 +762,8 @@ module cel_tb_top;
   `include "tests/tb_read_ladder.sv"
   `include "tests/tb_read_weak_die.sv"
   `include "tests/tb_read_ladder_abort.sv"
+  `include "tests/tb_rl_tracker.sv"
+  `include "tests/tb_err_log.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -979,6 +981,38 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_read_ladder_abort();
+      finish_test();
+    end
+
+  initial
+    if (selected("rl-tracker")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_rl_tracker();
+      finish_test();
+    end
+
+  initial
+    if (selected("rl-tracker-ladder")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_rl_tracker_ladder();
+      finish_test();
+    end
+
+  initial
+    if (selected("err-log")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_err_log();
+      finish_test();
+    end
+
+  initial
+    if (selected("log-stats")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_log_stats();
       finish_test();
     end
 

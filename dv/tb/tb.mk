@@ -156,3 +156,52 @@ $(TB_SMALL_FULL_READ_TARGETS): tb-small-%-full: $(TB_SMALL_BIN)
 tb-read-throughput: tb-%: $(TB_BIN)
 	$(TB_RUN)
 	$(TB_READ_MODEL) --rate
+
+# read-level tracker and error log at the top level, both builds
+TB_TRK_TESTS := rl-tracker rl-tracker-ladder err-log log-stats
+TB_TRK_TARGETS := $(addprefix tb-,$(TB_TRK_TESTS)) $(addprefix tb-small-,$(TB_TRK_TESTS))
+TB_TESTS += $(TB_TRK_TARGETS)
+$(TB_TRK_TARGETS): TB_LADDER = full
+.PHONY: $(TB_TRK_TARGETS)
+
+# the tracker runs with the model's reset word and its enable bit set
+TB_TRK_WORD = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv/model'); \
+	import rl_tracker as t; print('%x' % (t.TRACKER_RESET | t.TRACKER_ENABLE))")
+
+# $(1) bench folder, $(2) target name, $(3) test name, $(4) more plusargs
+TB_TRK_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
+	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
+	+JOB_LOG=$(1)/$(2).job.log +TRK_LOG=$(1)/$(2).trk.log +LADDER=$(TB_LADDER) \
+	+TRACKER=$(TB_TRK_WORD) $(4) > $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
+
+# $(1) bench folder, $(2) target name, $(3) Z, $(4) channels
+define TB_TRK_TARGET_RUN
+	$(PYTHON) dv/model/trk_pages.py --z $(3) --channels $(4) --out $(1)/$(2).pages
+	$(call TB_TRK_RUN_IN,$(1),$(2),rl-tracker,+PAGES=$(1)/$(2).pages)
+	$(PYTHON) dv/model/trk_check.py --pages $(1)/$(2).pages --nand $(1)/$(2).nand.log \
+		--job $(1)/$(2).job.log --trk $(1)/$(2).trk.log
+endef
+
+tb-rl-tracker: $(TB_BIN)
+	$(call TB_TRK_TARGET_RUN,$(TB_DIR),tb-rl-tracker,256,4)
+
+tb-small-rl-tracker: $(TB_SMALL_BIN)
+	$(call TB_TRK_TARGET_RUN,$(TB_SMALL_DIR),tb-small-rl-tracker,128,2)
+
+tb-rl-tracker-ladder: $(TB_BIN)
+	$(call TB_TRK_RUN_IN,$(TB_DIR),tb-rl-tracker-ladder,rl-tracker-ladder)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-rl-tracker-ladder.enc.log
+
+tb-small-rl-tracker-ladder: $(TB_SMALL_BIN)
+	$(call TB_TRK_RUN_IN,$(TB_SMALL_DIR),tb-small-rl-tracker-ladder,rl-tracker-ladder)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-rl-tracker-ladder.enc.log
+
+tb-err-log tb-log-stats: tb-%: $(TB_BIN)
+	$(call TB_TRK_RUN_IN,$(TB_DIR),tb-$*,$*)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-$*.enc.log
+	$(TB_READ_MODEL)
+
+tb-small-err-log tb-small-log-stats: tb-small-%: $(TB_SMALL_BIN)
+	$(call TB_TRK_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log
+	$(call TB_READ_MODEL_IN,$(TB_SMALL_DIR),tb-small-$*)

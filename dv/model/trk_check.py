@@ -1,0 +1,245 @@
+#!/usr/bin/env python3
+"""Checks every read-level offset that the RTL tracker applied in the top-level tracker run
+against the tracker model, replayed over the logged reads and completions.
+
+python3 dv/model/trk_check.py --pages P --nand N --job J --trk T
+
+Reads of one die run one job at a time, so the die's offset at each rung-0 request follows from
+the events of the jobs before it. A small-build sector has two frames whose decode and success
+events may fall in either order, so every order that the interface allows is tried and the set
+of tracker states is narrowed by the offset that the next job was seen to read at.
+"""
+import argparse
+import copy
+import itertools
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import read_model  # noqa: E402
+import rl_tracker  # noqa: E402
+
+ST_OK = 0
+
+
+class CheckError(Exception):
+    pass
+
+
+def parse_pages(path):
+    """Transmitted bits of every programmed frame, by (channel, die, frame page)."""
+    frames = {}
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 10 or words[0] != "page":
+            raise CheckError(f"pages line {number}: cannot parse")
+        channel, die, frame, count = int(words[2]), int(words[3]), int(words[7]), int(words[8])
+        page = int(words[5], 16) | frame << 31
+        frames[(channel, die, page)] = read_model.hex_bits(words[9], count)
+    return frames
+
+
+def parse_trk(path):
+    rows = {}
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) < 17 or words[0] != "trk" or words[15] != "best":
+            raise CheckError(f"tracker log line {number}: cannot parse")
+        fields = dict(zip(words[1:15:2], (int(w) for w in words[2:15:2])))
+        fields["best"] = [int(w) for w in words[16:]]
+        rows[fields["tag"]] = fields
+    return rows
+
+
+def raw_errors(read_bits, written):
+    zero_to_one = int(np.count_nonzero((read_bits == 0) & (written == 1)))
+    one_to_zero = int(np.count_nonzero((read_bits == 1) & (written == 0)))
+    return zero_to_one, one_to_zero
+
+
+def config_at(registers, cycle):
+    word = registers.value(read_model.REG_TRACKER, cycle)
+    return rl_tracker.Config(rl_tracker.TRACKER_RESET if word is None else word)
+
+
+def retries_at(registers, cycle):
+    return registers.value(read_model.REG_LADDER, cycle) & 0xF
+
+
+def job_events(job, reads, frames, retries):
+    """Per frame, its tracker events in order: a read event for every hard read and a success
+    event for the read that the frame succeeded on, which is the plane 0 of its last read."""
+    status = job.completions[0]["status"]
+    per_frame = {}
+    for read in reads:
+        per_frame.setdefault(read.frame, []).append(read)
+    lists = []
+    for frame, frame_reads in sorted(per_frame.items()):
+        events = []
+        hard = [r for r in frame_reads if r.soft == 0 and r.plane == 0]
+        planes0 = [r for r in frame_reads if r.plane == 0]
+        for rung, read in enumerate(hard):
+            events.append(("read", dict(channel=read.channel, die=read.die,
+                                        page_type=(read.page >> 26) & 3, offset=read.offset,
+                                        ones=int(np.count_nonzero(read.bits)), bits=read.length,
+                                        erased=0, failed=read.error, rung=rung,
+                                        _line=read.line)))
+        if status == ST_OK and planes0:
+            last = planes0[-1]
+            written = frames.get((last.channel, last.die, last.page))
+            if written is None or len(written) != last.length:
+                raise CheckError(f"tag {job.tag}: frame {frame} has no programmed bits")
+            c0to1, c1to0 = raw_errors(last.bits, written)
+            rung = len(hard) - 1 if last.soft == 0 else retries + 1
+            events.append(("success", dict(channel=last.channel, die=last.die,
+                                           page_type=(last.page >> 26) & 3, offset=last.offset,
+                                           c0to1=c0to1, c1to0=c1to0, rung=rung,
+                                           retry=rung if 1 <= rung <= retries else 0,
+                                           _line=max(r.line for r in frame_reads))))
+        lists.append(events)
+    return lists
+
+
+def orders(lists):
+    """Every order of the frames' events: reads in the order the channel returned them, and each
+    success after the last read of its own frame."""
+    if len(lists) == 1:
+        yield lists[0]
+        return
+    base = sorted((e for events in lists for e in events if e[0] == "read"),
+                  key=lambda e: e[1]["_line"])
+    successes = [e for events in lists for e in events if e[0] == "success"]
+    earliest = [sum(1 for r in base if r[1]["_line"] < s[1]["_line"]) for s in successes]
+    for ranked in itertools.permutations(range(len(successes))):
+        ranges = [range(earliest[i], len(base) + 1) for i in ranked]
+        for positions in itertools.product(*ranges):
+            if any(a > b for a, b in zip(positions, positions[1:])):
+                continue
+            sequence = list(base)
+            for shift, (i, position) in enumerate(zip(ranked, positions)):
+                sequence.insert(position + shift, successes[i])
+            yield sequence
+
+
+def state_key(tracker):
+    return repr(sorted(vars(tracker).items()))
+
+
+def replay(channel, die, items, frames, registers, channels):
+    """items: ("write", cycle, value) or ("job", job, reads, tracker-log row), in time order.
+    Returns the number of rung-0 offsets checked and the mismatches."""
+    states = [rl_tracker.Tracker(channels)]
+    checked = 0
+    mismatches = []
+    for item in items:
+        if item[0] == "write":
+            _, cycle, value = item
+            cfg = config_at(registers, cycle)
+            for tracker in states:
+                tracker.step(cfg, write=(channel, die, read_model.signed8(value)))
+            continue
+        _, job, reads, row = item
+        cfg = config_at(registers, job.cycle)
+        hard = [r for r in reads if r.soft == 0 and r.plane == 0]
+        if not hard:
+            raise CheckError(f"tag {job.tag}: no hard read logged")
+        base = hard[0].offset
+        if row["base"] != base:
+            raise CheckError(f"tag {job.tag}: the bench saw base {row['base']}, the NAND log "
+                             f"{base}")
+        predicted = sorted({t.offset[channel][die] for t in states})
+        kept = [t for t in states if t.offset[channel][die] == base]
+        checked += 1
+        if not kept:
+            mismatches.append(f"ch {channel} die {die} tag {job.tag}: rung 0 read at offset "
+                              f"{base}, the model predicts {predicted}")
+            kept = [copy.deepcopy(states[0])]
+            kept[0].offset[channel][die] = base
+
+        lists = job_events(job, reads, frames, retries_at(registers, job.cycle))
+        following = {}
+        for tracker in kept:
+            for sequence in orders(lists):
+                candidate = copy.deepcopy(tracker)
+                for kind, event in sequence:
+                    clean = {k: v for k, v in event.items() if not k.startswith("_")}
+                    if kind == "read":
+                        candidate.step(cfg, read=clean)
+                    else:
+                        candidate.step(cfg, success=clean)
+                following.setdefault(state_key(candidate), candidate)
+        states = list(following.values())
+    return checked, mismatches
+
+
+def check(pages_path, nand_path, job_path, trk_path):
+    frames = parse_pages(pages_path)
+    reads = read_model.parse_nand(nand_path)
+    run = read_model.parse_job_log(job_path)
+    rows = parse_trk(trk_path)
+    if not reads or not rows:
+        raise CheckError("empty NAND or tracker log")
+    channels = run["build"]["channels"]
+    registers = run["registers"]
+    jobs = [job for job in run["order"] if job.op == 2 and job.tag in rows]
+    if len(jobs) != len(rows):
+        raise CheckError(f"{len(rows)} tracker rows, {len(jobs)} of their read jobs logged")
+    for job in jobs:
+        if len(job.completions) != 1:
+            raise CheckError(f"tag {job.tag}: {len(job.completions)} completions")
+
+    # reads of a die between a job's doorbell and its completion are that job's
+    by_die = {}
+    for read in reads:
+        by_die.setdefault((read.channel, read.die), []).append(read)
+    items = {}
+    for job in jobs:
+        key = (job.channel, job.die)
+        start, end = job.cycle, job.completions[0]["cycle"]
+        own = [r for r in by_die.get(key, []) if start <= r.cycle <= end
+               and r.page & 0x7FFFFFFF == job.page & 0x7FFFFFFF]
+        items.setdefault(key, []).append((start, "job", job, own, rows[job.tag]))
+    for addr, writes in registers.writes.items():
+        if read_model.REG_RL_OFFSET <= addr < read_model.REG_RL_OFFSET + 4 * 8 * channels:
+            index = (addr - read_model.REG_RL_OFFSET) // 4
+            key = (index // 8, index % 8)
+            for cycle, value in writes:
+                items.setdefault(key, []).append((cycle, "write", cycle, value))
+
+    checked = 0
+    mismatches = []
+    for (channel, die), entries in sorted(items.items()):
+        entries.sort(key=lambda entry: entry[0])
+        die_checked, die_mismatches = replay(channel, die, [entry[1:] for entry in entries],
+                                             frames, registers, channels)
+        checked += die_checked
+        mismatches += die_mismatches
+    return checked, mismatches, len(items)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--pages", required=True)
+    parser.add_argument("--nand", required=True)
+    parser.add_argument("--job", required=True)
+    parser.add_argument("--trk", required=True)
+    args = parser.parse_args()
+    try:
+        checked, mismatches, dies = check(args.pages, args.nand, args.job, args.trk)
+    except (CheckError, read_model.LogError, OSError) as error:
+        print(f"FAIL: trk-check: {error}")
+        return 1
+    for message in mismatches[:20]:
+        print("error:", message)
+    if mismatches or checked == 0:
+        print(f"FAIL: trk-check: {len(mismatches)} of {checked} rung-0 offsets differ from the "
+              f"tracker model over {dies} dies")
+        return 1
+    print(f"PASS: trk-check: {checked} rung-0 offsets of {dies} dies as the tracker model predicts")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,497 @@
+localparam logic [15:0] REG_LOG_STATUS = 16'h700;
+localparam logic [15:0] REG_LOG_DROPPED = 16'h704;
+localparam logic [15:0] REG_LOG_CTRL = 16'h708;
+localparam logic [15:0] REG_REFRESH = 16'h70C;
+localparam logic [15:0] REG_HIST_CLEAR = 16'h710;
+localparam logic [15:0] REG_LOG_HEAD0 = 16'h720;
+localparam logic [15:0] REG_LOG_HEAD1 = 16'h724;
+localparam logic [15:0] REG_LOG_HEAD2 = 16'h728;
+localparam logic [15:0] REG_RUNG_COUNT = 16'h740;
+localparam logic [15:0] REG_HIST_CORRECTED = 16'h800;
+localparam logic [15:0] REG_REFRESH_COUNT = 16'h880;
+localparam int LOG_DEPTH = 32;
+localparam int RUNG_COUNTS = 18;
+localparam int HIST_BINS = 16;
+localparam int IRQ_LOG_NOT_EMPTY = 8;
+localparam int IRQ_LOG_OVERFLOW = 9;
+
+// log entry kinds and the frame-buffer read streams of the interface chapter
+localparam int LOG_MISCORRECTION = 1;
+localparam int LOG_UNCORRECTABLE = 2;
+localparam int LOG_ECC_CORRECTED = 3;
+localparam int LOG_ECC_UNCORRECTABLE = 4;
+localparam int LOG_READ_ERROR = 5;
+localparam int LOG_BUS_ERROR = 6;
+localparam int LOG_TIMEOUT = 7;
+localparam int LOG_ABORTED = 8;
+localparam int LOG_ECC_ERROR = 9;
+localparam int MEMORY_PRECHECK = 0;
+localparam int MEMORY_CHECKER = 1;
+localparam int DETAIL_READ_ERROR = 1;
+localparam int DETAIL_WRONG_LENGTH = 2;
+
+typedef struct {
+  int kind;
+  int detail;
+  int tier;
+  int channel;
+  int die;
+  int rung;
+  int tag;
+  bit [31:0] page;
+} log_entry_t;
+
+log_entry_t log_expected[$];
+log_entry_t log_held[$];
+int log_dropped = 0;
+
+function automatic string log_describe(log_entry_t entry);
+  return $sformatf("kind %0d detail %0d tier %0d ch %0d die %0d rung %0d tag %0d page %08x",
+                   entry.kind, entry.detail, entry.tier, entry.channel, entry.die, entry.rung,
+                   entry.tag, entry.page);
+endfunction
+
+function automatic bit log_same(log_entry_t a, log_entry_t b);
+  return a.kind == b.kind && a.detail == b.detail && a.tier == b.tier && a.channel == b.channel &&
+      a.die == b.die && a.rung == b.rung && a.tag == b.tag && a.page == b.page;
+endfunction
+
+function automatic void log_expect(int kind, int detail, int tier, cel_tb_job job, int rung,
+                                   int frame = 0);
+  log_entry_t entry;
+  entry.kind = kind;
+  entry.detail = detail;
+  entry.tier = tier;
+  entry.channel = job.channel;
+  entry.die = job.die;
+  entry.rung = rung;
+  entry.tag = int'(job.tag);
+  entry.page = job.frame_page(frame);
+  log_expected.push_back(entry);
+endfunction
+
+task automatic log_read_head(output log_entry_t entry, output bit valid);
+  logic [31:0] head0;
+  logic [31:0] head1;
+  logic [31:0] head2;
+  u_apb.read_ok(REG_LOG_HEAD0, head0);
+  u_apb.read_ok(REG_LOG_HEAD1, head1);
+  u_apb.read_ok(REG_LOG_HEAD2, head2);
+  valid = head0[31];
+  entry.kind = int'(head0[3:0]);
+  entry.detail = int'(head0[7:4]);
+  entry.tier = int'(head0[9:8]);
+  entry.channel = int'(head0[12:10]);
+  entry.die = int'(head0[15:13]);
+  entry.rung = int'(head0[23:16]);
+  entry.tag = int'(head1[15:0]);
+  entry.page = head2;
+  if (!valid && (head0 != 0 || head1 != 0 || head2 != 0))
+    tb_error($sformatf("empty log head reads %08x %08x %08x", head0, head1, head2));
+endtask
+
+// Pops the whole log and matches it against the expected entries of one scenario. Sources that
+// are not ordered by the scenario may interleave, so entries are matched in any order.
+task automatic log_check(string scenario);
+  logic [31:0] status;
+  logic [31:0] irq;
+  int held;
+  wait_cycles(300);
+  u_apb.read_ok(REG_LOG_STATUS, status);
+  u_apb.read_ok(REG_IRQ_STATUS, irq);
+  held = int'(status[15:0]);
+  if (held != log_expected.size())
+    tb_error($sformatf("%s: log holds %0d entries, expected %0d", scenario, held,
+                       log_expected.size()));
+  if (irq[IRQ_LOG_NOT_EMPTY] != (held != 0))
+    tb_error($sformatf("%s: IRQ_STATUS %08x with %0d entries held", scenario, irq, held));
+  for (int i = 0; i < held; i++) begin
+    log_entry_t entry;
+    bit valid;
+    int match = -1;
+    log_read_head(entry, valid);
+    foreach (log_expected[e])
+      if (match < 0 && log_same(log_expected[e], entry)) match = e;
+    if (!valid) tb_error($sformatf("%s: entry %0d of %0d not valid", scenario, i, held));
+    else if (match < 0)
+      tb_error($sformatf("%s: unexpected entry %s", scenario, log_describe(entry)));
+    else log_expected.delete(match);
+    u_apb.write_ok(REG_LOG_CTRL, 1);
+  end
+  foreach (log_expected[e])
+    tb_error($sformatf("%s: no entry %s", scenario, log_describe(log_expected[e])));
+  log_expected.delete();
+  u_apb.read_ok(REG_LOG_STATUS, status);
+  if (status[15:0] != 0) tb_error($sformatf("%s: LOG_STATUS %08x after every pop", scenario, status));
+  u_apb.write_ok(REG_IRQ_STATUS, 32'h300);
+  $display("error log, %s: %0d entries", scenario, held);
+endtask
+
+task automatic log_read_alone(cel_tb_job job);
+  fw_submit(job);
+  fw_drain(600_000);
+endtask
+
+// every kind of the interface chapter, each scenario alone on the block
+task automatic test_err_log();
+  int retry_table[8] = '{-2, -4, -6, -8, 2, 4, -10, 6};
+  int clean_die = 6;
+  int drift_die = 4;
+  int lane = 21;
+  cel_tb_job written[$];
+  cel_tb_job job;
+  cel_tb_job twin;
+  logic [31:0] value;
+  int retries = 2;
+  reads_watched = 1;
+  start_test(5, 4, 7);
+  fw_load_code(0, code_file("code_mb9.txt"));
+  fw_load_code(4, code_file("code_twin.txt"));
+  fw_read_tables();
+  u_apb.write_ok(REG_LADDER, 32'(ladder_word(retries)));
+  u_apb.write_ok(REG_IRQ_ENABLE, 32'h3E0);
+  u_apb.expect_read(REG_LOG_STATUS, 32'h1_FFFF, 0, "LOG_STATUS after reset");
+  u_apb.expect_read(REG_LOG_DROPPED, 32'hFFFF_FFFF, 0, "LOG_DROPPED after reset");
+  u_apb.expect_read(REG_LOG_HEAD0, 32'hFFFF_FFFF, 0, "LOG_HEAD0 of the empty log");
+  u_apb.expect_read(REG_REFRESH, 32'hFFFF_FFFF, 0, "REFRESH after reset");
+
+  // pages: clean ones on a noiseless die, drifted ones, a twin codeword and one short page
+  flash[1].noiseless[clean_die] = 1;
+  for (int i = 0; i < 12; i++) begin
+    job = new_write(RING_HOST, 0, 1, i < 8 ? clean_die : drift_die, 0);
+    written.push_back(job);
+    fw_place(job);
+  end
+  twin = new_write(RING_HOST, 4, 1, clean_die, 0);
+  fw_place(twin);
+  fw_doorbell(RING_HOST);
+  fw_drain(400_000);
+  flash[1].plant_flip(clean_die, twin.page, 5 * Z + lane);
+  flash[1].plant_flip(clean_die, twin.page, 69 * Z + lane);
+  log_check("writes");
+
+  // output checker: the twin codeword converges wrongly on every rung
+  job = new_read(RING_HOST, twin);
+  job.may_miscorrect = 1;
+  job.allowed = mask_of(ST_UNCORRECTABLE);
+  for (int rung = 0; rung <= retries + 2; rung++)
+    log_expect(LOG_MISCORRECTION, 0, rung <= retries ? 1 : 2, job, rung);
+  log_expect(LOG_UNCORRECTABLE, 0, 2, job, retries + 2);
+  log_read_alone(job);
+  log_check("miscorrection");
+
+  // frame-buffer SECDED on a bypassed page: one flip is found by the precheck and the checker
+  job = new_read(RING_HOST, written[0]);
+  fb_fault_arm(job.channel, 1, 1, int'(job.tag), 0);
+  log_expect(LOG_ECC_CORRECTED, MEMORY_PRECHECK, 0, job, 0);
+  log_expect(LOG_ECC_CORRECTED, MEMORY_CHECKER, 0, job, 0);
+  log_read_alone(job);
+  log_check("corrected frame-buffer word");
+
+  job = new_read(RING_HOST, written[1]);
+  fb_fault_arm(job.channel, 2, 1, int'(job.tag), 0);
+  log_expect(LOG_ECC_UNCORRECTABLE, MEMORY_PRECHECK, 0, job, 0);
+  log_read_alone(job);
+  log_check("uncorrectable frame-buffer word");
+
+  job = new_read(RING_HOST, written[2]);
+  job.allowed = mask_of(ST_ECC_ERROR);
+  fb_fault_arm(job.channel, 2, 2, int'(job.tag), 0);
+  log_expect(LOG_ECC_UNCORRECTABLE, MEMORY_PRECHECK, 0, job, 0);
+  log_expect(LOG_ECC_UNCORRECTABLE, MEMORY_PRECHECK, 0, job, 0);
+  log_expect(LOG_ECC_ERROR, 0, 0, job, 0);
+  log_read_alone(job);
+  log_check("ECC_ERROR");
+
+  // channel port: a read-error plane on rung 0, then the first retry reads the page
+  job = new_read(RING_HOST, written[3]);
+  cfg.rd_error_next[1] = 1;
+  log_expect(LOG_READ_ERROR, DETAIL_READ_ERROR, 0, job, 0);
+  log_read_alone(job);
+  if (job.cpl_rung != 1)
+    tb_error($sformatf("%s ended at rung %0d after a read error on rung 0", job.describe(),
+                       job.cpl_rung));
+  log_check("read error");
+
+  // every plane of a page read with eight more metadata bytes than it holds has the wrong length
+  u_apb.write_ok(REG_LADDER, 32'((ladder_word(0) & ~32'h30) | (1 << 4)));
+  job = new_read_page(RING_HOST, 0, 1, clean_die, 8, written[4].page);
+  job.allowed = mask_of(ST_UNCORRECTABLE);
+  job.check_counts = 0;
+  for (int f = 0; f < FRAMES_PER_SECTOR; f++) begin
+    log_expect(LOG_READ_ERROR, DETAIL_WRONG_LENGTH, 0, job, 0, f);
+    log_expect(LOG_READ_ERROR, DETAIL_WRONG_LENGTH, 0, job, 1, f);
+    log_expect(LOG_READ_ERROR, DETAIL_WRONG_LENGTH, 0, job, 1, f);
+  end
+  log_expect(LOG_UNCORRECTABLE, 0, 2, job, 2);
+  log_read_alone(job);
+  log_check("wrong length");
+
+  // sequencer results at 520 mV with R = 0: uncorrectable, then a refused soft-data write
+  flash[1].retention[drift_die] = 520.0;
+  job = new_read(RING_HOST, written[8]);
+  job.allowed = mask_of(ST_UNCORRECTABLE);
+  job.check_counts = 0;
+  log_expect(LOG_UNCORRECTABLE, 0, 2, job, 2);
+  log_read_alone(job);
+  log_check("uncorrectable");
+
+  job = new_read(RING_HOST, written[9]);
+  job.allowed = mask_of(ST_BUS_ERROR);
+  job.soft_refused = 1;
+  job.check_counts = 0;
+  mem.add_error(job.soft_addr, job.soft_addr + job.soft_bytes(), 1'b1, RESP_SLVERR);
+  log_expect(LOG_BUS_ERROR, 0, 2, job, 2);
+  log_read_alone(job);
+  log_check("refused soft-data write");
+  flash[1].retention[drift_die] = 0.0;
+  u_apb.write_ok(REG_LADDER, 32'(ladder_word(retries)));
+
+  // data write refused on a bypassed page, and a write job's payload read refused
+  job = new_read(RING_HOST, written[5]);
+  job.allowed = mask_of(ST_BUS_ERROR);
+  mem.add_error(job.data_addr, job.data_addr + 32, 1'b1, RESP_SLVERR);
+  log_expect(LOG_BUS_ERROR, 0, 0, job, 0);
+  log_read_alone(job);
+  log_check("refused data write");
+
+  job = new_write(RING_HOST, 0, 1, 3, 0);
+  job.allowed = mask_of(ST_BUS_ERROR);
+  mem.add_error(job.data_addr, job.data_addr + 32, 1'b0, RESP_DECERR);
+  log_expect(LOG_BUS_ERROR, 0, 0, job, 0);
+  log_read_alone(job);
+  log_check("write job bus error");
+
+  // job manager: a timeout and an abort while the die senses slowly
+  cfg.tr_cycles[1][clean_die] = 30_000;
+  u_apb.write_ok(REG_TIMEOUT_PRESCALE, 99);
+  u_apb.write_ok(REG_TIMEOUT_HOST, 60);
+  job = new_read(RING_HOST, written[6]);
+  job.allowed = mask_of(ST_TIMEOUT);
+  job.timeout_cycles = 6000;
+  log_expect(LOG_TIMEOUT, 0, 0, job, 0);
+  log_read_alone(job);
+  log_check("timeout");
+  u_apb.write_ok(REG_TIMEOUT_HOST, 0);
+
+  job = new_read(RING_HOST, written[7]);
+  job.allowed = mask_of(ST_ABORTED);
+  log_expect(LOG_ABORTED, 0, 0, job, 0);
+  fw_submit(job);
+  wait_cycles(3000);
+  job.abort_hit = 1;
+  job.abort_cycle = cycle;
+  u_apb.write_ok(REG_ABORT_TAG, job.tag);
+  fw_drain(600_000);
+  log_check("abort");
+  cfg.tr_cycles[1][clean_die] = 400 + 50 * clean_die;
+
+  // overflow: write jobs with refused payload reads, one at a time, with nothing popped
+  for (int i = 0; i < LOG_DEPTH + 5; i++) begin
+    job = new_write(RING_HOST, 0, i % NUM_CHANNELS, i % DIES_PER_CHANNEL, 0);
+    job.allowed = mask_of(ST_BUS_ERROR);
+    mem.add_error(job.data_addr + SECTOR_BYTES - 32, job.data_addr + SECTOR_BYTES, 1'b0,
+                  RESP_SLVERR);
+    log_expect(LOG_BUS_ERROR, 0, 0, job, 0);
+    log_read_alone(job);
+  end
+  wait_cycles(300);
+  u_apb.expect_read(REG_LOG_STATUS, 32'h1_FFFF, 32'h1_0000 | LOG_DEPTH, "LOG_STATUS of the full log");
+  u_apb.expect_read(REG_LOG_DROPPED, 32'hFFFF_FFFF, 5, "LOG_DROPPED after five drops");
+  u_apb.read_ok(REG_IRQ_STATUS, value);
+  if (!value[IRQ_LOG_OVERFLOW] || !value[IRQ_LOG_NOT_EMPTY])
+    tb_error($sformatf("IRQ_STATUS %08x with a full log and five drops", value));
+  if (!irq) tb_error("o_irq low with the log causes raised and enabled");
+
+  // the oldest entries are kept, in order
+  for (int i = 0; i < LOG_DEPTH; i++) begin
+    log_entry_t entry;
+    bit valid;
+    log_read_head(entry, valid);
+    if (!valid || !log_same(entry, log_expected[i]))
+      tb_error($sformatf("full log entry %0d: %s, expected %s", i, log_describe(entry),
+                         log_describe(log_expected[i])));
+    u_apb.write_ok(REG_LOG_CTRL, 1);
+  end
+  log_expected.delete();
+  u_apb.write_ok(REG_LOG_CTRL, 1);
+  u_apb.expect_read(REG_LOG_STATUS, 32'h1_FFFF, 32'h1_0000, "LOG_STATUS emptied, before the clear");
+  u_apb.expect_read(REG_LOG_HEAD0, 32'hFFFF_FFFF, 0, "LOG_HEAD0 emptied");
+  u_apb.write_ok(REG_LOG_CTRL, 2);
+  u_apb.expect_read(REG_LOG_STATUS, 32'h1_FFFF, 0, "LOG_STATUS after the clear");
+  u_apb.expect_read(REG_LOG_DROPPED, 32'hFFFF_FFFF, 0, "LOG_DROPPED after the clear");
+  u_apb.write_ok(REG_IRQ_STATUS, 32'h300);
+  u_apb.read_ok(REG_IRQ_STATUS, value);
+  if (value[9:8] != 0) tb_error($sformatf("IRQ_STATUS %08x after the log causes were cleared", value));
+  flash[1].noiseless[clean_die] = 0;
+endtask
+
+// histogram bin of a corrected-bit count
+function automatic int hist_bin(int corrected);
+  int bin = 0;
+  while (corrected > 0 && bin < HIST_BINS - 1) begin
+    corrected >>= 1;
+    bin++;
+  end
+  if (corrected > 0) bin = HIST_BINS - 1;
+  return bin;
+endfunction
+
+typedef struct {
+  int rung[RUNG_COUNTS];
+  int hist[2][HIST_BINS];
+  int refresh[NUM_CHANNELS][DIES_PER_CHANNEL];
+} stats_t;
+
+function automatic void stats_clear(ref stats_t stats);
+  foreach (stats.rung[r]) stats.rung[r] = 0;
+  foreach (stats.hist[t, b]) stats.hist[t][b] = 0;
+  foreach (stats.refresh[c, d]) stats.refresh[c][d] = 0;
+endfunction
+
+// the expected flag of a completion under REFRESH, and its counts
+function automatic bit refresh_due(cel_tb_job job, logic [31:0] refresh);
+  if (job.status != ST_OK) return 0;
+  return (refresh[15:0] != 0 && job.cpl_corrected >= int'(refresh[15:0])) ||
+      (refresh[23:16] != 0 && job.cpl_rung >= int'(refresh[23:16]));
+endfunction
+
+function automatic void stats_add(ref stats_t stats, cel_tb_job job, int retries);
+  int tier;
+  stats.rung[job.cpl_rung < RUNG_COUNTS ? job.cpl_rung : RUNG_COUNTS - 1]++;
+  if (job.status == ST_OK && job.cpl_iterations != 0) begin
+    tier = job.cpl_rung <= retries ? 0 : 1;
+    stats.hist[tier][hist_bin(job.cpl_corrected)]++;
+  end
+  if (job.cpl_flags[3]) stats.refresh[job.channel][job.die]++;
+endfunction
+
+task automatic stats_read(ref stats_t stats);
+  logic [31:0] value;
+  foreach (stats.rung[r]) begin
+    u_apb.read_ok(REG_RUNG_COUNT + 16'(4 * r), value);
+    stats.rung[r] = int'(value);
+  end
+  foreach (stats.hist[t, b]) begin
+    u_apb.read_ok(REG_HIST_CORRECTED + 16'(4 * (HIST_BINS * t + b)), value);
+    stats.hist[t][b] = int'(value);
+  end
+  foreach (stats.refresh[c, d]) begin
+    u_apb.read_ok(REG_REFRESH_COUNT + 16'(4 * (8 * c + d)), value);
+    stats.refresh[c][d] = int'(value);
+  end
+endtask
+
+// counts of the block against the scoreboard; each of the reads completing near the clear may
+// fall on either side of it
+function automatic void stats_compare(stats_t seen, stats_t sure, stats_t near, string what);
+  foreach (seen.rung[r])
+    if (seen.rung[r] < sure.rung[r] || seen.rung[r] > sure.rung[r] + near.rung[r])
+      tb_error($sformatf("%s: RUNG_COUNT[%0d] %0d, expected %0d to %0d", what, r, seen.rung[r],
+                         sure.rung[r], sure.rung[r] + near.rung[r]));
+  foreach (seen.hist[t, b])
+    if (seen.hist[t][b] < sure.hist[t][b] || seen.hist[t][b] > sure.hist[t][b] + near.hist[t][b])
+      tb_error($sformatf("%s: HIST_CORRECTED tier %0d bin %0d %0d, expected %0d to %0d", what,
+                         t + 1, b, seen.hist[t][b], sure.hist[t][b],
+                         sure.hist[t][b] + near.hist[t][b]));
+  foreach (seen.refresh[c, d])
+    if (seen.refresh[c][d] < sure.refresh[c][d] ||
+        seen.refresh[c][d] > sure.refresh[c][d] + near.refresh[c][d])
+      tb_error($sformatf("%s: REFRESH_COUNT ch %0d die %0d %0d, expected %0d to %0d", what, c, d,
+                         seen.refresh[c][d], sure.refresh[c][d],
+                         sure.refresh[c][d] + near.refresh[c][d]));
+endfunction
+
+// a mixed run that climbs the ladder, with the counts cleared while reads are in flight
+localparam int STATS_NEAR = 400;
+
+task automatic test_log_stats();
+  int retries = 3;
+  real drift[4] = '{0.0, 90.0, 170.0, 250.0};
+  logic [31:0] refresh = {8'd0, 8'd2, 16'd24};
+  cel_tb_job written[$];
+  cel_tb_job first[$];
+  cel_tb_job second[$];
+  stats_t seen;
+  stats_t sure;
+  stats_t near;
+  stats_t all;
+  longint unsigned clear_cycle;
+  int climbed = 0;
+  int count = 48;
+  start_test(7, 5, 8);
+  fw_load_code(0, code_file("code_mb9.txt"));
+  fw_load_code(1, code_file("code_mb8.txt"));
+  fw_read_tables();
+  u_apb.write_ok(REG_LADDER, 32'(ladder_word(retries)));
+  stats_read(seen);
+  stats_clear(sure);
+  stats_clear(near);
+  stats_compare(seen, sure, near, "after reset");
+
+  // dies 0 to 3 of every channel at rising drift
+  for (int i = 0; i < count; i++) begin
+    cel_tb_job job = new_write(RING_HOST, i % 2, i % NUM_CHANNELS, (i / NUM_CHANNELS) % 4, 0);
+    written.push_back(job);
+    fw_place(job);
+    if (i % 8 == 7) fw_doorbell(RING_HOST);
+  end
+  fw_doorbell(RING_HOST);
+  fw_drain(800_000);
+  for (int c = 0; c < NUM_CHANNELS; c++) for (int d = 0; d < 4; d++) flash[c].retention[d] = drift[d];
+
+  // first half with the hint disabled, the second with both thresholds set
+  foreach (written[i]) begin
+    cel_tb_job job = new_read(rng.chance(25) ? RING_GC : RING_HOST, written[i]);
+    job.allowed = mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE);
+    job.check_counts = 0;
+    if (i < written.size() / 2) first.push_back(job);
+    else second.push_back(job);
+  end
+  fw_submit_reads(first, 8);
+  fw_drain(2_000_000);
+  u_apb.write_ok(REG_REFRESH, refresh);
+  u_apb.expect_read(REG_REFRESH, 32'hFFFF_FFFF, refresh, "REFRESH");
+  fw_submit_reads(second, 8);
+  while (sb.outstanding() > second.size() / 2) wait_cycles(16);
+  clear_cycle = cycle;
+  u_apb.write_ok(REG_HIST_CLEAR, 32'h7);
+  fw_drain(2_000_000);
+
+  // every completion against the refresh rule, then the counts since the clear
+  stats_clear(all);
+  foreach (first[i]) begin
+    if (first[i].cpl_flags[3])
+      tb_error($sformatf("%s: refresh hint with REFRESH at 0", first[i].describe()));
+    stats_add(all, first[i], retries);
+  end
+  foreach (second[i]) begin
+    cel_tb_job job = second[i];
+    longint unsigned gap = job.cpl_cycle > clear_cycle ? job.cpl_cycle - clear_cycle :
+        clear_cycle - job.cpl_cycle;
+    if (job.completions == 0) continue;
+    if (job.cpl_flags[3] != refresh_due(job, refresh))
+      tb_error($sformatf("%s: %s rung %0d corrected %0d, refresh hint %0d, expected %0d",
+                         job.describe(), status_name(job.status), job.cpl_rung, job.cpl_corrected,
+                         job.cpl_flags[3], refresh_due(job, refresh)));
+    if (job.cpl_rung > 0) climbed++;
+    stats_add(all, job, retries);
+    if (gap < STATS_NEAR) stats_add(near, job, retries);
+    else if (job.cpl_cycle > clear_cycle) stats_add(sure, job, retries);
+  end
+  foreach (first[i]) if (first[i].cpl_rung > 0) climbed++;
+  stats_read(seen);
+  stats_compare(seen, sure, near, "after the clear");
+  $display("statistics: %0d reads, %0d past rung 0, cleared at cycle %0d", first.size() +
+           second.size(), climbed, clear_cycle);
+  for (int r = 0; r <= retries + 2; r++) $display("  rung %0d: %0d reads", r, all.rung[r]);
+  if (climbed == 0) tb_error("no read of the mixed run climbed past rung 0");
+
+  // a second clear leaves every count at zero
+  u_apb.write_ok(REG_HIST_CLEAR, 32'h7);
+  stats_read(seen);
+  stats_clear(sure);
+  stats_clear(near);
+  stats_compare(seen, sure, near, "after the second clear");
+  for (int c = 0; c < NUM_CHANNELS; c++) for (int d = 0; d < 4; d++) flash[c].retention[d] = 0.0;
+endtask
