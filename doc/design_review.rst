@@ -83,7 +83,9 @@ in the design, and the test or run that covers it. A row without one says none.
        directions, so a per-page-type tracker never moves.
      - medium
      - One offset per die, updated only from odd-level page types with their polarity.
-     - None.
+     - ``tb-rl-tracker`` and ``tb-small-rl-tracker`` (drifted pages of all three page types on
+       every die of a channel at four retention levels, 95% of counted reads within one step of
+       the best level, every rung-0 offset as the tracker model predicts).
    * - 10
      - Retry offsets taken from the live tracker value could repeat one level and skip another
        when the tracker moved mid-ladder.
@@ -91,8 +93,10 @@ in the design, and the test or run that covers it. A row without one says none.
      - The die offset is latched at rung 0.
      - ``test-seq-*`` moves the offsets every few cycles and checks that every request of a job
        carries its latched base. ``tb-read-ladder`` and the other ladder tests check every retry
-       and soft offset against the base read at the doorbell, through the read model. None moves
-       the tracker during a ladder.
+       and soft offset against the base read at the doorbell, through the read model.
+       ``tb-rl-tracker-ladder`` and ``tb-small-rl-tracker-ladder`` move the offset during a
+       ladder by a firmware write and by the tracker's own rule, and the requests of the job
+       must be its base and each retry entry exactly once.
 
 .. list-table:: Second review
    :header-rows: 1

@@ -214,6 +214,51 @@ Top-level tests
        after its soft read is taken, and once more to expire 1,500 cycles before the untimed
        read's completion, during the relaxed decode. Both must complete ``TIMEOUT`` within the
        same bound of the expiry, and no write may land after a completion.
+   * - ``tb-rl-tracker``
+     - the tracker target with the RTL tracker. ``trk_pages.py`` encodes 48 pages per die of a
+       channel for each retention level (60, 120, 180 and 240 mV) with the codec model, page
+       types drawn at random, and the bench programs them straight into the NAND model. Level g
+       is read on channel g (in the small build, levels 0 and 1 and then 2 and 3 on channels 0
+       and 1, with every ``RL_OFFSET`` written to 0 in between), with the model's ``TRACKER``
+       reset word plus the enable bit. Each die has one read in flight, so every read sees the
+       offset its predecessor left. At submission the bench sweeps every offset from −40 to 24
+       on the NAND model, outside the block, and counts the raw bit errors of the sector. A read
+       after the first 16 of its die counts, and is within one step when its rung-0 offset is
+       within one step of an offset with the fewest errors. At least 1,000 reads must count, of
+       all three page types, and 95% of them must be within one step. ``trk_check.py`` then
+       replays every hard read and success of the run through ``rl_tracker.py`` and compares the
+       die's predicted offset with every rung-0 request. The two frames of a small-build sector
+       may report in either order, so every order the ladder allows is tried and the states are
+       narrowed by the next request.
+   * - ``tb-rl-tracker-ladder``
+     - design review finding 10: two pages on one die at 520 mV of retention loss climb the whole
+       ladder with R = 4 and the tracker enabled. During the first, ``RL_OFFSET`` is written once
+       its first retry has been requested. During the second, eight lower pages of the same die
+       are queued behind its rung-0 read, and their reads must move the die's offset (polled
+       over APB) before its last retry. For both, the hard requests of each frame must be the
+       base and then base + ``RETRY_TABLE[i]`` for each retry, each exactly once and in order,
+       and the soft request must be at one of them.
+   * - ``tb-err-log``
+     - every kind of the log entry table, each raised alone and matched field by field with the
+       entries the bench predicts from the interface chapter: a ``twin`` codeword that
+       miscorrects on every rung and ends ``UNCORRECTABLE``, one flipped frame-buffer bit on a
+       bypassed page (found by the precheck and the output checker), two flipped bits once and
+       twice (``ECC_ERROR``), a read-error plane on rung 0, a page read with eight more
+       metadata bytes than it holds (every plane of the wrong length), an ``UNCORRECTABLE``
+       page, a refused soft-data write, a refused data write, a write job's refused payload
+       read, a host timeout and an abort. Last, 37 write jobs with a refused payload read, one
+       at a time with nothing popped: the log keeps the first 32 entries in order,
+       ``LOG_DROPPED`` counts 5, ``IRQ_STATUS`` bits 8 and 9 and ``o_irq`` are set, and the
+       clear empties both.
+   * - ``tb-log-stats``
+     - 48 pages on dies 0 to 3 of every channel at 0, 90, 170 and 250 mV of retention loss read
+       with R = 3 from both rings, the first half with ``REFRESH`` at 0 (no hint may be set) and
+       the second with 24 corrected bits and rung 2. Every completion's hint is checked against
+       the rule, and ``HIST_CLEAR`` clears every count while half of the second group is still
+       in flight. ``RUNG_COUNT``, ``HIST_CORRECTED`` and ``REFRESH_COUNT`` must then equal the
+       scoreboard's count of the completions after the clear, where a completion within 400
+       cycles of the clear may fall on either side, and a second clear leaves every count at 0.
+       Some read must climb past rung 0.
    * - ``tb-read-throughput``
      - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
        full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained
@@ -227,7 +272,8 @@ Small-build bench
 The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
-``read-ladder``, ``read-weak-die`` and ``read-ladder-abort``. The bench
+``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``rl-tracker``, ``rl-tracker-ladder``,
+``err-log`` and ``log-stats``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
