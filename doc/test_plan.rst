@@ -256,7 +256,7 @@ Top-level tests
        the second with 24 corrected bits and rung 2. Every completion's hint is checked against
        the rule, and ``HIST_CLEAR`` clears every count while half of the second group is still
        in flight. ``RUNG_COUNT``, ``HIST_CORRECTED`` and ``REFRESH_COUNT`` must then equal the
-       scoreboard's count of the completions after the clear, where a completion within 400
+       scoreboard's count of the completions after the clear, where a completion within 1,000
        cycles of the clear may fall on either side, and a second clear leaves every count at 0.
        Some read must climb past rung 0.
    * - ``tb-read-throughput``

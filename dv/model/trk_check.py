@@ -18,8 +18,11 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import codec  # noqa: E402
 import read_model  # noqa: E402
 import rl_tracker  # noqa: E402
+import tlc_channel  # noqa: E402
+import trk_pages  # noqa: E402
 
 ST_OK = 0
 
@@ -159,6 +162,14 @@ def replay(channel, die, items, frames, registers, channels):
             kept[0].offset[channel][die] = base
 
         lists = job_events(job, reads, frames, retries_at(registers, job.cycle))
+        successes = [e for events in lists for kind, e in events if kind == "success"]
+        completion = job.completions[0]
+        if len(lists) == 1 and successes and (successes[0]["c0to1"], successes[0]["c1to0"]) != (
+                completion["c01"], completion["c10"]):
+            mismatches.append(f"ch {channel} die {die} tag {job.tag}: completion corrected "
+                              f"{completion['c01']} and {completion['c10']}, the read it succeeded "
+                              f"on has {successes[0]['c0to1']} and {successes[0]['c1to0']} raw "
+                              f"errors")
         following = {}
         for tracker in kept:
             for sequence in orders(lists):
@@ -219,13 +230,101 @@ def check(pages_path, nand_path, job_path, trk_path):
     return checked, mismatches, len(items)
 
 
+def self_test(folder):
+    """A small run written as the bench writes it, with offsets that follow the model, must pass,
+    and the same run with one rung-0 offset moved must fail."""
+    code = codec.Code(codec.CASES / "code_mb9.txt")
+    z, channel, die, reads_count = 128, 0, 3, 24
+    cfg_word = rl_tracker.TRACKER_RESET | rl_tracker.TRACKER_ENABLE
+    cfg = rl_tracker.Config(cfg_word)
+    die_model = tlc_channel.TlcDie(channel=channel, base_seed=5)
+    die_model.retention[die] = 240.0
+    rng = np.random.default_rng(3)
+    tracker = rl_tracker.Tracker(1)
+    pages, nand, job_log, trk = [], [], [], []
+    job_log.append("seed 1")
+    job_log.append("build z 128 channels 2 frames 2 t1 1")
+    job_log.append(f"reg 10 021c {cfg_word:08x}")
+    cycle, line = 100, 0
+    for index in range(reads_count):
+        page_type = int(rng.integers(0, 3))
+        tag = index + 1
+        sector = trk_pages.frames(code, z, 0, channel, die, index, page_type)
+        page = sector[0][1]
+        job_log.append(f"job tag {tag} op 2 ring 0 code 0 ch {channel} die {die} page {page:08x} "
+                       f"meta 0 cycle {cycle} z 128")
+        offset = tracker.offset[0][die]
+        trk.append(f"trk tag {tag} group 0 ch {channel} die {die} index {index} type {page_type} "
+                   f"base {offset} best 0")
+        events = []
+        for frame, _, data_seed, transmitted in sector:
+            pages.append(f"page 0 {channel} {die} {index} {page:08x} {data_seed} {frame} "
+                         f"{len(transmitted)} {trk_pages.hex_of(transmitted)}")
+            bits = np.zeros((3, len(transmitted)), np.int64)
+            bits[:] = rng.integers(0, 2, bits.shape)
+            bits[page_type] = transmitted
+            value = bits[0] | bits[1] << 1 | bits[2] << 2
+            states = np.argsort(np.asarray(tlc_channel.GRAY))[value]
+            vth = die_model.voltages(die, page | frame << 31, states)
+            seen = die_model.sense(vth, page_type, offset)
+            cycle += 50
+            nand.append(f"read {channel} {line} {die} {page | frame << 31:08x} {offset} 0 "
+                        f"{len(seen)} {trk_pages.hex_of(seen)} 0 0 {cycle}")
+            line += 1
+            c0to1, c1to0 = raw_errors(seen, transmitted)
+            common = dict(channel=0, die=die, page_type=page_type, offset=offset)
+            events.append((dict(common, ones=int(seen.sum()), bits=len(seen), erased=0, failed=0,
+                                rung=0), dict(common, c0to1=c0to1, c1to0=c1to0, rung=0, retry=0)))
+        for read, _ in events:
+            tracker.step(cfg, read=read)
+        for _, success in events:
+            tracker.step(cfg, success=success)
+        cycle += 200
+        job_log.append(f"cpl tag {tag} status 0 flags 00 rung 0 iter 1 corrected 0 c01 0 c10 0 "
+                       f"cycle {cycle}")
+        cycle += 50
+    folder = pathlib.Path(folder)
+    paths = {name: folder / f"self.{name}" for name in ("pages", "nand", "job", "trk")}
+    for name, lines in (("pages", pages), ("nand", nand), ("job", job_log), ("trk", trk)):
+        paths[name].write_text("\n".join(lines) + "\n")
+    checked, mismatches, _ = check(*(str(paths[n]) for n in ("pages", "nand", "job", "trk")))
+    moved = sorted({int(t.split()[14]) for t in trk})
+    errors = []
+    if mismatches or checked != reads_count:
+        errors.append(f"a run that follows the model: {mismatches[:2]}, {checked} checked")
+    if len(moved) < 2:
+        errors.append(f"the model never moved the offset in the self-test run ({moved})")
+    victim = reads_count - 1
+    words = nand[2 * victim].split()
+    words[5] = str(int(words[5]) + 3)
+    nand[2 * victim] = " ".join(words)
+    trk_words = trk[victim].split()
+    trk_words[14] = words[5]
+    trk[victim] = " ".join(trk_words)
+    paths["nand"].write_text("\n".join(nand) + "\n")
+    paths["trk"].write_text("\n".join(trk) + "\n")
+    checked, mismatches, _ = check(*(str(paths[n]) for n in ("pages", "nand", "job", "trk")))
+    if len(mismatches) != 1:
+        errors.append(f"a moved rung-0 offset gave {len(mismatches)} mismatches")
+    for error in errors:
+        print("error:", error)
+    print(f"FAIL: trk-check self-test: {len(errors)} errors" if errors else
+          f"PASS: trk-check self-test (offsets {moved})")
+    return not errors
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--pages", required=True)
-    parser.add_argument("--nand", required=True)
-    parser.add_argument("--job", required=True)
-    parser.add_argument("--trk", required=True)
+    parser.add_argument("--self-test", metavar="FOLDER")
+    parser.add_argument("--pages")
+    parser.add_argument("--nand")
+    parser.add_argument("--job")
+    parser.add_argument("--trk")
     args = parser.parse_args()
+    if args.self_test:
+        return 0 if self_test(args.self_test) else 1
+    if not all((args.pages, args.nand, args.job, args.trk)):
+        parser.error("--pages, --nand, --job and --trk are required")
     try:
         checked, mismatches, dies = check(args.pages, args.nand, args.job, args.trk)
     except (CheckError, read_model.LogError, OSError) as error:

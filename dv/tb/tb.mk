@@ -178,6 +178,7 @@ TB_TRK_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilat
 define TB_TRK_TARGET_RUN
 	$(PYTHON) dv/model/trk_pages.py --z $(3) --channels $(4) --out $(1)/$(2).pages
 	$(call TB_TRK_RUN_IN,$(1),$(2),rl-tracker,+PAGES=$(1)/$(2).pages)
+	$(PYTHON) dv/model/trk_check.py --self-test $(1)
 	$(PYTHON) dv/model/trk_check.py --pages $(1)/$(2).pages --nand $(1)/$(2).nand.log \
 		--job $(1)/$(2).job.log --trk $(1)/$(2).trk.log
 endef

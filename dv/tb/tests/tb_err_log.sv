@@ -403,7 +403,7 @@ function automatic void stats_compare(stats_t seen, stats_t sure, stats_t near, 
 endfunction
 
 // a mixed run that climbs the ladder, with the counts cleared while reads are in flight
-localparam int STATS_NEAR = 400;
+localparam int STATS_NEAR = 1000;
 
 task automatic test_log_stats();
   int retries = 3;

@@ -314,9 +314,12 @@ function automatic void trk_check_ladder(cel_tb_job job, int frame, int retries,
   $display("ladder of %s frame %0d: hard reads %p, soft read %p", job.describe(), frame, hard_offsets, soft_offsets);
 endfunction
 
+// hard read requests of frame 0 of a job
 function automatic int trk_hard_requests(cel_tb_job job);
   int count = 0;
-  foreach (chan_reads[r]) if (read_of(chan_reads[r], job) && chan_reads[r].soft_count == 0) count++;
+  foreach (chan_reads[r])
+    if (read_of(chan_reads[r], job) && chan_reads[r].soft_count == 0 && !chan_reads[r].page[31])
+      count++;
   return count;
 endfunction
 
