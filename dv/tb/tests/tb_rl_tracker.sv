@@ -60,6 +60,7 @@ function automatic void trk_sweep(int channel, int die, bit [31:0] page, ref int
     int toggles[$];
     int from;
     bit read_bit;
+    toggles.delete();
     for (int k = 1; k < 8; k++)
       if (vth >= die_model.level[k] + TRK_SWEEP_LOW * die_model.level_step[k]) seen = k;
     read_bit = GRAY[seen][page_type];
@@ -183,6 +184,10 @@ task automatic test_rl_tracker();
   int all_within = 0;
   real share;
   reads_watched = 1;
+  foreach (counted[g]) begin
+    counted[g] = 0;
+    near_best[g] = 0;
+  end
   if (!$value$plusargs("PAGES=%s", pages_path)) begin
     tb_error("no +PAGES file of tracker pages");
     return;
@@ -289,6 +294,9 @@ function automatic void trk_check_ladder(cel_tb_job job, int frame, int retries,
   int hard_offsets[$];
   int soft_offsets[$];
   int expected[$];
+  hard_offsets.delete();
+  soft_offsets.delete();
+  expected.delete();
   foreach (chan_reads[r])
     if (read_of(chan_reads[r], job) && chan_reads[r].page[31] == 1'(frame)) begin
       if (chan_reads[r].soft_count == 0) hard_offsets.push_back(chan_reads[r].offset);
