@@ -62,9 +62,24 @@ def raw_errors(read_bits, written):
     return zero_to_one, one_to_zero
 
 
+REG_TRACKER_STEP = (0x220, 0x224, 0x228)
+
+
+def register_at(registers, addr, cycle, reset):
+    """Last write of a register at or before cycle since the last reset, else its reset value."""
+    since = registers.last_reset(cycle)
+    value = reset
+    for when, written in registers.writes.get(addr, ()):
+        if since <= when <= cycle:
+            value = written
+    return value
+
+
 def config_at(registers, cycle):
-    word = registers.value(read_model.REG_TRACKER, cycle)
-    return rl_tracker.Config(rl_tracker.TRACKER_RESET if word is None else word)
+    word = register_at(registers, read_model.REG_TRACKER, cycle, rl_tracker.TRACKER_RESET)
+    steps = [register_at(registers, addr, cycle, reset)
+             for addr, reset in zip(REG_TRACKER_STEP, rl_tracker.STEP_RESET)]
+    return rl_tracker.Config(word, steps)
 
 
 def retries_at(registers, cycle):
@@ -72,8 +87,9 @@ def retries_at(registers, cycle):
 
 
 def job_events(job, reads, frames, retries):
-    """Per frame, its tracker events in order: a read event for every hard read and a success
-    event for the read that the frame succeeded on, which is the plane 0 of its last read."""
+    """Per frame, its tracker events in order: a read event for every hard read, and a success
+    event when the frame succeeded on a hard rung (rung 0 or a retry), which is then its last
+    read. A success on the soft or relaxed rung reaches the tracker with no effect."""
     status = job.completions[0]["status"]
     per_frame = {}
     for read in reads:
@@ -83,23 +99,24 @@ def job_events(job, reads, frames, retries):
         events = []
         hard = [r for r in frame_reads if r.soft == 0 and r.plane == 0]
         planes0 = [r for r in frame_reads if r.plane == 0]
-        for rung, read in enumerate(hard):
+        for read in hard:
             events.append(("read", dict(channel=read.channel, die=read.die,
                                         page_type=(read.page >> 26) & 3, offset=read.offset,
                                         ones=int(np.count_nonzero(read.bits)), bits=read.length,
-                                        erased=0, failed=read.error, rung=rung,
-                                        _line=read.line)))
-        if status == ST_OK and planes0:
+                                        erased=0, failed=read.error, _line=read.line)))
+        if status == ST_OK and planes0 and planes0[-1].soft == 0:
             last = planes0[-1]
             written = frames.get((last.channel, last.die, last.page))
             if written is None or len(written) != last.length:
                 raise CheckError(f"tag {job.tag}: frame {frame} has no programmed bits")
             c0to1, c1to0 = raw_errors(last.bits, written)
-            rung = len(hard) - 1 if last.soft == 0 else retries + 1
+            rung = len(hard) - 1
+            if rung > retries:
+                raise CheckError(f"tag {job.tag}: frame {frame} made {len(hard)} hard reads with "
+                                 f"R = {retries}")
             events.append(("success", dict(channel=last.channel, die=last.die,
                                            page_type=(last.page >> 26) & 3, offset=last.offset,
-                                           c0to1=c0to1, c1to0=c1to0, rung=rung,
-                                           retry=rung if 1 <= rung <= retries else 0,
+                                           c0to1=c0to1, c1to0=c1to0, retry=int(rung > 0),
                                            _line=max(r.line for r in frame_reads))))
         lists.append(events)
     return lists
@@ -127,7 +144,8 @@ def orders(lists):
 
 
 def state_key(tracker):
-    return repr(sorted(vars(tracker).items()))
+    """The tracker's state without its event tallies."""
+    return repr((tracker.offset, tracker.disparity, tracker.epoch, tracker.enabled))
 
 
 def replay(channel, die, items, frames, registers, channels):
@@ -172,6 +190,7 @@ def replay(channel, die, items, frames, registers, channels):
                               f"errors")
         following = {}
         for tracker in kept:
+            epoch = tracker.epoch[channel][die]
             for sequence in orders(lists):
                 candidate = copy.deepcopy(tracker)
                 for kind, event in sequence:
@@ -179,7 +198,7 @@ def replay(channel, die, items, frames, registers, channels):
                     if kind == "read":
                         candidate.step(cfg, read=clean)
                     else:
-                        candidate.step(cfg, success=clean)
+                        candidate.step(cfg, success=dict(clean, epoch=epoch))
                 following.setdefault(state_key(candidate), candidate)
         states = list(following.values())
     return checked, mismatches
@@ -273,8 +292,9 @@ def self_test(folder):
             line += 1
             c0to1, c1to0 = raw_errors(seen, transmitted)
             common = dict(channel=0, die=die, page_type=page_type, offset=offset)
-            events.append((dict(common, ones=int(seen.sum()), bits=len(seen), erased=0, failed=0,
-                                rung=0), dict(common, c0to1=c0to1, c1to0=c1to0, rung=0, retry=0)))
+            events.append((dict(common, ones=int(seen.sum()), bits=len(seen), erased=0, failed=0),
+                           dict(common, c0to1=c0to1, c1to0=c1to0, retry=0,
+                                epoch=tracker.epoch[0][die])))
         for read, _ in events:
             tracker.step(cfg, read=read)
         for _, success in events:
