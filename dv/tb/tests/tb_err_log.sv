@@ -144,6 +144,9 @@ task automatic test_err_log();
   logic [31:0] value;
   int retries = 2;
   reads_watched = 1;
+
+  // every scenario runs to the end, so that each wrong field of each entry is reported
+  max_errors = 400;
   start_test(5, 4, 7);
   fw_load_code(0, code_file("code_mb9.txt"));
   fw_load_code(4, code_file("code_twin.txt"));
