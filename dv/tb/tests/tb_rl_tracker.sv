@@ -183,7 +183,11 @@ task automatic test_rl_tracker();
   int all_counted = 0;
   int all_within = 0;
   real share;
+  int reads_per_die = 0;
   reads_watched = 1;
+
+  // a shorter run for diagnosis, which then counts too few reads to pass
+  void'($value$plusargs("TRK_READS=%d", reads_per_die));
   foreach (counted[g]) begin
     counted[g] = 0;
     near_best[g] = 0;
@@ -215,6 +219,8 @@ task automatic test_rl_tracker();
         u_apb.write_ok(rl_offset_reg(g % NUM_CHANNELS, d), 0);
         next[g][d] = 0;
         open[g][d] = null;
+        if (reads_per_die > 0 && reads_per_die < trk_sectors[g][d].size())
+          trk_sectors[g][d] = trk_sectors[g][d][0:reads_per_die-1];
         left += trk_sectors[g][d].size();
       end
 
