@@ -233,6 +233,7 @@ package cel_pkg;
 
   // encoded-data stream sideband
   typedef struct packed {
+    logic             poison;
     logic [DIE_W-1:0] die;
     cel_page_t        page;
   } cel_wr_user_t;

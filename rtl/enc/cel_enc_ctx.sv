@@ -19,6 +19,10 @@ module cel_enc_ctx
     input  logic            [       CTX_W-1:0]              i_event_ctx,
     input  logic                                            i_commit_valid,
     input  cel_enc_commit_t                                 i_commit,
+    input  logic                                            i_copy_fail,
+    input  logic            [       CTX_W-1:0]              i_copy_fail_ctx,
+    input  logic            [NUM_CHANNELS-1:0]              i_buf_fail,
+    input  logic            [NUM_CHANNELS-1:0]              i_buf_fail_slot,
     input  logic            [NUM_CHANNELS-1:0]              i_grant_req,
     input  logic            [NUM_CHANNELS-1:0]              i_grant_slot,
     output logic            [NUM_CHANNELS-1:0]              o_grant,
@@ -49,6 +53,9 @@ module cel_enc_ctx
   logic               [     NUM_CTX-1:0]               presented_nxt;
   logic               [     NUM_CTX-1:0]               err_r;
   logic               [     NUM_CTX-1:0]               err_nxt;
+  logic               [     NUM_CTX-1:0]               ecc_r;
+  logic               [     NUM_CTX-1:0]               ecc_nxt;
+  logic               [     NUM_CTX-1:0]               ecc_hit;
   logic               [     NUM_CTX-1:0][FRAMES_W-1:0] frames_r;
   logic               [     NUM_CTX-1:0][FRAMES_W-1:0] frames_nxt;
   cel_enc_ctx_t       [     NUM_CTX-1:0]               info_r;
@@ -193,9 +200,26 @@ module cel_enc_ctx
         done_nxt.status = ST_ABORTED;
       end else if (err_r[report_ctx]) begin
         done_nxt.status = ST_BUS_ERROR;
+      end else if (ecc_r[report_ctx]) begin
+        done_nxt.status = ST_ECC_ERROR;
       end
       reported[report_ctx] = 1'b1;
       rr_nxt               = report_ctx + 1'b1;
+    end
+  end
+
+  // uncorrectable words of the code copy and of the output buffer
+  always_comb begin
+    ecc_hit = '0;
+    if (i_copy_fail) begin
+      ecc_hit[i_copy_fail_ctx] = 1'b1;
+    end
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      for (int unsigned s = 0; s < BUF_SLOTS; s++) begin
+        if (i_buf_fail[c] && (i_buf_fail_slot[c] == 1'(s))) begin
+          ecc_hit[BUF_SLOTS*c+s] = 1'b1;
+        end
+      end
     end
   end
 
@@ -205,6 +229,7 @@ module cel_enc_ctx
     dropped_nxt   = dropped_r | drop_match;
     presented_nxt = presented_r | presented;
     err_nxt       = err_r;
+    ecc_nxt       = ecc_r | ecc_hit;
     frames_nxt    = frames_r;
     info_nxt      = info_r;
 
@@ -216,6 +241,7 @@ module cel_enc_ctx
             dropped_nxt[i]   = 1'b0;
             presented_nxt[i] = 1'b0;
             err_nxt[i]       = 1'b0;
+            ecc_nxt[i]       = 1'b0;
             frames_nxt[i]    = '0;
             info_nxt[i]      = alloc_info;
           end
@@ -232,7 +258,7 @@ module cel_enc_ctx
             frames_nxt[i] = frames_r[i] + 1'b1;
             err_nxt[i]    = err_r[i] || i_commit.err;
             if (32'(frames_r[i]) == FRAMES_PER_SECTOR - 1) begin
-              state_nxt[i] = (dropped_nxt[i] || err_nxt[i]) ? CTX_DONE : CTX_READY;
+              state_nxt[i] = (dropped_nxt[i] || err_nxt[i] || ecc_nxt[i]) ? CTX_DONE : CTX_READY;
             end
           end
         end
@@ -273,6 +299,7 @@ module cel_enc_ctx
       dropped_r    <= '0;
       presented_r  <= '0;
       err_r        <= '0;
+      ecc_r        <= '0;
       frames_r     <= '0;
       older_r      <= '0;
       done_valid_r <= 1'b0;
@@ -282,6 +309,7 @@ module cel_enc_ctx
       dropped_r    <= dropped_nxt;
       presented_r  <= presented_nxt;
       err_r        <= err_nxt;
+      ecc_r        <= ecc_nxt;
       frames_r     <= frames_nxt;
       older_r      <= older_nxt;
       done_valid_r <= done_valid_nxt;
@@ -317,6 +345,10 @@ module cel_enc_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit_valid |-> FRAMES_W'(i_commit.frame) == frames_r[i_commit.ctx]);
 
+  a_copy_fail_encoding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_copy_fail |-> state_r[i_copy_fail_ctx] == CTX_ENCODE);
+
   a_cancel_unpresented :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_cancel & (presented_r | presented)) == '0);
@@ -330,6 +362,10 @@ module cel_enc_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_finish[c] |-> state_r[BUF_SLOTS*c+32'(i_finish_slot[c])] == CTX_SEND &&
         presented_r[BUF_SLOTS*c+32'(i_finish_slot[c])]);
+
+    a_buf_fail_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_buf_fail[c] |-> state_r[BUF_SLOTS*c+32'(i_buf_fail_slot[c])] == CTX_SEND);
 
     a_one_sending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

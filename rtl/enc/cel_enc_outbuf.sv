@@ -20,6 +20,9 @@ module cel_enc_outbuf
     output logic                            o_present_slot,
     output logic                            o_finish,
     output logic                            o_finish_slot,
+    output logic                            o_ecc_corrected,
+    output logic                            o_ecc_fail,
+    output logic                            o_ecc_fail_slot,
     output logic                            o_cw_valid,
     input  logic                            i_cw_ready,
     output cel_cw_beat_t                    o_cw
@@ -33,11 +36,14 @@ module cel_enc_outbuf
     logic               first;
     logic               last_word;
     logic               last_frame;
+    logic               ecc_fail;
   } word_tag_t;
 
   // buffer rams, one per slot and frame so that a frame's parity and the next frame's payload
   // are written in the same cycle
   logic         [ BUF_SLOTS-1:0][FRAMES_PER_SECTOR-1:0][Z-1:0] ram_rdata;
+  logic         [ BUF_SLOTS-1:0][FRAMES_PER_SECTOR-1:0]        ram_corrected;
+  logic         [ BUF_SLOTS-1:0][FRAMES_PER_SECTOR-1:0]        ram_uncorrectable;
 
   logic                                                        rd_valid_r;
   logic                                                        rd_valid_nxt;
@@ -75,6 +81,8 @@ module cel_enc_outbuf
   logic                                                        out_job_last_nxt;
   logic                                                        out_slot_r;
   logic                                                        out_slot_nxt;
+  logic                                                        out_poison_r;
+  logic                                                        out_poison_nxt;
 
   logic         [BUF_ADDR_W-1:0]                               rd_words;
   logic                                                        rd_last_word;
@@ -89,6 +97,7 @@ module cel_enc_outbuf
   logic                                                        pop;
   logic                                                        push;
   logic         [         Z-1:0]                               push_data;
+  word_tag_t                                                   push_tag;
   logic         [      BEAT_W:0]                               head_beats;
   logic                                                        word_done;
   logic         [           1:0]                               q_kept;
@@ -112,18 +121,20 @@ module cel_enc_outbuf
       assign wdata = par_hit ? i_par_wr.data : i_pay_wr.data;
       assign re = issue && (rd_slot_r == SLOT_ID) && (32'(rd_frame_r) == f);
 
-      cel_sram_1r1w #(
+      cel_sram_secded_1r1w #(
           .WIDTH(Z),
           .DEPTH(BUF_DEPTH)
       ) u_ram (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_we   (we),
-          .i_waddr(waddr),
-          .i_wdata(wdata),
-          .i_re   (re),
-          .i_raddr(rd_word_r),
-          .o_rdata(ram_rdata[s][f])
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_we           (we),
+          .i_waddr        (waddr),
+          .i_wdata        (wdata),
+          .i_re           (re),
+          .i_raddr        (rd_word_r),
+          .o_rdata        (ram_rdata[s][f]),
+          .o_corrected    (ram_corrected[s][f]),
+          .o_uncorrectable(ram_uncorrectable[s][f])
       );
 
       a_one_writer :
@@ -172,6 +183,7 @@ module cel_enc_outbuf
         inflight_tag_nxt.first      = (rd_word_r == '0) && (rd_frame_r == '0);
         inflight_tag_nxt.last_word  = rd_last_word;
         inflight_tag_nxt.last_frame = rd_last_frame;
+        inflight_tag_nxt.ecc_fail   = 1'b0;
         rd_word_nxt                 = rd_word_r + 1'b1;
         if (rd_last_word) begin
           rd_word_nxt  = '0;
@@ -217,6 +229,7 @@ module cel_enc_outbuf
     out_first_nxt    = out_first_r;
     out_job_last_nxt = out_job_last_r;
     out_slot_nxt     = out_slot_r;
+    out_poison_nxt   = out_poison_r;
     beat_nxt         = beat_r;
 
     // the rest of a withdrawn first word is thrown away with the queue
@@ -238,12 +251,21 @@ module cel_enc_outbuf
       out_job_last_nxt = q_tag_r[0].last_word && q_tag_r[0].last_frame && word_done;
       out_slot_nxt     = q_tag_r[0].slot;
       beat_nxt         = word_done ? '0 : beat_r + 1'b1;
+
+      // a failed word poisons the last beat of its packet and of every later packet of the sector
+      out_poison_nxt = (out_poison_r && !q_tag_r[0].first) || q_tag_r[0].ecc_fail;
+      out_nxt.user.poison = out_poison_nxt && out_nxt.last;
     end
   end
 
   // word queue: pop, drop the look-ahead on a flush, then take the returning word
   assign push = inflight_r && !(flush && (inflight_tag_r.slot == rd_slot_r));
   assign push_data = ram_rdata[inflight_tag_r.slot][inflight_tag_r.frame];
+
+  always_comb begin
+    push_tag          = inflight_tag_r;
+    push_tag.ecc_fail = ram_uncorrectable[inflight_tag_r.slot][inflight_tag_r.frame];
+  end
 
   always_comb begin
     q_data_nxt = q_data_r;
@@ -266,7 +288,7 @@ module cel_enc_outbuf
     q_count_nxt = q_kept;
     if (push) begin
       q_data_nxt[q_kept[0]] = push_data;
-      q_tag_nxt[q_kept[0]]  = inflight_tag_r;
+      q_tag_nxt[q_kept[0]]  = push_tag;
       q_count_nxt           = q_kept + 1'b1;
     end
   end
@@ -282,6 +304,7 @@ module cel_enc_outbuf
       out_valid_r    <= 1'b0;
       out_first_r    <= 1'b0;
       out_job_last_r <= 1'b0;
+      out_poison_r   <= 1'b0;
     end else begin
       rd_valid_r     <= rd_valid_nxt;
       rd_granted_r   <= rd_granted_nxt;
@@ -292,6 +315,7 @@ module cel_enc_outbuf
       out_valid_r    <= out_valid_nxt;
       out_first_r    <= out_first_nxt;
       out_job_last_r <= out_job_last_nxt;
+      out_poison_r   <= out_poison_nxt;
     end
   end
 
@@ -314,6 +338,11 @@ module cel_enc_outbuf
   assign o_finish = out_take && out_job_last_r;
   assign o_finish_slot = out_slot_r;
 
+  // buffer ecc, a failure once per word as it leaves the queue
+  assign o_ecc_corrected = inflight_r && ram_corrected[inflight_tag_r.slot][inflight_tag_r.frame];
+  assign o_ecc_fail = pop && q_tag_r[0].ecc_fail;
+  assign o_ecc_fail_slot = q_tag_r[0].slot;
+
   a_cw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cw_valid && !i_cw_ready |=> (o_cw_valid || cancel) && $stable(
@@ -331,6 +360,9 @@ module cel_enc_outbuf
 
   a_grant_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_grant_req);
+
+  a_poison_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cw_valid && o_cw.user.poison |-> o_cw.last);
 
   a_flush_lookahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |-> !rd_issued_r);

@@ -25,7 +25,9 @@ module cel_encoder
     output logic          [NUM_CHANNELS-1:0] o_cw_valid,
     input  logic          [NUM_CHANNELS-1:0] i_cw_ready,
     output cel_cw_beat_t  [NUM_CHANNELS-1:0] o_cw,
-    input  logic          [NUM_CHANNELS-1:0] i_cw_sent
+    input  logic          [NUM_CHANNELS-1:0] i_cw_sent,
+    output logic                             o_ecc_corrected,
+    output logic                             o_ecc_uncorrectable
 );
 
   cel_code_dims_t   [   NUM_CODES-1:0]              dims;
@@ -53,6 +55,13 @@ module cel_encoder
   logic             [           Z-1:0]              col_data;
   cel_enc_col_tag_t                                 col_tag;
   cel_col_word_t                                    col_word;
+  logic                                             copy_error;
+  logic                                             copy_corrected;
+  logic             [   NUM_CODES-1:0]              unused_copy_bad;
+  logic                                             copy_fail;
+  logic             [NUM_CHANNELS-1:0]              buf_corrected;
+  logic             [NUM_CHANNELS-1:0]              buf_fail;
+  logic             [NUM_CHANNELS-1:0]              buf_fail_slot;
   logic                                             lookup_valid_r;
   logic             [      CODE_W-1:0]              lookup_code_r;
   logic             [       COL_W-1:0]              lookup_col_r;
@@ -89,20 +98,26 @@ module cel_encoder
   end
 
   // code copy and the parity-column parameters of each code
-  cel_code_colmem #(
+  cel_code_colmem_ecc #(
       .RD_LATENCY(COLMEM_LATENCY)
   ) u_colmem (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_bcast_valid(i_bcast_valid),
-      .i_bcast      (i_bcast),
-      .o_bcast_ack  (o_bcast_ack),
-      .i_rd_valid   (lookup_valid_r),
-      .i_rd_code    (lookup_code_r),
-      .i_rd_col     (lookup_col_r),
-      .o_rd_word    (col_word),
-      .o_dims       (dims)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bcast_valid (i_bcast_valid),
+      .i_bcast       (i_bcast),
+      .o_bcast_ack   (o_bcast_ack),
+      .i_rd_valid    (lookup_valid_r),
+      .i_rd_code     (lookup_code_r),
+      .i_rd_col      (lookup_col_r),
+      .o_rd_word     (col_word),
+      .o_rd_error    (copy_error),
+      .o_rd_corrected(copy_corrected),
+      .o_bad         (unused_copy_bad),
+      .o_dims        (dims)
   );
+
+  // a bad column word fails its sector, which is then never sent
+  assign copy_fail = col_valid && copy_error;
 
   cel_enc_codes u_codes (
       .i_clk        (i_clk),
@@ -132,6 +147,10 @@ module cel_encoder
       .i_event_ctx   (event_ctx),
       .i_commit_valid(commit_valid),
       .i_commit      (commit),
+      .i_copy_fail    (copy_fail),
+      .i_copy_fail_ctx(col_tag.ctx),
+      .i_buf_fail     (buf_fail),
+      .i_buf_fail_slot(buf_fail_slot),
       .i_grant_req   (grant_req),
       .i_grant_slot  (grant_slot),
       .o_grant       (grant),
@@ -236,10 +255,24 @@ module cel_encoder
         .o_present_slot(present_slot[c]),
         .o_finish      (finish[c]),
         .o_finish_slot (finish_slot[c]),
+        .o_ecc_corrected(buf_corrected[c]),
+        .o_ecc_fail     (buf_fail[c]),
+        .o_ecc_fail_slot(buf_fail_slot[c]),
         .o_cw_valid    (o_cw_valid[c]),
         .i_cw_ready    (i_cw_ready[c]),
         .o_cw          (o_cw[c])
     );
+  end
+
+  // ecc events of the code copy and the output buffers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_corrected     <= 1'b0;
+      o_ecc_uncorrectable <= 1'b0;
+    end else begin
+      o_ecc_corrected     <= copy_corrected || (buf_corrected != '0);
+      o_ecc_uncorrectable <= copy_fail || (buf_fail != '0);
+    end
   end
 
   if (AXI_DATA_W != Z) begin : g_bad_width
@@ -247,6 +280,7 @@ module cel_encoder
   end
 
   a_col_word_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_valid |-> col_word[0].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      col_valid && !copy_error |-> col_word[0].valid);
 
 endmodule

@@ -20,7 +20,10 @@ module cel_job_dispatch
     output cel_enc_job_t                  o_enc_job,
     output logic                          o_rd_job_valid,
     input  logic                          i_rd_job_ready,
-    output cel_read_job_t                 o_rd_job
+    output cel_read_job_t                 o_rd_job,
+    output logic                          o_ecc_corrected,
+    output logic                          o_ecc_fail,
+    output logic          [   SLOT_W-1:0] o_ecc_fail_slot
 );
 
   localparam int unsigned COUNT_W = $clog2(JOB_SLOTS + 1);
@@ -50,6 +53,8 @@ module cel_job_dispatch
   logic                        ram_re;
   logic          [ SLOT_W-1:0] ram_raddr;
   cel_read_job_t               ram_rdata;
+  logic                        ram_corrected;
+  logic                        ram_uncorrectable;
 
   // presentation stages
   logic                        enc_pend_r;
@@ -103,19 +108,27 @@ module cel_job_dispatch
       .o_count(rq_count)
   );
 
-  cel_sram_1r1w #(
+  cel_sram_secded_1r1w #(
       .WIDTH($bits(cel_read_job_t)),
       .DEPTH(JOB_SLOTS)
   ) u_jobs (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_push_valid),
-      .i_waddr(i_push_job.slot),
-      .i_wdata(i_push_job),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_we           (i_push_valid),
+      .i_waddr        (i_push_job.slot),
+      .i_wdata        (i_push_job),
+      .i_re           (ram_re),
+      .i_raddr        (ram_raddr),
+      .o_rdata        (ram_rdata),
+      .o_corrected    (ram_corrected),
+      .o_uncorrectable(ram_uncorrectable)
   );
+
+  // A job whose stored entry is uncorrectable is killed by the table before it is presented, so
+  // it is discarded and completed by the table.
+  assign o_ecc_corrected = ram_corrected;
+  assign o_ecc_fail = ram_uncorrectable;
+  assign o_ecc_fail_slot = enc_pend_r ? enc_slot_r : rd_slot_r;
 
   // A killed head is dropped and a live one moves to its stage, one queue action a cycle.
   assign enc_killed = i_killed[enc_slot_r];
@@ -219,10 +232,14 @@ module cel_job_dispatch
 
   a_enc_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      enc_valid_r |-> enc_job_r.slot == enc_slot_r);
+      o_enc_job_valid |-> enc_job_r.slot == enc_slot_r);
 
   a_rd_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_valid_r |-> rd_job_r.slot == rd_slot_r);
+      o_rd_job_valid |-> rd_job_r.slot == rd_slot_r);
+
+  a_ecc_on_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ecc_fail || o_ecc_corrected |-> enc_pend_r || rd_pend_r);
 
 endmodule

@@ -46,8 +46,17 @@ module cel_job_mgr
     output logic            [    SLOT_W-1:0] o_rd_drop_slot,
     input  logic                             i_rd_result_valid,
     output logic                             o_rd_result_ready,
-    input  cel_result_t                      i_rd_result
+    input  cel_result_t                      i_rd_result,
+    output logic                             o_ecc_corrected,
+    output logic                             o_ecc_uncorrectable
 );
+
+  // table ecc
+  logic                          entry_ecc_corrected;
+  logic                          entry_ecc_fail;
+  logic             [SLOT_W-1:0] entry_ecc_slot;
+  logic                          stamp_ecc_corrected;
+  logic                          table_ecc_fail;
 
   // fetch to check
   logic                          desc_valid;
@@ -179,7 +188,11 @@ module cel_job_mgr
       .i_lookup_slot     (lookup_slot),
       .o_lookup_tag      (lookup_tag),
       .o_lookup_gc       (lookup_gc),
-      .o_jobs_active     (o_status.jobs_active)
+      .o_jobs_active     (o_status.jobs_active),
+      .i_entry_ecc_fail  (entry_ecc_fail),
+      .i_entry_ecc_slot  (entry_ecc_slot),
+      .o_ecc_corrected   (stamp_ecc_corrected),
+      .o_ecc_fail        (table_ecc_fail)
   );
 
   cel_job_dispatch u_dispatch (
@@ -202,8 +215,22 @@ module cel_job_mgr
       .o_enc_job        (o_enc_job),
       .o_rd_job_valid   (o_rd_job_valid),
       .i_rd_job_ready   (i_rd_job_ready),
-      .o_rd_job         (o_rd_job)
+      .o_rd_job         (o_rd_job),
+      .o_ecc_corrected  (entry_ecc_corrected),
+      .o_ecc_fail       (entry_ecc_fail),
+      .o_ecc_fail_slot  (entry_ecc_slot)
   );
+
+  // table ecc events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_corrected     <= 1'b0;
+      o_ecc_uncorrectable <= 1'b0;
+    end else begin
+      o_ecc_corrected     <= stamp_ecc_corrected || entry_ecc_corrected;
+      o_ecc_uncorrectable <= table_ecc_fail;
+    end
+  end
 
   cel_job_cpl u_cpl (
       .i_clk          (i_clk),

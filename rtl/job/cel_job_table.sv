@@ -47,7 +47,11 @@ module cel_job_table
     input  logic           [   SLOT_W-1:0] i_lookup_slot,
     output logic           [         15:0] o_lookup_tag,
     output logic                           o_lookup_gc,
-    output logic           [     SLOT_W:0] o_jobs_active
+    output logic           [     SLOT_W:0] o_jobs_active,
+    input  logic                           i_entry_ecc_fail,
+    input  logic           [   SLOT_W-1:0] i_entry_ecc_slot,
+    output logic                           o_ecc_corrected,
+    output logic                           o_ecc_fail
 );
 
   localparam int unsigned TICK_W = 17;
@@ -69,6 +73,8 @@ module cel_job_table
   logic           [JOB_SLOTS-1:0]             killed_nxt;
   logic           [JOB_SLOTS-1:0]             timed_out_r;
   logic           [JOB_SLOTS-1:0]             timed_out_nxt;
+  logic           [JOB_SLOTS-1:0]             ecc_r;
+  logic           [JOB_SLOTS-1:0]             ecc_nxt;
   logic           [JOB_SLOTS-1:0]             drop_sent_r;
   logic           [JOB_SLOTS-1:0]             drop_sent_nxt;
   logic           [JOB_SLOTS-1:0]             read_r;
@@ -123,6 +129,16 @@ module cel_job_table
   logic           [   SLOT_W-1:0]             s1_slot_r;
   logic                                       s1_valid_r;
   logic           [   TICK_W-1:0]             s1_stamp;
+  logic                                       s1_corrected;
+  logic                                       s1_uncorrectable;
+  logic           [   TICK_W-1:0]             s2_stamp_r;
+  logic                                       s2_corrected_r;
+  logic                                       s2_uncorrectable_r;
+  logic                                       s2_ecc_fail;
+  logic                                       scrub;
+  logic                                       stamp_we;
+  logic           [   SLOT_W-1:0]             stamp_waddr;
+  logic           [   TICK_W-1:0]             stamp_wdata;
   logic           [   SLOT_W-1:0]             s2_slot_r;
   logic                                       s2_valid_r;
   logic           [   TICK_W-1:0]             s2_elapsed_r;
@@ -221,9 +237,11 @@ module cel_job_table
   assign o_rd_result_ready = grant_rd;
 
   assign enc_status = i_enc_done.dropped ?
-      (timed_out_r[i_enc_done.slot] ? ST_TIMEOUT : ST_ABORTED) : i_enc_done.status;
+      (timed_out_r[i_enc_done.slot] ? ST_TIMEOUT :
+       ecc_r[i_enc_done.slot] ? ST_ECC_ERROR : ST_ABORTED) : i_enc_done.status;
   assign rd_status = (i_rd_result.status == ST_ABORTED) ?
-      (timed_out_r[i_rd_result.slot] ? ST_TIMEOUT : ST_ABORTED) : i_rd_result.status;
+      (timed_out_r[i_rd_result.slot] ? ST_TIMEOUT :
+       ecc_r[i_rd_result.slot] ? ST_ECC_ERROR : ST_ABORTED) : i_rd_result.status;
 
   always_comb begin
     o_cq = '0;
@@ -270,18 +288,26 @@ module cel_job_table
     end
   end
 
-  cel_sram_1r1w #(
+  // a corrected stamp of a live job is written back when no job is being accepted
+  assign scrub = s2_live && s2_corrected_r && !s2_stale && !accept;
+  assign stamp_we = accept || scrub;
+  assign stamp_waddr = accept ? alloc_slot_r : s2_slot_r;
+  assign stamp_wdata = accept ? tick_r : s2_stamp_r;
+
+  cel_sram_secded_1r1w #(
       .WIDTH(TICK_W),
       .DEPTH(JOB_SLOTS)
   ) u_stamps (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (accept),
-      .i_waddr(alloc_slot_r),
-      .i_wdata(tick_r),
-      .i_re   (1'b1),
-      .i_raddr(scan_ptr_r),
-      .o_rdata(s1_stamp)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_we           (stamp_we),
+      .i_waddr        (stamp_waddr),
+      .i_wdata        (stamp_wdata),
+      .i_re           (1'b1),
+      .i_raddr        (scan_ptr_r),
+      .o_rdata        (s1_stamp),
+      .o_corrected    (s1_corrected),
+      .o_uncorrectable(s1_uncorrectable)
   );
 
   // The scanner visits one slot a cycle, so a timeout is seen at most JOB_SLOTS + 3 cycles
@@ -293,11 +319,13 @@ module cel_job_table
   assign s2_live = s2_valid_r && busy_r[s2_slot_r] && !done_r[s2_slot_r];
   assign s2_expire = s2_live && !killed_r[s2_slot_r] && !s2_stale && (s2_limit != '0) &&
       (s2_elapsed_r >= TICK_W'(s2_limit));
-  assign s2_act = s2_live && (killed_r[s2_slot_r] || s2_expire);
+  assign s2_ecc_fail = s2_live && !killed_r[s2_slot_r] && !s2_stale && s2_uncorrectable_r;
+  assign s2_act = s2_live && (killed_r[s2_slot_r] || s2_expire || s2_ecc_fail);
   assign s2_handing = (i_enc_handed && (i_enc_slot == s2_slot_r)) ||
       (i_rd_handed && (i_rd_slot == s2_slot_r));
   assign scan_req = s2_act && !issued_r[s2_slot_r] && !s2_handing;
-  assign scan_status = (s2_expire || timed_out_r[s2_slot_r]) ? ST_TIMEOUT : ST_ABORTED;
+  assign scan_status = (s2_expire || timed_out_r[s2_slot_r]) ? ST_TIMEOUT :
+      (s2_ecc_fail || ecc_r[s2_slot_r]) ? ST_ECC_ERROR : ST_ABORTED;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,7 +343,22 @@ module cel_job_table
     s1_slot_r <= scan_ptr_r;
     s2_slot_r <= s1_slot_r;
     s2_elapsed_r <= tick_r - s1_stamp;
+    s2_stamp_r <= s1_stamp;
   end
+
+  // stamp errors count only on a live slot, since free slots hold whatever the RAM powered up with
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_corrected_r     <= 1'b0;
+      s2_uncorrectable_r <= 1'b0;
+    end else begin
+      s2_corrected_r     <= s1_corrected;
+      s2_uncorrectable_r <= s1_uncorrectable;
+    end
+  end
+
+  assign o_ecc_corrected = s2_live && !s2_stale && s2_corrected_r;
+  assign o_ecc_fail = s2_ecc_fail || i_entry_ecc_fail;
 
   // Killed jobs held by a unit are found by a search over all slots rather than by the scanner,
   // so that a drop follows its command within a few cycles instead of a whole scan round. The
@@ -378,6 +421,7 @@ module cel_job_table
     done_nxt = done_r;
     killed_nxt = killed_r;
     timed_out_nxt = timed_out_r;
+    ecc_nxt = ecc_r;
     drop_sent_nxt = drop_sent_r;
 
     if (accept) begin
@@ -387,6 +431,7 @@ module cel_job_table
       done_nxt[alloc_slot_r] = 1'b0;
       killed_nxt[alloc_slot_r] = 1'b0;
       timed_out_nxt[alloc_slot_r] = 1'b0;
+      ecc_nxt[alloc_slot_r] = 1'b0;
       drop_sent_nxt[alloc_slot_r] = 1'b0;
     end
 
@@ -414,6 +459,16 @@ module cel_job_table
     end
     if (drop_now) begin
       drop_sent_nxt[pick_slot_r] = 1'b1;
+    end
+
+    // table errors: the job is killed and completes ECC_ERROR
+    if (s2_ecc_fail) begin
+      killed_nxt[s2_slot_r] = 1'b1;
+      ecc_nxt[s2_slot_r] = 1'b1;
+    end
+    if (i_entry_ecc_fail) begin
+      killed_nxt[i_entry_ecc_slot] = 1'b1;
+      ecc_nxt[i_entry_ecc_slot] = 1'b1;
     end
 
     // commands
@@ -446,6 +501,7 @@ module cel_job_table
       done_r      <= '0;
       killed_r    <= '0;
       timed_out_r <= '0;
+      ecc_r       <= '0;
       drop_sent_r <= '0;
       alloc_ok_r  <= 1'b0;
       alloc_d1_r  <= 1'b0;
@@ -460,6 +516,7 @@ module cel_job_table
       done_r      <= done_nxt;
       killed_r    <= killed_nxt;
       timed_out_r <= timed_out_nxt;
+      ecc_r       <= ecc_nxt;
       drop_sent_r <= drop_sent_nxt;
       alloc_ok_r  <= free_any;
       alloc_d1_r  <= accept;
@@ -543,6 +600,14 @@ module cel_job_table
   a_drop_pick_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid_r |-> killed_r[pick_slot_r] && issued_r[pick_slot_r]);
+
+  a_entry_ecc_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_entry_ecc_fail |-> busy_r[i_entry_ecc_slot] && !issued_r[i_entry_ecc_slot] &&
+      !done_r[i_entry_ecc_slot]);
+
+  a_ecc_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ecc_r & ~killed_r) == '0);
 
   a_active_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(active_r) <= JOB_SLOTS);

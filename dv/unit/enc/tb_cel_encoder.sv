@@ -19,6 +19,13 @@ module tb_cel_encoder;
   localparam int DROP_STAGES = 5;
   localparam int DROP_AT = 5;
 
+  // planted storage faults and the outcome each one expects
+  localparam int ECC_NONE = 0;
+  localparam int ECC_SINGLE = 1;
+  localparam int ECC_COPY_DOUBLE = 2;
+  localparam int ECC_BUF_DOUBLE = 3;
+  localparam int BUF_FAULT_WORD = 5;
+
   class CodeFile;
     string name;
     int mb;
@@ -46,6 +53,7 @@ module tb_cel_encoder;
     longint err_addr = -1;
     int drop_plan = -1;
     int drop_delay;
+    int ecc_plan = ECC_NONE;
     // observed
     bit accepted;
     longint accept_at = -1;
@@ -64,6 +72,7 @@ module tb_cel_encoder;
     bit passed_over;
     bit data_read[];
     int frames_sent;
+    int poisoned;
     bit [63:0] tx_data[FRAMES][$];
     bit [7:0] tx_keep[FRAMES][$];
   endclass
@@ -100,6 +109,8 @@ module tb_cel_encoder;
   logic [NUM_CHANNELS-1:0] cw_ready;
   cel_cw_beat_t [NUM_CHANNELS-1:0] cw;
   logic [NUM_CHANNELS-1:0] cw_sent;
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
 
   cel_encoder u_dut (
       .i_clk         (clk),
@@ -125,7 +136,9 @@ module tb_cel_encoder;
       .o_cw_valid    (cw_valid),
       .i_cw_ready    (cw_ready),
       .o_cw          (cw),
-      .i_cw_sent     (cw_sent)
+      .i_cw_sent     (cw_sent),
+      .o_ecc_corrected    (ecc_corrected),
+      .o_ecc_uncorrectable(ecc_uncorrectable)
   );
 
   always #1 clk = ~clk;
@@ -162,7 +175,12 @@ module tb_cel_encoder;
   int withdrawals = 0;
   int completed = 0;
   int logged = 0;
-  int status_count[3];
+  int status_count[4];
+  int corrected_events = 0;
+  int uncorrectable_events = 0;
+  int buf_flip_chan = -1;
+  int buf_flip_bits = 0;
+  int buf_flips_done = 0;
   int drop_cover[DROP_STAGES];
   int drops_ignored = 0;
   int drops_honoured = 0;
@@ -561,7 +579,7 @@ module tb_cel_encoder;
             pkt_frame[c] = f;
             pkt_beats[c] = 0;
             pkt_user[c] = cw[c].user;
-          end else if (cw[c].user != pkt_user[c]) begin
+          end else if (cw[c].user.die != pkt_user[c].die || cw[c].user.page != pkt_user[c].page) begin
             fail($sformatf("channel %0d: tuser changed inside a packet", c));
           end
           j = jobs[pkt_job[c]];
@@ -575,6 +593,10 @@ module tb_cel_encoder;
                  "job %0d frame %0d: tlast at beat %0d of %0d", j.id, f, pkt_beats[c], expected));
           end
           if (!cw[c].last && cw[c].keep != 8'hFF) fail("partial tkeep inside a packet");
+          if (cw[c].user.poison) begin
+            if (!cw[c].last) fail($sformatf("job %0d: poison before the last beat", j.id));
+            j.poisoned++;
+          end
           if (cw[c].last || pkt_beats[c] >= expected) begin
             pkt_active[c] = 0;
             j.frames_sent++;
@@ -649,6 +671,21 @@ module tb_cel_encoder;
         break;
       end
     end
+    if (j.ecc_plan == ECC_COPY_DOUBLE || j.ecc_plan == ECC_BUF_DOUBLE) begin
+      if (d.dropped || d.status != ST_ECC_ERROR) begin
+        fail($sformatf("job %0d: storage double error, done %0d/%0d", j.id, d.status, d.dropped));
+      end
+      if (j.ecc_plan == ECC_COPY_DOUBLE && j.first_taken_at >= 0) begin
+        fail($sformatf("job %0d: beats sent after a code-copy double error", j.id));
+      end
+      if (j.ecc_plan == ECC_BUF_DOUBLE && (j.frames_sent != FRAMES || j.poisoned != FRAMES)) begin
+        fail($sformatf("job %0d: %0d packets sent, %0d poisoned after a buffer double error",
+                       j.id, j.frames_sent, j.poisoned));
+      end
+      status_count[3]++;
+      return;
+    end
+    if (j.poisoned != 0) fail($sformatf("job %0d: packet poisoned without a fault", j.id));
     if (j.err_addr >= 0) begin
       if (!j.err_returned) fail($sformatf("job %0d: error beat never read", j.id));
       if (d.dropped || d.status != ST_BUS_ERROR) begin
@@ -762,6 +799,105 @@ module tb_cel_encoder;
       end
     end
   end
+
+  // storage faults, placed in the flop model of each RAM
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ecc_corrected) corrected_events++;
+      if (ecc_uncorrectable) uncorrectable_events++;
+    end
+  end
+
+  task automatic flip_copy(int code, int col, int bits);
+    int addr;
+    addr = code * NB_MAX + col;
+    @(negedge clk);
+    u_dut.u_colmem.u_ram.u_ram.g_flops.mem_r[addr][3] ^= 1'b1;
+    if (bits == 2) u_dut.u_colmem.u_ram.u_ram.g_flops.mem_r[addr][17] ^= 1'b1;
+  endtask
+
+  // a waiting sector's word is flipped in both buffer slots of its channel, frame 0
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_buf_fault
+    for (genvar s = 0; s < 2; s++) begin : g_slot
+      always @(negedge clk) begin
+        if (buf_flip_chan == c) begin
+          u_dut.g_chan[c].u_outbuf.g_slot[s].g_frame[0].u_ram.u_ram.g_flops.mem_r[BUF_FAULT_WORD][11] ^= 1'b1;
+          if (buf_flip_bits == 2)
+            u_dut.g_chan[c].u_outbuf.g_slot[s].g_frame[0].u_ram.u_ram.g_flops.mem_r[BUF_FAULT_WORD][40] ^= 1'b1;
+          buf_flips_done++;
+        end
+      end
+    end
+  end
+
+  // one job alone on its channel, held in the output buffer while a word of it is flipped
+  task automatic buffer_fault(int code, int chan, int bits);
+    Job j;
+    j = make_job(code, 8 * $urandom_range(8), chan);
+    j.ecc_plan = (bits == 2) ? ECC_BUF_DOUBLE : ECC_SINGLE;
+    chan_ready_pct[chan] = 0;
+    submit(j);
+    while (j.data_done_at < 0 || cycle - j.last_ret_at < 300) @(posedge clk);
+    if (j.first_taken_at >= 0) fail("buffer fault: sector left before the flip");
+    buf_flip_bits = bits;
+    buf_flip_chan = chan;
+    @(posedge clk);
+    buf_flip_chan = -1;
+    @(posedge clk);
+    chan_ready_pct[chan] = 100;
+    wait_idle(20000);
+  endtask
+
+  // Single flips are corrected and the codeword is exact. A double flip in the code copy fails
+  // every job on that code until it is broadcast again, and one in the output buffer poisons the
+  // packet.
+  task automatic phase_ecc();
+    Job j;
+    Job other;
+    int corrected;
+    int uncorrectable;
+    int done;
+    full_rate();
+    corrected = corrected_events;
+    for (int k = 0; k < 4; k++) begin
+      flip_copy(k, 0, 1);
+      j = make_job(k, 8 * $urandom_range(8), k % NUM_CHANNELS);
+      j.ecc_plan = ECC_SINGLE;
+      submit(j);
+      wait_idle(20000);
+      flip_copy(k, 0, 1);
+    end
+    if (corrected_events - corrected < 4) fail("code copy: single flips not reported corrected");
+
+    uncorrectable = uncorrectable_events;
+    flip_copy(2, 1, 2);
+    j = make_job(2, 16, 0);
+    j.ecc_plan = ECC_COPY_DOUBLE;
+    other = make_job(1, 16, 1 % NUM_CHANNELS);
+    submit(j);
+    submit(other);
+    wait_idle(20000);
+    j = make_job(2, 40, 1 % NUM_CHANNELS);
+    j.ecc_plan = ECC_COPY_DOUBLE;
+    submit(j);
+    wait_idle(20000);
+    if (uncorrectable_events == uncorrectable) fail("code copy: double flip not reported");
+    broadcast(2, files[2], 1);
+    submit(make_job(2, 24, 0));
+    wait_idle(20000);
+
+    corrected = corrected_events;
+    uncorrectable = uncorrectable_events;
+    done = status_count[3];
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      buffer_fault(c % NUM_FILES, c, 1);
+      buffer_fault((c + 1) % NUM_FILES, c, 2);
+    end
+    if (corrected_events - corrected < NUM_CHANNELS) fail("buffer: single flips not reported");
+    if (uncorrectable_events - uncorrectable < NUM_CHANNELS) fail("buffer: double flips not reported");
+    if (status_count[3] - done != NUM_CHANNELS) fail("buffer: double flips did not fail their jobs");
+    if (buf_flips_done != 4 * NUM_CHANNELS) fail("buffer: flips not applied");
+  endtask
 
   // phases
   task automatic set_chan_ready(int percent);
@@ -1112,6 +1248,9 @@ module tb_cel_encoder;
     load_all_codes();
     phase_errors();
     $display("phase errors: %0d jobs done", completed);
+    phase_ecc();
+    $display("phase ecc: %0d jobs done, %0d corrected and %0d uncorrectable events", completed,
+             corrected_events, uncorrectable_events);
     phase_drops();
     $display("phase drops: %0d jobs done", completed);
     drop_sweep(0);
@@ -1122,8 +1261,10 @@ module tb_cel_encoder;
     phase_reset();
     $display("phase reset: %0d jobs done", completed);
 
-    $display("outcomes: %0d ok, %0d bus error, %0d dropped; %0d drops ignored, %0d junk drops",
-             status_count[0], status_count[1], status_count[2], drops_ignored, junk_drops);
+    $display(
+        "outcomes: %0d ok, %0d bus error, %0d dropped, %0d ecc error; %0d drops ignored, %0d junk drops",
+        status_count[0], status_count[1], status_count[2], status_count[3], drops_ignored,
+        junk_drops);
     $display("first beats withdrawn by their drop: %0d", withdrawals);
     $display(
         "drops by stage: queue %0d, read %0d, encode %0d, buffer %0d, sent %0d; %0d without reads",
@@ -1134,7 +1275,8 @@ module tb_cel_encoder;
     end
     if (skipped_reads == 0) fail("no drop before the job's reads");
     if (withdrawals == 0) fail("no first beat withdrawn");
-    if (status_count[1] == 0 || status_count[2] == 0) fail("an outcome never happened");
+    if (status_count[1] == 0 || status_count[2] == 0 || status_count[3] == 0)
+      fail("an outcome never happened");
     foreach (log_fd[name]) $fclose(log_fd[name]);
     if (errors != 0) begin
       $display("FAIL: enc_unit_%s: %0d errors", build_name, errors);

@@ -11,8 +11,9 @@ ENC_RTL := rtl/cel_pkg.sv rtl/enc/cel_enc_pkg.sv \
   rtl/enc/cel_enc_assemble.sv rtl/enc/cel_enc_scramble.sv rtl/enc/cel_enc_parity.sv \
   rtl/enc/cel_enc_outbuf.sv rtl/enc/cel_encoder.sv
 ENC_CODES := mb9 mb8 mb16 w5 twin v16 v9
-ENC_DEFINE_large :=
-ENC_DEFINE_small := -DCEL_SMALL
+# the bench flips bits in the flop model of the code copy and the output buffers
+ENC_DEFINE_large := -DCEL_SRAM_BEHAVIOURAL
+ENC_DEFINE_small := -DCEL_SMALL -DCEL_SRAM_BEHAVIOURAL
 ENC_SEED ?= 11
 
 UNIT_TESTS += test-enc-large test-enc-small

@@ -40,6 +40,7 @@ module tb_cel_job_mgr;
     longint      kill_at;
     longint      kill_by;
     int          phase_id;
+    int          ecc_fault;
   } job_t;
 
   typedef struct {
@@ -155,6 +156,9 @@ module tb_cel_job_mgr;
     cfg.timeout_gc = t_gc_q;
   end
 
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
+
   cel_job_mgr dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -201,7 +205,9 @@ module tb_cel_job_mgr;
       .o_rd_drop_slot   (rd_drop_slot),
       .i_rd_result_valid(rd_result_valid),
       .o_rd_result_ready(rd_result_ready),
-      .i_rd_result      (rd_result)
+      .i_rd_result      (rd_result),
+      .o_ecc_corrected    (ecc_corrected),
+      .o_ecc_uncorrectable(ecc_uncorrectable)
   );
 
   cel_axi_mgr #(
@@ -428,6 +434,7 @@ module tb_cel_job_mgr;
     j.kill_at = -1;
     j.kill_by = -1;
     j.phase_id = phase_id;
+    j.ecc_fault = 0;
     j.drop_at = -1;
     j.tag = int'(d.tag);
     j.gc = gc;
@@ -495,7 +502,12 @@ module tb_cel_job_mgr;
     j.cpl_status = cel_status_e'(c.status);
     if (c.gc != j.gc) fail($sformatf("tag %0d: gc flag %0d", tag, c.gc));
     if (c.reserved != '0 || c.flags_reserved != '0) fail($sformatf("tag %0d: reserved bits", tag));
-    if (j.verdict != ST_OK) begin
+    if (j.ecc_fault == 2) begin
+      if (c.status != ST_ECC_ERROR) begin
+        fail($sformatf("tag %0d: status %0d after a table double error", tag, c.status));
+      end
+      if (j.handed && !j.unit_dropped) fail($sformatf("tag %0d: ran after a table error", tag));
+    end else if (j.verdict != ST_OK) begin
       if (c.status != j.verdict) begin
         fail($sformatf("tag %0d: status %0d expected verdict %0d", tag, c.status, j.verdict));
       end
@@ -1126,6 +1138,102 @@ module tb_cel_job_mgr;
     for (int i = 0; i < 4096 + 64; i++) mem.write_byte(CQ_BASE + longint'(i), 8'h00);
   endtask
 
+  // table faults, placed in the flop model of each table RAM
+  int ecc_corrected_events = 0;
+  int ecc_uncorrectable_events = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (ecc_corrected) ecc_corrected_events++;
+      if (ecc_uncorrectable) ecc_uncorrectable_events++;
+    end
+  end
+
+  function automatic int slot_of_tag(int tag);
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (dut.u_table.busy_r[s] && !dut.u_table.done_r[s] && int'(dut.u_table.tag_r[s]) == tag) begin
+        return s;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic flip_entry(int slot, int bits);
+    @(negedge i_clk);
+    dut.u_dispatch.u_jobs.u_ram.g_flops.mem_r[slot][7] ^= 1'b1;
+    if (bits == 2) dut.u_dispatch.u_jobs.u_ram.g_flops.mem_r[slot][30] ^= 1'b1;
+  endtask
+
+  task automatic flip_stamp(int slot, int bits);
+    @(negedge i_clk);
+    dut.u_table.u_stamps.u_ram.g_flops.mem_r[slot][2] ^= 1'b1;
+    if (bits == 2) dut.u_table.u_stamps.u_ram.g_flops.mem_r[slot][9] ^= 1'b1;
+  endtask
+
+  // A double error in a job's stored entry or time stamp completes it ECC_ERROR once, whether it
+  // waits in a queue or runs in a unit. A single error is corrected and the job runs as stored.
+  task automatic phase_ecc();
+    int tags[6];
+    int slots[6];
+    int corrected;
+    int uncorrectable;
+    phase = "table ecc";
+    phase_id++;
+    kill_status = ST_ABORTED;
+    corrected = ecc_corrected_events;
+    uncorrectable = ecc_uncorrectable_events;
+
+    // entries: the first job waits at the encoder, the others in the write queue
+    enc_ready_pct = 0;
+    for (int i = 0; i < 4; i++) begin
+      tags[i] = new_tag();
+      submit(0, write_desc(tags[i], 0, i % NUM_CHANNELS), MODE_NORMAL, ST_OK);
+    end
+    wait_cycles(400);
+    for (int i = 0; i < 4; i++) begin
+      slots[i] = slot_of_tag(tags[i]);
+      if (slots[i] < 0) fail($sformatf("tag %0d not in the table", tags[i]));
+    end
+    jobs[tags[1]].ecc_fault = 2;
+    jobs[tags[2]].ecc_fault = 1;
+    flip_entry(slots[1], 2);
+    flip_entry(slots[2], 1);
+    enc_ready_pct = 70;
+    wait_all();
+
+    // stamps: a job held by the encoder, a queued one, and a corrected one
+    tags[4] = new_tag();
+    submit(0, write_desc(tags[4], 0, 0), MODE_HANG, ST_OK);
+    while (!jobs[tags[4]].handed) @(posedge i_clk);
+    enc_ready_pct = 0;
+    tags[5] = new_tag();
+    submit(0, write_desc(tags[5], 0, 1 % NUM_CHANNELS), MODE_NORMAL, ST_OK);
+    tags[0] = new_tag();
+    submit(0, write_desc(tags[0], 0, 0), MODE_LONG, ST_OK);
+    wait_cycles(400);
+    slots[4] = slot_of_tag(tags[4]);
+    slots[5] = slot_of_tag(tags[5]);
+    slots[0] = slot_of_tag(tags[0]);
+    if (slots[4] < 0 || slots[5] < 0 || slots[0] < 0) fail("stamp jobs not in the table");
+    jobs[tags[4]].ecc_fault = 2;
+    jobs[tags[5]].ecc_fault = 2;
+    flip_stamp(slots[4], 2);
+    flip_stamp(slots[5], 2);
+    flip_stamp(slots[0], 1);
+    wait_cycles(2 * JOB_SLOTS + 16);
+    enc_ready_pct = 70;
+    wait_all();
+
+    if (ecc_uncorrectable_events - uncorrectable != 3) begin
+      fail($sformatf("%0d uncorrectable table events for 3 double errors",
+                     ecc_uncorrectable_events - uncorrectable));
+    end
+    if (ecc_corrected_events - corrected < 2) fail("single table errors not reported corrected");
+    if (!jobs[tags[2]].handed || jobs[tags[2]].cpl_status != ST_OK) fail("corrected entry failed");
+    if (!jobs[tags[0]].handed || jobs[tags[0]].cpl_status != ST_OK) fail("corrected stamp failed");
+    check_idle();
+  endtask
+
   // jobs of all kinds with random unit timing and a slow consumer
   task automatic phase_basic(int n);
     phase = "basic";
@@ -1745,6 +1853,7 @@ module tb_cel_job_mgr;
       j.kill_at = -1;
       j.kill_by = -1;
       j.phase_id = phase_id;
+    j.ecc_fault = 0;
       jobs[j.tag] = j;
       submitted++;
     end
@@ -2050,6 +2159,7 @@ module tb_cel_job_mgr;
     phase_abort_pairs();
     phase_abort_race(120);
     phase_abort_meets_done();
+    phase_ecc();
     phase_timeout();
     phase_fetch_error();
     phase_cpl_error();

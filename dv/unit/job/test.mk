@@ -1,11 +1,14 @@
-JOB_UNIT_SRC := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_fifo.sv rtl/lib/cel_sram_1r1w.sv \
+JOB_UNIT_SRC := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_fifo.sv \
+  rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv \
+  rtl/lib/cel_secded_word.sv rtl/lib/cel_sram_secded_1r1w.sv \
   $(wildcard rtl/lib/macro/*.sv) rtl/axi/cel_axi_split.sv rtl/axi/cel_axi_rd.sv \
   rtl/axi/cel_axi_wr.sv rtl/axi/cel_axi_mgr.sv \
   rtl/job/cel_job_fetch.sv rtl/job/cel_job_check.sv rtl/job/cel_job_table.sv \
   rtl/job/cel_job_dispatch.sv rtl/job/cel_job_cpl.sv rtl/job/cel_job_mgr.sv \
   dv/unit/axi/tb_axi_mem.sv dv/unit/job/tb_cel_job_mgr.sv
-JOB_DEFINE_large :=
-JOB_DEFINE_small := -DCEL_SMALL
+# the bench flips bits in the flop model of the table RAMs
+JOB_DEFINE_large := -DCEL_SRAM_BEHAVIOURAL
+JOB_DEFINE_small := -DCEL_SMALL -DCEL_SRAM_BEHAVIOURAL
 
 UNIT_TESTS += unit-job-large unit-job-small
 
