@@ -194,8 +194,9 @@ operation that caused it (see `Errors, aborts and timeouts`_). An EXOKAY respons
      - last beat of a codeword
    * - ``o_wr_tuser``
      - out
-     - 35
-     - bits [31:0] page, bits [34:32] die, constant over the packet
+     - 36
+     - bits [31:0] page and bits [34:32] die, constant over the packet; bit 35 poison, which
+       can be set on the last beat only
 
 The page address (``cel_page_t``) is ``block`` in bits [15:0], ``wordline`` in [25:16],
 ``page_type`` in [27:26] (0 lower, 1 middle, 2 upper), ``unit`` in [30:28] (codeword position in
@@ -208,7 +209,9 @@ soft-read count s returns 1 + s planes in order, with plane indices 0 to s. The 
 returns the planes of its requests in request order.
 
 The encoded-data stream carries one codeword per packet. Once a packet has started it is never cut
-short, because AXI4-Stream does not allow a valid beat to be withdrawn.
+short, because AXI4-Stream does not allow a valid beat to be withdrawn. A packet whose last beat
+has ``TUSER`` bit 35 (poison) set holds a word that the output buffer could not correct, and must
+not be programmed.
 
 Reset
 -----
@@ -676,7 +679,8 @@ flight that carries the tag.
      - ``ABORT_TAG``, ``ABORT_CHAN`` or ``FLUSH``
    * - 8
      - ``ECC_ERROR``
-     - two uncorrectable memory errors on one rung, see `Memory errors`_
+     - two uncorrectable memory errors on one rung of a read, or one in a write job's memories
+       or the job's table words, see `Memory errors`_
 
 Write jobs
 ----------
@@ -686,7 +690,8 @@ as described in the codec chapter. The codeword is held in the channel's output 
 complete and error-free, and only then is it sent on the encoded-data stream with the die and page
 in ``TUSER``. The job completes ``OK`` after the last beat has been accepted. If any payload read
 returns an error, no beat of the codeword is sent and the job completes ``BUS_ERROR``. The small
-build sends two packets for a sector, frame 0 first.
+build sends two packets for a sector, frame 0 first. The memory errors that end a write job
+``ECC_ERROR`` are given in `Memory errors`_.
 
 Read jobs
 ---------
@@ -1006,8 +1011,29 @@ checks against a bad copy fails, even one that does not read the damaged word:
      - the checker result has ``ecc_fail`` and never ``success``. A bypassed frame then follows
        the rule of the precheck row, and a decoded frame moves on to its next rung
 
-The copy is repaired by the next broadcast of its code. Firmware starts it by writing 0 and then,
-once the in-use count of the code is zero, 1 to ``CODE_CTRL.enable``.
+The encoder's copy goes bad in the same way, and every write job on a bad copy completes
+``ECC_ERROR`` without sending a beat. The copy is repaired by the next broadcast of its code.
+Firmware starts it by writing 0 and then, once the in-use count of the code is zero, 1 to
+``CODE_CTRL.enable``.
+
+The encoder's output buffers and the job manager's tables also store SECDED check bits:
+
+.. list-table:: Write jobs and table words that cannot be corrected
+   :header-rows: 1
+
+   * - memory
+     - outcome
+   * - encoder output buffer
+     - the packet is sent whole with poison on its last beat, every later packet of the sector
+       too, and the job completes ``ECC_ERROR`` after its last beat
+   * - stored job of the job manager
+     - the job is never started and completes ``ECC_ERROR``
+   * - time stamp of the job manager
+     - the job is stopped as by an abort and completes ``ECC_ERROR``
+
+The tier-1 edge memory and its channel and decision memory store one parity bit per 64 data bits.
+A parity error found while a frame is decoded ends that attempt without convergence, and the
+ladder goes on. Every corrected or uncorrectable word is logged, see the error log.
 
 Errors, aborts and timeouts
 ---------------------------

@@ -189,6 +189,63 @@ with ``GROUP_ROWS`` = 2, checked against the same model one cycle later.
 Yosys removes a tile whose read data is never used, which is why two tiles of the job dispatch
 memory are missing from the netlist.
 
+The check bits of the protected memories are stored beside the data, so the wrapper tiles the
+stored width. The table below gives the tilings after the encoder buffers, the job tables and the
+tier-1 memories gained their check bits. The figures come from the cost function of
+``cel_macro_pkg`` evaluated for each stored width, not from a synthesis run. The footprint counts
+the macro outlines with their halo, summed over every instance of the memory.
+
+.. list-table:: Tilings with check bits (large build, from ``cel_macro_pkg``)
+   :header-rows: 1
+
+   * - memory
+     - instances
+     - words x data bits
+     - check bits
+     - macro
+     - tiles per instance, before and after
+     - footprint (µm²), before and after
+   * - encoder output buffers
+     - 8
+     - 147 x 256
+     - SECDED, 32
+     - ``fakeregfile_128x64``
+     - 8, 10
+     - 29,743, 37,179
+   * - job dispatch entries
+     - 1
+     - 256 x 248
+     - SECDED, 32
+     - ``fakeregfile_128x64``
+     - 8, 10
+     - 3,718, 4,647
+   * - job time stamps
+     - 1
+     - 256 x 17
+     - SECDED, 8
+     - ``fakeregfile_128x64``
+     - 2, 2
+     - 929, 929
+   * - tier-1 edge memory banks
+     - 32
+     - 88 x 2,560
+     - parity, 40
+     - ``fakeregfile_128x64``
+     - 40, 41
+     - 594,862, 609,734
+   * - tier-1 channel and decision banks
+     - 64
+     - 20 x 512
+     - parity, 8
+     - ``fakeregfile_32x46``
+     - 12, 12
+     - 161,022, 161,022
+
+SECDED in the output buffers costs no more tiles than parity would, because 260 and 288 bits both
+take five 64-bit columns. In the edge memory SECDED would take 45 columns where parity takes 41,
+and its decoder would sit on the read path into the check-node stage, so parity is used there. A
+detected error only fails the attempt, which the ladder repeats from a new read.
+
 The per-slot and per-row state of the job manager and the encoder stays in flip-flops. No single
 array there is above the 4,096-bit limit, and the largest ones are read or written whole in one
 cycle, which a RAM cannot do.

@@ -123,10 +123,13 @@ are set in every cycle in which any frame-buffer read stream reports a word with
 an uncorrectable, 64-bit group. Bit 7 is set when the sequencer takes a checker result with
 ``miscorrection``. Bits 8 and 9 come from the error log.
 
-The error log has one event source per frame-buffer read stream, one for the checker and one per
-channel port. A checker result with ``miscorrection`` gives kind 1 with the result's slot and
-attempt. A stream's corrected or uncorrectable report gives kind 3 or 4 with the stream as its
-memory. A plane report with ``PLANE_READ_ERR`` or ``PLANE_LEN_ERR`` gives kind 5 with the
+The error log has one event source per frame-buffer read stream, one for the checker, one per
+channel port, one for the encoder, one for the job manager and one per tier-1 engine. A checker
+result with ``miscorrection`` gives kind 1 with the result's slot and attempt. A stream's
+corrected or uncorrectable report gives kind 3 or 4 with the stream as its memory. The encoder's
+and the job manager's reports give kind 3 or 4 and a tier-1 engine's gives kind 4, with the memory
+numbered after the streams (``FB_STREAMS`` for the encoder, ``FB_STREAMS`` + 1 for the job
+manager, ``FB_STREAMS`` + 2 + e for engine e). A plane report with ``PLANE_READ_ERR`` or ``PLANE_LEN_ERR`` gives kind 5 with the
 report's slot. Results reach the job manager through the error log, which sets their refresh
 hint, and their tier is 1 when the last rung decoded (``iterations`` non-zero) and 0 otherwise,
 because no tier-2 engine is instantiated. The tracker's event inputs are tied low, because the
@@ -466,6 +469,9 @@ again in the acceptance cycle, and ``o_inuse_inc`` is pulsed in that same cycle,
 just been disabled turns the job into ``BAD_CODE``. A refused descriptor also takes a slot, which
 only carries its completion and counts in jobs active until it is posted. It is never handed to a
 unit and does not count as in use. An accepted job's tick count is stored with it for the timeout.
+Both the stored job (``u_dispatch.u_jobs``) and the tick count (``u_table.u_stamps``) are kept in
+``cel_sram_secded_1r1w`` RAMs. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` of
+``cel_job_mgr`` are registered pulses, one per corrected or uncorrectable word of either table.
 Every ready output of the job manager is low while ``i_rst_n`` is low.
 
 Accepted jobs wait in two queues in acceptance order, one for write jobs and one for read jobs, so
@@ -502,6 +508,12 @@ acceptance, and 0 disables the timeout. The registers apply to jobs already in f
 scanner visits every slot once in ``JOB_SLOTS`` cycles, a timeout is acted on at most
 ``JOB_SLOTS`` + 3 cycles after its last tick. That is within one tick whenever a tick is at least
 ``JOB_SLOTS`` cycles long, as with the reset value of ``TIMEOUT_PRESCALE``.
+
+A table error kills its job like an abort, with status ``ECC_ERROR``. An uncorrectable stored job
+is found when the job is taken from its queue, so it is discarded before it is presented. An
+uncorrectable tick count is found by the scanner on a live slot, and the job is then completed by
+the scanner or dropped from its unit. A corrected tick count is written back on the scanner's
+visit unless a job is accepted in that cycle. Stamps of free slots are not checked.
 
 Each slot has a done bit, set when its completion is queued. Aborts and timeouts ignore a slot
 whose done bit is set, so a completion and an abort in the same cycle leave the completion
@@ -619,11 +631,11 @@ u_j. When a frame's last column has been folded, its λ rows are copied to a hol
 the back-substitution produces one parity block per cycle while the next frame streams in. Payload
 columns and parity blocks are written to the output buffer of the job's channel, and a beat packer
 per channel sends the finished codeword. The encoder keeps its own copy of every code in a
-``cel_code_colmem`` (read latency 2) and takes the shift a and the row r_mid of the first parity
-column from the ``BC_ENTRY`` beats of column kb.
+``cel_code_colmem_ecc`` (read latency 2) and takes the shift a and the row r_mid of the first
+parity column from the ``BC_ENTRY`` beats of column kb.
 
 Each channel has two sector contexts, and each context owns ``FRAMES_PER_SECTOR`` buffer RAMs
-(``cel_sram_1r1w``, 147 words of Z bits). A context is taken when the job is accepted and freed
+(``cel_sram_secded_1r1w``, 147 words of Z bits). A context is taken when the job is accepted and freed
 when its completion is reported, so a job never waits for buffer space once accepted. The buffer
 holds the frame in transmitted order: payload columns 0 to pc − 2 as read, then mb + 1 words in
 which the parity blocks follow the last payload bit without a gap.
@@ -667,6 +679,11 @@ which the parity blocks follow the last payload bit without a gap.
      - in
      - ``NUM_CHANNELS``
      - pulse per channel, a ``TLAST`` beat has been accepted on the channel's ``o_wr_*``
+   * - ``o_ecc_corrected``, ``o_ecc_uncorrectable``
+     - out
+     - 1, 1
+     - registered pulses, a corrected or an uncorrectable word of the code copy or an output
+       buffer
 
 The following rules hold at the ports.
 
@@ -687,6 +704,11 @@ The following rules hold at the ports.
   therefore never stalls, and its reads need no buffer credit.
 - ``i_rd_last`` must close each request, which an assertion checks. ``i_rd_err`` on any word
   marks the job, and it then completes ``BUS_ERROR`` without a beat on its channel.
+- A column word of the code copy read with ``o_rd_error`` marks the job, and it then completes
+  ``ECC_ERROR`` without a beat on its channel. ``BUS_ERROR`` wins when both happen.
+- A buffer word that cannot be corrected is sent as read, and ``user.poison`` is set on the last
+  beat of its packet and of every later packet of the sector. The packet is never cut short. The
+  job then completes ``ECC_ERROR`` after its last beat, as an ``OK`` job would.
 - A drop in cycle t is honoured when the channel port has not taken the job's first beat
   (``o_cw_valid`` and ``i_cw_ready``) in any cycle before t, and the job has not presented
   ``o_done`` in any cycle up to and including t. A first beat waiting on ``o_cw_valid`` is then
@@ -979,6 +1001,9 @@ state.
      - ``WIDTH``, ``DEPTH``, ``OUT_REG`` (0)
      - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_re``, ``i_raddr``, ``o_rdata``, ``o_corrected``,
        ``o_uncorrectable``
+   * - ``cel_sram_parity_1r1w``
+     - ``WIDTH``, ``DEPTH``, ``GROUP_W`` (64)
+     - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_re``, ``i_raddr``, ``o_rdata``, ``o_error``
    * - ``cel_secded_word``
      - ``WIDTH``, ``OUT_REG`` (0)
      - ``i_wdata``, ``o_wcheck``, ``i_rvalid``, ``i_rdata``, ``i_rcheck``, ``o_rdata``,
@@ -1057,6 +1082,74 @@ RAM. With ``OUT_REG`` = 1 they come one cycle later from registers, which gives 
 stage of its own. The data then hold until the next read, and both flags are low in every other
 cycle. A word that was never written reads with random flags.
 
+``cel_sram_parity_1r1w`` has the ports and timing of ``cel_sram_1r1w`` and adds one parity bit per
+group of ``GROUP_W`` data bits, with G = ⌈``WIDTH``/``GROUP_W``⌉ groups. Data bit i belongs to
+group i mod G, so two flipped neighbours fall in different groups and are both seen. The parity
+bits are stored in bits [``WIDTH`` + G − 1:``WIDTH``]. ``o_rdata`` is the stored data, never
+corrected, and ``o_error`` is high with it when any group has odd parity. The check stays off the
+read-data path, which is the reason the tier-1 memories use it.
+
+Memory error outcomes
+^^^^^^^^^^^^^^^^^^^^^
+
+Every memory has one outcome for a corrected single error and one for an error that cannot be
+corrected. In the parity-protected memories every detected error takes the second outcome. Each
+memory reports its events to the error log, with the memory in the detail field as given in the
+top-level section.
+
+.. list-table:: Outcome of a memory error
+   :header-rows: 1
+
+   * - memory
+     - protection
+     - single error
+     - uncorrectable or detected error
+   * - frame buffer banks
+     - SECDED
+     - corrected, event logged
+     - the word carries ``ecc_fail`` and the attempt fails; rung 0 is read again once, and a
+       second failure ends the frame ``ECC_ERROR``
+   * - code table entries
+     - SECDED
+     - corrected, counted in ``CODE_ECC``
+     - the broadcast is cancelled and the code refused with reason 7
+   * - code copies of the precheck and the output checker
+     - SECDED
+     - corrected
+     - the copy is bad until its code is broadcast again, and every frame checked against it
+       fails its attempt
+   * - encoder code copy
+     - SECDED
+     - corrected, event logged
+     - the copy is bad until its code is broadcast again, and every write job on the code
+       completes ``ECC_ERROR`` without sending a beat
+   * - encoder output buffers
+     - SECDED
+     - corrected, event logged
+     - the packet is sent whole with ``poison`` on its last beat, as is every later packet of the
+       sector, and the job completes ``ECC_ERROR``
+   * - job dispatch entries
+     - SECDED
+     - corrected, event logged
+     - the job is never handed to a unit and completes ``ECC_ERROR``
+   * - job time stamps
+     - SECDED
+     - corrected and written back, event logged
+     - the job is killed and completes ``ECC_ERROR``, after its unit has dropped it if it holds it
+   * - tier-1 edge memory
+     - parity
+     - —
+     - the attempt ends without convergence, the ladder goes on, event logged
+   * - tier-1 channel and decision memory
+     - parity
+     - —
+     - read by the decode or the corrected-bit count: as the edge memory; read by the unload:
+       event logged, and the checker's syndrome and CRC check of the unloaded frame fails it
+
+A job that completes ``ECC_ERROR`` does so exactly once, because its completion goes through the
+slot's done bit like any other. The sequencer's tables, the tier-1 and tier-2 code copies, the
+tier-1 start table and FIFOs held in RAM carry no protection.
+
 FIFO
 ^^^^
 
@@ -1109,8 +1202,7 @@ uncorrectable word of a code sets its bit of ``o_bad`` in the next cycle, and on
 ``BC_COMMIT`` of that code clears it. A job that used the copy therefore fails, and so does every
 later job on the code, even if the failing word is never read again, until the code is broadcast
 anew. ``cel_code_colmem`` is the same copy without the three error outputs, for a reader without an
-error input (the encoder). It still corrects single errors, but its uncorrectable words are not
-flagged.
+error input. It still corrects single errors, but its uncorrectable words are not flagged.
 
 LFSR and scrambler
 ^^^^^^^^^^^^^^^^^^
@@ -1157,7 +1249,7 @@ Tier-1 engine microarchitecture
 of fixed depth with no stall, so that a column committed in stage 7 is seen by the row read of a
 word issued eight cycles after its last entry, which is the D = 8 of that chapter. The check
 totals T and the syndrome S are flops. Edge states and messages, channel bits and decisions are
-RAMs behind ``cel_sram_1r1w``. Frame setup, the corrected-bit count, the load and the unload run
+RAMs behind ``cel_sram_parity_1r1w``. Frame setup, the corrected-bit count, the load and the unload run
 beside the decode, so a frame that is loaded in time starts pass 0 six cycles after the previous
 frame ends (G = 6).
 
@@ -1272,8 +1364,18 @@ bits, read in stage 3, along with it.
      - out
      - 1
      - a frame is held anywhere in the engine
+   * - ``o_ecc_error``
+     - out
+     - 1
+     - registered pulse, a parity error in a word of the edge or frame memory
 
 The following rules hold at the ports.
+
+- The edge memory and the channel and decision memory are ``cel_sram_parity_1r1w`` RAMs. A
+  parity error on a word read by the decode or the corrected-bit count clears ``converged`` in
+  that frame's result, which is then reported as decoded without convergence. Edge words read in
+  pass 0 and scan words past the frame's last column are not checked, because this frame has not
+  written them. An error on a word read by the unload only pulses ``o_ecc_error``.
 
 - A frame is loaded in the order payload columns 0 to K_p − 1, then parity columns kb to nb − 1,
   and its code must have been acknowledged before its first beat. Lanes of column K_p − 1 past the

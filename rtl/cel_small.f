@@ -23,6 +23,7 @@ rtl/lib/cel_secded_dec.sv
 rtl/lib/cel_secded_word.sv
 rtl/lib/cel_sram_secded_1rw.sv
 rtl/lib/cel_sram_secded_1r1w.sv
+rtl/lib/cel_sram_parity_1r1w.sv
 rtl/lib/cel_crc32c.sv
 rtl/lib/cel_lfsr.sv
 rtl/lib/cel_scrambler.sv

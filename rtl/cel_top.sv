@@ -93,7 +93,11 @@ module cel_top
   localparam int unsigned LOG_SRC_CHECK = 0;
   localparam int unsigned LOG_SRC_FB = 1;
   localparam int unsigned LOG_SRC_CHAN = LOG_SRC_FB + FB_STREAMS;
-  localparam int unsigned LOG_SOURCES = LOG_SRC_CHAN + NUM_CHANNELS;
+  localparam int unsigned LOG_SRC_ENC = LOG_SRC_CHAN + NUM_CHANNELS;
+  localparam int unsigned LOG_SRC_JOB = LOG_SRC_ENC + 1;
+  localparam int unsigned LOG_SRC_JOB_END = LOG_SRC_JOB + 1;
+  localparam int unsigned LOG_SRC_T1 = LOG_SRC_JOB_END + 1;
+  localparam int unsigned LOG_SOURCES = LOG_SRC_T1 + NUM_T1;
 
   // register file
   logic                                                      ct_valid;
@@ -227,6 +231,14 @@ module cel_top
   cel_fb_word_t                                              fb_check;
   logic            [         FB_STREAMS-1:0]                 ecc_corrected;
   logic            [         FB_STREAMS-1:0]                 ecc_uncorrectable;
+  logic                                                      enc_ecc_corrected;
+  logic                                                      enc_ecc_uncorrectable;
+  logic                                                      job_ecc_corrected;
+  logic                                                      job_ecc_uncorrectable;
+  logic            [             NUM_T1-1:0]                 t1_ecc_error;
+  logic                                                      job_end_valid;
+  logic            [             SLOT_W-1:0]                 job_end_slot;
+  cel_status_e                                               job_end_status;
 
   // precheck
   logic                                                      pc_job_valid;
@@ -433,7 +445,12 @@ module cel_top
       .o_rd_drop_slot   (rd_drop_slot),
       .i_rd_result_valid(rd_result_valid),
       .o_rd_result_ready(rd_result_ready),
-      .i_rd_result      (rd_result)
+      .i_rd_result      (rd_result),
+      .o_ecc_corrected    (job_ecc_corrected),
+      .o_ecc_uncorrectable(job_ecc_uncorrectable),
+      .o_end_valid        (job_end_valid),
+      .o_end_slot         (job_end_slot),
+      .o_end_status       (job_end_status)
   );
 
   cel_axi_mgr #(
@@ -522,7 +539,9 @@ module cel_top
       .o_cw_valid    (cw_valid),
       .i_cw_ready    (cw_ready),
       .o_cw          (cw),
-      .i_cw_sent     (cw_sent)
+      .i_cw_sent     (cw_sent),
+      .o_ecc_corrected    (enc_ecc_corrected),
+      .o_ecc_uncorrectable(enc_ecc_uncorrectable)
   );
 
   cel_recovery_seq u_recovery_seq (
@@ -705,6 +724,7 @@ module cel_top
         .o_unload_data (t1_unload_data[engine]),
         .o_unload_last (t1_unload_last[engine]),
         .o_unload_slot (t1_unload_slot[engine]),
+        .o_ecc_error   (t1_ecc_error[engine]),
         // the sequencer keeps its own count of the frames in each engine, and the checker
         // counts the columns of a frame itself, so these outputs have no reader
         /* verilator lint_off PINCONNECTEMPTY */
@@ -857,6 +877,31 @@ module cel_top
       log_event[LOG_SRC_FB+f].entry.kind = ecc_uncorrectable[f] ? LOG_ECC_FAILED
                                                                 : LOG_ECC_CORRECTED;
       log_event[LOG_SRC_FB+f].entry.detail = 4'(f);
+    end
+
+    log_valid[LOG_SRC_ENC] = enc_ecc_corrected || enc_ecc_uncorrectable;
+    log_event[LOG_SRC_ENC].entry.kind = enc_ecc_uncorrectable ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_ENC].entry.detail = 4'(FB_STREAMS);
+
+    log_valid[LOG_SRC_JOB] = job_ecc_corrected || job_ecc_uncorrectable;
+    log_event[LOG_SRC_JOB].entry.kind = job_ecc_uncorrectable ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_JOB].entry.detail = 4'(FB_STREAMS + 1);
+
+    log_valid[LOG_SRC_JOB_END] = job_end_valid;
+    log_event[LOG_SRC_JOB_END].slot_valid = 1'b1;
+    log_event[LOG_SRC_JOB_END].slot = job_end_slot;
+    case (job_end_status)
+      ST_BUS_ERROR: log_event[LOG_SRC_JOB_END].entry.kind = LOG_BUS_ERROR;
+      ST_TIMEOUT: log_event[LOG_SRC_JOB_END].entry.kind = LOG_TIMEOUT;
+      ST_ABORTED: log_event[LOG_SRC_JOB_END].entry.kind = LOG_ABORT;
+      default: log_event[LOG_SRC_JOB_END].entry.kind = LOG_ECC_ERROR;
+    endcase
+
+    for (int e = 0; e < NUM_T1; e++) begin
+      log_valid[LOG_SRC_T1+e] = t1_ecc_error[e];
+      log_event[LOG_SRC_T1+e].entry.kind = LOG_ECC_FAILED;
+      log_event[LOG_SRC_T1+e].entry.tier = LOG_TIER_1;
+      log_event[LOG_SRC_T1+e].entry.detail = 4'(FB_STREAMS + 2 + e);
     end
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin

@@ -1,29 +1,13 @@
 module cel_tb_fb_fault
   import cel_pkg::*;
-  import cel_macro_pkg::*;
   import cel_tb_pkg::*;
+  import cel_tb_ram_fault_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n
 );
 
-  // frame-buffer bank geometry, as the bank derives it
-  localparam int unsigned ROWS_PER_PLANE = (FB_PLANE_WORDS + FB_BANKS - 2) / FB_BANKS + 1;
-  localparam int unsigned DEPTH = FB_PLANES * ROWS_PER_PLANE;
   localparam int unsigned ECC_GROUPS = Z / 64;
-  localparam int unsigned SRAM_W = Z + 8 * ECC_GROUPS;
-
-  // macro tiling of the bank RAM, as the RAM wrapper chooses it
-`ifdef CEL_SRAM_BEHAVIOURAL
-  localparam bit FLOPS = 1'b1;
-`else
-  localparam bit FLOPS = (SRAM_W * DEPTH <= 4096);
-`endif
-  localparam macro_e MACRO = cheapest_macro(1'b0, SRAM_W, DEPTH);
-  localparam int unsigned TILE_W = MACRO_WIDTH[MACRO];
-  localparam int unsigned TILE_D = MACRO_DEPTH[MACRO];
-  localparam int unsigned TILE_COLS = tile_cols(MACRO, SRAM_W);
-  localparam int unsigned TILE_ROWS = tile_rows(MACRO, DEPTH);
 
   localparam int MAX_FLIPS = 2;
   localparam int FAULT_COLS = 16;
@@ -37,14 +21,26 @@ module cel_tb_fb_fault
   longint unsigned hit_plane[NUM_CHANNELS];
   int hits = 0;
 
-  // bit flips due on a falling edge, by channel
-  longint unsigned flip_due[NUM_CHANNELS][MAX_FLIPS];
-  int flip_bank[NUM_CHANNELS][MAX_FLIPS];
-  int flip_row[NUM_CHANNELS][MAX_FLIPS];
-  int flip_bit[NUM_CHANNELS][MAX_FLIPS];
-  int flips_queued = 0;
-  int flips_applied = 0;
-  bit unsupported = 0;
+  // every RAM wrapper of the design carries a fault hook, which flips stored bits by name
+  bind cel_sram_1rw cel_tb_ram_fault #(
+      .WIDTH   (WIDTH),
+      .DEPTH   (DEPTH),
+      .TWO_PORT(1'b0)
+  ) u_tb_fault (
+      .i_clk  (i_clk),
+      .i_read (i_en && !i_we),
+      .i_raddr(i_addr)
+  );
+
+  bind cel_sram_1r1w cel_tb_ram_fault #(
+      .WIDTH   (WIDTH),
+      .DEPTH   (DEPTH),
+      .TWO_PORT(1'b1)
+  ) u_tb_fault (
+      .i_clk  (i_clk),
+      .i_read (i_re),
+      .i_raddr(i_raddr)
+  );
 
   initial begin
     foreach (armed_count[c]) begin
@@ -55,14 +51,9 @@ module cel_tb_fb_fault
       target_col[c]  = 0;
       hit_plane[c]   = '1;
     end
-    foreach (flip_due[c, i]) flip_due[c][i] = '1;
   end
 
   task automatic arm(int channel, int bits, int count, int tag, int frame);
-    if (unsupported) begin
-      tb_error("fb_fault_arm: the frame-buffer RAM macro of this build has no fault path");
-      return;
-    end
     if (channel < 0 || channel >= NUM_CHANNELS || bits < 1 || bits > MAX_FLIPS || count < 1) begin
       tb_error($sformatf("fb_fault_arm: channel %0d, %0d bits, count %0d", channel, bits, count));
       return;
@@ -79,9 +70,7 @@ module cel_tb_fb_fault
   endfunction
 
   function automatic void check_applied();
-    if (flips_applied != flips_queued)
-      tb_error($sformatf("fb fault: %0d bit flips queued, %0d applied", flips_queued,
-                         flips_applied));
+    ram_faults_check();
   endfunction
 
   // picks the word and bits, queues the flips and logs the hit
@@ -93,13 +82,9 @@ module cel_tb_fb_fault
     string positions = $sformatf("%0d", first);
     if (armed_bits[channel] == 2) positions = $sformatf("%0d %0d", first, second);
     // cycle advances on this edge, and the RAM writes on the edge after
-    for (int i = 0; i < armed_bits[channel]; i++) begin
-      flip_due[channel][i] = cycle + 2;
-      flip_bank[channel][i] = bank;
-      flip_row[channel][i] = row;
-      flip_bit[channel][i] = 64 * group + (i == 0 ? first : second);
-      flips_queued++;
-    end
+    void'(ram_flip_at($sformatf("u_dut.u_frame_buf.g_bank[%0d].u_bank.u_ram", bank), row,
+                      64 * group + first, (armed_bits[channel] == 2) ? 64 * group + second : -1,
+                      cycle + 2));
     hits++;
     $display("fb fault: [%0d] %s frame %0d, column %0d word %0d bits %s, job slot %0d %s buffer %0d",
              cycle, job.describe(), plane_started[channel].page[31], col, group, positions, slot,
@@ -138,48 +123,6 @@ module cel_tb_fb_fault
               cel_tb_top.u_dut.u_frame_buf.g_chan[c].u_port.i_wr_target.recovery ?
                   int'(cel_tb_top.u_dut.u_frame_buf.g_chan[c].u_port.i_wr_target.slot) :
                   int'(cel_tb_top.u_dut.u_frame_buf.g_chan[c].u_port.hard_slot_r));
-      end
-    end
-  end
-
-  // The bank registers its request, so the word is written on the rising edge after its grant. Its
-  // bits are flipped in the RAM model's array on the falling edge after that write, before any
-  // read of the plane.
-  for (genvar b = 0; b < FB_BANKS; b++) begin : g_bank
-    if (FLOPS) begin : g_flops
-      always @(negedge i_clk)
-        foreach (flip_due[c, i])
-          if (flip_due[c][i] == cycle && flip_bank[c][i] == b) begin
-            cel_tb_top.u_dut.u_frame_buf.g_bank[b].u_bank.u_ram.g_flops.mem_r[flip_row[c][i]][flip_bit[c][i]] ^= 1'b1;
-            flips_applied++;
-          end
-    end else begin : g_macros
-      for (genvar r = 0; r < TILE_ROWS; r++) begin : g_row
-        for (genvar t = 0; t < TILE_COLS; t++) begin : g_col
-          case (MACRO)
-            RAM_128X64: begin : g_128x64
-              always @(negedge i_clk)
-                foreach (flip_due[c, i])
-                  if (flip_due[c][i] == cycle && flip_bank[c][i] == b &&
-                      flip_row[c][i] / TILE_D == r && flip_bit[c][i] / TILE_W == t) begin
-                    cel_tb_top.u_dut.u_frame_buf.g_bank[b].u_bank.u_ram.g_macros.g_row[r].g_col[t].g_128x64.u_macro.mem_r[flip_row[c][i]%TILE_D][flip_bit[c][i]%TILE_W] ^= 1'b1;
-                    flips_applied++;
-                  end
-            end
-            RAM_256X32: begin : g_256x32
-              always @(negedge i_clk)
-                foreach (flip_due[c, i])
-                  if (flip_due[c][i] == cycle && flip_bank[c][i] == b &&
-                      flip_row[c][i] / TILE_D == r && flip_bit[c][i] / TILE_W == t) begin
-                    cel_tb_top.u_dut.u_frame_buf.g_bank[b].u_bank.u_ram.g_macros.g_row[r].g_col[t].g_256x32.u_macro.mem_r[flip_row[c][i]%TILE_D][flip_bit[c][i]%TILE_W] ^= 1'b1;
-                    flips_applied++;
-                  end
-            end
-            default: begin : g_other
-              initial unsupported = 1;
-            end
-          endcase
-        end
       end
     end
   end

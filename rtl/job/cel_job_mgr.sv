@@ -48,7 +48,10 @@ module cel_job_mgr
     output logic                             o_rd_result_ready,
     input  cel_result_t                      i_rd_result,
     output logic                             o_ecc_corrected,
-    output logic                             o_ecc_uncorrectable
+    output logic                             o_ecc_uncorrectable,
+    output logic                             o_end_valid,
+    output logic            [    SLOT_W-1:0] o_end_slot,
+    output cel_status_e                      o_end_status
 );
 
   // table ecc
@@ -57,6 +60,9 @@ module cel_job_mgr
   logic             [SLOT_W-1:0] entry_ecc_slot;
   logic                          stamp_ecc_corrected;
   logic                          table_ecc_fail;
+  logic                          end_valid;
+  logic             [SLOT_W-1:0] end_slot;
+  cel_status_e                   end_status;
 
   // fetch to check
   logic                          desc_valid;
@@ -192,7 +198,10 @@ module cel_job_mgr
       .i_entry_ecc_fail  (entry_ecc_fail),
       .i_entry_ecc_slot  (entry_ecc_slot),
       .o_ecc_corrected   (stamp_ecc_corrected),
-      .o_ecc_fail        (table_ecc_fail)
+      .o_ecc_fail        (table_ecc_fail),
+      .o_end_valid       (end_valid),
+      .o_end_slot        (end_slot),
+      .o_end_status      (end_status)
   );
 
   cel_job_dispatch u_dispatch (
@@ -221,15 +230,22 @@ module cel_job_mgr
       .o_ecc_fail_slot  (entry_ecc_slot)
   );
 
-  // table ecc events
+  // table ecc and failed-end events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ecc_corrected     <= 1'b0;
       o_ecc_uncorrectable <= 1'b0;
+      o_end_valid         <= 1'b0;
     end else begin
       o_ecc_corrected     <= stamp_ecc_corrected || entry_ecc_corrected;
       o_ecc_uncorrectable <= table_ecc_fail;
+      o_end_valid         <= end_valid;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_end_slot   <= end_slot;
+    o_end_status <= end_status;
   end
 
   cel_job_cpl u_cpl (

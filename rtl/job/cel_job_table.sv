@@ -51,7 +51,10 @@ module cel_job_table
     input  logic                           i_entry_ecc_fail,
     input  logic           [   SLOT_W-1:0] i_entry_ecc_slot,
     output logic                           o_ecc_corrected,
-    output logic                           o_ecc_fail
+    output logic                           o_ecc_fail,
+    output logic                           o_end_valid,
+    output logic           [   SLOT_W-1:0] o_end_slot,
+    output cel_status_e                    o_end_status
 );
 
   localparam int unsigned TICK_W = 17;
@@ -265,6 +268,13 @@ module cel_job_table
 
   assign push = o_cq_valid && i_cq_ready;
   assign push_slot = o_cq.slot;
+
+  // Failed ends that no read result carries: write jobs, and jobs the scanner completes. A read
+  // result reaches the error log through the sequencer.
+  assign o_end_valid = push && (i_enc_done_valid || (!i_rd_result_valid && !acc_bad_req)) &&
+      (o_cq.status inside {ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_ECC_ERROR});
+  assign o_end_slot = o_cq.slot;
+  assign o_end_status = o_cq.status;
 
   // abort, channel abort and flush compare against every slot
   always_comb begin

@@ -35,7 +35,9 @@ module cel_t1_engine
     output logic              o_unload_last,
     output logic [SLOT_W-1:0] o_unload_slot,
 
-    output logic o_busy
+    output logic o_busy,
+
+    output logic o_ecc_error
 );
 
   localparam int unsigned SLOTS = 8;
@@ -196,6 +198,18 @@ module cel_t1_engine
   logic           [       BANKS-1:0][         Z-1:0]            dec_wdata;
   logic           [       BANKS-1:0][         Z-1:0]            dec_whard;
 
+  // memory parity: a frame whose decode or scan read a bad word does not converge
+  localparam int unsigned BUFFERS = 2;
+  cel_t1_result_t                                               ctrl_result;
+  logic                                                         edge_error3;
+  logic           [     BUFFERS-1:0]                            mem_error_buf;
+  logic                                                         mem_error;
+  logic                                                         go_r;
+  logic                                                         res_buf_r;
+  logic           [     BUFFERS-1:0]                            failed_r;
+  logic           [     BUFFERS-1:0]                            failed_nxt;
+  logic                                                         ecc_error_r;
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_CODES; c++) begin
       dims_mb[c] = dims[c].mb;
@@ -274,7 +288,7 @@ module cel_t1_engine
       .i_unl_done     (unl_done),
       .o_result_valid (o_result_valid),
       .i_result_ready (i_result_ready),
-      .o_result       (o_result),
+      .o_result       (ctrl_result),
       .o_busy         (o_busy)
   );
 
@@ -445,7 +459,9 @@ module cel_t1_engine
       .i_wdata(edge_wdata),
       .i_re   (edge_re),
       .i_raddr(edge_raddr),
-      .o_rdata(edge_rdata)
+      .o_rdata(edge_rdata),
+      .i_first_pass2(pipe_pass0[2]),
+      .o_error3     (edge_error3)
   );
 
   cel_t1_vn u_vn (
@@ -531,7 +547,10 @@ module cel_t1_engine
       .i_unl_re   (unl_rd_re),
       .i_unl_buf  (unl_rd_buf),
       .i_unl_fc   (unl_rd_fc),
-      .o_unl_data (unl_rd_data)
+      .o_unl_data (unl_rd_data),
+      .i_scan_nfc (count_nfc),
+      .o_error_buf(mem_error_buf),
+      .o_error    (mem_error)
   );
 
   cel_t1_count u_count (
@@ -573,6 +592,41 @@ module cel_t1_engine
       .o_unload_last (o_unload_last),
       .o_unload_slot (o_unload_slot)
   );
+
+  // Results leave in frame order, so the buffer of the next result toggles with each one taken.
+  // A buffer's flag is cleared in the cycle after its decode starts.
+  always_comb begin
+    failed_nxt = failed_r | mem_error_buf;
+    if (go_r) begin
+      failed_nxt[cur_buf] = 1'b0;
+    end
+    if (edge_error3) begin
+      failed_nxt[cur_buf] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      go_r        <= 1'b0;
+      res_buf_r   <= 1'b0;
+      failed_r    <= '0;
+      ecc_error_r <= 1'b0;
+    end else begin
+      go_r        <= go;
+      res_buf_r   <= res_buf_r ^ (o_result_valid && i_result_ready);
+      failed_r    <= failed_nxt;
+      ecc_error_r <= edge_error3 || mem_error;
+    end
+  end
+
+  always_comb begin
+    o_result = ctrl_result;
+    if (failed_r[res_buf_r]) begin
+      o_result.converged = 1'b0;
+    end
+  end
+
+  assign o_ecc_error = ecc_error_r;
 
   a_result_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -43,7 +43,12 @@ module cel_t1_frame_mem
     input  logic             i_unl_re,
     input  logic             i_unl_buf,
     input  logic [COL_W-1:0] i_unl_fc,
-    output logic [    Z-1:0] o_unl_data
+    output logic [    Z-1:0] o_unl_data,
+
+    // parity errors: per buffer for the decode and the scan, and any read at all
+    input  logic [  COL_W-1:0] i_scan_nfc,
+    output logic [BUFFERS-1:0] o_error_buf,
+    output logic               o_error
 );
 
   logic [  BANKS-1:0]                        bank_used;
@@ -57,6 +62,12 @@ module cel_t1_frame_mem
   logic [BUFFERS-1:0][     BANKS-1:0][Z-1:0] dec_rdata;
   logic [  SLOTS-1:0][         Z-1:0]        hard5_r;
   logic [  SLOTS-1:0][         Z-1:0]        dec_old5_r;
+
+  logic [BUFFERS-1:0][     BANKS-1:0]        ram_error;
+  logic [BUFFERS-1:0][     BANKS-1:0]        checked_r;
+  logic [BUFFERS-1:0][     BANKS-1:0]        judged_r;
+  logic [BUFFERS-1:0]                        error_buf_r;
+  logic                                      error_r;
 
   // the columns of one word sit in distinct banks
   always_comb begin
@@ -105,7 +116,7 @@ module cel_t1_frame_mem
       assign raddr = decode_re ? bank_addr[k] :
           scan_re ? i_scan_addr : COL_ADDR_W'(i_unl_fc >> BANK_W);
 
-      cel_sram_1r1w #(
+      cel_sram_parity_1r1w #(
           .WIDTH(WORD_W),
           .DEPTH(COL_WORDS)
       ) u_ram (
@@ -116,8 +127,24 @@ module cel_t1_frame_mem
           .i_wdata(wdata),
           .i_re   (re),
           .i_raddr(raddr),
-          .o_rdata(rdata)
+          .o_rdata(rdata),
+          .o_error(ram_error[b][k])
       );
+
+      // The scan runs over whole words, so the banks past the frame's last column hold stale
+      // words and are not checked. Unload errors count only as events, since the result has
+      // already been taken.
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          checked_r[b][k] <= 1'b0;
+          judged_r[b][k]  <= 1'b0;
+        end else begin
+          checked_r[b][k] <= decode_re || unl_re ||
+              (scan_re && ((32'(i_scan_addr) * BANKS + k) < 32'(i_scan_nfc)));
+          judged_r[b][k] <= decode_re ||
+              (scan_re && ((32'(i_scan_addr) * BANKS + k) < 32'(i_scan_nfc)));
+        end
+      end
 
       assign hard_rdata[b][k] = rdata[Z-1:0];
       assign dec_rdata[b][k]  = rdata[WORD_W-1:Z];
@@ -134,6 +161,21 @@ module cel_t1_frame_mem
       assert property (@(posedge i_clk) disable iff (!i_rst_n) load_we |-> !decode_re && !scan_re);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_buf_r <= '0;
+      error_r     <= 1'b0;
+    end else begin
+      for (int unsigned b = 0; b < BUFFERS; b++) begin
+        error_buf_r[b] <= (ram_error[b] & judged_r[b]) != '0;
+      end
+      error_r <= (ram_error & checked_r) != '0;
+    end
+  end
+
+  assign o_error_buf = error_buf_r;
+  assign o_error     = error_r;
 
   // stage 4: route the banks to the slots
   always_ff @(posedge i_clk) begin

@@ -158,6 +158,9 @@ module tb_cel_job_mgr;
 
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  logic end_valid;
+  logic [SLOT_W-1:0] end_slot;
+  cel_status_e end_status;
 
   cel_job_mgr dut (
       .i_clk            (i_clk),
@@ -207,7 +210,10 @@ module tb_cel_job_mgr;
       .o_rd_result_ready(rd_result_ready),
       .i_rd_result      (rd_result),
       .o_ecc_corrected    (ecc_corrected),
-      .o_ecc_uncorrectable(ecc_uncorrectable)
+      .o_ecc_uncorrectable(ecc_uncorrectable),
+      .o_end_valid        (end_valid),
+      .o_end_slot         (end_slot),
+      .o_end_status       (end_status)
   );
 
   cel_axi_mgr #(
@@ -1141,11 +1147,13 @@ module tb_cel_job_mgr;
   // table faults, placed in the flop model of each table RAM
   int ecc_corrected_events = 0;
   int ecc_uncorrectable_events = 0;
+  int ecc_end_events = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       if (ecc_corrected) ecc_corrected_events++;
       if (ecc_uncorrectable) ecc_uncorrectable_events++;
+      if (end_valid && end_status == ST_ECC_ERROR) ecc_end_events++;
     end
   end
 
@@ -1177,11 +1185,13 @@ module tb_cel_job_mgr;
     int slots[6];
     int corrected;
     int uncorrectable;
+    int ends;
     phase = "table ecc";
     phase_id++;
     kill_status = ST_ABORTED;
     corrected = ecc_corrected_events;
     uncorrectable = ecc_uncorrectable_events;
+    ends = ecc_end_events;
 
     // entries: the first job waits at the encoder, the others in the write queue
     enc_ready_pct = 0;
@@ -1229,6 +1239,9 @@ module tb_cel_job_mgr;
                      ecc_uncorrectable_events - uncorrectable));
     end
     if (ecc_corrected_events - corrected < 2) fail("single table errors not reported corrected");
+    if (ecc_end_events - ends != 3) begin
+      fail($sformatf("%0d ECC_ERROR end events for 3 jobs", ecc_end_events - ends));
+    end
     if (!jobs[tags[2]].handed || jobs[tags[2]].cpl_status != ST_OK) fail("corrected entry failed");
     if (!jobs[tags[0]].handed || jobs[tags[0]].cpl_status != ST_OK) fail("corrected stamp failed");
     check_idle();

@@ -1,4 +1,4 @@
-LIB_UNIT_TESTS := sram sram_secded fifo circ_shift crc32c secded lfsr qc_accum code_colmem
+LIB_UNIT_TESTS := sram sram_secded sram_parity fifo circ_shift crc32c secded lfsr qc_accum code_colmem
 LIB_UNIT_SRC := rtl/cel_pkg.sv $(sort $(wildcard rtl/lib/*_pkg.sv)) \
   $(filter-out %_pkg.sv,$(sort $(wildcard rtl/lib/*.sv))) $(sort $(wildcard rtl/lib/macro/*.sv))
 
@@ -7,6 +7,7 @@ LIB_SMALL_TESTS := lfsr qc_accum code_colmem
 
 # the code copy's bench places faults in the flop model of its RAM
 LIB_DEFINE_code_colmem := -DCEL_SRAM_BEHAVIOURAL
+LIB_DEFINE_sram_parity := -DCEL_SRAM_BEHAVIOURAL
 
 LIB_TARGETS := $(addprefix unit-lib-,$(LIB_UNIT_TESTS)) \
   $(addsuffix -small,$(addprefix unit-lib-,$(LIB_SMALL_TESTS)))
