@@ -283,7 +283,7 @@ test.
 Fault hooks
 -----------
 
-Tests can place two kinds of fault, both in the bench models and never in the block.
+Tests can place three kinds of fault, all in the bench models and never in the block.
 
 .. list-table:: Bench fault hooks
    :header-rows: 1
@@ -299,6 +299,12 @@ Tests can place two kinds of fault, both in the bench models and never in the bl
        still hold the written data. Word and bits are drawn from the bench's random generator.
    * - ``fb_fault_left(channel)``, ``fb_fault_hits()``
      - hits still armed on the channel, faults placed since the start of the test
+   * - ``cel_tb_ram_fault_pkg::ram_flip_at(ram, word, bit_a, bit_b, cycle)``
+     - flips bit ``bit_a``, and ``bit_b`` unless it is −1, of stored word ``word`` of RAM
+       ``ram`` on the falling edge in bench cycle ``cycle``
+   * - ``cel_tb_ram_fault_pkg::ram_flip_on_read(ram, word, bit_a, bit_b)``
+     - the same flip on the falling edge before the next read of ``word``, or of any word when
+       ``word`` is −1, so that read returns the flipped word
    * - ``mem.add_error(low, high, write, resp)``
      - AXI beats in [``low``, ``high``) of reads (``write`` 0) or writes (``write`` 1) are
        answered with ``resp`` (``RESP_SLVERR`` or ``RESP_DECERR``). Such a write beat is not
@@ -306,6 +312,16 @@ Tests can place two kinds of fault, both in the bench models and never in the bl
 
 Every flip that is queued must be applied, or the test fails. A double-bit fault on rung 0 makes
 the block read the rung again, so a test that expects ``ECC_ERROR`` arms two hits on the job.
+
+Every ``cel_sram_1rw`` and ``cel_sram_1r1w`` of the design carries a bench module bound into it,
+which registers the RAM under its hierarchical name and flips bits in whatever holds the word:
+the flop array, or the macro model of the tile that holds the bit in any tiling. ``ram`` names
+the RAM by the end of its hierarchical name, at a dot, for example
+``u_dut.u_job_mgr.u_dispatch.u_jobs``. A protected wrapper is found through its ``u_ram``. A name
+that matches no RAM or more than one, or a word or bit outside the stored word, fails the test.
+Bits count in the stored word: data bits from 0, then the check or parity bits as the units
+chapter places them. The frame-buffer hook places its flips through ``ram_flip_at``. Every flip
+applied is printed with its cycle, RAM, word and bits.
 
 Read-path checks
 ----------------

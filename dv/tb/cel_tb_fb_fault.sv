@@ -22,20 +22,18 @@ module cel_tb_fb_fault
   int hits = 0;
 
   // every RAM wrapper of the design carries a fault hook, which flips stored bits by name
-  bind cel_sram_1rw cel_tb_ram_fault #(
-      .WIDTH   (WIDTH),
-      .DEPTH   (DEPTH),
-      .TWO_PORT(1'b0)
+  bind cel_sram_1rw cel_tb_ram_fault_1rw #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_tb_fault (
       .i_clk  (i_clk),
       .i_read (i_en && !i_we),
       .i_raddr(i_addr)
   );
 
-  bind cel_sram_1r1w cel_tb_ram_fault #(
-      .WIDTH   (WIDTH),
-      .DEPTH   (DEPTH),
-      .TWO_PORT(1'b1)
+  bind cel_sram_1r1w cel_tb_ram_fault_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_tb_fault (
       .i_clk  (i_clk),
       .i_read (i_re),

@@ -16,13 +16,13 @@ package cel_tb_ram_fault_pkg;
   } ram_fault_t;
 
   // every RAM wrapper of the design, as its fault hook registered it
-  string           ram_names[$];
-  int              ram_width[$];
-  int              ram_depth[$];
+  string ram_names[$];
+  int ram_width[$];
+  int ram_depth[$];
 
-  ram_fault_t      faults[$];
-  int              open_faults = 0;
-  int              flips_applied = 0;
+  ram_fault_t faults[$];
+  int open_faults = 0;
+  int flips_applied = 0;
 
   function automatic int register_ram(string name, int width, int depth);
     ram_names.push_back(name);
@@ -52,8 +52,8 @@ package cel_tb_ram_fault_pkg;
     foreach (ram_names[i]) begin
       if (name_matches(ram_names[i], name)) begin
         if (found >= 0) begin
-          tb_error($sformatf("ram fault: %s names both %s and %s", name, ram_names[found],
-                             ram_names[i]));
+          tb_error($sformatf(
+                   "ram fault: %s names both %s and %s", name, ram_names[found], ram_names[i]));
           return -1;
         end
         found = i;
@@ -70,9 +70,15 @@ package cel_tb_ram_fault_pkg;
     if (fault.ram < 0) return 0;
     if (word >= ram_depth[fault.ram] || (word < 0 && !on_read) || bit_a < 0 ||
         bit_a >= ram_width[fault.ram] || bit_b >= ram_width[fault.ram] || bit_b == bit_a) begin
-      tb_error($sformatf("ram fault: %s has %0d words of %0d bits, not word %0d bits %0d %0d",
-                         ram_names[fault.ram], ram_depth[fault.ram], ram_width[fault.ram], word,
-                         bit_a, bit_b));
+      tb_error($sformatf(
+               "ram fault: %s has %0d words of %0d bits, not word %0d bits %0d %0d",
+               ram_names[fault.ram],
+               ram_depth[fault.ram],
+               ram_width[fault.ram],
+               word,
+               bit_a,
+               bit_b
+               ));
       return 0;
     end
     fault.word = word;
@@ -108,9 +114,13 @@ package cel_tb_ram_fault_pkg;
   function automatic void ram_faults_check();
     foreach (faults[i]) begin
       if (!faults[i].done) begin
-        tb_error($sformatf("ram fault: %s word %0d bits %0d %0d never applied",
-                           ram_names[faults[i].ram], faults[i].word, faults[i].bit_a,
-                           faults[i].bit_b));
+        tb_error($sformatf(
+                 "ram fault: %s word %0d bits %0d %0d never applied",
+                 ram_names[faults[i].ram],
+                 faults[i].word,
+                 faults[i].bit_a,
+                 faults[i].bit_b
+                 ));
       end
     end
   endfunction

@@ -11,8 +11,8 @@ PYTHON ?= python3
 TB_RTL_LIST := rtl/cel_large.f
 TB_SMALL_RTL_LIST := rtl/cel_small.f
 TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_ram_fault_pkg.sv dv/tb/cel_tb_apb.sv \
-	dv/tb/cel_tb_axi_mem.sv dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_ram_fault.sv \
-	dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_top.sv
+	dv/tb/cel_tb_axi_mem.sv dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_ram_fault_1rw.sv \
+	dv/tb/cel_tb_ram_fault_1r1w.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_top.sv
 TB_INCLUDES := $(wildcard dv/tb/tests/*.sv)
 TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
 TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race abort reset \

@@ -64,10 +64,10 @@ module cel_enc_outbuf
 
   logic         [           1:0]                               q_count_r;
   logic         [           1:0]                               q_count_nxt;
-  logic         [         Z-1:0]                               q_data_r         [QUEUE_DEPTH];
-  logic         [         Z-1:0]                               q_data_nxt       [QUEUE_DEPTH];
-  word_tag_t                                                   q_tag_r          [QUEUE_DEPTH];
-  word_tag_t                                                   q_tag_nxt        [QUEUE_DEPTH];
+  logic         [         Z-1:0]                               q_data_r          [QUEUE_DEPTH];
+  logic         [         Z-1:0]                               q_data_nxt        [QUEUE_DEPTH];
+  word_tag_t                                                   q_tag_r           [QUEUE_DEPTH];
+  word_tag_t                                                   q_tag_nxt         [QUEUE_DEPTH];
 
   logic         [    BEAT_W-1:0]                               beat_r;
   logic         [    BEAT_W-1:0]                               beat_nxt;
@@ -247,13 +247,13 @@ module cel_enc_outbuf
       if (q_tag_r[0].last_word && word_done && i_ctx[q_tag_r[0].slot].tail_lanes[0]) begin
         out_nxt.keep = 8'h0F;
       end
-      out_first_nxt    = head_ungranted;
-      out_job_last_nxt = q_tag_r[0].last_word && q_tag_r[0].last_frame && word_done;
-      out_slot_nxt     = q_tag_r[0].slot;
-      beat_nxt         = word_done ? '0 : beat_r + 1'b1;
+      out_first_nxt       = head_ungranted;
+      out_job_last_nxt    = q_tag_r[0].last_word && q_tag_r[0].last_frame && word_done;
+      out_slot_nxt        = q_tag_r[0].slot;
+      beat_nxt            = word_done ? '0 : beat_r + 1'b1;
 
       // a failed word poisons the last beat of its packet and of every later packet of the sector
-      out_poison_nxt = (out_poison_r && !q_tag_r[0].first) || q_tag_r[0].ecc_fail;
+      out_poison_nxt      = (out_poison_r && !q_tag_r[0].first) || q_tag_r[0].ecc_fail;
       out_nxt.user.poison = out_poison_nxt && out_nxt.last;
     end
   end

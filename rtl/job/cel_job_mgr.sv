@@ -8,7 +8,7 @@ module cel_job_mgr
     input  cel_abort_cmd_t                   i_abort,
     output logic            [           3:0] o_irq_events,
     input  logic            [ NUM_CODES-1:0] i_code_enabled,
-    input  cel_code_dims_t                   i_code_dims      [NUM_CODES],
+    input  cel_code_dims_t                   i_code_dims        [NUM_CODES],
     output logic                             o_inuse_inc,
     output logic            [    CODE_W-1:0] o_inuse_inc_code,
     output logic                             o_inuse_dec,
@@ -57,11 +57,11 @@ module cel_job_mgr
   // table ecc
   logic                          entry_ecc_corrected;
   logic                          entry_ecc_fail;
-  logic             [SLOT_W-1:0] entry_ecc_slot;
+  logic          [   SLOT_W-1:0] entry_ecc_slot;
   logic                          stamp_ecc_corrected;
   logic                          table_ecc_fail;
   logic                          end_valid;
-  logic             [SLOT_W-1:0] end_slot;
+  logic          [   SLOT_W-1:0] end_slot;
   cel_status_e                   end_status;
 
   // fetch to check

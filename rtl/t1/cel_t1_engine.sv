@@ -200,15 +200,15 @@ module cel_t1_engine
 
   // memory parity: a frame whose decode or scan read a bad word does not converge
   localparam int unsigned BUFFERS = 2;
-  cel_t1_result_t                                               ctrl_result;
-  logic                                                         edge_error3;
-  logic           [     BUFFERS-1:0]                            mem_error_buf;
-  logic                                                         mem_error;
-  logic                                                         go_r;
-  logic                                                         res_buf_r;
-  logic           [     BUFFERS-1:0]                            failed_r;
-  logic           [     BUFFERS-1:0]                            failed_nxt;
-  logic                                                         ecc_error_r;
+  cel_t1_result_t               ctrl_result;
+  logic                         edge_error3;
+  logic           [BUFFERS-1:0] mem_error_buf;
+  logic                         mem_error;
+  logic                         go_r;
+  logic                         res_buf_r;
+  logic           [BUFFERS-1:0] failed_r;
+  logic           [BUFFERS-1:0] failed_nxt;
+  logic                         ecc_error_r;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CODES; c++) begin
@@ -452,14 +452,14 @@ module cel_t1_engine
   );
 
   cel_t1_edge_mem u_edges (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (edge_we),
-      .i_waddr(edge_waddr),
-      .i_wdata(edge_wdata),
-      .i_re   (edge_re),
-      .i_raddr(edge_raddr),
-      .o_rdata(edge_rdata),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_we         (edge_we),
+      .i_waddr      (edge_waddr),
+      .i_wdata      (edge_wdata),
+      .i_re         (edge_re),
+      .i_raddr      (edge_raddr),
+      .o_rdata      (edge_rdata),
       .i_first_pass2(pipe_pass0[2]),
       .o_error3     (edge_error3)
   );

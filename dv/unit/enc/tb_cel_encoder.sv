@@ -113,30 +113,30 @@ module tb_cel_encoder;
   logic ecc_uncorrectable;
 
   cel_encoder u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_job_valid   (job_valid),
-      .o_job_ready   (job_ready),
-      .i_job         (job_in),
-      .i_drop        (drop),
-      .i_drop_slot   (drop_slot),
-      .o_done_valid  (done_valid),
-      .i_done_ready  (done_ready),
-      .o_done        (done),
-      .o_rd_req_valid(rd_req_valid),
-      .i_rd_req_ready(rd_req_ready),
-      .o_rd_req      (rd_req),
-      .i_rd_valid    (rd_valid),
-      .i_rd_data     (rd_data),
-      .i_rd_last     (rd_last),
-      .i_rd_err      (rd_err),
-      .i_bcast_valid (bcast_valid),
-      .i_bcast       (bcast),
-      .o_bcast_ack   (bcast_ack),
-      .o_cw_valid    (cw_valid),
-      .i_cw_ready    (cw_ready),
-      .o_cw          (cw),
-      .i_cw_sent     (cw_sent),
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_job_valid        (job_valid),
+      .o_job_ready        (job_ready),
+      .i_job              (job_in),
+      .i_drop             (drop),
+      .i_drop_slot        (drop_slot),
+      .o_done_valid       (done_valid),
+      .i_done_ready       (done_ready),
+      .o_done             (done),
+      .o_rd_req_valid     (rd_req_valid),
+      .i_rd_req_ready     (rd_req_ready),
+      .o_rd_req           (rd_req),
+      .i_rd_valid         (rd_valid),
+      .i_rd_data          (rd_data),
+      .i_rd_last          (rd_last),
+      .i_rd_err           (rd_err),
+      .i_bcast_valid      (bcast_valid),
+      .i_bcast            (bcast),
+      .o_bcast_ack        (bcast_ack),
+      .o_cw_valid         (cw_valid),
+      .i_cw_ready         (cw_ready),
+      .o_cw               (cw),
+      .i_cw_sent          (cw_sent),
       .o_ecc_corrected    (ecc_corrected),
       .o_ecc_uncorrectable(ecc_uncorrectable)
   );
@@ -679,8 +679,12 @@ module tb_cel_encoder;
         fail($sformatf("job %0d: beats sent after a code-copy double error", j.id));
       end
       if (j.ecc_plan == ECC_BUF_DOUBLE && (j.frames_sent != FRAMES || j.poisoned != FRAMES)) begin
-        fail($sformatf("job %0d: %0d packets sent, %0d poisoned after a buffer double error",
-                       j.id, j.frames_sent, j.poisoned));
+        fail($sformatf(
+             "job %0d: %0d packets sent, %0d poisoned after a buffer double error",
+             j.id,
+             j.frames_sent,
+             j.poisoned
+             ));
       end
       status_count[3]++;
       return;
@@ -894,8 +898,10 @@ module tb_cel_encoder;
       buffer_fault((c + 1) % NUM_FILES, c, 2);
     end
     if (corrected_events - corrected < NUM_CHANNELS) fail("buffer: single flips not reported");
-    if (uncorrectable_events - uncorrectable < NUM_CHANNELS) fail("buffer: double flips not reported");
-    if (status_count[3] - done != NUM_CHANNELS) fail("buffer: double flips did not fail their jobs");
+    if (uncorrectable_events - uncorrectable < NUM_CHANNELS)
+      fail("buffer: double flips not reported");
+    if (status_count[3] - done != NUM_CHANNELS)
+      fail("buffer: double flips did not fail their jobs");
     if (buf_flips_done != 4 * NUM_CHANNELS) fail("buffer: flips not applied");
   endtask
 

@@ -163,52 +163,52 @@ module tb_cel_job_mgr;
   cel_status_e end_status;
 
   cel_job_mgr dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
-      .o_status         (status),
-      .i_abort          (abort_q),
-      .o_irq_events     (irq_events),
-      .i_code_enabled   (code_en_q),
-      .i_code_dims      (dims_q),
-      .o_inuse_inc      (inuse_inc),
-      .o_inuse_inc_code (inuse_inc_code),
-      .o_inuse_dec      (inuse_dec),
-      .o_inuse_dec_code (inuse_dec_code),
-      .o_rd_req_valid   (rd_req_valid),
-      .i_rd_req_ready   (rd_req_ready),
-      .o_rd_req         (rd_req),
-      .i_rd_valid       (rd_valid),
-      .i_rd_data        (rd_data),
-      .i_rd_last        (rd_last),
-      .i_rd_err         (rd_err),
-      .o_wr_req_valid   (wr_req_valid),
-      .i_wr_req_ready   (wr_req_ready),
-      .o_wr_req         (wr_req),
-      .o_wr_dvalid      (wr_dvalid),
-      .i_wr_dready      (wr_dready),
-      .o_wr_data        (wr_data),
-      .o_wr_strb        (wr_strb),
-      .o_wr_dlast       (wr_dlast),
-      .i_wr_resp_valid  (wr_resp_valid),
-      .o_wr_resp_ready  (wr_resp_ready),
-      .i_wr_resp_err    (wr_resp_err),
-      .o_enc_job_valid  (enc_job_valid),
-      .i_enc_job_ready  (enc_job_ready),
-      .o_enc_job        (enc_job),
-      .o_enc_drop       (enc_drop),
-      .o_enc_drop_slot  (enc_drop_slot),
-      .i_enc_done_valid (enc_done_valid),
-      .o_enc_done_ready (enc_done_ready),
-      .i_enc_done       (enc_done),
-      .o_rd_job_valid   (rd_job_valid),
-      .i_rd_job_ready   (rd_job_ready),
-      .o_rd_job         (rd_job),
-      .o_rd_drop        (rd_drop),
-      .o_rd_drop_slot   (rd_drop_slot),
-      .i_rd_result_valid(rd_result_valid),
-      .o_rd_result_ready(rd_result_ready),
-      .i_rd_result      (rd_result),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (cfg),
+      .o_status           (status),
+      .i_abort            (abort_q),
+      .o_irq_events       (irq_events),
+      .i_code_enabled     (code_en_q),
+      .i_code_dims        (dims_q),
+      .o_inuse_inc        (inuse_inc),
+      .o_inuse_inc_code   (inuse_inc_code),
+      .o_inuse_dec        (inuse_dec),
+      .o_inuse_dec_code   (inuse_dec_code),
+      .o_rd_req_valid     (rd_req_valid),
+      .i_rd_req_ready     (rd_req_ready),
+      .o_rd_req           (rd_req),
+      .i_rd_valid         (rd_valid),
+      .i_rd_data          (rd_data),
+      .i_rd_last          (rd_last),
+      .i_rd_err           (rd_err),
+      .o_wr_req_valid     (wr_req_valid),
+      .i_wr_req_ready     (wr_req_ready),
+      .o_wr_req           (wr_req),
+      .o_wr_dvalid        (wr_dvalid),
+      .i_wr_dready        (wr_dready),
+      .o_wr_data          (wr_data),
+      .o_wr_strb          (wr_strb),
+      .o_wr_dlast         (wr_dlast),
+      .i_wr_resp_valid    (wr_resp_valid),
+      .o_wr_resp_ready    (wr_resp_ready),
+      .i_wr_resp_err      (wr_resp_err),
+      .o_enc_job_valid    (enc_job_valid),
+      .i_enc_job_ready    (enc_job_ready),
+      .o_enc_job          (enc_job),
+      .o_enc_drop         (enc_drop),
+      .o_enc_drop_slot    (enc_drop_slot),
+      .i_enc_done_valid   (enc_done_valid),
+      .o_enc_done_ready   (enc_done_ready),
+      .i_enc_done         (enc_done),
+      .o_rd_job_valid     (rd_job_valid),
+      .i_rd_job_ready     (rd_job_ready),
+      .o_rd_job           (rd_job),
+      .o_rd_drop          (rd_drop),
+      .o_rd_drop_slot     (rd_drop_slot),
+      .i_rd_result_valid  (rd_result_valid),
+      .o_rd_result_ready  (rd_result_ready),
+      .i_rd_result        (rd_result),
       .o_ecc_corrected    (ecc_corrected),
       .o_ecc_uncorrectable(ecc_uncorrectable),
       .o_end_valid        (end_valid),
@@ -1235,8 +1235,10 @@ module tb_cel_job_mgr;
     wait_all();
 
     if (ecc_uncorrectable_events - uncorrectable != 3) begin
-      fail($sformatf("%0d uncorrectable table events for 3 double errors",
-                     ecc_uncorrectable_events - uncorrectable));
+      fail($sformatf(
+           "%0d uncorrectable table events for 3 double errors",
+           ecc_uncorrectable_events - uncorrectable
+           ));
     end
     if (ecc_corrected_events - corrected < 2) fail("single table errors not reported corrected");
     if (ecc_end_events - ends != 3) begin
@@ -1866,7 +1868,7 @@ module tb_cel_job_mgr;
       j.kill_at = -1;
       j.kill_by = -1;
       j.phase_id = phase_id;
-    j.ecc_fault = 0;
+      j.ecc_fault = 0;
       jobs[j.tag] = j;
       submitted++;
     end

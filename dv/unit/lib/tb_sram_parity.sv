@@ -9,8 +9,8 @@ module tb_sram_parity;
   logic                 i_clk = 1'b0;
   logic                 i_rst_n = 1'b0;
   logic [NUM_CASES-1:0] done;
-  int                   case_errors [NUM_CASES];
-  int                   case_flagged[NUM_CASES];
+  int                   case_errors    [NUM_CASES];
+  int                   case_flagged   [NUM_CASES];
   int                   errors = 0;
 
   always #5 i_clk = ~i_clk;
@@ -31,8 +31,8 @@ module tb_sram_parity;
     logic                error;
 
     // stored words as the bench computes them, parity group g holding bits i with i mod G = g
-    logic [STORED_W-1:0] model          [DEPTH];
-    bit                  written        [DEPTH];
+    logic [STORED_W-1:0] model  [DEPTH];
+    bit                  written[DEPTH];
 
     cel_sram_parity_1r1w #(
         .WIDTH(WIDTH),
@@ -82,8 +82,8 @@ module tb_sram_parity;
           end
           if (error != odd_group(expect_word)) begin
             case_errors[n]++;
-            if (case_errors[n] < 5) $display("case %0d: error %0d, expected %0d", n, error,
-                                             odd_group(expect_word));
+            if (case_errors[n] < 5)
+              $display("case %0d: error %0d, expected %0d", n, error, odd_group(expect_word));
           end
           if (odd_group(expect_word)) case_flagged[n]++;
         end else if (error) begin
@@ -117,7 +117,7 @@ module tb_sram_parity;
         expect_valid = re;
         if (re) expect_word = model[raddr];
         if (we) begin
-          model[waddr] = encode(wdata);
+          model[waddr]   = encode(wdata);
           written[waddr] = 1;
         end
       end
@@ -128,7 +128,7 @@ module tb_sram_parity;
   initial begin
     done = '0;
     foreach (case_errors[n]) begin
-      case_errors[n] = 0;
+      case_errors[n]  = 0;
       case_flagged[n] = 0;
     end
     repeat (4) @(posedge i_clk);

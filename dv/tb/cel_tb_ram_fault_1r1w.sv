@@ -1,12 +1,11 @@
-module cel_tb_ram_fault
+module cel_tb_ram_fault_1r1w
   import cel_macro_pkg::*;
   import cel_tb_pkg::*;
   import cel_tb_ram_fault_pkg::*;
 #(
-    parameter  int unsigned WIDTH    = 32,
-    parameter  int unsigned DEPTH    = 64,
-    parameter  bit          TWO_PORT = 1'b0,
-    localparam int unsigned ADDR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic              i_clk,
     input logic              i_read,
@@ -19,7 +18,7 @@ module cel_tb_ram_fault
 `else
   localparam bit FLOPS = (WIDTH * DEPTH <= 4096);
 `endif
-  localparam macro_e MACRO = cheapest_macro(TWO_PORT, WIDTH, DEPTH);
+  localparam macro_e MACRO = cheapest_macro(1'b1, WIDTH, DEPTH);
   localparam int unsigned TILE_W = MACRO_WIDTH[MACRO];
   localparam int unsigned TILE_D = MACRO_DEPTH[MACRO];
   localparam int unsigned COLS = tile_cols(MACRO, WIDTH);
@@ -67,9 +66,6 @@ module cel_tb_ram_fault
             open_faults--;
             $display("ram fault: [%0d] %s word %0d bits %0d %0d", cycle, name, word,
                      faults[i].bit_a, faults[i].bit_b);
-            if (job_fd != 0)
-              $fwrite(job_fd, "ramfault %s word %0d bits %0d %0d cycle %0d\n", name, word,
-                      faults[i].bit_a, faults[i].bit_b, cycle);
           end
         end
       end
@@ -88,78 +84,6 @@ module cel_tb_ram_fault
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         case (MACRO)
-          RAM_64X21: begin : g_64x21
-            always @(flip_event) begin
-              foreach (due_word[k]) begin
-                if (due_word[k] / TILE_D == r && due_bit[k] / TILE_W == c) begin
-                  g_macros.g_row[r].g_col[c].g_64x21.u_macro.mem_r[due_word[k]%TILE_D][due_bit[k]%TILE_W] ^= 1'b1;
-                end
-              end
-            end
-          end
-          RAM_64X25: begin : g_64x25
-            always @(flip_event) begin
-              foreach (due_word[k]) begin
-                if (due_word[k] / TILE_D == r && due_bit[k] / TILE_W == c) begin
-                  g_macros.g_row[r].g_col[c].g_64x25.u_macro.mem_r[due_word[k]%TILE_D][due_bit[k]%TILE_W] ^= 1'b1;
-                end
-              end
-            end
-          end
-          RAM_64X28: begin : g_64x28
-            always @(flip_event) begin
-              foreach (due_word[k]) begin
-                if (due_word[k] / TILE_D == r && due_bit[k] / TILE_W == c) begin
-                  g_macros.g_row[r].g_col[c].g_64x28.u_macro.mem_r[due_word[k]%TILE_D][due_bit[k]%TILE_W] ^= 1'b1;
-                end
-              end
-            end
-          end
-          RAM_128X64: begin : g_128x64
-            always @(flip_event) begin
-              foreach (due_word[k]) begin
-                if (due_word[k] / TILE_D == r && due_bit[k] / TILE_W == c) begin
-                  g_macros.g_row[r].g_col[c].g_128x64.u_macro.mem_r[due_word[k]%TILE_D][due_bit[k]%TILE_W] ^= 1'b1;
-                end
-              end
-            end
-          end
-          RAM_256X32: begin : g_256x32
-            always @(flip_event) begin
-              foreach (due_word[k]) begin
-                if (due_word[k] / TILE_D == r && due_bit[k] / TILE_W == c) begin
-                  g_macros.g_row[r].g_col[c].g_256x32.u_macro.mem_r[due_word[k]%TILE_D][due_bit[k]%TILE_W] ^= 1'b1;
-                end
-              end
-            end
-          end
-          RAM_256X34: begin : g_256x34
-            always @(flip_event) begin
-              foreach (due_word[k]) begin
-                if (due_word[k] / TILE_D == r && due_bit[k] / TILE_W == c) begin
-                  g_macros.g_row[r].g_col[c].g_256x34.u_macro.mem_r[due_word[k]%TILE_D][due_bit[k]%TILE_W] ^= 1'b1;
-                end
-              end
-            end
-          end
-          RAM_256X256: begin : g_256x256
-            always @(flip_event) begin
-              foreach (due_word[k]) begin
-                if (due_word[k] / TILE_D == r && due_bit[k] / TILE_W == c) begin
-                  g_macros.g_row[r].g_col[c].g_256x256.u_macro.mem_r[due_word[k]%TILE_D][due_bit[k]%TILE_W] ^= 1'b1;
-                end
-              end
-            end
-          end
-          RAM_2048X39: begin : g_2048x39
-            always @(flip_event) begin
-              foreach (due_word[k]) begin
-                if (due_word[k] / TILE_D == r && due_bit[k] / TILE_W == c) begin
-                  g_macros.g_row[r].g_col[c].g_2048x39.u_macro.mem_r[due_word[k]%TILE_D][due_bit[k]%TILE_W] ^= 1'b1;
-                end
-              end
-            end
-          end
           REGFILE_32X46: begin : g_32x46
             always @(flip_event) begin
               foreach (due_word[k]) begin
@@ -186,6 +110,8 @@ module cel_tb_ram_fault
                 end
               end
             end
+          end
+          default: begin : g_none
           end
         endcase
       end
