@@ -124,12 +124,15 @@ an uncorrectable, 64-bit group. Bit 7 is set when the sequencer takes a checker 
 ``miscorrection``. Bits 8 and 9 come from the error log.
 
 The error log has one event source per frame-buffer read stream, one for the checker, one per
-channel port, one for the encoder, one for the job manager and one per tier-1 engine. A checker
+channel port, one for the encoder, two for the job manager and one per tier-1 engine. A checker
 result with ``miscorrection`` gives kind 1 with the result's slot and attempt. A stream's
 corrected or uncorrectable report gives kind 3 or 4 with the stream as its memory. The encoder's
-and the job manager's reports give kind 3 or 4 and a tier-1 engine's gives kind 4, with the memory
-numbered after the streams (``FB_STREAMS`` for the encoder, ``FB_STREAMS`` + 1 for the job
-manager, ``FB_STREAMS`` + 2 + e for engine e). A plane report with ``PLANE_READ_ERR`` or ``PLANE_LEN_ERR`` gives kind 5 with the
+and the job manager's memory reports give kind 3 or 4 and a tier-1 engine's gives kind 4, with the
+memory numbered after the streams (``FB_STREAMS`` for the encoder, ``FB_STREAMS`` + 1 for the job
+manager, ``FB_STREAMS`` + 2 + e for engine e). The job manager's second source reports, with the
+job's slot, every completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` that
+no read result carries, which is every such write job and every job the scanner completes, as
+kind 6, 7, 8 or 9. A plane report with ``PLANE_READ_ERR`` or ``PLANE_LEN_ERR`` gives kind 5 with the
 report's slot. Results reach the job manager through the error log, which sets their refresh
 hint, and their tier is 1 when the last rung decoded (``iterations`` non-zero) and 0 otherwise,
 because no tier-2 engine is instantiated. The tracker's event inputs are tied low, because the
@@ -472,6 +475,9 @@ unit and does not count as in use. An accepted job's tick count is stored with i
 Both the stored job (``u_dispatch.u_jobs``) and the tick count (``u_table.u_stamps``) are kept in
 ``cel_sram_secded_1r1w`` RAMs. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` of
 ``cel_job_mgr`` are registered pulses, one per corrected or uncorrectable word of either table.
+``o_end_valid`` pulses with ``o_end_slot`` and ``o_end_status`` one cycle after a completion with
+``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` is queued from the encoder's result or
+from the scanner.
 Every ready output of the job manager is low while ``i_rst_n`` is low.
 
 Accepted jobs wait in two queues in acceptance order, one for write jobs and one for read jobs, so
