@@ -8,7 +8,7 @@ module cel_job_mgr
     input  cel_abort_cmd_t                   i_abort,
     output logic            [           3:0] o_irq_events,
     input  logic            [ NUM_CODES-1:0] i_code_enabled,
-    input  cel_code_dims_t                   i_code_dims      [NUM_CODES],
+    input  cel_code_dims_t                   i_code_dims        [NUM_CODES],
     output logic                             o_inuse_inc,
     output logic            [    CODE_W-1:0] o_inuse_inc_code,
     output logic                             o_inuse_dec,
@@ -46,8 +46,23 @@ module cel_job_mgr
     output logic            [    SLOT_W-1:0] o_rd_drop_slot,
     input  logic                             i_rd_result_valid,
     output logic                             o_rd_result_ready,
-    input  cel_result_t                      i_rd_result
+    input  cel_result_t                      i_rd_result,
+    output logic                             o_ecc_corrected,
+    output logic                             o_ecc_uncorrectable,
+    output logic                             o_end_valid,
+    output logic            [    SLOT_W-1:0] o_end_slot,
+    output cel_status_e                      o_end_status
 );
+
+  // table ecc
+  logic                          entry_ecc_corrected;
+  logic                          entry_ecc_fail;
+  logic          [   SLOT_W-1:0] entry_ecc_slot;
+  logic                          stamp_ecc_corrected;
+  logic                          table_ecc_fail;
+  logic                          end_valid;
+  logic          [   SLOT_W-1:0] end_slot;
+  cel_status_e                   end_status;
 
   // fetch to check
   logic                          desc_valid;
@@ -179,7 +194,14 @@ module cel_job_mgr
       .i_lookup_slot     (lookup_slot),
       .o_lookup_tag      (lookup_tag),
       .o_lookup_gc       (lookup_gc),
-      .o_jobs_active     (o_status.jobs_active)
+      .o_jobs_active     (o_status.jobs_active),
+      .i_entry_ecc_fail  (entry_ecc_fail),
+      .i_entry_ecc_slot  (entry_ecc_slot),
+      .o_ecc_corrected   (stamp_ecc_corrected),
+      .o_ecc_fail        (table_ecc_fail),
+      .o_end_valid       (end_valid),
+      .o_end_slot        (end_slot),
+      .o_end_status      (end_status)
   );
 
   cel_job_dispatch u_dispatch (
@@ -202,8 +224,29 @@ module cel_job_mgr
       .o_enc_job        (o_enc_job),
       .o_rd_job_valid   (o_rd_job_valid),
       .i_rd_job_ready   (i_rd_job_ready),
-      .o_rd_job         (o_rd_job)
+      .o_rd_job         (o_rd_job),
+      .o_ecc_corrected  (entry_ecc_corrected),
+      .o_ecc_fail       (entry_ecc_fail),
+      .o_ecc_fail_slot  (entry_ecc_slot)
   );
+
+  // table ecc and failed-end events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_corrected     <= 1'b0;
+      o_ecc_uncorrectable <= 1'b0;
+      o_end_valid         <= 1'b0;
+    end else begin
+      o_ecc_corrected     <= stamp_ecc_corrected || entry_ecc_corrected;
+      o_ecc_uncorrectable <= table_ecc_fail;
+      o_end_valid         <= end_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_end_slot   <= end_slot;
+    o_end_status <= end_status;
+  end
 
   cel_job_cpl u_cpl (
       .i_clk          (i_clk),
