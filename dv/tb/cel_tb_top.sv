@@ -778,9 +778,9 @@ module cel_tb_top;
   `include "tests/tb_read_ladder.sv"
   `include "tests/tb_read_weak_die.sv"
   `include "tests/tb_read_ladder_abort.sv"
-  `include "tests/tb_read_ladder_ecc.sv"
   `include "tests/tb_rl_tracker.sv"
   `include "tests/tb_err_log.sv"
+  `include "tests/tb_read_ladder_ecc.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.

@@ -1,8 +1,3 @@
-localparam logic [15:0] REG_LOG_STATUS = 16'h700;
-localparam logic [15:0] REG_LOG_CTRL = 16'h708;
-localparam logic [15:0] REG_LOG_HEAD0 = 16'h720;
-localparam int LOG_ECC_CORRECTED = 3;
-localparam int LOG_ECC_UNCORRECTABLE = 4;
 
 // memory numbers of the error log's ECC events
 function automatic int t2_log_memory(string memory);
