@@ -17,20 +17,27 @@ module cel_sram_parity_1r1w #(
 );
 
   localparam int unsigned STORED_W = WIDTH + GROUPS;
+  localparam int unsigned CHUNKS = (WIDTH + GROUPS - 1) / GROUPS;
+  localparam int unsigned PADDED_W = CHUNKS * GROUPS;
 
   logic [  GROUPS-1:0] wparity;
   logic [  GROUPS-1:0] rparity;
   logic [STORED_W-1:0] stored_rdata;
+  logic [PADDED_W-1:0] wdata_padded;
+  logic [PADDED_W-1:0] rdata_padded;
   logic                read_r;
 
   // Bit i belongs to group i mod GROUPS, so that two flipped neighbours land in different groups
-  // and are both seen.
+  // and are both seen. Folding GROUPS-wide chunks gives that grouping with word-wide operations.
+  assign wdata_padded = PADDED_W'(i_wdata);
+  assign rdata_padded = PADDED_W'(stored_rdata[WIDTH-1:0]);
+
   always_comb begin
     wparity = '0;
     rparity = stored_rdata[STORED_W-1:WIDTH];
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      wparity[i%GROUPS] ^= i_wdata[i];
-      rparity[i%GROUPS] ^= stored_rdata[i];
+    for (int unsigned c = 0; c < CHUNKS; c++) begin
+      wparity ^= wdata_padded[c*GROUPS+:GROUPS];
+      rparity ^= rdata_padded[c*GROUPS+:GROUPS];
     end
   end
 
