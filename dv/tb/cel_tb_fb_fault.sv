@@ -40,6 +40,12 @@ module cel_tb_fb_fault
       .i_raddr(i_raddr)
   );
 
+  // The hooks inside hierarchical blocks cannot see the bench's cycle count, so the fault queue
+  // keeps its own copy. The count advances on this edge, so the new value is given.
+  always @(posedge i_clk) begin
+    cel_ram_fault_set_cycle(longint'(cycle + 1));
+  end
+
   initial begin
     foreach (armed_count[c]) begin
       armed_bits[c]  = 0;

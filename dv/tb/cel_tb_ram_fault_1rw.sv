@@ -1,6 +1,5 @@
 module cel_tb_ram_fault_1rw
   import cel_macro_pkg::*;
-  import cel_tb_pkg::*;
   import cel_tb_ram_fault_pkg::*;
 #(
     parameter  int unsigned WIDTH  = 32,
@@ -35,44 +34,30 @@ module cel_tb_ram_fault_1rw
     name = $sformatf("%m");
     name = name.substr(0, name.len() - 1 - 11);
     id   = register_ram(name, WIDTH, DEPTH);
+    name = cel_ram_fault_name(id);
   end
 
   // faults due on this falling edge, then the flips in whatever holds the word
   always @(negedge i_clk) begin
-    if (open_faults != 0) begin
+    if (cel_ram_fault_open() != 0) begin
+      int              word;
+      int              bit_a;
+      int              bit_b;
+      longint          at_cycle;
       due_word.delete();
       due_bit.delete();
-      foreach (faults[i]) begin
-        if (!faults[i].done && faults[i].ram == id) begin
-          bit due;
-          int word;
-          if (faults[i].on_read) begin
-            word = int'(i_raddr);
-            due  = i_read && (faults[i].word < 0 || faults[i].word == word);
-          end else begin
-            word = faults[i].word;
-            due  = (cycle >= faults[i].due);
-          end
-          if (due) begin
-            due_word.push_back(word);
-            due_bit.push_back(faults[i].bit_a);
-            if (faults[i].bit_b >= 0) begin
-              due_word.push_back(word);
-              due_bit.push_back(faults[i].bit_b);
-            end
-            faults[i].done = 1;
-            faults[i].done_at = cycle;
-            faults[i].done_word = word;
-            open_faults--;
-            $display("ram fault: [%0d] %s word %0d bits %0d %0d", cycle, name, word,
-                     faults[i].bit_a, faults[i].bit_b);
-          end
+      while (cel_ram_fault_take(
+          id, int'(i_read), int'(i_raddr), word, bit_a, bit_b, at_cycle
+      ) != 0) begin
+        due_word.push_back(word);
+        due_bit.push_back(bit_a);
+        if (bit_b >= 0) begin
+          due_word.push_back(word);
+          due_bit.push_back(bit_b);
         end
+        $display("ram fault: [%0d] %s word %0d bits %0d %0d", at_cycle, name, word, bit_a, bit_b);
       end
-      if (due_word.size() != 0) begin
-        flips_applied += due_word.size();
-        ->flip_event;
-      end
+      if (due_word.size() != 0) ->flip_event;
     end
   end
 

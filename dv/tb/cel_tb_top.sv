@@ -781,6 +781,7 @@ module cel_tb_top;
   `include "tests/tb_rl_tracker.sv"
   `include "tests/tb_err_log.sv"
   `include "tests/tb_read_ladder_ecc.sv"
+  `include "tests/tb_ram_fault.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -958,6 +959,14 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_read_ecc();
+      finish_test();
+    end
+
+  initial
+    if (selected("ram-fault")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_ram_fault();
       finish_test();
     end
 

@@ -10,7 +10,8 @@ TB_RTL_LIST := rtl/cel_large.f
 TB_SMALL_RTL_LIST := rtl/cel_small.f
 TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_ram_fault_pkg.sv dv/tb/cel_tb_apb.sv \
 	dv/tb/cel_tb_axi_mem.sv dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_ram_fault_1rw.sv \
-	dv/tb/cel_tb_ram_fault_1r1w.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_top.sv
+	dv/tb/cel_tb_ram_fault_1r1w.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_top.sv \
+	dv/tb/cel_tb_ram_fault.cpp
 TB_INCLUDES := $(wildcard dv/tb/tests/*.sv)
 TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
 TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race abort reset \
@@ -32,6 +33,20 @@ TB_SMALL_READ_TESTS += $(TB_LADDER_TESTS)
 TB_SMALL_WRITE_TARGETS := $(addprefix tb-small-,$(TB_SMALL_WRITE_TESTS))
 TB_SMALL_READ_TARGETS := $(addprefix tb-small-,$(TB_SMALL_READ_TESTS))
 TB_SMALL_TARGETS := $(TB_SMALL_WRITE_TARGETS) $(TB_SMALL_READ_TARGETS)
+
+# the RAM fault hook inside the tier-1 engines, both builds; the faults change outcomes, so the
+# read model is not run
+TB_HOOK_TARGETS := tb-ram-fault tb-small-ram-fault
+TB_TESTS += $(TB_HOOK_TARGETS)
+.PHONY: $(TB_HOOK_TARGETS)
+
+tb-ram-fault: $(TB_BIN)
+	$(call TB_RUN_IN,$(TB_DIR),tb-ram-fault,ram-fault)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-ram-fault.enc.log
+
+tb-small-ram-fault: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-ram-fault,ram-fault)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-ram-fault.enc.log
 
 # register file and code table through the top, no job submitted
 TB_REGS_TARGETS := tb-regs tb-small-regs
