@@ -249,7 +249,33 @@ module cel_top
   logic                                                       enc_ecc_uncorrectable;
   logic                                                       job_ecc_corrected;
   logic                                                       job_ecc_uncorrectable;
+
+  // ecc events by memory
+  logic                                                       enc_copy_corrected;
+  logic                                                       enc_copy_failed;
+  logic             [          NUM_CODES-1:0]                 enc_copy_bad;
+  logic                                                       enc_buf_corrected;
+  logic                                                       enc_buf_failed;
+  logic                                                       pc_copy_corrected;
+  logic                                                       pc_copy_failed;
+  logic             [          NUM_CODES-1:0]                 pc_copy_bad;
+  logic                                                       oc_copy_corrected;
+  logic                                                       oc_copy_failed;
+  logic             [          NUM_CODES-1:0]                 oc_copy_bad;
+  logic                                                       code_ecc_corrected;
+  logic                                                       code_ecc_failed;
+  logic             [             CODE_W-1:0]                 code_ecc_code;
+  logic                                                       job_entry_ecc_corrected;
+  logic                                                       job_entry_ecc_failed;
+  logic             [             SLOT_W-1:0]                 job_entry_ecc_slot;
+  logic                                                       job_stamp_ecc_corrected;
+  logic                                                       job_stamp_ecc_failed;
   logic             [             NUM_T1-1:0]                 t1_ecc_error;
+  logic             [             NUM_T1-1:0]                 t1_edge_error;
+  logic             [             NUM_T1-1:0]                 t1_frame_error;
+  logic             [             NUM_T1-1:0]                 t1_copy_corrected;
+  logic             [             NUM_T1-1:0]                 t1_copy_failed;
+  logic             [             NUM_T1-1:0][ NUM_CODES-1:0] t1_copy_bad;
   logic                                                       job_end_valid;
   logic             [             SLOT_W-1:0]                 job_end_slot;
   cel_status_e                                                job_end_status;
@@ -436,7 +462,10 @@ module cel_top
       .i_inuse_inc_code(inuse_inc_code),
       .i_inuse_dec     (inuse_dec),
       .i_inuse_dec_code(inuse_dec_code),
-      .o_refused       (code_refused)
+      .o_refused       (code_refused),
+      .o_ecc_corrected (code_ecc_corrected),
+      .o_ecc_failed    (code_ecc_failed),
+      .o_ecc_code      (code_ecc_code)
   );
 
   cel_job_mgr u_job_mgr (
@@ -488,6 +517,11 @@ module cel_top
       .i_rd_result      (rd_result),
       .o_ecc_corrected    (job_ecc_corrected),
       .o_ecc_uncorrectable(job_ecc_uncorrectable),
+      .o_entry_ecc_corrected(job_entry_ecc_corrected),
+      .o_entry_ecc_failed   (job_entry_ecc_failed),
+      .o_entry_ecc_slot     (job_entry_ecc_slot),
+      .o_stamp_ecc_corrected(job_stamp_ecc_corrected),
+      .o_stamp_ecc_failed   (job_stamp_ecc_failed),
       .o_end_valid        (job_end_valid),
       .o_end_slot         (job_end_slot),
       .o_end_status       (job_end_status)
@@ -581,7 +615,12 @@ module cel_top
       .o_cw          (cw),
       .i_cw_sent     (cw_sent),
       .o_ecc_corrected    (enc_ecc_corrected),
-      .o_ecc_uncorrectable(enc_ecc_uncorrectable)
+      .o_ecc_uncorrectable(enc_ecc_uncorrectable),
+      .o_copy_corrected   (enc_copy_corrected),
+      .o_copy_failed      (enc_copy_failed),
+      .o_copy_bad         (enc_copy_bad),
+      .o_buf_corrected    (enc_buf_corrected),
+      .o_buf_failed       (enc_buf_failed)
   );
 
   cel_recovery_seq u_recovery_seq (
@@ -768,7 +807,10 @@ module cel_top
       .i_fb              (fb_pc),
       .o_result_valid    (pc_result_valid),
       .i_result_ready    (pc_result_ready),
-      .o_result          (pc_result)
+      .o_result          (pc_result),
+      .o_copy_corrected  (pc_copy_corrected),
+      .o_copy_failed     (pc_copy_failed),
+      .o_copy_bad        (pc_copy_bad)
   );
 
   for (genvar engine = 0; engine < NUM_T1; engine++) begin : g_t1
@@ -800,6 +842,11 @@ module cel_top
         .o_unload_last (t1_unload_last[engine]),
         .o_unload_slot (t1_unload_slot[engine]),
         .o_ecc_error   (t1_ecc_error[engine]),
+        .o_edge_error    (t1_edge_error[engine]),
+        .o_frame_error   (t1_frame_error[engine]),
+        .o_copy_corrected(t1_copy_corrected[engine]),
+        .o_copy_failed   (t1_copy_failed[engine]),
+        .o_copy_bad      (t1_copy_bad[engine]),
         // the sequencer keeps its own count of the frames in each engine, and the checker
         // counts the columns of a frame itself, so these outputs have no reader
         /* verilator lint_off PINCONNECTEMPTY */
@@ -869,7 +916,10 @@ module cel_top
       .o_wr_dlast     (wr_dlast[WR_DATA]),
       .i_wr_resp_valid(wr_resp_valid[WR_DATA]),
       .o_wr_resp_ready(wr_resp_ready[WR_DATA]),
-      .i_wr_resp_err  (wr_resp_err[WR_DATA])
+      .i_wr_resp_err  (wr_resp_err[WR_DATA]),
+      .o_copy_corrected(oc_copy_corrected),
+      .o_copy_failed   (oc_copy_failed),
+      .o_copy_bad      (oc_copy_bad)
   );
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_chan

@@ -27,7 +27,12 @@ module cel_encoder
     output cel_cw_beat_t  [NUM_CHANNELS-1:0] o_cw,
     input  logic          [NUM_CHANNELS-1:0] i_cw_sent,
     output logic                             o_ecc_corrected,
-    output logic                             o_ecc_uncorrectable
+    output logic                             o_ecc_uncorrectable,
+    output logic                             o_copy_corrected,
+    output logic                             o_copy_failed,
+    output logic          [   NUM_CODES-1:0] o_copy_bad,
+    output logic                             o_buf_corrected,
+    output logic                             o_buf_failed
 );
 
   cel_code_dims_t   [   NUM_CODES-1:0]              dims;
@@ -57,7 +62,6 @@ module cel_encoder
   cel_col_word_t                                    col_word;
   logic                                             copy_error;
   logic                                             copy_corrected;
-  logic             [   NUM_CODES-1:0]              unused_copy_bad;
   logic                                             copy_fail;
   logic             [NUM_CHANNELS-1:0]              buf_corrected;
   logic             [NUM_CHANNELS-1:0]              buf_fail;
@@ -112,7 +116,7 @@ module cel_encoder
       .o_rd_word     (col_word),
       .o_rd_error    (copy_error),
       .o_rd_corrected(copy_corrected),
-      .o_bad         (unused_copy_bad),
+      .o_bad         (o_copy_bad),
       .o_dims        (dims)
   );
 
@@ -269,9 +273,17 @@ module cel_encoder
     if (!i_rst_n) begin
       o_ecc_corrected     <= 1'b0;
       o_ecc_uncorrectable <= 1'b0;
+      o_copy_corrected    <= 1'b0;
+      o_copy_failed       <= 1'b0;
+      o_buf_corrected     <= 1'b0;
+      o_buf_failed        <= 1'b0;
     end else begin
       o_ecc_corrected     <= copy_corrected || (buf_corrected != '0);
       o_ecc_uncorrectable <= copy_fail || (buf_fail != '0);
+      o_copy_corrected    <= copy_corrected;
+      o_copy_failed       <= copy_fail;
+      o_buf_corrected     <= buf_corrected != '0;
+      o_buf_failed        <= buf_fail != '0;
     end
   end
 

@@ -8,7 +8,7 @@ module cel_job_mgr
     input  cel_abort_cmd_t                   i_abort,
     output logic            [           3:0] o_irq_events,
     input  logic            [ NUM_CODES-1:0] i_code_enabled,
-    input  cel_code_dims_t                   i_code_dims        [NUM_CODES],
+    input  cel_code_dims_t                   i_code_dims          [NUM_CODES],
     output logic                             o_inuse_inc,
     output logic            [    CODE_W-1:0] o_inuse_inc_code,
     output logic                             o_inuse_dec,
@@ -49,6 +49,11 @@ module cel_job_mgr
     input  cel_result_t                      i_rd_result,
     output logic                             o_ecc_corrected,
     output logic                             o_ecc_uncorrectable,
+    output logic                             o_entry_ecc_corrected,
+    output logic                             o_entry_ecc_failed,
+    output logic            [    SLOT_W-1:0] o_entry_ecc_slot,
+    output logic                             o_stamp_ecc_corrected,
+    output logic                             o_stamp_ecc_failed,
     output logic                             o_end_valid,
     output logic            [    SLOT_W-1:0] o_end_slot,
     output cel_status_e                      o_end_status
@@ -60,6 +65,7 @@ module cel_job_mgr
   logic          [   SLOT_W-1:0] entry_ecc_slot;
   logic                          stamp_ecc_corrected;
   logic                          table_ecc_fail;
+  logic                          stamp_ecc_fail;
   logic                          end_valid;
   logic          [   SLOT_W-1:0] end_slot;
   cel_status_e                   end_status;
@@ -199,6 +205,7 @@ module cel_job_mgr
       .i_entry_ecc_slot  (entry_ecc_slot),
       .o_ecc_corrected   (stamp_ecc_corrected),
       .o_ecc_fail        (table_ecc_fail),
+      .o_stamp_ecc_fail  (stamp_ecc_fail),
       .o_end_valid       (end_valid),
       .o_end_slot        (end_slot),
       .o_end_status      (end_status)
@@ -233,14 +240,26 @@ module cel_job_mgr
   // table ecc and failed-end events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ecc_corrected     <= 1'b0;
-      o_ecc_uncorrectable <= 1'b0;
-      o_end_valid         <= 1'b0;
+      o_ecc_corrected       <= 1'b0;
+      o_ecc_uncorrectable   <= 1'b0;
+      o_entry_ecc_corrected <= 1'b0;
+      o_entry_ecc_failed    <= 1'b0;
+      o_stamp_ecc_corrected <= 1'b0;
+      o_stamp_ecc_failed    <= 1'b0;
+      o_end_valid           <= 1'b0;
     end else begin
-      o_ecc_corrected     <= stamp_ecc_corrected || entry_ecc_corrected;
-      o_ecc_uncorrectable <= table_ecc_fail;
-      o_end_valid         <= end_valid;
+      o_ecc_corrected       <= stamp_ecc_corrected || entry_ecc_corrected;
+      o_ecc_uncorrectable   <= table_ecc_fail;
+      o_entry_ecc_corrected <= entry_ecc_corrected;
+      o_entry_ecc_failed    <= entry_ecc_fail;
+      o_stamp_ecc_corrected <= stamp_ecc_corrected;
+      o_stamp_ecc_failed    <= stamp_ecc_fail;
+      o_end_valid           <= end_valid;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_entry_ecc_slot <= entry_ecc_slot;
   end
 
   always_ff @(posedge i_clk) begin

@@ -52,6 +52,7 @@ module cel_job_table
     input  logic           [   SLOT_W-1:0] i_entry_ecc_slot,
     output logic                           o_ecc_corrected,
     output logic                           o_ecc_fail,
+    output logic                           o_stamp_ecc_fail,
     output logic                           o_end_valid,
     output logic           [   SLOT_W-1:0] o_end_slot,
     output cel_status_e                    o_end_status
@@ -369,6 +370,7 @@ module cel_job_table
 
   assign o_ecc_corrected = s2_live && !s2_stale && s2_corrected_r;
   assign o_ecc_fail = s2_ecc_fail || i_entry_ecc_fail;
+  assign o_stamp_ecc_fail = s2_ecc_fail;
 
   // Killed jobs held by a unit are found by a search over all slots rather than by the scanner,
   // so that a drop follows its command within a few cycles instead of a whole scan round. The

@@ -17,7 +17,10 @@ module cel_oc_syndrome
     output logic                            o_syndrome_valid,
     output logic           [OC_FRAME_W-1:0] o_syndrome_frame,
     output logic                            o_syndrome_zero,
-    output logic                            o_syndrome_ecc
+    output logic                            o_syndrome_ecc,
+    output logic                            o_copy_corrected,
+    output logic                            o_copy_failed,
+    output logic           [ NUM_CODES-1:0] o_copy_bad
 );
 
   localparam int unsigned QUAD_BITS = 32;
@@ -29,8 +32,7 @@ module cel_oc_syndrome
   logic                                       unused_busy;
   logic                                       unused_tag;
   logic                                       col_error;
-  logic                                       unused_corrected;
-  logic          [      NUM_CODES-1:0]        unused_bad;
+  logic                                       col_corrected;
   logic                                       frame_error;
   logic                                       frame_error_r;
 
@@ -44,7 +46,7 @@ module cel_oc_syndrome
   // markers travelling with the column through the accumulator
   logic          [OC_ACCUM_STAGES-1:0]        first_delay_r;
   logic          [     TAKE_DELAY-1:0]        last_delay_r;
-  logic          [     OC_FRAME_W-1:0]        frame_delay_r    [TAKE_DELAY];
+  logic          [     OC_FRAME_W-1:0]        frame_delay_r  [TAKE_DELAY];
   logic          [     TAKE_DELAY-1:0]        error_delay_r;
 
   // rows taken after the last fold of a frame
@@ -66,8 +68,8 @@ module cel_oc_syndrome
       .i_rd_col      (i_col_rd_col),
       .o_rd_word     (col_word),
       .o_rd_error    (col_error),
-      .o_rd_corrected(unused_corrected),
-      .o_bad         (unused_bad),
+      .o_rd_corrected(col_corrected),
+      .o_bad         (o_copy_bad),
       .o_dims        (o_dims)
   );
 
@@ -159,6 +161,18 @@ module cel_oc_syndrome
   assign o_syndrome_frame = done_frame_r;
   assign o_syndrome_zero  = (row_set_r == '0);
   assign o_syndrome_ecc   = done_error_r;
+
+
+  // code-copy events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_copy_corrected <= 1'b0;
+      o_copy_failed    <= 1'b0;
+    end else begin
+      o_copy_corrected <= col_corrected;
+      o_copy_failed    <= col_error;
+    end
+  end
 
   a_col_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) masked_valid_r |-> col_word[0].valid);

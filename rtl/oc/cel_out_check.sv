@@ -28,7 +28,10 @@ module cel_out_check
     output logic                              o_wr_dlast,
     input  logic                              i_wr_resp_valid,
     output logic                              o_wr_resp_ready,
-    input  logic                              i_wr_resp_err
+    input  logic                              i_wr_resp_err,
+    output logic                              o_copy_corrected,
+    output logic                              o_copy_failed,
+    output logic             [ NUM_CODES-1:0] o_copy_bad
 );
 
   cel_code_dims_t [      NUM_CODES-1:0] dims;
@@ -150,7 +153,10 @@ module cel_out_check
       .o_syndrome_valid(syndrome_valid),
       .o_syndrome_frame(syndrome_frame),
       .o_syndrome_zero (syndrome_zero),
-      .o_syndrome_ecc  (syndrome_ecc)
+      .o_syndrome_ecc  (syndrome_ecc),
+      .o_copy_corrected(o_copy_corrected),
+      .o_copy_failed   (o_copy_failed),
+      .o_copy_bad      (o_copy_bad)
   );
 
   // descramble, crc and write beats

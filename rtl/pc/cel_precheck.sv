@@ -24,7 +24,11 @@ module cel_precheck
 
     output logic           o_result_valid,
     input  logic           i_result_ready,
-    output cel_pc_result_t o_result
+    output cel_pc_result_t o_result,
+
+    output logic                 o_copy_corrected,
+    output logic                 o_copy_failed,
+    output logic [NUM_CODES-1:0] o_copy_bad
 );
 
   localparam int unsigned CTX_DEPTH = 4;
@@ -60,8 +64,8 @@ module cel_precheck
   } tag_t;
 
   // job contexts: allocated on accept, streamed in order, retired with the result
-  ctx_t                                     ctx_r                 [CTX_DEPTH];
-  ctx_t                                     ctx_nxt               [CTX_DEPTH];
+  ctx_t                                     ctx_r            [CTX_DEPTH];
+  ctx_t                                     ctx_nxt          [CTX_DEPTH];
   logic           [       CTX_W-1:0]        alloc_r;
   logic           [       CTX_W-1:0]        alloc_nxt;
   logic           [       CTX_W-1:0]        stream_r;
@@ -107,8 +111,7 @@ module cel_precheck
   logic           [           Z-1:0]        lane_mask;
   cel_col_word_t                            col_word;
   logic                                     code_error;
-  logic                                     unused_code_corrected;
-  logic           [   NUM_CODES-1:0]        unused_code_bad;
+  logic                                     code_corrected;
   logic                                     ones_valid;
   logic           [LANE_COUNT_W-1:0]        ones_count;
   tag_t                                     ones_tag;
@@ -245,8 +248,8 @@ module cel_precheck
       .i_rd_col      (i_fb.col),
       .o_rd_word     (col_word),
       .o_rd_error    (code_error),
-      .o_rd_corrected(unused_code_corrected),
-      .o_bad         (unused_code_bad),
+      .o_rd_corrected(code_corrected),
+      .o_bad         (o_copy_bad),
       .o_dims        (dims)
   );
 
@@ -397,6 +400,17 @@ module cel_precheck
 
   assign o_result_valid = stats_valid;
   assign result_take = o_result_valid && i_result_ready;
+
+  // code-copy events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_copy_corrected <= 1'b0;
+      o_copy_failed    <= 1'b0;
+    end else begin
+      o_copy_corrected <= code_corrected;
+      o_copy_failed    <= code_error;
+    end
+  end
 
   a_word_has_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_valid |-> unstreamed_r != '0);

@@ -24,7 +24,11 @@ module cel_code_table
     input  logic [CODE_W-1:0] i_inuse_inc_code,
     input  logic              i_inuse_dec,
     input  logic [CODE_W-1:0] i_inuse_dec_code,
-    output logic              o_refused
+    output logic              o_refused,
+
+    output logic              o_ecc_corrected,
+    output logic              o_ecc_failed,
+    output logic [CODE_W-1:0] o_ecc_code
 );
 
   localparam int unsigned ENTRY_W = ROW_W + COL_W + SHIFT_W;
@@ -496,6 +500,21 @@ module cel_code_table
   assign o_code_enabled = enabled_r;
   assign o_code_dims = dims_r;
   assign o_refused = refused_pulse_r;
+
+  // entry-read events, with the code of the entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_corrected <= 1'b0;
+      o_ecc_failed    <= 1'b0;
+    end else begin
+      o_ecc_corrected <= sram_corrected;
+      o_ecc_failed    <= sram_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_ecc_code <= sram_read_code_r;
+  end
 
   a_ready_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ct_ready |=> !o_ct_ready);

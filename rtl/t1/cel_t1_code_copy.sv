@@ -21,11 +21,18 @@ module cel_t1_code_copy
 
     input  logic                   i_word_re,
     input  logic [WORD_ADDR_W-1:0] i_word_addr,
+    input  logic [     CODE_W-1:0] i_word_code,
     output logic [     WORD_W-1:0] o_word,
+    output logic                   o_word_error,
 
     input  logic                    i_start_re,
     input  logic [START_ADDR_W-1:0] i_start_addr,
+    input  logic [      CODE_W-1:0] i_start_code,
     output logic [      WIDX_W-1:0] o_start,
+    output logic                    o_start_error,
+
+    output logic                 o_corrected,
+    output logic [NUM_CODES-1:0] o_bad,
 
     output cel_code_dims_t [NUM_CODES-1:0]             o_dims,
     output logic           [NUM_CODES-1:0][WIDX_W-1:0] o_info_words,
@@ -110,6 +117,14 @@ module cel_t1_code_copy
   cel_code_dims_t [   NUM_CODES-1:0]                                           dims_r;
   logic           [   NUM_CODES-1:0][  WIDX_W-1:0]                             info_r;
   logic           [   NUM_CODES-1:0][  WIDX_W-1:0]                             parity_words_r;
+
+  // read checks
+  logic           [      CODE_W-1:0]                                           word_code_r;
+  logic           [      CODE_W-1:0]                                           start_code_r;
+  logic                                                                        word_corrected;
+  logic                                                                        start_corrected;
+  logic           [   NUM_CODES-1:0]                                           bad_r;
+  logic           [   NUM_CODES-1:0]                                           bad_nxt;
 
   logic                                                                        is_header;
   logic                                                                        is_entry;
@@ -385,33 +400,72 @@ module cel_t1_code_copy
   assign o_parity_words = parity_words_r;
   assign o_bcast_ack    = ack_r;
 
-  cel_sram_1r1w #(
+  cel_sram_secded_1r1w #(
       .WIDTH(WORD_W),
       .DEPTH(WORD_DEPTH)
   ) u_words (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (word_we_r),
-      .i_waddr(word_waddr_r),
-      .i_wdata(word_wdata_r),
-      .i_re   (i_word_re),
-      .i_raddr(i_word_addr),
-      .o_rdata(o_word)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_we           (word_we_r),
+      .i_waddr        (word_waddr_r),
+      .i_wdata        (word_wdata_r),
+      .i_re           (i_word_re),
+      .i_raddr        (i_word_addr),
+      .o_rdata        (o_word),
+      .o_corrected    (word_corrected),
+      .o_uncorrectable(o_word_error)
   );
 
-  cel_sram_1r1w #(
+  cel_sram_secded_1r1w #(
       .WIDTH(WIDX_W),
       .DEPTH(START_DEPTH)
   ) u_starts (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (start_we_r),
-      .i_waddr(start_waddr_r),
-      .i_wdata(start_wdata_r),
-      .i_re   (i_start_re),
-      .i_raddr(i_start_addr),
-      .o_rdata(o_start)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_we           (start_we_r),
+      .i_waddr        (start_waddr_r),
+      .i_wdata        (start_wdata_r),
+      .i_re           (i_start_re),
+      .i_raddr        (i_start_addr),
+      .o_rdata        (o_start),
+      .o_corrected    (start_corrected),
+      .o_uncorrectable(o_start_error)
   );
+
+  // A code whose copy returned an uncorrectable word stays bad until its next broadcast commits,
+  // because the copy cannot tell which other words are also damaged.
+  always_ff @(posedge i_clk) begin
+    if (i_word_re) begin
+      word_code_r <= i_word_code;
+    end
+    if (i_start_re) begin
+      start_code_r <= i_start_code;
+    end
+  end
+
+  always_comb begin
+    bad_nxt = bad_r;
+    if (commit_r[2]) begin
+      bad_nxt[code_r] = 1'b0;
+    end
+    if (o_word_error) begin
+      bad_nxt[word_code_r] = 1'b1;
+    end
+    if (o_start_error) begin
+      bad_nxt[start_code_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_r <= '0;
+    end else begin
+      bad_r <= bad_nxt;
+    end
+  end
+
+  assign o_corrected = word_corrected || start_corrected;
+  assign o_bad       = bad_r;
 
   a_column_weight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,7 +37,12 @@ module cel_t1_engine
 
     output logic o_busy,
 
-    output logic o_ecc_error
+    output logic                 o_ecc_error,
+    output logic                 o_edge_error,
+    output logic                 o_frame_error,
+    output logic                 o_copy_corrected,
+    output logic                 o_copy_failed,
+    output logic [NUM_CODES-1:0] o_copy_bad
 );
 
   localparam int unsigned SLOTS = 8;
@@ -207,19 +212,29 @@ module cel_t1_engine
   logic           [       BANKS-1:0][          Z-1:0]            dec_wdata;
   logic           [       BANKS-1:0][          Z-1:0]            dec_whard;
 
-  // memory parity: a frame whose decode or scan read a bad word does not converge
+  // memory checks: a frame whose decode, scan or code-copy read hit a bad word does not converge
   localparam int unsigned BUFFERS = 2;
-  cel_t1_result_t               ctrl_result;
-  logic                         edge_error3;
-  logic                         edge_lo_error3;
-  logic                         edge_hi_error3;
-  logic           [BUFFERS-1:0] mem_error_buf;
-  logic                         mem_error;
-  logic                         go_r;
-  logic                         res_buf_r;
-  logic           [BUFFERS-1:0] failed_r;
-  logic           [BUFFERS-1:0] failed_nxt;
-  logic                         ecc_error_r;
+  cel_t1_result_t                 ctrl_result;
+  logic                           edge_error3;
+  logic                           edge_lo_error3;
+  logic                           edge_hi_error3;
+  logic           [  BUFFERS-1:0] mem_error_buf;
+  logic                           mem_error;
+  logic                           go_r;
+  logic                           res_buf_r;
+  logic           [  BUFFERS-1:0] failed_r;
+  logic           [  BUFFERS-1:0] failed_nxt;
+  logic                           ecc_error_r;
+  logic                           edge_error_r;
+  logic                           frame_error_r;
+  logic                           copy_corrected_r;
+  logic                           copy_failed_r;
+  logic           [   CODE_W-1:0] run_code_r;
+  logic                           code_word_error;
+  logic                           code_start_error;
+  logic                           code_corrected;
+  logic           [NUM_CODES-1:0] code_bad;
+  logic                           code_failed;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CODES; c++) begin
@@ -243,10 +258,16 @@ module cel_t1_engine
       .o_bcast_ack   (o_bcast_ack),
       .i_word_re     (word_re),
       .i_word_addr   (word_addr),
+      .i_word_code   (run_code_r),
       .o_word        (code_word),
+      .o_word_error  (code_word_error),
       .i_start_re    (start_re),
       .i_start_addr  (start_addr),
+      .i_start_code  (prep_job.code),
       .o_start       (start_data),
+      .o_start_error (code_start_error),
+      .o_corrected   (code_corrected),
+      .o_bad         (code_bad),
       .o_dims        (dims),
       .o_info_words  (code_info_words),
       .o_parity_words(code_parity_words)
@@ -631,29 +652,49 @@ module cel_t1_engine
       .o_unload_slot (o_unload_slot)
   );
 
+  // The setup of a frame reads the column starts of its code and the decode reads the code words,
+  // so the code of the frame being set up or decoded names the copy that a read error marks bad.
+  always_ff @(posedge i_clk) begin
+    if (go) begin
+      run_code_r <= prep_job.code;
+    end
+  end
+
+  // A decode of a code whose copy is bad fails as soon as it starts, so nothing decoded against
+  // a damaged copy converges until the code is broadcast again.
+  assign code_failed = code_bad[run_code_r] || code_start_error;
+
   // Results leave in frame order, so the buffer of the next result toggles with each one taken.
-  // A buffer's flag is cleared in the cycle after its decode starts.
+  // A buffer's flag is set or cleared in the cycle after its decode starts.
   always_comb begin
     failed_nxt = failed_r | mem_error_buf;
     if (go_r) begin
-      failed_nxt[cur_buf] = 1'b0;
+      failed_nxt[cur_buf] = code_failed;
     end
-    if (edge_error3) begin
+    if (edge_error3 || code_word_error) begin
       failed_nxt[cur_buf] = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      go_r        <= 1'b0;
-      res_buf_r   <= 1'b0;
-      failed_r    <= '0;
-      ecc_error_r <= 1'b0;
+      go_r             <= 1'b0;
+      res_buf_r        <= 1'b0;
+      failed_r         <= '0;
+      ecc_error_r      <= 1'b0;
+      edge_error_r     <= 1'b0;
+      frame_error_r    <= 1'b0;
+      copy_corrected_r <= 1'b0;
+      copy_failed_r    <= 1'b0;
     end else begin
-      go_r        <= go;
-      res_buf_r   <= res_buf_r ^ (o_result_valid && i_result_ready);
-      failed_r    <= failed_nxt;
-      ecc_error_r <= edge_error3 || mem_error;
+      go_r             <= go;
+      res_buf_r        <= res_buf_r ^ (o_result_valid && i_result_ready);
+      failed_r         <= failed_nxt;
+      ecc_error_r      <= edge_error3 || mem_error || code_word_error || code_start_error;
+      edge_error_r     <= edge_error3;
+      frame_error_r    <= mem_error;
+      copy_corrected_r <= code_corrected;
+      copy_failed_r    <= code_word_error || code_start_error;
     end
   end
 
@@ -664,7 +705,12 @@ module cel_t1_engine
     end
   end
 
-  assign o_ecc_error = ecc_error_r;
+  assign o_ecc_error      = ecc_error_r;
+  assign o_edge_error     = edge_error_r;
+  assign o_frame_error    = frame_error_r;
+  assign o_copy_corrected = copy_corrected_r;
+  assign o_copy_failed    = copy_failed_r;
+  assign o_copy_bad       = code_bad;
 
   a_result_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
