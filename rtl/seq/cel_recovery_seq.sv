@@ -203,6 +203,11 @@ module cel_recovery_seq
   cel_seq_ctx_t                                job_ctx;
   cel_seq_ctx_t                                ctx;
   cel_seq_state_t                              state_rdata;
+  logic                                        ctx_corrected;
+  logic                                        ctx_failed;
+  logic                                        state_corrected;
+  logic                                        state_failed;
+  logic                                        unused_table_ecc;
   cel_seq_state_t                              state_in;
   logic                                        bypass_valid_r;
   logic               [            SLOT_W-1:0] bypass_slot_r;
@@ -390,33 +395,41 @@ module cel_recovery_seq
   assign job_ctx.soft_addr = i_rd_job.soft_addr;
 
   // the context is written when the job is taken, so the next event reads it back
-  cel_sram_1r1w #(
+  cel_sram_secded_1r1w #(
       .WIDTH($bits(cel_seq_ctx_t)),
       .DEPTH(JOB_SLOTS)
   ) u_ctx_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (o_rd_job_ready),
-      .i_waddr(i_rd_job.slot),
-      .i_wdata(job_ctx),
-      .i_re   (read_slot),
-      .i_raddr(read_addr),
-      .o_rdata(ctx)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_we           (o_rd_job_ready),
+      .i_waddr        (i_rd_job.slot),
+      .i_wdata        (job_ctx),
+      .i_re           (read_slot),
+      .i_raddr        (read_addr),
+      .o_rdata        (ctx),
+      .o_corrected    (ctx_corrected),
+      .o_uncorrectable(ctx_failed)
   );
 
-  cel_sram_1r1w #(
+  cel_sram_secded_1r1w #(
       .WIDTH($bits(cel_seq_state_t)),
       .DEPTH(JOB_SLOTS)
   ) u_state_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (step_state_write),
-      .i_waddr(event_r.slot),
-      .i_wdata(step_state),
-      .i_re   (read_slot),
-      .i_raddr(read_addr),
-      .o_rdata(state_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_we           (step_state_write),
+      .i_waddr        (event_r.slot),
+      .i_wdata        (step_state),
+      .i_re           (read_slot),
+      .i_raddr        (read_addr),
+      .o_rdata        (state_rdata),
+      .o_corrected    (state_corrected),
+      .o_uncorrectable(state_failed)
   );
+
+  // Single errors are corrected. Nothing acts on an uncorrectable word, so its flag has no
+  // reader.
+  assign unused_table_ecc = ^{ctx_corrected, ctx_failed, state_corrected, state_failed};
 
   // the ram misses the write of the event just before
   assign state_in = (bypass_valid_r && (bypass_slot_r == event_r.slot)) ? bypass_state_r :
