@@ -190,8 +190,8 @@ Yosys removes a tile whose read data is never used, which is why two tiles of th
 memory are missing from the netlist.
 
 The check bits of the protected memories are stored beside the data, so the wrapper tiles the
-stored width. The table below gives the tilings after the encoder buffers, the job tables and the
-tier-1 memories gained their check bits. The figures come from the cost function of
+stored width. The table below gives the tiling of every protected memory that the wrappers hold,
+before and after its check bits were added. The figures come from the cost function of
 ``cel_macro_pkg`` evaluated for each stored width, not from a synthesis run. The footprint counts
 the macro outlines with their halo, summed over every instance of the memory.
 
@@ -240,6 +240,52 @@ the macro outlines with their halo, summed over every instance of the memory.
      - ``fakeregfile_32x46``
      - 12, 12
      - 161,022, 161,022
+   * - tier-1 code copies
+     - 4
+     - 1,280 x 168
+     - SECDED, 24
+     - ``fakeregfile_128x64``
+     - 30, 30
+     - 55,768, 55,768
+   * - tier-1 reach tables
+     - 4
+     - 1,280 x 8
+     - SECDED, 8
+     - ``fakeregfile_128x64``
+     - 10, 10
+     - 18,589, 18,589
+   * - code copies of the encoder, precheck and checker
+     - 3
+     - 1,280 x 65
+     - SECDED, 16
+     - ``fakeregfile_128x64``
+     - 20, 20
+     - 27,884, 27,884
+   * - code table entries
+     - 1
+     - 8,192 x 20
+     - SECDED, 8
+     - ``fakeram7_2048x39``
+     - 4, 4
+     - 16,603, 16,603
+   * - sequencer context table
+     - 1
+     - 256 x 240
+     - SECDED, 32
+     - ``fakeregfile_128x64``
+     - 8, 10
+     - 3,718, 4,647
+   * - sequencer state table
+     - 1
+     - 256 x 125
+     - SECDED, 16
+     - ``fakeregfile_128x64``
+     - 4, 6
+     - 1,859, 2,788
+
+In the small build the sequencer's tables hold 32 words of 239 and 218 bits in
+``fakeregfile_32x46`` tiles. Their check bits leave the context table at 6 tiles and take the
+state table from 5 to 6.
 
 SECDED in the output buffers costs no more tiles than parity would, because 260 and 288 bits both
 take five 64-bit columns. In the edge memory SECDED would take 45 columns where parity takes 41,

@@ -310,6 +310,10 @@ cycle.
      - out
      - 1
      - pulse when a code is refused, raises ``IRQ_STATUS`` bit 4
+   * - ``o_ecc_corrected``, ``o_ecc_failed``, ``o_ecc_code``
+     - out
+     - 1, 1, 3
+     - registered pulses, a corrected or an uncorrectable entry read, with the entry's code
 
 An enable request marks the code loading and queues it. The lowest-numbered queued code is
 broadcast next, and only one broadcast runs at a time. The broadcast checks the dimensions, sends a
@@ -480,6 +484,9 @@ unit and does not count as in use. An accepted job's tick count is stored with i
 Both the stored job (``u_dispatch.u_jobs``) and the tick count (``u_table.u_stamps``) are kept in
 ``cel_sram_secded_1r1w`` RAMs. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` of
 ``cel_job_mgr`` are registered pulses, one per corrected or uncorrectable word of either table.
+``o_entry_ecc_corrected`` and ``o_entry_ecc_failed`` give the same pulses for the stored job alone,
+with the job's slot in ``o_entry_ecc_slot``, and ``o_stamp_ecc_corrected`` and
+``o_stamp_ecc_failed`` give them for the tick counts.
 ``o_end_valid`` pulses with ``o_end_slot`` and ``o_end_status`` one cycle after a completion with
 ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` is queued from the encoder's result or
 from the scanner.
@@ -695,6 +702,14 @@ which the parity blocks follow the last payload bit without a gap.
      - 1, 1
      - registered pulses, a corrected or an uncorrectable word of the code copy or an output
        buffer
+   * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
+     - out
+     - 1, 1, ``NUM_CODES``
+     - the code copy alone: registered pulses as above, and the copy's ``o_bad``
+   * - ``o_buf_corrected``, ``o_buf_failed``
+     - out
+     - 1, 1
+     - the output buffers alone, registered pulses as above
 
 The following rules hold at the ports.
 
@@ -1156,10 +1171,22 @@ top-level section.
      - —
      - read by the decode or the corrected-bit count: as the edge memory; read by the unload:
        event logged, and the checker's syndrome and CRC check of the unloaded frame fails it
+   * - tier-1 code copy and reach table
+     - SECDED
+     - corrected, event logged
+     - the engine's copy is bad until its code is broadcast again; the attempt that read the word
+       and every decode of the code started on that engine while the copy is bad end without
+       convergence, and the ladder goes on
+   * - sequencer context and state tables
+     - SECDED
+     - corrected
+     - not acted on
 
 A job that completes ``ECC_ERROR`` does so exactly once, because its completion goes through the
-slot's done bit like any other. The sequencer's tables, the tier-1 and tier-2 code copies, the
-tier-1 start table and FIFOs held in RAM carry no protection.
+slot's done bit like any other. Parity is used only in the tier-1 edge and frame memories, because
+their check must stay off the read-data path of the decode pipeline and a detected error there
+only costs an attempt. The tier-2 code copy and the FIFOs held in RAM (the sequencer's per-channel
+pending reads in the large build and the tier-2 replay FIFO) carry no protection.
 
 FIFO
 ^^^^
@@ -1324,10 +1351,10 @@ bits, read in stage 3, along with it.
      - organization
      - use
    * - code copy
-     - 1,280 words of 168 bits (160 per code)
+     - 1,280 words of 168 bits (160 per code), SECDED
      - packed words, written by the broadcast, read once per issued word
    * - reach table
-     - 1,280 words of 8 bits
+     - 1,280 words of 8 bits, SECDED
      - reach of each information column of each code, read once per frame setup
    * - edge state
      - 2 × 8 banks of 88 words of Z·10 bits
@@ -1383,7 +1410,21 @@ bits, read in stage 3, along with it.
    * - ``o_ecc_error``
      - out
      - 1
-     - registered pulse, a parity error in a word of the edge or frame memory
+     - registered pulse, a parity error in a word of the edge or frame memory or an uncorrectable
+       word of the code copy or reach table
+   * - ``o_edge_error``, ``o_frame_error``
+     - out
+     - 1, 1
+     - registered pulses, a parity error in a word of the edge memory, of the channel and
+       decision memory
+   * - ``o_copy_corrected``, ``o_copy_failed``
+     - out
+     - 1, 1
+     - registered pulses, a corrected or an uncorrectable word of the code copy or reach table
+   * - ``o_copy_bad``
+     - out
+     - ``NUM_CODES``
+     - bit c is high while the engine's copy of code c is bad
 
 The following rules hold at the ports.
 
@@ -1392,6 +1433,13 @@ The following rules hold at the ports.
   that frame's result, which is then reported as decoded without convergence. Edge words read in
   pass 0 and scan words past the frame's last column are not checked, because this frame has not
   written them. An error on a word read by the unload only pulses ``o_ecc_error``.
+
+- The code copy and the reach table are ``cel_sram_secded_1r1w`` RAMs, so a single error is
+  corrected and the decode goes on unchanged. An uncorrectable word marks the engine's copy of
+  its code bad, from the cycle after the read until the next ``BC_COMMIT`` of that code. The
+  frame whose decode read the word, and every frame of the code that starts decoding while the
+  copy is bad, reports ``converged`` = 0. A frame whose setup read an uncorrectable reach entry
+  fails in the same way.
 
 - A frame is loaded in the order payload columns 0 to K_p − 1, then parity columns kb to nb − 1,
   and its code must have been acknowledged before its first beat. Lanes of column K_p − 1 past the
@@ -1736,6 +1784,11 @@ syndrome, whatever the frame buffer holds there.
      - out, in, out
      - ``cel_pc_result_t``
      - job slot, buffer slot, verdict, ``ecc_fail``, ones count and syndrome weight
+   * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
+     - out
+     - 1, 1, ``NUM_CODES``
+     - registered pulses, a corrected or an uncorrectable word of the code copy; the copy's
+       ``o_bad``
 
 The following rules hold at the ports.
 
@@ -1897,6 +1950,11 @@ A dump issues exactly one write request:
      - in, out, in
      - 1, 1, 1
      - one response per request; ``o_wr_resp_ready`` is high out of reset
+   * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
+     - out
+     - 1, 1, ``NUM_CODES``
+     - registered pulses, a corrected or an uncorrectable word of the code copy; the copy's
+       ``o_bad``
 
 .. list-table:: cel_oc_job_t
    :header-rows: 1
