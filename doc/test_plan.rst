@@ -188,6 +188,15 @@ Top-level tests
        two flipped bits once on each kind (rung 0 read again at the same offset, then ``OK``, bit
        6 and not 5) and two flipped bits twice (``ECC_ERROR``, bit 6). ``o_irq`` must be high
        with both causes enabled.
+   * - ``tb-ram-fault``
+     - flips placed with ``ram_flip_on_read`` in the memories of the first tier-1 engine, which the
+       bench builds as a hierarchical block: two bits of an edge-memory bank and of two banks of
+       the channel and decision memory, one bit of the code copy and of the reach table, then two
+       bits of the code copy. Reads of noisy pages run in rounds until each flip is placed. After
+       each double flip ``IRQ_STATUS`` bit 6 must be set, the reads may end ``UNCORRECTABLE``, and
+       after a single flip they must end ``OK`` with their data. Code 0 is then loaded again, and
+       every read after that must end ``OK``. All 10 bits must have been flipped. The read model
+       is not run, because the faults change outcomes that it does not predict.
    * - ``tb-read-ladder``
      - pages of ``dv/tests/cases/ladder_cases.txt`` (see `Ladder cases`_), each programmed with
        its own data and read alone at its drift with its own ``LADDER``, ``RETRY_TABLE`` and
@@ -286,7 +295,7 @@ Small-build bench
 The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
-``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
+``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
 ``rl-tracker-ladder``, ``err-log`` and ``log-stats``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
@@ -397,7 +406,11 @@ the RAM by the end of its hierarchical name, at a dot, for example
 that matches no RAM or more than one, or a word or bit outside the stored word, fails the test.
 Bits count in the stored word: data bits from 0, then the check or parity bits as the units
 chapter places them. The frame-buffer hook places its flips through ``ram_flip_at``. Every flip
-applied is printed with its cycle, RAM, word and bits.
+applied is printed with its cycle, RAM, word and bits. The registry and the queue of flips are
+kept in C (``dv/tb/cel_tb_ram_fault.cpp``) and reached through DPI, because each Verilator
+hierarchical block of the bench is a model of its own with its own copy of every package
+variable. The bench gives the C side its cycle count, and a RAM inside a block is named as in the
+design hierarchy, without the block's module name that Verilator adds to ``%m``.
 
 Read-path checks
 ----------------
