@@ -1071,7 +1071,7 @@ module tb_cel_out_check;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_syndrome.unused_corrected) n_corrected++;
+    if (rst_n && u_dut.o_copy_corrected) n_corrected++;
   end
 
   function automatic int copy_addr(int code, int col);

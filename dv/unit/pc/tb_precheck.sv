@@ -350,7 +350,7 @@ module tb_precheck;
   end
 
   always @(posedge clk) begin
-    if (rst_n && dut.unused_code_corrected) corrected_words++;
+    if (rst_n && dut.o_copy_corrected) corrected_words++;
   end
 
   // the stored word is 65 data bits, then the check bits of bits 0 to 63 and of bit 64
