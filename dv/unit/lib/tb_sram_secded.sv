@@ -2,8 +2,9 @@ module tb_sram_secded;
   import cel_macro_pkg::*;
   import cel_hsiao_pkg::*;
 
-  // the first and last sizes stay in flops, the others pick every macro of both port kinds
-  localparam int unsigned NUM_CASES = 12;
+  // The first and last sizes stay in flops, the others pick every macro of both port kinds. The
+  // width of 128 fills its groups, so no padding is decoded.
+  localparam int unsigned NUM_CASES = 13;
   localparam int unsigned CASE_WIDTH[NUM_CASES] = '{
       20,
       27,
@@ -16,6 +17,7 @@ module tb_sram_secded;
       61,
       209,
       84,
+      128,
       100
   };
   localparam int unsigned CASE_DEPTH[NUM_CASES] = '{
@@ -30,6 +32,7 @@ module tb_sram_secded;
       4100,
       17,
       41,
+      40,
       8
   };
   localparam int unsigned TRAFFIC_CYCLES = 2000;

@@ -154,7 +154,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. On this release's RTL, rows 4 to 7, 9 to 12, 14, 16, 19 to 23 and 31 to 34 were run again with `dv/mutants/run_mutants.py` on their changed units: all killed but 31, which is waived. Row 13 left the table because its line is gone. No whole mutants stage has run on this release | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. On this release's RTL, rows 4 to 7, 9 to 12, 14, 16, 19 to 23 and 31 to 34 were run again with `dv/mutants/run_mutants.py` on their changed units: all killed but 31, which is waived. Row 13 left the table because its line is gone. Rows 35 to 41 were drawn on the SECDED and parity paths (`cel_secded_word`, the SECDED and parity wrappers, the code copy of `cel_code_colmem_ecc` and the tier-1 code copy) and run with `dv/mutants/run_mutants.py`: 35, 36, 37, 39, 40 and 41 killed (35 only after `tb_sram_secded` gained a width that fills its groups), 38 not run. No whole mutants stage has run on this release | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
