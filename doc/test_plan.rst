@@ -188,6 +188,13 @@ Top-level tests
        two flipped bits once on each kind (rung 0 read again at the same offset, then ``OK``, bit
        6 and not 5) and two flipped bits twice (``ECC_ERROR``, bit 6). ``o_irq`` must be high
        with both causes enabled.
+   * - ``tb-hook-probe``
+     - one tier-1 engine alone, built as the bench builds it (a hierarchical block with the hook
+       in every RAM), idle after reset. Its 34 RAMs must be registered under their design names,
+       flips of an edge bank, a frame bank and the code copy at cycles 20, 25 and 30 must be
+       placed by the hooks inside the block (5 bits), and a flip on the next read of the reach
+       table, which the idle engine never reads, must stay open and be reported by the
+       end-of-test check, whose error line is therefore part of a passing run.
    * - ``tb-ram-fault``
      - flips placed with ``ram_flip_on_read`` in the memories of the first tier-1 engine, which the
        bench builds as a hierarchical block: two bits of an edge-memory bank and of two banks of

@@ -48,6 +48,22 @@ tb-small-ram-fault: $(TB_SMALL_BIN)
 	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-ram-fault,ram-fault)
 	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-ram-fault.enc.log
 
+# the fault hook inside one tier-1 engine block, without the rest of the bench
+TB_PROBE_DIR := $(if $(BUILD),$(BUILD),build)/tb-probe
+TB_PROBE_BIN := $(TB_PROBE_DIR)/obj/Vcel_tb_hook_probe
+TB_TESTS += tb-hook-probe
+.PHONY: tb-hook-probe
+
+$(TB_PROBE_BIN): TB_VSOURCES += dv/tb/cel_tb_hook_probe.sv
+$(TB_PROBE_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) dv/tb/cel_tb_hook_probe.sv $(TB_HIER)
+	@mkdir -p $(TB_PROBE_DIR)
+	$(call TB_VERILATE,$(TB_PROBE_DIR)/obj,$(TB_RTL_LIST),cel_tb_hook_probe,Vcel_tb_hook_probe,$(TB_PROBE_DIR)/build.log) \
+	  || { tail -40 $(TB_PROBE_DIR)/build.log; exit 1; }
+
+tb-hook-probe: $(TB_PROBE_BIN)
+	$(TB_PROBE_BIN) > $(TB_PROBE_DIR)/tb-hook-probe.log 2>&1; status=$$?; \
+	  cat $(TB_PROBE_DIR)/tb-hook-probe.log; exit $$status
+
 # register file and code table through the top, no job submitted
 TB_REGS_TARGETS := tb-regs tb-small-regs
 TB_TESTS += $(TB_TARGETS) $(TB_SMALL_TARGETS) $(TB_REGS_TARGETS)

@@ -187,7 +187,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The tier-2 code copy and the FIFOs held in RAM have no SECDED or parity | the tier-2 row lists (16 RAMs of 1,280 × 15 bits), the tier-2 replay FIFO and, in the large build, the sequencer's four pending-read FIFOs (256 × 8 bits) sit in plain `cel_sram_1r1w` RAMs; `cel_fifo` has no error output for its owners to act on |
 | An uncorrectable word of the sequencer's context or state table is not acted on | both tables are SECDED wrappers, so single errors are corrected, but the sequencer has no rule yet that completes the job `ECC_ERROR` exactly once from a table word it cannot trust, and the flags have no reader |
 | The per-memory ECC event ports have no reader in `cel_top`, so `make lint-large` and `make lint-small` fail with `UNUSEDSIGNAL` | the copies of the encoder, precheck, checker and tier-1 engines (corrected, failed, bad), the encoder's output buffers, the code table's entries, the job manager's stored jobs and time stamps, and the engines' edge and frame memories have event ports connected to signals that the error-log section does not read yet; until it does, corrected reads of these memories reach neither the log nor `IRQ_STATUS` bit 5 |
-| `tb-ram-fault` and `tb-small-ram-fault` have not been run, so the fault hook's shared registry is not shown at the top level | the large bench was stopped after 55 minutes on the loaded machine with the engine block compiled and 26 of the 421 C++ files of the top compiled; the mechanism (a hook bound into a RAM of a Verilator hierarchical block, registering through DPI-C and flipping its bit there) was checked only on a small design of two block instances, outside the repository |
+| `tb-ram-fault` and `tb-small-ram-fault` have not been run, so no flip inside a tier-1 engine has been shown to change a decode at the top level | the large bench was stopped after about 50 minutes on the loaded machine, with the engine block compiled and 26 of the 421 C++ files of the top compiled; `tb-hook-probe` shows that the hooks inside an engine block register under their design names and place flips at the requested cycle, and that an unplaced flip fails the check |
 | The code-copy outcomes at the block's ports have no top-level test | the unit tests place the faults; the top-level bench was not built for this change |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | The tier-1 check network is not bound to row groups | every one of the 12 update sources reaches every one of the 16 rows, and each of the 8 read slots selects among all 16 (320,223 Yosys generic cells for `cel_t1_checks` alone in the small build). A binding of slots to rows changes the packing of the code copy, the compacted schedule of the issue stage, the column window of the variable-node stage, the held parts of stage 7 and the model's schedule, and was not built; the network is split into one module per row and one per read slot instead |
