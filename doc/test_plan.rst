@@ -191,8 +191,9 @@ Top-level tests
    * - ``tb-hook-probe``
      - one tier-1 engine alone, built as the bench builds it (a hierarchical block with the hook
        in every RAM), idle after reset. Its 34 RAMs must be registered under their design names,
-       flips of an edge bank, a frame bank and the code copy at cycles 20, 25 and 30 must be
-       placed by the hooks inside the block (5 bits), and a flip on the next read of the reach
+       the code copy with its stored 1,280 words of 192 bits, flips of an edge bank, a frame bank
+       and the code copy at cycles 20, 25 and 30 must be placed by the hooks inside the block (5
+       bits, the first in cycle 20), and a flip on the next read of the reach
        table, which the idle engine never reads, must stay open and be reported by the
        end-of-test check, whose error line is therefore part of a passing run.
    * - ``tb-ram-fault``
@@ -397,6 +398,12 @@ Tests can place three kinds of fault, all in the bench models and never in the b
    * - ``cel_tb_ram_fault_pkg::ram_flip_on_read(ram, word, bit_a, bit_b)``
      - the same flip on the falling edge before the next read of ``word``, or of any word when
        ``word`` is −1, so that read returns the flipped word
+   * - ``ram_count()``, ``ram_name(i)``, ``ram_width(i)``, ``ram_depth(i)``
+     - registered RAMs of ``cel_tb_ram_fault_pkg``, each with its full hierarchical name and its
+       stored width and depth
+   * - ``ram_fault_count()``, ``ram_fault_placed_at(i)``
+     - faults queued so far in order, and the bench cycle in which fault i was placed (−1 while
+       it is open)
    * - ``mem.add_error(low, high, write, resp)``
      - AXI beats in [``low``, ``high``) of reads (``write`` 0) or writes (``write`` 1) are
        answered with ``resp`` (``RESP_SLVERR`` or ``RESP_DECERR``). Such a write beat is not

@@ -69,6 +69,7 @@ module cel_tb_hook_probe
   initial begin
     int rams;
     int reported;
+    int found;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     rams = cel_ram_fault_rams();
@@ -83,6 +84,17 @@ module cel_tb_hook_probe
     expect_true(ram_faults_open() == 1, $sformatf("%0d flips open, expected 1", ram_faults_open()));
     expect_true(ram_flips_applied() == 5, $sformatf("%0d bits flipped, expected 5",
                                                     ram_flips_applied()));
+    expect_true(ram_fault_placed_at(0) == 20 && ram_fault_placed_at(3) == -1,
+                "cycles of the placed and the open flip");
+    found = 0;
+    for (int i = 0; i < ram_count(); i++) begin
+      if (ram_name(i) == "cel_tb_hook_probe.u_engine.u_code.u_words.u_ram") begin
+        found++;
+        expect_true(ram_width(i) == 192 && ram_depth(i) == 1280,
+                    $sformatf("code copy of %0d x %0d bits", ram_depth(i), ram_width(i)));
+      end
+    end
+    expect_true(found == 1, $sformatf("code copy registered %0d times", found));
     reported = cel_tb_pkg::errors;
     ram_faults_check();
     expect_true(cel_tb_pkg::errors == reported + 1, "the open flip was not reported");

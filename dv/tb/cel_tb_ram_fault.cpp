@@ -84,6 +84,16 @@ const char* cel_ram_fault_name(int ram) {
 
 int cel_ram_fault_rams() { return static_cast<int>(rams.size()); }
 
+int cel_ram_fault_width(int ram) {
+    if (ram < 0 || ram >= static_cast<int>(rams.size())) return -1;
+    return rams[ram].width;
+}
+
+int cel_ram_fault_depth(int ram) {
+    if (ram < 0 || ram >= static_cast<int>(rams.size())) return -1;
+    return rams[ram].depth;
+}
+
 // index of the queued fault, or -1 with the reason in cel_ram_fault_message
 int cel_ram_fault_place(const char* name, int word, int bit_a, int bit_b, int on_read,
                         long long due) {
@@ -156,6 +166,12 @@ int cel_ram_fault_count() { return static_cast<int>(faults.size()); }
 int cel_ram_fault_done(int index) {
     if (index < 0 || index >= static_cast<int>(faults.size())) return 0;
     return faults[index].done ? 1 : 0;
+}
+
+// cycle in which a fault was placed, -1 while it is open
+long long cel_ram_fault_done_at(int index) {
+    if (index < 0 || index >= static_cast<int>(faults.size()) || !faults[index].done) return -1;
+    return faults[index].done_at;
 }
 
 const char* cel_ram_fault_describe(int index) {

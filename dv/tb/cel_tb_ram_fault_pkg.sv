@@ -34,6 +34,9 @@ package cel_tb_ram_fault_pkg;
   import "DPI-C" function string cel_ram_fault_describe(input int index);
   import "DPI-C" function int cel_ram_fault_rams();
   import "DPI-C" function string cel_ram_fault_name(input int ram);
+  import "DPI-C" function int cel_ram_fault_width(input int ram);
+  import "DPI-C" function int cel_ram_fault_depth(input int ram);
+  import "DPI-C" function longint cel_ram_fault_done_at(input int index);
 
   function automatic int register_ram(string name, int width, int depth);
     return cel_ram_fault_register(name, width, depth);
@@ -68,6 +71,32 @@ package cel_tb_ram_fault_pkg;
   // bits flipped so far, over every RAM
   function automatic int ram_flips_applied();
     return cel_ram_fault_flips();
+  endfunction
+
+  // registered RAMs, each with its name in the design hierarchy and its stored width and depth
+  function automatic int ram_count();
+    return cel_ram_fault_rams();
+  endfunction
+
+  function automatic string ram_name(int ram);
+    return cel_ram_fault_name(ram);
+  endfunction
+
+  function automatic int ram_width(int ram);
+    return cel_ram_fault_width(ram);
+  endfunction
+
+  function automatic int ram_depth(int ram);
+    return cel_ram_fault_depth(ram);
+  endfunction
+
+  // faults queued so far, in order, and the cycle in which each was placed (-1 while open)
+  function automatic int ram_fault_count();
+    return cel_ram_fault_count();
+  endfunction
+
+  function automatic longint ram_fault_placed_at(int index);
+    return cel_ram_fault_done_at(index);
   endfunction
 
   function automatic void ram_faults_check();
