@@ -1095,9 +1095,10 @@ uncorrectable bit of ``IRQ_STATUS``, and the frame still ends ``UNCORRECTABLE``.
 Memory errors
 -------------
 
-The frame buffer, the tier-2 memories, the code table's entries and the code copies of the
-encoder, the precheck and the output checker store SECDED check bits with every 64-bit group of
-a word. A single flipped bit in a group is corrected on every read and changes no result.
+The frame buffer, the tier-2 memories, the code table's entries, the code copies of the
+encoder, the precheck, the output checker and the tier-1 engines, and the sequencer's tables store
+SECDED check bits with every 64-bit group of a word. A single flipped bit in a group is corrected
+on every read and changes no result.
 
 An entry of the code table that cannot be corrected stops the broadcast that reads it. The code
 stays disabled and is refused with reason 7, which raises ``IRQ_STATUS`` bit 4, and no reader
@@ -1120,6 +1121,9 @@ checks against a bad copy fails, even one that does not read the damaged word:
    * - output checker
      - the checker result has ``ecc_fail`` and never ``success``. A bypassed frame then follows
        the rule of the precheck row, and a decoded frame moves on to its next rung
+   * - tier-1 engine
+     - the decode ends without convergence, and the frame moves on to its next rung. The copy of
+       each engine goes bad on its own, so only frames decoded by that engine fail
 
 The encoder's copy goes bad in the same way, and every write job on a bad copy completes
 ``ECC_ERROR`` without sending a beat. The copy is repaired by the next broadcast of its code.
