@@ -1141,7 +1141,7 @@ top-level section.
      - the broadcast is cancelled and the code refused with reason 7
    * - code copies of the precheck and the output checker
      - SECDED
-     - corrected
+     - corrected, event logged
      - the copy is bad until its code is broadcast again, and every frame checked against it
        fails its attempt
    * - encoder code copy
