@@ -188,6 +188,23 @@ Top-level tests
        two flipped bits once on each kind (rung 0 read again at the same offset, then ``OK``, bit
        6 and not 5) and two flipped bits twice (``ECC_ERROR``, bit 6). ``o_irq`` must be high
        with both causes enabled.
+   * - ``tb-hook-probe``
+     - one tier-1 engine alone, built as the bench builds it (a hierarchical block with the hook
+       in every RAM), idle after reset. Its 34 RAMs must be registered under their design names,
+       the code copy with its stored 1,280 words of 192 bits, flips of an edge bank, a frame bank
+       and the code copy at cycles 20, 25 and 30 must be placed by the hooks inside the block (5
+       bits, the first in cycle 20), and a flip on the next read of the reach
+       table, which the idle engine never reads, must stay open and be reported by the
+       end-of-test check, whose error line is therefore part of a passing run.
+   * - ``tb-ram-fault``
+     - flips placed with ``ram_flip_on_read`` in the memories of the first tier-1 engine, which the
+       bench builds as a hierarchical block: two bits of an edge-memory bank and of two banks of
+       the channel and decision memory, one bit of the code copy and of the reach table, then two
+       bits of the code copy. Reads of noisy pages run in rounds until each flip is placed. After
+       each double flip ``IRQ_STATUS`` bit 6 must be set, the reads may end ``UNCORRECTABLE``, and
+       after a single flip they must end ``OK`` with their data. Code 0 is then loaded again, and
+       every read after that must end ``OK``. All 10 bits must have been flipped. The read model
+       is not run, because the faults change outcomes that it does not predict.
    * - ``tb-read-ladder``
      - pages of ``dv/tests/cases/ladder_cases.txt`` (see `Ladder cases`_), each programmed with
        its own data and read alone at its drift with its own ``LADDER``, ``RETRY_TABLE`` and
@@ -286,7 +303,7 @@ Small-build bench
 The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
-``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
+``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
 ``rl-tracker-ladder``, ``err-log`` and ``log-stats``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
@@ -381,6 +398,12 @@ Tests can place three kinds of fault, all in the bench models and never in the b
    * - ``cel_tb_ram_fault_pkg::ram_flip_on_read(ram, word, bit_a, bit_b)``
      - the same flip on the falling edge before the next read of ``word``, or of any word when
        ``word`` is −1, so that read returns the flipped word
+   * - ``ram_count()``, ``ram_name(i)``, ``ram_width(i)``, ``ram_depth(i)``
+     - registered RAMs of ``cel_tb_ram_fault_pkg``, each with its full hierarchical name and its
+       stored width and depth
+   * - ``ram_fault_count()``, ``ram_fault_placed_at(i)``
+     - faults queued so far in order, and the bench cycle in which fault i was placed (−1 while
+       it is open)
    * - ``mem.add_error(low, high, write, resp)``
      - AXI beats in [``low``, ``high``) of reads (``write`` 0) or writes (``write`` 1) are
        answered with ``resp`` (``RESP_SLVERR`` or ``RESP_DECERR``). Such a write beat is not
@@ -397,7 +420,11 @@ the RAM by the end of its hierarchical name, at a dot, for example
 that matches no RAM or more than one, or a word or bit outside the stored word, fails the test.
 Bits count in the stored word: data bits from 0, then the check or parity bits as the units
 chapter places them. The frame-buffer hook places its flips through ``ram_flip_at``. Every flip
-applied is printed with its cycle, RAM, word and bits.
+applied is printed with its cycle, RAM, word and bits. The registry and the queue of flips are
+kept in C (``dv/tb/cel_tb_ram_fault.cpp``) and reached through DPI, because each Verilator
+hierarchical block of the bench is a model of its own with its own copy of every package
+variable. The bench gives the C side its cycle count, and a RAM inside a block is named as in the
+design hierarchy, without the block's module name that Verilator adds to ``%m``.
 
 Read-path checks
 ----------------
