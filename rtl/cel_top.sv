@@ -339,6 +339,10 @@ module cel_top
   logic             [        LOG_SOURCES-1:0]                 log_valid;
   cel_log_event_t                                             log_event      [LOG_SOURCES];
   logic             [                    1:0]                 log_irq_events;
+  logic             [                    1:0]                 ecc_causes;
+  logic             [             SLOT_W-1:0]                 tag_slot;
+  logic             [                   15:0]                 tag;
+  logic             [          NUM_CODES-1:0]                 copy_bad       [LOG_COPIES];
 
   // external handshakes, checked for stability
   logic             [AXI_ID_W+AXI_ADDR_W+7:0]                 aw_payload;
@@ -357,7 +361,7 @@ module cel_top
   // interrupt causes
   assign miscorrection = oc_result_valid && oc_result_ready && oc_result.miscorrection;
   assign irq_events = {
-    log_irq_events, miscorrection, |ecc_uncorrectable, |ecc_corrected, code_refused, job_irq_events
+    log_irq_events, miscorrection, ecc_causes, code_refused, job_irq_events
   };
 
   cel_regs u_regs (
@@ -965,34 +969,46 @@ module cel_top
       .o_rl_epoch     (rl_epoch)
   );
 
+  // log sources; the log fills in channel, die and tag of an event that gives its job slot
   always_comb begin
     log_valid = '0;
     for (int s = 0; s < LOG_SOURCES; s++) begin
       log_event[s] = '0;
     end
 
-    for (int s = 0; s < LOG_SEQ_EVENTS; s++) begin
-      log_valid[LOG_SRC_SEQ+s] = seq_log_valid[s];
-      log_event[LOG_SRC_SEQ+s] = seq_log_event[s];
+    // The sequencer names a tier-2 memory in the detail, and its only event of kind 6 is a
+    // refused soft-data write, which the log gives kind 11.
+    log_valid[LOG_SRC_SEQ] = seq_log_valid[0];
+    log_event[LOG_SRC_SEQ] = seq_log_event[0];
+    if (seq_log_event[0].entry.kind == LOG_BUS_ERROR) begin
+      log_event[LOG_SRC_SEQ].entry.kind = LOG_SOFT_REFUSED;
+    end
+    for (int m = 0; m < T2_MEMORIES; m++) begin
+      log_valid[LOG_SRC_SEQ+1+m] = seq_log_valid[1+m];
+      log_event[LOG_SRC_SEQ+1+m] = seq_log_event[1+m];
+      log_event[LOG_SRC_SEQ+1+m].entry.detail = '0;
+      log_event[LOG_SRC_SEQ+1+m].entry.memory = LOG_MEM_T2_APP + LOG_MEMORY_W'(m);
     end
 
     for (int f = 0; f < FB_STREAMS; f++) begin
       log_valid[LOG_SRC_FB+f] = ecc_corrected[f] || ecc_uncorrectable[f];
       log_event[LOG_SRC_FB+f].entry.kind = ecc_uncorrectable[f] ? LOG_ECC_FAILED
                                                                 : LOG_ECC_CORRECTED;
-      log_event[LOG_SRC_FB+f].entry.detail = 4'(f);
+      log_event[LOG_SRC_FB+f].entry.memory = LOG_MEM_FB + LOG_MEMORY_W'(f);
     end
 
+    // the encoder reports its code copy and its output buffers together
     log_valid[LOG_SRC_ENC] = enc_ecc_corrected || enc_ecc_uncorrectable;
     log_event[LOG_SRC_ENC].entry.kind = enc_ecc_uncorrectable ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
-    log_event[LOG_SRC_ENC].entry.detail = 4'(FB_STREAMS);
+    log_event[LOG_SRC_ENC].entry.memory = LOG_MEM_COPY_ENCODER;
 
     log_valid[LOG_SRC_JOB] = job_ecc_corrected || job_ecc_uncorrectable;
     log_event[LOG_SRC_JOB].entry.kind = job_ecc_uncorrectable ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
-    log_event[LOG_SRC_JOB].entry.detail = 4'(FB_STREAMS + 1);
+    log_event[LOG_SRC_JOB].entry.memory = LOG_MEM_JOB_TABLE;
 
     log_valid[LOG_SRC_JOB_END] = job_end_valid;
     log_event[LOG_SRC_JOB_END].slot_valid = 1'b1;
+    log_event[LOG_SRC_JOB_END].job_end = 1'b1;
     log_event[LOG_SRC_JOB_END].slot = job_end_slot;
     case (job_end_status)
       ST_BUS_ERROR: log_event[LOG_SRC_JOB_END].entry.kind = LOG_BUS_ERROR;
@@ -1001,13 +1017,34 @@ module cel_top
       default: log_event[LOG_SRC_JOB_END].entry.kind = LOG_ECC_ERROR;
     endcase
 
+    // a tier-1 parity error names the engine's edge memory
     for (int e = 0; e < NUM_T1; e++) begin
       log_valid[LOG_SRC_T1+e] = t1_ecc_error[e];
       log_event[LOG_SRC_T1+e].entry.kind = LOG_ECC_FAILED;
       log_event[LOG_SRC_T1+e].entry.tier = LOG_TIER_1;
-      log_event[LOG_SRC_T1+e].entry.detail = 4'(FB_STREAMS + 2 + e);
+      log_event[LOG_SRC_T1+e].entry.memory = LOG_MEM_T1_EDGE + LOG_MEMORY_W'(e);
     end
   end
+
+  // ECC causes of every source, before the merge can drop an event
+  always_comb begin
+    ecc_causes = '0;
+    for (int s = 0; s < LOG_SOURCES; s++) begin
+      ecc_causes = ecc_causes | log_ecc_causes(log_valid[s], log_event[s].entry.kind);
+    end
+  end
+
+  // No unit gives its code copy's bad codes or the job manager's tags yet.
+  always_comb begin
+    for (int c = 0; c < LOG_COPIES; c++) begin
+      copy_bad[c] = '0;
+    end
+  end
+
+  logic unused_tag_slot;
+
+  assign unused_tag_slot = ^tag_slot;
+  assign tag = '0;
 
   cel_err_log #(
       .SOURCES(LOG_SOURCES)
@@ -1021,11 +1058,20 @@ module cel_top
       .o_reg_ready   (log_reg_ready),
       .o_reg_rdata   (log_reg_rdata),
       .o_reg_err     (log_reg_err),
-      .i_job_valid   (rd_job_valid),
-      .i_job_ready   (rd_job_ready),
-      .i_job_slot    (rd_job.slot),
-      .i_job_channel (rd_job.channel),
-      .i_job_die     (rd_job.die),
+      .i_read_job_valid   (rd_job_valid),
+      .i_read_job_ready   (rd_job_ready),
+      .i_read_job_slot    (rd_job.slot),
+      .i_read_job_channel (rd_job.channel),
+      .i_read_job_die     (rd_job.die),
+      .i_read_job_page    (rd_job.page),
+      .i_write_job_valid  (enc_job_valid),
+      .i_write_job_ready  (enc_job_ready),
+      .i_write_job_slot   (enc_job.slot),
+      .i_write_job_channel(enc_job.channel),
+      .i_write_job_die    (enc_job.die),
+      .i_write_job_page   (enc_job.page),
+      .o_tag_slot         (tag_slot),
+      .i_tag              (tag),
       .i_result_valid(seq_valid),
       .o_result_ready(seq_ready),
       .i_result      (seq_result),
@@ -1034,6 +1080,7 @@ module cel_top
       .o_result      (rd_result),
       .i_event_valid (log_valid),
       .i_event       (log_event),
+      .i_copy_bad    (copy_bad),
       .o_irq_events  (log_irq_events)
   );
 

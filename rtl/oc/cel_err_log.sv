@@ -15,11 +15,22 @@ module cel_err_log
     output logic [APB_DATA_W-1:0] o_reg_rdata,
     output logic                  o_reg_err,
 
-    input logic              i_job_valid,
-    input logic              i_job_ready,
-    input logic [SLOT_W-1:0] i_job_slot,
-    input logic [CHAN_W-1:0] i_job_channel,
-    input logic [ DIE_W-1:0] i_job_die,
+    input logic              i_read_job_valid,
+    input logic              i_read_job_ready,
+    input logic [SLOT_W-1:0] i_read_job_slot,
+    input logic [CHAN_W-1:0] i_read_job_channel,
+    input logic [ DIE_W-1:0] i_read_job_die,
+    input cel_page_t         i_read_job_page,
+
+    input logic              i_write_job_valid,
+    input logic              i_write_job_ready,
+    input logic [SLOT_W-1:0] i_write_job_slot,
+    input logic [CHAN_W-1:0] i_write_job_channel,
+    input logic [ DIE_W-1:0] i_write_job_die,
+    input cel_page_t         i_write_job_page,
+
+    output logic [SLOT_W-1:0] o_tag_slot,
+    input  logic [      15:0] i_tag,
 
     input  logic            i_result_valid,
     output logic            o_result_ready,
@@ -31,10 +42,14 @@ module cel_err_log
     input logic           [SOURCES-1:0] i_event_valid,
     input cel_log_event_t               i_event      [SOURCES],
 
+    input logic [NUM_CODES-1:0] i_copy_bad[LOG_COPIES],
+
     output logic [1:0] o_irq_events
 );
 
-  localparam int unsigned MERGED = SOURCES + 1;
+  localparam int unsigned COPY_SOURCE = SOURCES + 1;
+  localparam int unsigned MERGED = COPY_SOURCE + LOG_COPIES;
+  localparam int unsigned PAGE_W = $bits(cel_page_t);
   localparam int unsigned DROP_W = $clog2(MERGED + 1);
   localparam int unsigned LOC_W = CHAN_W + DIE_W;
   localparam int unsigned CORRECTED_W = 17;
@@ -65,6 +80,23 @@ module cel_err_log
 
   // slot table
   logic           [        LOC_W-1:0] location_r            [JOB_SLOTS];
+  logic           [    JOB_SLOTS-1:0] recorded_r;
+  logic           [    JOB_SLOTS-1:0] write_r;
+  logic                               page_we;
+  logic           [       SLOT_W-1:0] page_waddr;
+  cel_page_t                          page_wdata;
+  logic                               pending_r;
+  logic           [       SLOT_W-1:0] pending_slot_r;
+  cel_page_t                          pending_page_r;
+  cel_page_t                          page_rdata;
+  logic                               read_taken;
+  logic                               write_taken;
+  logic                               ended;
+  logic           [       SLOT_W-1:0] ended_slot;
+
+  // code copies
+  logic           [    NUM_CODES-1:0] copy_bad_r            [LOG_COPIES];
+  logic           [    NUM_CODES-1:0] copy_marked           [LOG_COPIES];
 
   // results
   logic           [  CORRECTED_W-1:0] corrected;
@@ -92,6 +124,9 @@ module cel_err_log
   logic                               push_valid_r;
   cel_log_entry_t                     push_entry_r;
   cel_log_entry_t                     push_entry;
+  logic                               push_page_r;
+  logic                               push_detail_r;
+  cel_log_entry_t                     log_entry;
   logic                               log_ready;
   logic                               log_valid;
   cel_log_entry_t                     head;
@@ -107,12 +142,91 @@ module cel_err_log
 
   assign unused_inputs = ^i_reg_wdata[31:24];
 
-  // channel and die of every job slot
+  // channel, die, kind and page of every job slot, written when the job is handed on
+  assign read_taken  = i_read_job_valid && i_read_job_ready;
+  assign write_taken = i_write_job_valid && i_write_job_ready;
+
   always_ff @(posedge i_clk) begin
-    if (i_job_valid && i_job_ready) begin
-      location_r[i_job_slot] <= {i_job_channel, i_job_die};
+    if (read_taken) begin
+      location_r[i_read_job_slot] <= {i_read_job_channel, i_read_job_die};
+    end
+    if (write_taken) begin
+      location_r[i_write_job_slot] <= {i_write_job_channel, i_write_job_die};
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recorded_r <= '0;
+    end else begin
+      if (ended) begin
+        recorded_r[ended_slot] <= 1'b0;
+      end
+      if (read_taken) begin
+        recorded_r[i_read_job_slot] <= 1'b1;
+      end
+      if (write_taken) begin
+        recorded_r[i_write_job_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_taken) begin
+      write_r[i_read_job_slot] <= 1'b0;
+    end
+    if (write_taken) begin
+      write_r[i_write_job_slot] <= 1'b1;
+    end
+  end
+
+  // The page table has one write port, so a write job handed on in the same cycle as a read job
+  // waits one cycle. The job manager presents each kind at most every other cycle.
+  always_comb begin
+    page_we = 1'b1;
+    page_waddr = i_read_job_slot;
+    page_wdata = i_read_job_page;
+    if (!read_taken) begin
+      if (pending_r) begin
+        page_waddr = pending_slot_r;
+        page_wdata = pending_page_r;
+      end else if (write_taken) begin
+        page_waddr = i_write_job_slot;
+        page_wdata = i_write_job_page;
+      end else begin
+        page_we = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+    end else begin
+      pending_r <= read_taken ? (pending_r || write_taken) : (pending_r && write_taken);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_taken) begin
+      pending_slot_r <= i_write_job_slot;
+      pending_page_r <= i_write_job_page;
+    end
+  end
+
+  cel_sram_1r1w #(
+      .WIDTH(PAGE_W),
+      .DEPTH(JOB_SLOTS)
+  ) u_pages (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (page_we),
+      .i_waddr(page_waddr),
+      .i_wdata(page_wdata),
+      .i_re   (merged_valid && merged_event.job_end),
+      .i_raddr(merged_event.slot),
+      .o_rdata(page_rdata)
+  );
 
   // refresh hint on the way to the job manager
   assign corrected = CORRECTED_W'(i_result.result.corrected_0to1)
@@ -141,20 +255,22 @@ module cel_err_log
     end
   end
 
-  // sector outcomes that the log records, located now because the completion frees the slot
+  // die of the refresh count
   assign result_location = location_r[i_result.result.slot];
 
+  // A dropped job comes back ABORTED, and the job manager reports its own outcome of it
+  // (timeout, abort or table ECC error), so it is not logged here.
   always_comb begin
     result_event = '0;
-    {result_event.entry.channel, result_event.entry.die} = 6'(result_location);
+    result_event.slot_valid = 1'b1;
+    result_event.job_end = 1'b1;
+    result_event.slot = i_result.result.slot;
     result_event.entry.tier = i_result.tier;
     result_event.entry.rung = i_result.result.rung;
     result_event_valid = result_taken;
     unique case (i_result.result.status)
       ST_UNCORRECTABLE: result_event.entry.kind = LOG_UNCORRECTABLE;
       ST_BUS_ERROR: result_event.entry.kind = LOG_BUS_ERROR;
-      ST_TIMEOUT: result_event.entry.kind = LOG_TIMEOUT;
-      ST_ABORTED: result_event.entry.kind = LOG_ABORT;
       ST_ECC_ERROR: result_event.entry.kind = LOG_ECC_ERROR;
       default: result_event_valid = 1'b0;
     endcase
@@ -196,8 +312,37 @@ module cel_err_log
       .o_hints      (hints)
   );
 
+  // a code copy marked bad, one code a cycle at most since a copy reads one word a cycle
+  for (genvar c = 0; c < LOG_COPIES; c++) begin : g_copy
+    assign copy_marked[c] = i_copy_bad[c] & ~copy_bad_r[c];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        copy_bad_r[c] <= '0;
+      end else begin
+        copy_bad_r[c] <= i_copy_bad[c];
+      end
+    end
+
+    always_comb begin
+      merge_event[COPY_SOURCE+c] = '0;
+      merge_event[COPY_SOURCE+c].entry.kind = LOG_COPY_BAD;
+      merge_event[COPY_SOURCE+c].entry.memory = log_copy_memory(c);
+      for (int code = NUM_CODES - 1; code >= 0; code--) begin
+        if (copy_marked[c][code]) begin
+          merge_event[COPY_SOURCE+c].entry.detail = 4'(code);
+        end
+      end
+    end
+
+    assign merge_valid[COPY_SOURCE+c] = (copy_marked[c] != '0);
+
+    a_one_code_marked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(copy_marked[c]));
+  end
+
   // event merge, the result outcomes first
-  assign merge_valid = {i_event_valid, result_event_valid};
+  assign merge_valid[SOURCES:0] = {i_event_valid, result_event_valid};
   assign merge_event[0] = result_event;
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
     assign merge_event[s+1] = i_event[s];
@@ -215,12 +360,20 @@ module cel_err_log
       .o_dropped(merge_dropped)
   );
 
-  // other sources report while their job is still in flight, so its slot holds until they leave
-  // the merge
+  // Every source reports while its job still holds the slot (a result or an end is reported
+  // before its completion is written), so the slot's record and tag are still the job's here.
+  assign o_tag_slot = merged_event.slot;
+  assign ended = merged_valid && merged_event.job_end;
+  assign ended_slot = merged_event.slot;
+
   always_comb begin
     push_entry = merged_event.entry;
     if (merged_event.slot_valid) begin
-      {push_entry.channel, push_entry.die} = 6'(location_r[merged_event.slot]);
+      {push_entry.channel, push_entry.die} = '0;
+      if (recorded_r[merged_event.slot]) begin
+        {push_entry.channel, push_entry.die} = 6'(location_r[merged_event.slot]);
+      end
+      push_entry.tag = i_tag;
     end
   end
 
@@ -234,6 +387,21 @@ module cel_err_log
 
   always_ff @(posedge i_clk) begin
     push_entry_r <= push_entry;
+    push_page_r <= merged_event.job_end && recorded_r[merged_event.slot];
+    push_detail_r <= merged_event.job_end && recorded_r[merged_event.slot] &&
+        write_r[merged_event.slot] &&
+        (merged_event.entry.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT});
+  end
+
+  // the page of an ended job arrives from the page table one cycle after the lookup
+  always_comb begin
+    log_entry = push_entry_r;
+    if (push_detail_r) begin
+      log_entry.detail = LOG_JOB_WRITE;
+    end
+    if (push_page_r) begin
+      log_entry.page = page_rdata;
+    end
   end
 
   cel_fifo #(
@@ -244,7 +412,7 @@ module cel_err_log
       .i_rst_n(i_rst_n),
       .i_valid(push_valid_r),
       .o_ready(log_ready),
-      .i_data (push_entry_r),
+      .i_data (log_entry),
       .o_valid(log_valid),
       .i_ready(pop),
       .o_data (head),
@@ -291,6 +459,16 @@ module cel_err_log
         LOG_A_STATUS: reg_rdata_nxt = {15'h0, overflow_r, 16'(log_count)};
         LOG_A_DROPPED: reg_rdata_nxt = dropped_r;
         LOG_A_CTRL, LOG_A_HIST_CLEAR: reg_read_only = 1'b0;
+        LOG_A_COPY_BAD0: begin
+          for (int c = 0; c < LOG_COPY_T1; c++) begin
+            reg_rdata_nxt[8*c+:NUM_CODES] = i_copy_bad[c];
+          end
+        end
+        LOG_A_COPY_BAD1: begin
+          for (int e = 0; e < NUM_T1; e++) begin
+            reg_rdata_nxt[8*e+:NUM_CODES] = i_copy_bad[LOG_COPY_T1+e];
+          end
+        end
         LOG_A_REFRESH: begin
           reg_rdata_nxt = {8'h00, refresh_rung_r, refresh_corrected_r};
           reg_read_only = 1'b0;
@@ -370,6 +548,9 @@ module cel_err_log
     i_result_valid && !i_result_ready |=> i_result_valid && $stable(
       i_result
   ));
+
+  a_page_pending_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && read_taken |-> !write_taken);
 
   a_overflow_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -62,6 +62,7 @@ package cel_log_pkg;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_CHANNEL = 6'd40;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_DECISION = 6'd48;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_ENC_OUT = 6'd56;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_JOB_TABLE = 6'd57;
 
   // verilator lint_on UNUSEDPARAM
 
@@ -93,12 +94,31 @@ package cel_log_pkg;
     log_ecc_causes[1] = valid && (kind == LOG_ECC_FAILED);
   endfunction
 
-  // event of a source; with slot_valid the channel and die are looked up from the job's slot
+  // event of a source; with slot_valid the channel, die and tag are looked up from the job's
+  // slot, and with job_end also the page and, for a write job, the detail
   typedef struct packed {
     cel_log_entry_t    entry;
     logic              slot_valid;
+    logic              job_end;
     logic [SLOT_W-1:0] slot;
   } cel_log_event_t;
+
+  // readers holding a code copy, in the order of the COPY_BAD registers
+  // verilator lint_off UNUSEDPARAM
+  localparam int unsigned LOG_COPY_ENCODER = 0;
+  localparam int unsigned LOG_COPY_PRECHECK = 1;
+  localparam int unsigned LOG_COPY_CHECKER = 2;
+  localparam int unsigned LOG_COPY_T2 = 3;
+  // verilator lint_on UNUSEDPARAM
+  localparam int unsigned LOG_COPY_T1 = 4;
+  localparam int unsigned LOG_COPIES = LOG_COPY_T1 + NUM_T1;
+
+  function automatic logic [LOG_MEMORY_W-1:0] log_copy_memory(input int unsigned copy);
+    if (copy >= LOG_COPY_T1) begin
+      return LOG_MEM_COPY_T1 + LOG_MEMORY_W'(copy - LOG_COPY_T1);
+    end
+    return LOG_MEM_COPY_ENCODER + LOG_MEMORY_W'(copy);
+  endfunction
 
   // result as the sequencer hands it to the job manager, with the tier that decoded it
   typedef struct packed {
@@ -112,6 +132,8 @@ package cel_log_pkg;
   localparam logic [APB_ADDR_W-1:0] LOG_A_CTRL = 16'h0708;
   localparam logic [APB_ADDR_W-1:0] LOG_A_REFRESH = 16'h070C;
   localparam logic [APB_ADDR_W-1:0] LOG_A_HIST_CLEAR = 16'h0710;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_COPY_BAD0 = 16'h0714;
+  localparam logic [APB_ADDR_W-1:0] LOG_A_COPY_BAD1 = 16'h0718;
   localparam logic [APB_ADDR_W-1:0] LOG_A_HEAD = 16'h0720;
   localparam logic [APB_ADDR_W-1:0] LOG_A_RUNG = 16'h0740;
   localparam logic [APB_ADDR_W-1:0] LOG_A_HIST = 16'h0800;

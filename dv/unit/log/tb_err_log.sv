@@ -3,7 +3,8 @@ module tb_err_log;
   import cel_log_pkg::*;
 
   localparam int unsigned SOURCES = 4;
-  localparam int unsigned MERGED = SOURCES + 1;
+  localparam int unsigned COPY_SOURCE = SOURCES + 1;
+  localparam int unsigned MERGED = COPY_SOURCE + LOG_COPIES;
 `ifdef CEL_SMALL
   localparam string TEST_NAME = "unit-log-small";
 `else
@@ -21,10 +22,20 @@ module tb_err_log;
   logic [APB_DATA_W-1:0] reg_rdata;
   logic reg_err;
 
-  logic job_valid = 1'b0;
-  logic [SLOT_W-1:0] job_slot = '0;
-  logic [CHAN_W-1:0] job_channel = '0;
-  logic [DIE_W-1:0] job_die = '0;
+  logic read_job_valid = 1'b0;
+  logic read_job_ready = 1'b1;
+  logic [SLOT_W-1:0] read_job_slot = '0;
+  logic [CHAN_W-1:0] read_job_channel = '0;
+  logic [DIE_W-1:0] read_job_die = '0;
+  cel_page_t read_job_page = '0;
+  logic write_job_valid = 1'b0;
+  logic [SLOT_W-1:0] write_job_slot = '0;
+  logic [CHAN_W-1:0] write_job_channel = '0;
+  logic [DIE_W-1:0] write_job_die = '0;
+  cel_page_t write_job_page = '0;
+  logic [SLOT_W-1:0] tag_slot;
+  logic [15:0] tag;
+  logic [NUM_CODES-1:0] copy_bad[LOG_COPIES];
 
   logic result_valid = 1'b0;
   logic result_ready_out;
@@ -37,8 +48,12 @@ module tb_err_log;
   cel_log_event_t events[SOURCES];
   logic [1:0] irq_events;
 
-  // reference state
+  // reference state: the job record of each slot and the tags the job manager would give
   int unsigned location[JOB_SLOTS];
+  bit [31:0] pages[JOB_SLOTS];
+  bit written_job[JOB_SLOTS];
+  bit recorded[JOB_SLOTS];
+  bit [15:0] tags[JOB_SLOTS];
   cel_log_entry_t sent[MERGED][$];
   longint unsigned hist_expected[LOG_TIERS][LOG_BINS];
   longint unsigned rungs_expected[LOG_RUNGS];
@@ -65,11 +80,20 @@ module tb_err_log;
       .o_reg_ready   (reg_ready),
       .o_reg_rdata   (reg_rdata),
       .o_reg_err     (reg_err),
-      .i_job_valid   (job_valid),
-      .i_job_ready   (1'b1),
-      .i_job_slot    (job_slot),
-      .i_job_channel (job_channel),
-      .i_job_die     (job_die),
+      .i_read_job_valid   (read_job_valid),
+      .i_read_job_ready   (read_job_ready),
+      .i_read_job_slot    (read_job_slot),
+      .i_read_job_channel (read_job_channel),
+      .i_read_job_die     (read_job_die),
+      .i_read_job_page    (read_job_page),
+      .i_write_job_valid  (write_job_valid),
+      .i_write_job_ready  (1'b1),
+      .i_write_job_slot   (write_job_slot),
+      .i_write_job_channel(write_job_channel),
+      .i_write_job_die    (write_job_die),
+      .i_write_job_page   (write_job_page),
+      .o_tag_slot         (tag_slot),
+      .i_tag              (tag),
       .i_result_valid(result_valid),
       .o_result_ready(result_ready_out),
       .i_result      (result_in),
@@ -78,8 +102,12 @@ module tb_err_log;
       .o_result      (result_out),
       .i_event_valid (event_valid),
       .i_event       (events),
+      .i_copy_bad    (copy_bad),
       .o_irq_events  (irq_events)
   );
+
+  // the job manager's tag lookup, combinational
+  assign tag = tags[tag_slot];
 
   always @(posedge clk) begin
     if (rst_n && irq_events[1]) overflow_pulses++;
@@ -128,16 +156,71 @@ module tb_err_log;
     return e;
   endfunction
 
-  task automatic new_job(int slot);
+  // a read job on one slot and, with write_slot >= 0, a write job on another in the same cycle;
+  // a read job held back by a stalled sequencer is recorded only when taken
+  task automatic new_job(int slot, int write_slot = -1, bit stall = 0);
     @(negedge clk);
-    job_valid = 1'b1;
-    job_slot = SLOT_W'(slot);
-    job_channel = CHAN_W'($urandom_range(0, NUM_CHANNELS - 1));
-    job_die = DIE_W'($urandom_range(0, DIES_PER_CHANNEL - 1));
-    location[slot] = {job_channel, job_die};
+    tags[slot] = 16'($urandom());
+    read_job_valid = 1'b1;
+    read_job_slot = SLOT_W'(slot);
+    read_job_channel = CHAN_W'($urandom_range(0, NUM_CHANNELS - 1));
+    read_job_die = DIE_W'($urandom_range(0, DIES_PER_CHANNEL - 1));
+    read_job_page = cel_page_t'($urandom());
+    location[slot] = {read_job_channel, read_job_die};
+    pages[slot] = read_job_page;
+    written_job[slot] = 1'b0;
+    recorded[slot] = 1'b1;
+    if (write_slot >= 0) begin
+      tags[write_slot] = 16'($urandom());
+      write_job_valid = 1'b1;
+      write_job_slot = SLOT_W'(write_slot);
+      write_job_channel = CHAN_W'($urandom_range(0, NUM_CHANNELS - 1));
+      write_job_die = DIE_W'($urandom_range(0, DIES_PER_CHANNEL - 1));
+      write_job_page = cel_page_t'($urandom());
+      location[write_slot] = {write_job_channel, write_job_die};
+      pages[write_slot] = write_job_page;
+      written_job[write_slot] = 1'b1;
+      recorded[write_slot] = 1'b1;
+    end
+    if (stall) begin
+      read_job_ready = 1'b0;
+      @(negedge clk);
+      write_job_valid = 1'b0;
+      read_job_ready = 1'b1;
+    end
     @(negedge clk);
-    job_valid = 1'b0;
+    read_job_valid  = 1'b0;
+    write_job_valid = 1'b0;
   endtask
+
+  task automatic new_write_job(int slot);
+    @(negedge clk);
+    tags[slot] = 16'($urandom());
+    write_job_valid = 1'b1;
+    write_job_slot = SLOT_W'(slot);
+    write_job_channel = CHAN_W'($urandom_range(0, NUM_CHANNELS - 1));
+    write_job_die = DIE_W'($urandom_range(0, DIES_PER_CHANNEL - 1));
+    write_job_page = cel_page_t'($urandom());
+    location[slot] = {write_job_channel, write_job_die};
+    pages[slot] = write_job_page;
+    written_job[slot] = 1'b1;
+    recorded[slot] = 1'b1;
+    @(negedge clk);
+    write_job_valid = 1'b0;
+  endtask
+
+  // the fields the log fills in for an event of a slot
+  function automatic cel_log_entry_t located(cel_log_entry_t e, int slot, bit job_end);
+    {e.channel, e.die} = recorded[slot] ? 6'(location[slot]) : 6'd0;
+    e.tag = tags[slot];
+    if (job_end) begin
+      e.page = recorded[slot] ? pages[slot] : 32'd0;
+      if (written_job[slot] && recorded[slot] && e.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT,
+          LOG_ABORT})
+        e.detail = 4'd1;
+    end
+    return e;
+  endfunction
 
   // an event on each source set in the mask, all in one cycle
   task automatic report(logic [SOURCES-1:0] mask, bit with_slot = 0);
@@ -146,8 +229,9 @@ module tb_err_log;
       cel_log_entry_t e = random_entry(s + 1);
       events[s].entry = e;
       events[s].slot_valid = with_slot;
+      events[s].job_end = 1'b0;
       events[s].slot = SLOT_W'($urandom_range(0, JOB_SLOTS / 2 - 1));
-      if (with_slot) {e.channel, e.die} = 6'(location[events[s].slot]);
+      if (with_slot) e = located(e, int'(events[s].slot), 0);
       if (mask[s]) sent[s+1].push_back(e);
       ecc_checks++;
       check(log_ecc_causes(mask[s], e.kind
@@ -204,16 +288,33 @@ module tb_err_log;
     if (ok && tier != LOG_TIER_NONE) hist_expected[tier==LOG_TIER_2][bin_of(corrected)]++;
     rungs_expected[rung<LOG_RUNGS?rung : LOG_RUNGS-1]++;
     if (hint) hints_expected[location[slot]]++;
-    if (status inside {ST_UNCORRECTABLE, ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_ECC_ERROR}) begin
+    // a dropped job (ABORTED) is logged by the job manager's end event, not here
+    if (status inside {ST_UNCORRECTABLE, ST_BUS_ERROR, ST_ECC_ERROR}) begin
       cel_log_entry_t e = '0;
       e.kind = status == ST_UNCORRECTABLE ? LOG_UNCORRECTABLE : status == ST_BUS_ERROR
-          ? LOG_BUS_ERROR : status == ST_TIMEOUT ? LOG_TIMEOUT : status == ST_ABORTED ? LOG_ABORT
-          : LOG_ECC_ERROR;
+          ? LOG_BUS_ERROR : LOG_ECC_ERROR;
       e.tier = tier;
       e.rung = 8'(rung);
-      {e.channel, e.die} = 6'(location[slot]);
-      sent[0].push_back(e);
+      sent[0].push_back(located(e, slot, 1));
+      recorded[slot] = 1'b0;
     end
+  endtask
+
+  // a job manager end event of a slot on source 0 of the top's list
+  task automatic report_end(int slot, cel_log_kind_e kind);
+    cel_log_entry_t e = '0;
+    @(negedge clk);
+    e.kind = kind;
+    events[0] = '0;
+    events[0].entry = e;
+    events[0].slot_valid = 1'b1;
+    events[0].job_end = 1'b1;
+    events[0].slot = SLOT_W'(slot);
+    sent[1].push_back(located(e, slot, 1));
+    recorded[slot] = 1'b0;
+    event_valid = SOURCES'(1);
+    @(negedge clk);
+    event_valid = '0;
   endtask
 
   // pops every entry and matches it against the oldest unmatched event of its source; with
@@ -242,12 +343,15 @@ module tb_err_log;
       check(word[0][30] == 1'b0, "reserved bit 30 of LOG_HEAD0 set");
       got.tag  = word[1][15:0];
       got.page = word[2];
-      source   = int'(got.detail);
-      if (source >= MERGED || sent[source].size() == 0) begin
-        check(1'b0, $sformatf("entry %h of no waiting event", got));
+      source   = -1;
+      for (int q = 0; q < MERGED; q++) begin
+        if (source < 0 && sent[q].size() != 0 && got == sent[q][0]) source = q;
+      end
+      if (source < 0) begin
+        check(1'b0, $sformatf("entry %h is no source's oldest waiting event", got));
+        for (int q = 0; q < MERGED; q++)
+          if (sent[q].size() != 0 && errors < 20) $display("  source %0d waits with %h", q, sent[q][0]);
       end else begin
-        check(got == sent[source][0], $sformatf(
-              "source %0d entry %h, expected %h", source, got, sent[source][0]));
         void'(sent[source].pop_front());
       end
       reg_wr(LOG_A_CTRL, 32'h1);
@@ -375,8 +479,65 @@ module tb_err_log;
     end
   endtask
 
+  // ends of read and write jobs, the second end of a slot finding no record
+  task automatic test_job_ends();
+    cel_log_kind_e kinds[4] = '{LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT, LOG_ECC_ERROR};
+    for (int i = 0; i < 40; i++) begin
+      int slot = $urandom_range(JOB_SLOTS / 2, JOB_SLOTS - 1);
+      int other = (slot + 1 + $urandom_range(0, JOB_SLOTS / 2 - 2)) % (JOB_SLOTS / 2) + JOB_SLOTS / 2;
+      case (i % 4)
+        0: new_job(slot);
+        1: new_write_job(slot);
+        2: new_job(slot, other);
+        default: new_job(slot, other, 1);
+      endcase
+      report_end(slot, kinds[$urandom_range(0, 3)]);
+      if (i % 4 >= 2) report_end(other, kinds[$urandom_range(0, 3)]);
+      if (i % 5 == 0) report_end(slot, kinds[$urandom_range(0, 3)]);
+      send_result(slot ^ 1, ST_UNCORRECTABLE, 0, 0, 3, LOG_TIER_2);
+      send_result(slot ^ 1, ST_ABORTED, 0, 0, 3, LOG_TIER_2);
+      if (i % 8 == 7) drain(-1);
+    end
+    drain(-1);
+  endtask
+
+  // copies marked bad, several in one cycle, cleared by a broadcast and marked again
+  task automatic test_copies();
+    logic [31:0] data;
+    for (int round = 0; round < 3 * NUM_CODES; round++) begin
+      @(negedge clk);
+      for (int c = 0; c < LOG_COPIES; c++) begin
+        if ($urandom_range(0, 2) == 0) begin
+          int code = $urandom_range(0, NUM_CODES - 1);
+          if (!copy_bad[c][code]) begin
+            cel_log_entry_t e = '0;
+            e.kind = LOG_COPY_BAD;
+            e.memory = c >= LOG_COPY_T1 ? 6'(24 + c - LOG_COPY_T1) : 6'(16 + c);
+            e.detail = 4'(code);
+            sent[COPY_SOURCE+c].push_back(e);
+            copy_bad[c][code] = 1'b1;
+          end
+        end else if ($urandom_range(0, 3) == 0) begin
+          copy_bad[c] = copy_bad[c] & NUM_CODES'($urandom());
+        end
+      end
+      @(negedge clk);
+      reg_rd(LOG_A_COPY_BAD0, data);
+      check(data == {copy_bad[3], copy_bad[2], copy_bad[1], copy_bad[0]}, $sformatf(
+            "COPY_BAD0 %h", data));
+      reg_rd(LOG_A_COPY_BAD1, data);
+      for (int e = 0; e < 4; e++)
+        check(data[8*e+:8] == (e < NUM_T1 ? copy_bad[LOG_COPY_T1+e] : 8'h00), $sformatf(
+              "COPY_BAD1 %h", data));
+      if (round % 6 == 5) drain(-1);
+    end
+    drain(-1);
+    reg_wr(LOG_A_COPY_BAD0, 0, 1);
+  endtask
+
   task automatic test_results(int count);
-    cel_status_e statuses[6] = '{ST_OK, ST_OK, ST_OK, ST_ERASED, ST_UNCORRECTABLE, ST_BUS_ERROR};
+    cel_status_e statuses[7] = '{ST_OK, ST_OK, ST_OK, ST_ERASED, ST_UNCORRECTABLE, ST_BUS_ERROR,
+                                 ST_ABORTED};
     for (int i = 0; i < count; i++) begin
       int slot = $urandom_range(0, JOB_SLOTS - 1);
       int c01 = $urandom_range(0, 3) == 0 ? $urandom_range(0, 65535) : $urandom_range(0, 40);
@@ -393,7 +554,7 @@ module tb_err_log;
       end
       // slots of the lower half keep their jobs while their events wait in the merge
       if (i % 7 == 0 && slot >= JOB_SLOTS / 2) new_job(slot);
-      send_result(slot, statuses[$urandom_range(0, 5)], c01, c10, $urandom_range(0, 20),
+      send_result(slot, statuses[$urandom_range(0, 6)], c01, c10, $urandom_range(0, 20),
                   cel_log_tier_e'(2'($urandom_range(0, 2))), $urandom_range(0, 9) == 0);
       if (i % 3 == 0) report(SOURCES'($urandom()), $urandom_range(0, 1));
       if (i % 20 == 19) drain(-1);
@@ -405,7 +566,7 @@ module tb_err_log;
     reg_wr(LOG_A_STATUS, 0, 1);
     reg_wr(LOG_A_HEAD, 0, 1);
     reg_wr(LOG_A_RUNG, 0, 1);
-    reg_wr(16'h0714, 0, 1);
+    reg_wr(16'h071C, 0, 1);
     reg_wr(LOG_A_HINTS + 16'(4 * LOG_DIES), 0, 1);
     reg_wr(16'h0702, 0, 1);
     reg_rd(LOG_A_CTRL, data);
@@ -420,10 +581,13 @@ module tb_err_log;
   initial begin
     foreach (location[i]) location[i] = 0;
     foreach (events[s]) events[s] = '0;
+    foreach (copy_bad[c]) copy_bad[c] = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    for (int slot = 0; slot < JOB_SLOTS; slot++) new_job(slot);
+    for (int slot = 0; slot < JOB_SLOTS; slot += 2) new_job(slot, slot + 1, slot % 8 == 2);
     test_registers();
+    test_copies();
+    test_job_ends();
     test_simultaneous();
     test_overflow();
     test_clear_race();
