@@ -939,6 +939,17 @@ every dropped event is counted in ``LOG_DROPPED`` and raises ``IRQ_STATUS`` bit 
      - 
      - [0] clear the corrected-bit histograms; [1] clear the rung counts; [2] clear the refresh
        hint counts
+   * - 0x714
+     - ``COPY_BAD0``
+     - RO
+     - 0
+     - bit c of each byte set while the copy of code c is bad: [7:0] encoder, [15:8] precheck,
+       [23:16] output checker, [31:24] tier 2
+   * - 0x718
+     - ``COPY_BAD1``
+     - RO
+     - 0
+     - the same for tier-1 engine e in [8e+7:8e]
    * - 0x720
      - ``LOG_HEAD0``
      - RO
@@ -978,9 +989,20 @@ without a decode (zero-syndrome bypass) is counted in ``RUNG_COUNT`` only. Words
 0x700 to 0x8FF not listed above are unmapped.
 
 Every event of the log carries its kind, a detail, the tier, channel, die, rung, tag and page of
-the job it belongs to, and for an ECC event the memory. A source that reports for a job in flight
-may give the job slot instead of the channel and die, which the log then fills in from the read
-job's handshake. Fields that do not apply to an event are zero.
+the job it belongs to, and for an ECC or code-copy event the memory. Fields that do not apply to an
+event are zero. The log records the channel, die, page and type of every job by its slot when the
+job is handed to the sequencer or the encoder. A source that reports for a job gives its slot, and
+the log takes the channel and die from that record and the tag from the job manager's table of the
+slot. For the event that ends a job (a sector outcome or a job manager end) the page also comes
+from the record, with ``frame`` 0. A job that ended before it was handed on has no record, and its
+event carries channel, die and page 0.
+
+Each failed job is logged once, by the unit that decides its status. The sequencer logs the read
+jobs that end ``UNCORRECTABLE``, ``BUS_ERROR`` or ``ECC_ERROR`` on a rung, with the rung and tier
+of the result. The job manager logs every write job that ends ``BUS_ERROR``, ``TIMEOUT``,
+``ABORTED`` or ``ECC_ERROR``, every job that it ends before a unit has it, and every read job that
+times out, is aborted or fails its table ECC in the sequencer, with the rung the job had reached
+and tier 0.
 
 .. list-table:: Log entry kinds
    :header-rows: 1
@@ -1012,19 +1034,19 @@ job's handshake. Fields that do not apply to an event are zero.
    * - 6
      - ``BUS_ERROR``
      - 0 read job, 1 write job
-     - sequencer result, job manager
+     - sequencer result (read jobs), job manager (write jobs)
    * - 7
      - ``TIMEOUT``
      - 0 read job, 1 write job
-     - sequencer result, job manager
+     - job manager
    * - 8
      - ``ABORTED``
      - 0 read job, 1 write job
-     - sequencer result, job manager
+     - job manager
    * - 9
      - sector ``ECC_ERROR``
      - 0
-     - sequencer result
+     - sequencer result (frame buffer), job manager (its tables)
    * - 10
      - syndrome-weight skip of a hard read
      - 0 decoded by tier 2, 1 read again in a recovery slot
@@ -1034,7 +1056,7 @@ job's handshake. Fields that do not apply to an event are zero.
      - AXI response
      - sequencer
    * - 12
-     - code copy marked bad
+     - code copy marked bad, once per code each time the copy becomes bad
      - code number
      - the reader holding the copy, memory named
 
@@ -1054,10 +1076,12 @@ job's handshake. Fields that do not apply to an event are zero.
      - code copy of the encoder, the precheck, the output checker and tier 2
    * - 24 + e
      - code copy of tier-1 engine e
-   * - 32 + e, 40 + e, 48 + e
-     - tier-1 engine e edge state, channel and decision memories
+   * - 32 + e, 40 + e
+     - tier-1 engine e edge state memory, and its frame memory of channel bits and decisions
    * - 56
      - encoder output buffers
+   * - 57, 58
+     - job manager stored jobs and time stamps
 
 The tier of an event is 0 when nothing was decoded, 1 or 2 for the tier that decoded the frame or
 owns the memory. The rung is the rung of the job when the event happened. Events of the sequencer carry the

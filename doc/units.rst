@@ -67,8 +67,8 @@ The small list adds ``+define+CEL_SMALL``.
        sequencer
    * - ``u_err_log``
      - ``cel_err_log``
-     - error log window, read-job handshake, results between the sequencer and the job manager,
-       checker results, frame-buffer ECC reports and channel port plane reports
+     - error log window, read-job and write-job handshakes, results between the sequencer and the
+       job manager, the event sources listed below, tag lookup in the job manager
 
 Every unit that keeps its own copy of the codes acknowledges the broadcast on its own bit of
 ``i_bcast_ack``, and a code is enabled only after every bit has acknowledged its commit.
@@ -125,24 +125,48 @@ The client index is the AXI ID, so completions (``AWID`` 0) and data writes (``A
 answered in order within each class only.
 
 ``IRQ_STATUS`` bits 0 to 3 come from the job manager and bit 4 from the code table. Bits 5 and 6
-are set in every cycle in which any frame-buffer read stream reports a word with a corrected, or
-an uncorrectable, 64-bit group. Bit 7 is set when the sequencer takes a checker result with
-``miscorrection``. Bits 8 and 9 come from the error log.
+are the ECC causes that ``log_ecc_causes`` gives for the event of every log source, ORed over the
+sources before the merge, so an event that the log drops still sets them. Bit 7 is set when the
+sequencer takes a checker result with ``miscorrection``. Bits 8 and 9 come from the error log.
 
-The error log has one event source per frame-buffer read stream, one for the checker, one per
-channel port, one for the encoder, two for the job manager and one per tier-1 engine. A checker
-result with ``miscorrection`` gives kind 1 with the result's slot and attempt. A stream's
-corrected or uncorrectable report gives kind 3 or 4 with the stream as its memory. The encoder's
-and the job manager's memory reports give kind 3 or 4 and a tier-1 engine's gives kind 4, with the
-memory numbered after the streams (``FB_STREAMS`` for the encoder, ``FB_STREAMS`` + 1 for the job
-manager, ``FB_STREAMS`` + 2 + e for engine e). The job manager's second source reports, with the
-job's slot, every completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` that
-no read result carries, which is every such write job and every job the scanner completes, as
-kind 6, 7, 8 or 9. A plane report with ``PLANE_READ_ERR`` or ``PLANE_LEN_ERR`` gives kind 5 with the
-report's slot. Results reach the job manager through the error log, which sets their refresh
-hint, and their tier is 1 when the last rung decoded (``iterations`` non-zero) and 0 otherwise,
-because no tier-2 engine is instantiated. The tracker's event inputs are tied low, because the
-sequencer has no tracker ports.
+The log sources of ``cel_top`` are listed below, in merge order after the sequencer's results.
+Each sets the memory of the interface chapter's memory table and leaves detail 0, unless stated.
+
+.. list-table:: Error log sources in cel_top
+   :header-rows: 1
+
+   * - source
+     - events
+   * - sequencer
+     - read errors and wrong lengths of a rung's plane (kind 5), miscorrections (kind 1) and refused
+       soft-data writes, with the slot, page, rung and tier of their frame. The sequencer gives a
+       refused soft-data write as kind 6, which ``cel_top`` turns into kind 11
+   * - sequencer, one per tier-2 memory
+     - corrected and uncorrectable words of tier 2's APP, message and hard-decision memories
+       (memories 13 to 15), with the frame that tier 2 holds. The sequencer names the memory in the
+       detail, which ``cel_top`` moves to the memory field
+   * - frame buffer, one per read stream
+     - kind 3 or 4 with the stream as its memory
+   * - encoder
+     - kind 3 or 4 of its code copy and its output buffers, which it reports on one pair of
+       outputs, named memory 16
+   * - job manager tables
+     - kind 3 or 4, memory 57
+   * - job manager ends
+     - kind 6, 7, 8 or 9 with the job's slot and rung, marked as the end of its job
+   * - tier-1 engine e
+     - kind 4 with tier 1 for a parity error of any of its memories, named memory 32 + e
+
+The job manager raises an end for every completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or
+``ECC_ERROR`` whose status it decides: every such write job, every job the scanner completes, and
+every read job that the sequencer returns as dropped (``ABORTED``), whose status the job manager
+rewrites to ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR``. A read result that keeps the sequencer's
+own status (``UNCORRECTABLE``, ``BUS_ERROR`` or ``ECC_ERROR``) is logged from the result as it
+passes the log, and a dropped result is not, so each failed job is logged exactly once. The job
+manager answers the log's tag lookup from its tag flops by slot, combinationally.
+
+No unit gives the bad codes of its copy to ``cel_top`` yet, so the log's ``i_copy_bad`` inputs are
+tied low, and the code table's entries raise no event.
 
 The ``o_unload_col`` and ``o_busy`` outputs of the tier-1 and tier-2 engines are open, because
 the sequencer counts the frames of each engine and the checker counts the columns of a frame
@@ -480,9 +504,11 @@ unit and does not count as in use. An accepted job's tick count is stored with i
 Both the stored job (``u_dispatch.u_jobs``) and the tick count (``u_table.u_stamps``) are kept in
 ``cel_sram_secded_1r1w`` RAMs. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` of
 ``cel_job_mgr`` are registered pulses, one per corrected or uncorrectable word of either table.
-``o_end_valid`` pulses with ``o_end_slot`` and ``o_end_status`` one cycle after a completion with
-``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` is queued from the encoder's result or
-from the scanner.
+``o_end_valid`` pulses with ``o_end_slot``, ``o_end_status`` and ``o_end_rung`` one cycle after a
+completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` is queued from the
+encoder's result, from the scanner, or from a read result that the sequencer returned
+``ABORTED``, whose rung it carries (0 for the others). ``o_log_tag`` is the tag of slot
+``i_log_slot``, read combinationally from the tag flops for the error log.
 Every ready output of the job manager is low while ``i_rst_n`` is low.
 
 Accepted jobs wait in two queues in acceptance order, one for write jobs and one for read jobs, so
@@ -2095,10 +2121,20 @@ each read result on its way from the sequencer to the job manager. Its types are
      - out
      - 1, 32, 1
      - answer in the cycle after the request rises
-   * - ``i_job_valid``, ``i_job_ready``, ``i_job_slot``, ``i_job_channel``, ``i_job_die``
+   * - ``i_read_job_valid``, ``i_read_job_ready``, ``i_read_job_slot``, ``i_read_job_channel``,
+       ``i_read_job_die``, ``i_read_job_page``
      - in
-     - 1, 1, ``SLOT_W``, ``CHAN_W``, 3
-     - read jobs handed to the sequencer, so that a slot can be turned into its channel and die
+     - 1, 1, ``SLOT_W``, ``CHAN_W``, 3, ``cel_page_t``
+     - read jobs handed to the sequencer, recorded by slot
+   * - ``i_write_job_valid``, ``i_write_job_ready``, ``i_write_job_slot``,
+       ``i_write_job_channel``, ``i_write_job_die``, ``i_write_job_page``
+     - in
+     - 1, 1, ``SLOT_W``, ``CHAN_W``, 3, ``cel_page_t``
+     - write jobs handed to the encoder, recorded by slot
+   * - ``o_tag_slot``, ``i_tag``
+     - out, in
+     - ``SLOT_W``, 16
+     - tag lookup in the job manager, answered in the same cycle
    * - ``i_result_valid``, ``o_result_ready``, ``i_result``
      - in, out, in
      - 1, 1, ``cel_log_result_t``
@@ -2111,25 +2147,43 @@ each read result on its way from the sequencer to the job manager. Its types are
      - in
      - ``SOURCES``, ``cel_log_event_t`` [``SOURCES``]
      - one event per source and cycle at most, no backpressure
+   * - ``i_copy_bad``
+     - in
+     - ``NUM_CODES`` [``LOG_COPIES``]
+     - bad codes of each code copy (encoder, precheck, checker, tier 2, each tier-1 engine), as
+       held by the copy
    * - ``o_irq_events``
      - out
      - 2
      - [0] log not empty, in every cycle, [1] an event dropped
 
-An event carries a log entry and, when ``slot_valid`` is set, the job slot whose channel and die
-are filled in as the event leaves the merge. The source fills in every other field of the entry
-(tag, page, rung, tier, detail and memory). The kinds, details and memory identifiers are the
-constants of ``cel_log_pkg``, named as in the interface chapter. The function ``log_ecc_causes``
-of ``cel_log_pkg`` gives the ``IRQ_STATUS`` ECC causes (bits 5 and 6) of one source's event, and
-the top level ORs it over every source, so an event that the log drops still raises its cause. The slot table holds ``CHAN_W`` + 3 bits for each of
-the ``JOB_SLOTS`` slots in flops and is written on the read-job handshake. A source reports while
-its job is in flight, so the slot cannot be reused before its event leaves the merge. Results are
-the exception, because their handshake ends the job, so they are located in the cycle they pass.
+An event carries a log entry and may carry a job slot. With ``slot_valid`` set, the channel and die
+are taken from the slot's record and the tag from the job manager as the event leaves the merge.
+With ``job_end`` also set, the event ends its job, so the page is taken from the record as well,
+the detail of kind 6, 7 or 8 becomes 1 for a write job, and the record is marked empty. A slot
+whose record is empty (a job the job manager ended before handing it on, or a second end) gives
+channel, die and page 0. The source fills in every other field. The kinds, details and memory
+identifiers are the constants of ``cel_log_pkg``, named as in the interface chapter, and
+``log_ecc_causes`` gives the ``IRQ_STATUS`` ECC causes of one event.
+
+The record of a slot is written when its job is handed to the sequencer or the encoder. Channel,
+die, the job type and the record's valid bit are flops (``JOB_SLOTS`` × (``CHAN_W`` + 5) bits).
+The pages (``JOB_SLOTS`` × 32 bits) are in a ``cel_sram_1r1w``, read as an ending event leaves the
+merge, so the page joins the entry one cycle later, as it is written to the log. The table has one
+write port, so a write job handed on in the same cycle as a read job is written one cycle later.
+The job manager hands on each kind of job at most every other cycle, so one waiting write is
+enough, which an assertion checks. Every event is reported while its job holds its slot, and a
+result or an end is reported before its completion is posted, which frees the slot.
+
+A code copy whose bad codes gain a code gives kind 12 with that code as the detail and the copy's
+memory, from one merge source per copy. A copy reads one word per cycle, so it marks at most one
+code bad per cycle, which an assertion checks. ``COPY_BAD0`` and ``COPY_BAD1`` read the inputs
+directly.
 
 The result passes combinationally. The hint rule of the interface chapter is evaluated on it, the
 refresh hint is ORed into the flag, and valid and ready are passed through unchanged. A result with
-status ``UNCORRECTABLE``, ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` also becomes an
-event on the merge's source 0, ahead of the ``SOURCES`` inputs.
+status ``UNCORRECTABLE``, ``BUS_ERROR`` or ``ECC_ERROR`` also becomes an ending event on the merge's
+source 0, ahead of the ``SOURCES`` inputs and the ``LOG_COPIES`` copy sources.
 
 Merge
 ^^^^^
@@ -2141,7 +2195,7 @@ order. An event that finds its source's queue full is dropped and counted, which
 reporting on more than two cycles while its queue waits its turn. The log itself is a 32-entry
 ``cel_fifo`` of 78-bit entries (2,496 bits, so it is held in flops), written one cycle after the
 merge. When it is full the event is dropped and counted, and the log keeps its oldest entries. Up
-to ``SOURCES`` + 2 drops are added to ``LOG_DROPPED`` in one cycle.
+to ``SOURCES`` + ``LOG_COPIES`` + 2 drops are added to ``LOG_DROPPED`` in one cycle.
 
 .. list-table:: Log entry, ``cel_log_entry_t``
    :header-rows: 1
@@ -2151,7 +2205,7 @@ to ``SOURCES`` + 2 drops are added to ``LOG_DROPPED`` in one cycle.
    * - [3:0]
      - kind, ``cel_log_kind_e``
    * - [7:4]
-     - detail (plane status of a read error, code of a bad copy, job type of a job-manager event)
+     - detail (plane status of a read error, code of a bad copy, job type of a job end)
    * - [9:8]
      - tier
    * - [12:10], [15:13]
@@ -2179,8 +2233,9 @@ Tests
 
 ``make unit-log-large`` and ``make unit-log-small`` run ``dv/unit/log/tb_err_log.sv`` with four
 sources from random initial state with assertions on. The testbench keeps its own record of every
-event it sends, the slot table, the hint rule and every counter, pops every entry over the register
-port and matches it against the oldest unmatched event of its source.
+event it sends, the job records, the tags it answers the lookup with, the hint rule and every
+counter, pops every entry over the register port and matches it against the oldest unmatched event
+of one of the sources.
 
 .. list-table:: Error log unit tests
    :header-rows: 1
@@ -2204,6 +2259,15 @@ port and matches it against the oldest unmatched event of its source.
        combinationally, ``REFRESH`` rewritten every 50 results, random events of every kind 1 to
        12 with random fields and memory, with and without slots, every counter compared at the
        end
+   * - copies
+     - random codes of every copy marked bad, several copies in one cycle, codes cleared and marked
+       again: one kind-12 event per newly bad code with the copy's memory, ``COPY_BAD0`` and
+       ``COPY_BAD1`` after every change
+   * - job ends
+     - read jobs, write jobs, and both handed on in one cycle with and without a stalled sequencer,
+       each ended by a job-manager end of kind 6 to 9, some twice: channel, die, page, tag and the
+       write detail from the record, zeros for the second end; ``UNCORRECTABLE`` and dropped
+       results on neighbouring slots, the dropped ones never logged
    * - ECC causes
      - ``log_ecc_causes`` of every event sent, against the kind
 

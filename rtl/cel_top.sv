@@ -253,6 +253,7 @@ module cel_top
   logic                                                       job_end_valid;
   logic             [             SLOT_W-1:0]                 job_end_slot;
   cel_status_e                                                job_end_status;
+  logic             [                    7:0]                 job_end_rung;
 
   // precheck
   logic                                                       pc_job_valid;
@@ -494,7 +495,10 @@ module cel_top
       .o_ecc_uncorrectable(job_ecc_uncorrectable),
       .o_end_valid        (job_end_valid),
       .o_end_slot         (job_end_slot),
-      .o_end_status       (job_end_status)
+      .o_end_status       (job_end_status),
+      .o_end_rung         (job_end_rung),
+      .i_log_slot         (tag_slot),
+      .o_log_tag          (tag)
   );
 
   cel_axi_mgr #(
@@ -1004,12 +1008,13 @@ module cel_top
 
     log_valid[LOG_SRC_JOB] = job_ecc_corrected || job_ecc_uncorrectable;
     log_event[LOG_SRC_JOB].entry.kind = job_ecc_uncorrectable ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
-    log_event[LOG_SRC_JOB].entry.memory = LOG_MEM_JOB_TABLE;
+    log_event[LOG_SRC_JOB].entry.memory = LOG_MEM_JOB_ENTRY;
 
     log_valid[LOG_SRC_JOB_END] = job_end_valid;
     log_event[LOG_SRC_JOB_END].slot_valid = 1'b1;
     log_event[LOG_SRC_JOB_END].job_end = 1'b1;
     log_event[LOG_SRC_JOB_END].slot = job_end_slot;
+    log_event[LOG_SRC_JOB_END].entry.rung = job_end_rung;
     case (job_end_status)
       ST_BUS_ERROR: log_event[LOG_SRC_JOB_END].entry.kind = LOG_BUS_ERROR;
       ST_TIMEOUT: log_event[LOG_SRC_JOB_END].entry.kind = LOG_TIMEOUT;
@@ -1034,17 +1039,12 @@ module cel_top
     end
   end
 
-  // No unit gives its code copy's bad codes or the job manager's tags yet.
+  // no unit gives the bad codes of its copy yet
   always_comb begin
     for (int c = 0; c < LOG_COPIES; c++) begin
       copy_bad[c] = '0;
     end
   end
-
-  logic unused_tag_slot;
-
-  assign unused_tag_slot = ^tag_slot;
-  assign tag = '0;
 
   cel_err_log #(
       .SOURCES(LOG_SOURCES)

@@ -183,6 +183,8 @@
 #define CEL_LOG_CTRL              0x708u
 #define CEL_REFRESH               0x70Cu
 #define CEL_HIST_CLEAR            0x710u
+#define CEL_COPY_BAD0             0x714u
+#define CEL_COPY_BAD1             0x718u
 #define CEL_LOG_HEAD(w)           (0x720u + 4u * (w))
 #define CEL_RUNG_COUNT(r)         (0x740u + 4u * (r))
 #define CEL_HIST_CORRECTED(t, b)  (0x800u + 4u * (16u * (t) + (b)))
@@ -214,8 +216,18 @@
 #define CEL_LOG_HEAD0_DIE_MASK    0x0000E000u
 #define CEL_LOG_HEAD0_RUNG_SHIFT  16
 #define CEL_LOG_HEAD0_RUNG_MASK   0x00FF0000u
+#define CEL_LOG_HEAD0_MEMORY_SHIFT 24
+#define CEL_LOG_HEAD0_MEMORY_MASK 0x3F000000u
 #define CEL_LOG_HEAD0_VALID       (1u << 31)
 #define CEL_LOG_HEAD1_TAG_MASK    0x0000FFFFu
+
+/* COPY_BAD0 bytes, and COPY_BAD1 byte e for tier-1 engine e; bit c of a byte is code c */
+#define CEL_COPY_BAD_ENCODER_SHIFT  0
+#define CEL_COPY_BAD_PRECHECK_SHIFT 8
+#define CEL_COPY_BAD_CHECKER_SHIFT  16
+#define CEL_COPY_BAD_T2_SHIFT       24
+#define CEL_COPY_BAD_T1_SHIFT(e)    (8u * (e))
+#define CEL_COPY_BAD_MASK           0xFFu
 
 enum cel_log_kind {
   CEL_LOG_MISCORRECTION = 1,
@@ -226,8 +238,28 @@ enum cel_log_kind {
   CEL_LOG_BUS_ERROR = 6,
   CEL_LOG_TIMEOUT = 7,
   CEL_LOG_ABORT = 8,
-  CEL_LOG_ECC_ERROR = 9
+  CEL_LOG_ECC_ERROR = 9,
+  CEL_LOG_SKIP = 10,
+  CEL_LOG_SOFT_REFUSED = 11,
+  CEL_LOG_COPY_BAD = 12
 };
+
+/* memory of an ECC or code-copy log entry */
+#define CEL_LOG_MEM_FB(stream)    (0u + (stream))
+#define CEL_LOG_MEM_CODE_TABLE    12u
+#define CEL_LOG_MEM_T2_APP        13u
+#define CEL_LOG_MEM_T2_MESSAGE    14u
+#define CEL_LOG_MEM_T2_DECISION   15u
+#define CEL_LOG_MEM_COPY_ENCODER  16u
+#define CEL_LOG_MEM_COPY_PRECHECK 17u
+#define CEL_LOG_MEM_COPY_CHECKER  18u
+#define CEL_LOG_MEM_COPY_T2       19u
+#define CEL_LOG_MEM_COPY_T1(e)    (24u + (e))
+#define CEL_LOG_MEM_T1_EDGE(e)    (32u + (e))
+#define CEL_LOG_MEM_T1_FRAME(e)   (40u + (e))
+#define CEL_LOG_MEM_ENC_OUT       56u
+#define CEL_LOG_MEM_JOB_ENTRY     57u
+#define CEL_LOG_MEM_JOB_STAMP     58u
 
 /* code table */
 #define CEL_NUM_CODES             8u

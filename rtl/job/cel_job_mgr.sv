@@ -51,7 +51,10 @@ module cel_job_mgr
     output logic                             o_ecc_uncorrectable,
     output logic                             o_end_valid,
     output logic            [    SLOT_W-1:0] o_end_slot,
-    output cel_status_e                      o_end_status
+    output cel_status_e                      o_end_status,
+    output logic            [           7:0] o_end_rung,
+    input  logic            [    SLOT_W-1:0] i_log_slot,
+    output logic            [          15:0] o_log_tag
 );
 
   // table ecc
@@ -63,6 +66,7 @@ module cel_job_mgr
   logic                          end_valid;
   logic          [   SLOT_W-1:0] end_slot;
   cel_status_e                   end_status;
+  logic          [          7:0] end_rung;
 
   // fetch to check
   logic                          desc_valid;
@@ -194,6 +198,8 @@ module cel_job_mgr
       .i_lookup_slot     (lookup_slot),
       .o_lookup_tag      (lookup_tag),
       .o_lookup_gc       (lookup_gc),
+      .i_log_slot        (i_log_slot),
+      .o_log_tag         (o_log_tag),
       .o_jobs_active     (o_status.jobs_active),
       .i_entry_ecc_fail  (entry_ecc_fail),
       .i_entry_ecc_slot  (entry_ecc_slot),
@@ -201,7 +207,8 @@ module cel_job_mgr
       .o_ecc_fail        (table_ecc_fail),
       .o_end_valid       (end_valid),
       .o_end_slot        (end_slot),
-      .o_end_status      (end_status)
+      .o_end_status      (end_status),
+      .o_end_rung        (end_rung)
   );
 
   cel_job_dispatch u_dispatch (
@@ -246,6 +253,7 @@ module cel_job_mgr
   always_ff @(posedge i_clk) begin
     o_end_slot   <= end_slot;
     o_end_status <= end_status;
+    o_end_rung   <= end_rung;
   end
 
   cel_job_cpl u_cpl (

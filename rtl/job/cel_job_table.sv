@@ -47,6 +47,8 @@ module cel_job_table
     input  logic           [   SLOT_W-1:0] i_lookup_slot,
     output logic           [         15:0] o_lookup_tag,
     output logic                           o_lookup_gc,
+    input  logic           [   SLOT_W-1:0] i_log_slot,
+    output logic           [         15:0] o_log_tag,
     output logic           [     SLOT_W:0] o_jobs_active,
     input  logic                           i_entry_ecc_fail,
     input  logic           [   SLOT_W-1:0] i_entry_ecc_slot,
@@ -54,7 +56,8 @@ module cel_job_table
     output logic                           o_ecc_fail,
     output logic                           o_end_valid,
     output logic           [   SLOT_W-1:0] o_end_slot,
-    output cel_status_e                    o_end_status
+    output cel_status_e                    o_end_status,
+    output logic           [          7:0] o_end_rung
 );
 
   localparam int unsigned TICK_W = 17;
@@ -269,12 +272,15 @@ module cel_job_table
   assign push = o_cq_valid && i_cq_ready;
   assign push_slot = o_cq.slot;
 
-  // Failed ends that no read result carries: write jobs, and jobs the scanner completes. A read
-  // result reaches the error log through the sequencer.
-  assign o_end_valid = push && (i_enc_done_valid || (!i_rd_result_valid && !acc_bad_req)) &&
-      (o_cq.status inside {ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_ECC_ERROR});
+  // Failed ends that the table decides: write jobs, jobs the scanner completes and read jobs that
+  // the sequencer dropped. A read result with the sequencer's own status reaches the error log
+  // through the sequencer.
+  assign o_end_valid = push &&
+      (i_enc_done_valid || (i_rd_result_valid ? (i_rd_result.status == ST_ABORTED) : !acc_bad_req))
+      && (o_cq.status inside {ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_ECC_ERROR});
   assign o_end_slot = o_cq.slot;
   assign o_end_status = o_cq.status;
+  assign o_end_rung = o_cq.rung;
 
   // abort, channel abort and flush compare against every slot
   always_comb begin
@@ -557,6 +563,7 @@ module cel_job_table
   assign o_killed = killed_r;
   assign o_lookup_tag = tag_r[i_lookup_slot];
   assign o_lookup_gc = gc_r[i_lookup_slot];
+  assign o_log_tag = tag_r[i_log_slot];
   assign o_jobs_active = active_r;
 
   assign unused_desc = ^{i_acc_desc.reserved, i_acc_desc.reserved_w3, i_acc_desc.flags,

@@ -59,10 +59,10 @@ package cel_log_pkg;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_T2 = 6'd19;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_T1 = 6'd24;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_EDGE = 6'd32;
-  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_CHANNEL = 6'd40;
-  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_DECISION = 6'd48;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_FRAME = 6'd40;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_ENC_OUT = 6'd56;
-  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_JOB_TABLE = 6'd57;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_JOB_ENTRY = 6'd57;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_JOB_STAMP = 6'd58;
 
   // verilator lint_on UNUSEDPARAM
 

@@ -161,6 +161,8 @@ module tb_cel_job_mgr;
   logic end_valid;
   logic [SLOT_W-1:0] end_slot;
   cel_status_e end_status;
+  logic [7:0] end_rung;
+  logic [15:0] end_tag;
 
   cel_job_mgr dut (
       .i_clk              (i_clk),
@@ -213,7 +215,10 @@ module tb_cel_job_mgr;
       .o_ecc_uncorrectable(ecc_uncorrectable),
       .o_end_valid        (end_valid),
       .o_end_slot         (end_slot),
-      .o_end_status       (end_status)
+      .o_end_status       (end_status),
+      .o_end_rung         (end_rung),
+      .i_log_slot         (end_slot),
+      .o_log_tag          (end_tag)
   );
 
   cel_axi_mgr #(
@@ -533,6 +538,30 @@ module tb_cel_job_mgr;
       if (!j.abortable) begin
         fail($sformatf("tag %0d: killed without an abort or timeout", tag));
       end
+    end
+    // one end event for every failed end that the job manager decides, none for a read result
+    // that keeps the sequencer's status
+    begin
+      bit expect_end;
+      int seen;
+      expect_end = c.status inside {ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_ECC_ERROR} &&
+          j.verdict == ST_OK && !(j.d.opcode == 8'd2 && j.handed && j.unit_done && !j.unit_dropped);
+      seen = ends_of_tag.exists(tag) ? ends_of_tag[tag] : 0;
+      end_checks++;
+      if (seen != int'(expect_end)) begin
+        fail($sformatf("tag %0d: %0d end events for status %0d, expected %0d (opcode %0d)", tag,
+                       seen, c.status, expect_end, j.d.opcode));
+      end else if (expect_end) begin
+        if (end_status_of_tag[tag] != cel_status_e'(c.status)) begin
+          fail($sformatf("tag %0d: end event status %0d, completion %0d", tag,
+                         end_status_of_tag[tag], c.status));
+        end
+        if (end_rung_of_tag[tag] != int'(c.rung)) begin
+          fail($sformatf("tag %0d: end event rung %0d, completion %0d", tag,
+                         end_rung_of_tag[tag], c.rung));
+        end
+      end
+      ends_of_tag.delete(tag);
     end
     if (j.d.opcode == 8'd2 && j.handed && j.unit_done && !j.unit_dropped) begin
       logic [16:0] sum;
@@ -1148,6 +1177,22 @@ module tb_cel_job_mgr;
   int ecc_corrected_events = 0;
   int ecc_uncorrectable_events = 0;
   int ecc_end_events = 0;
+
+  // end events for the error log, by the tag the log looks up from the slot
+  int ends_of_tag[int];
+  cel_status_e end_status_of_tag[int];
+  int end_rung_of_tag[int];
+  int end_checks = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && end_valid) begin
+      int t;
+      t = int'(end_tag);
+      ends_of_tag[t] = ends_of_tag.exists(t) ? ends_of_tag[t] + 1 : 1;
+      end_status_of_tag[t] = end_status;
+      end_rung_of_tag[t] = int'(end_rung);
+    end
+  end
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -2193,7 +2238,7 @@ module tb_cel_job_mgr;
              next_tag - 1, cq_writes, unit_drops, late_drops, inuse_incs);
     $display("drops timed against their command: %0d", drops_checked);
     if (drops_checked < 50) fail("few drops timed against their command");
-    if (errors == 0) $display("PASS: job_mgr");
+    if (errors == 0) $display("PASS: job_mgr, %0d completions checked for their end events", end_checks);
     else $display("FAIL: job_mgr: %0d errors", errors);
     if (errors != 0) $fatal(1);
     $finish;
