@@ -403,6 +403,65 @@ module tb_err_log;
     check(!irq_events[0], "not-empty cause high after draining");
   endtask
 
+  // every source on every cycle of a burst: round robin keeps the sources within one event, and
+  // each source's kept events are in order with its refused ones missing
+  task automatic test_fairness();
+    logic [31:0] word[3];
+    int count[MERGED];
+    int low;
+    int high;
+    foreach (count[q]) count[q] = 0;
+    for (int i = 0; i < 5 * SOURCES; i++) begin
+      @(negedge clk);
+      for (int s = 0; s < SOURCES; s++) begin
+        cel_log_entry_t e = random_entry(s + 1);
+        events[s].entry = e;
+        events[s].slot_valid = 1'b0;
+        events[s].job_end = 1'b0;
+        sent[s+1].push_back(e);
+      end
+      event_valid = '1;
+    end
+    @(negedge clk);
+    event_valid = '0;
+    repeat (2 * MERGED + 4) @(negedge clk);
+    forever begin
+      cel_log_entry_t got;
+      int source;
+      int at;
+      for (int i = 0; i < 3; i++) reg_rd(LOG_A_HEAD + 16'(4 * i), word[i]);
+      if (!word[0][31]) break;
+      got = '0;
+      {got.rung, got.die, got.channel, got.tier, got.detail, got.kind} = word[0][23:0];
+      got.memory = word[0][29:24];
+      got.tag = word[1][15:0];
+      got.page = word[2];
+      source = int'(got.detail);
+      at = -1;
+      if (source >= 1 && source <= SOURCES) begin
+        foreach (sent[source][k]) if (at < 0 && sent[source][k] == got) at = k;
+      end
+      check(at >= 0, $sformatf("burst entry %h is no later event of its source", got));
+      if (at >= 0) begin
+        repeat (at + 1) void'(sent[source].pop_front());
+        count[source]++;
+        logged++;
+      end
+      reg_wr(LOG_A_CTRL, 32'h1);
+    end
+    for (int q = 0; q < MERGED; q++) sent[q].delete();
+    low = count[1];
+    high = count[1];
+    for (int q = 2; q <= SOURCES; q++) begin
+      low = count[q] < low ? count[q] : low;
+      high = count[q] > high ? count[q] : high;
+    end
+    check(high - low <= 1 && low >= 5, $sformatf("burst served %0d to %0d events per source", low,
+                                                 high));
+    reg_wr(LOG_A_CTRL, 32'h2);
+    overflow_pulses = 0;
+  endtask
+
   task automatic test_overflow();
     logic [31:0] data;
     int extra = 7;
@@ -590,6 +649,7 @@ module tb_err_log;
     test_job_ends();
     test_simultaneous();
     test_overflow();
+    test_fairness();
     test_clear_race();
     test_results(600);
     drain(-1);

@@ -54,11 +54,13 @@ correct or flagged.
   with β = 2^−m and sign-symmetric rounding, one copy of every memory with an edge FIFO from
   pass 1 to pass 2, an APP bypass for columns shared by consecutive layers, SECDED on its APP,
   message, edge FIFO and hard-decision memories.
-- Read-level tracker: one offset per die, moved one step at a time from the ones-count and
-  corrected-bit disparity of the page type read at an odd number of levels, readable, writable and
-  frozen by firmware.
-- Error log of 32 events over APB with a drop count, corrected-bit histograms per tier, sector
-  counts per rung, and refresh hints with a per-die count.
+- Read-level tracker: one offset per die, moved by up to seven steps at once from the ones-count
+  and corrected-bit disparity of the page type read at an odd number of levels, taking the offset
+  of a retry rung that succeeds unless firmware wrote or froze it since the job began, readable,
+  writable and frozen by firmware.
+- Error log of 32 events over APB with a drop count, each event with its memory, job tag, channel,
+  die, page, rung and tier, corrected-bit histograms per tier, sector counts per rung, refresh
+  hints with a per-die count, and the bad codes of every code copy in `COPY_BAD0` and `COPY_BAD1`.
 
 ## Layout
 
@@ -170,7 +172,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 | Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
 | The tracker is not driven in `cel_top`, and its 95% target is not measured at the top level | the sequencer has no outputs for a hard read's verdict (die, page type, offset used, ones count, transmitted bits, erased and failed) or for a success's corrected-bit counts, so the tracker's event inputs are tied low and offsets move only by firmware writes |
 | The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
-| Some error-log sources are not connected | tier 2's SECDED (tier 2 is not wired), the job manager (timeouts, aborts, write-job bus errors) and per-rung events of the sequencer have no event outputs; no source gives a tag or page, so those fields are 0, and a result's tier is taken as 1 when its last rung decoded |
+| Some error-log events lack a field or a source | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the encoder reports its code copy and output buffers on one pair of outputs (logged as memory 16), the job manager its stored jobs and time stamps on another (logged as memory 57), and a tier-1 engine all its parity errors on one output (logged as memory 32 + e); the sequencer gives a refused soft-data write without its AXI response (detail 0) and raises no skip event (kind 10). The split outputs exist on the units of the SRAM-ECC work but are not wired in this tree |
+| The error log reads a job's record and tag when the event leaves its merge | a result or a job-manager end waits at most about two cycles per log source (about 56 in the large build) in the merge; a completion posted and its slot given to a new job within that time would give the event the new job's channel, die, page and tag. No test provokes it |
 | Review finding 10 (tracker moving mid-ladder) has no test | it needs the tracker |
 | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and their `tb-small-` forms fail (listed in `dv/known_failures.txt`) | they expect the ladder of the interface chapter, which the sequencer does not run yet |
 | No top-level test flips bits in a tier-2 memory during a ladder decode | tier 2 is not in `cel_top`, so the bench has no instance to reach; only `dv/unit/t2` does it |
@@ -181,12 +184,11 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| Tier 2's corrected single-bit errors are not reported | tier 2 is not wired, so its SECDED reports do not reach the error log |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The tier-1 code copies and edge and frame memories, the encoder output buffers and the job manager's and sequencer's tables have no parity or SECDED | SECDED covers the frame buffer, tier 2, the code table's entries and the code copies of the encoder, precheck and checker |
 | A double error in the encoder's code copy is not flagged | the encoder instantiates `cel_code_colmem`, which corrects single errors but leaves the error outputs of `cel_code_colmem_ecc` open; the encoder must take `o_rd_error` and fail the write job |
-| Corrected and uncorrectable reads of the code copies and the code table reach neither `IRQ_STATUS` bits 5 and 6 nor an error log, and a bad code copy is not visible to firmware | `cel_precheck`, `cel_out_check` and `cel_code_table` have no event ports, because `cel_top` connects them by name and an open output fails lint; the copies' `o_rd_corrected` and `o_bad` stay inside the units, and only the code table's `CODE_ECC` counts are readable |
+| Corrected and uncorrectable reads of the code copies and the code table reach neither `IRQ_STATUS` bits 5 and 6 nor the error log, and `COPY_BAD0` and `COPY_BAD1` read 0 | in this tree the encoder, precheck, checker, tier-1 and tier-2 engines and the code table give their copies' corrected and uncorrectable reads and bad codes on no port, so `cel_top` ties the log's `i_copy_bad` inputs low and no kind-12 event is raised; only the code table's `CODE_ECC` counts are readable. The log side (copy sources, kind 12, the registers) is built and unit-tested |
 | The code-copy outcomes at the block's ports have no top-level test | the unit tests place the faults; the top-level bench was not built for this change |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the wrapper's macro choice keeps the same macros and tile counts, but `make synth` has not been run since, so no timing of the added decoders is known |
 | The tier-1 check network is not bound to row groups | every one of the 12 update sources reaches every one of the 16 rows, and each of the 8 read slots selects among all 16 (320,223 Yosys generic cells for `cel_t1_checks` alone in the small build). A binding of slots to rows changes the packing of the code copy, the compacted schedule of the issue stage, the column window of the variable-node stage, the held parts of stage 7 and the model's schedule, and was not built; the network is split into one module per row and one per read slot instead |
