@@ -2252,6 +2252,9 @@ of one of the sources.
      - 39 events into the 32-entry log: exactly 7 dropped and counted with 7 overflow pulses,
        ``LOG_STATUS`` full with its overflow bit, the clear; every source on three cycles in a row:
        logged plus dropped equals sent, and the refused events are third events of a source
+   * - burst
+     - every source on each of 20 cycles: each source's kept events in order, the counts served
+       per source within one of each other
    * - clear race
      - a histogram clear one cycle before, in and one cycle after the cycle that counts a sector
    * - random
@@ -2278,11 +2281,11 @@ of one of the sources.
      - checks
      - outcome
    * - ``unit-log-large``
-     - 7,896
-     - pass; 673 entries popped and matched
+     - 8,732
+     - pass; 798 entries popped and matched
    * - ``unit-log-small``
-     - 7,594
-     - pass; 644 entries popped and matched
+     - 8,354
+     - pass; 775 entries popped and matched
 
 Recovery sequencer
 ------------------
