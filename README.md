@@ -54,11 +54,13 @@ correct or flagged.
   with β = 2^−m and sign-symmetric rounding, one copy of every memory with an edge FIFO from
   pass 1 to pass 2, an APP bypass for columns shared by consecutive layers, SECDED on its APP,
   message, edge FIFO and hard-decision memories.
-- Read-level tracker: one offset per die, moved one step at a time from the ones-count and
-  corrected-bit disparity of the page type read at an odd number of levels, readable, writable and
-  frozen by firmware.
-- Error log of 32 events over APB with a drop count, corrected-bit histograms per tier, sector
-  counts per rung, and refresh hints with a per-die count.
+- Read-level tracker: one offset per die, moved by up to seven steps at once from the ones-count
+  and corrected-bit disparity of the page type read at an odd number of levels, taking the offset
+  of a retry rung that succeeds unless firmware wrote or froze it since the job began, readable,
+  writable and frozen by firmware.
+- Error log of 32 events over APB with a drop count, each event with its memory, job tag, channel,
+  die, page, rung and tier, corrected-bit histograms per tier, sector counts per rung, refresh
+  hints with a per-die count, and the bad codes of every code copy in `COPY_BAD0` and `COPY_BAD1`.
 
 ## Layout
 
@@ -150,7 +152,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | tier-2 cycles per iteration, 9-row code | 220 (two circulants per cycle) | 297 in both builds | `make test-t2-large`, `make test-t2-small` |
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
-| read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 84.6% (1,299 of 1,536; 96.4%, 94.8%, 82.0% and 65.1% by retention level) | `make rl-tracker-drift` |
+| read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
@@ -168,10 +170,11 @@ Each figure was measured by the make target named beside it, in simulation unles
 | --- | --- |
 | The ladder past rung 0 is not built in the sequencer | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the output checker's soft-data write is built and unit-tested but nothing drives it, and there are no recovery slots, recovery queue, retry, soft or tier-2 rungs at the top level. The top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`), except the ladder tests below, which expect the whole ladder. At raw BER 1e-3, 3 of 400 sectors of `tb-read-throughput` end this way and are left out of its rate |
 | Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
-| The tracker is not driven in `cel_top`, and its 95% target is not measured at the top level | the sequencer has no outputs for a hard read's verdict (die, page type, offset used, ones count, transmitted bits, erased and failed) or for a success's corrected-bit counts, so the tracker's event inputs are tied low and offsets move only by firmware writes |
-| The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
-| Some error-log sources are not connected | tier 2's SECDED (tier 2 is not wired), the job manager (timeouts, aborts, write-job bus errors) and per-rung events of the sequencer have no event outputs; no source gives a tag or page, so those fields are 0, and a result's tier is taken as 1 when its last rung decoded |
-| Review finding 10 (tracker moving mid-ladder) has no test | it needs the tracker |
+| The tracker's 95% target at the top level has no figure here | the sequencer now drives the tracker in `cel_top`, but `make tb-rl-tracker` has not been run to its end on this tree, so only the model's figure is given |
+| Some error-log events lack a field or a source | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the encoder reports its code copy and output buffers on one pair of outputs (logged as memory 16), the job manager its stored jobs and time stamps on another (logged as memory 57), and a tier-1 engine all its parity errors on one output (logged as memory 32 + e); the sequencer gives a refused soft-data write without its AXI response (detail 0) and raises no skip event (kind 10). The split outputs exist on the units of the SRAM-ECC work but are not wired in this tree |
+| `tb-small-err-log` fails on seed 1, `tb-small-log-stats` was stopped at a 25-minute limit on the loaded machine, and `tb-err-log`, `tb-log-stats`, `tb-rl-tracker`, `tb-small-rl-tracker` and `tb-rl-tracker-ladder` were not run on this tree (all listed in `dv/known_failures.txt`) | in `tb-small-err-log` tier 2's memories raise uncorrectable events with no fault placed, which overflow the log so that read-error entries are lost, miscorrection events carry tier 0 instead of the decoding tier, frame-buffer events carry no job, and the bench still expects a frame-buffer stream in the detail, where the interface chapter now puts it in the memory field. Its timeout, abort, refused data write, read error and sector `ECC_ERROR` entries match the bench with their tags and pages; a write job's bus error carries detail 1 as the interface chapter gives, where the bench expects 0 |
+| The error log reads a job's record and tag when the event leaves its merge | a result or a job-manager end waits at most about two cycles per log source (about 56 in the large build) in the merge; a completion posted and its slot given to a new job within that time would give the event the new job's channel, die, page and tag. No test provokes it |
+| Review finding 10 (tracker moving mid-ladder) passes in the small build only | `tb-small-rl-tracker-ladder` passes (seed 1); the large-build `tb-rl-tracker-ladder` has not been run on this tree and stays listed in `dv/known_failures.txt` |
 | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and their `tb-small-` forms fail (listed in `dv/known_failures.txt`) | they expect the ladder of the interface chapter, which the sequencer does not run yet |
 | No top-level test flips bits in a tier-2 memory during a ladder decode | tier 2 is not in `cel_top`, so the bench has no instance to reach; only `dv/unit/t2` does it |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
@@ -181,13 +184,13 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| Tier 2's corrected single-bit errors are not reported | tier 2 is not wired, so its SECDED reports do not reach the error log |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The tier-2 code copy and the FIFOs held in RAM have no SECDED or parity | the tier-2 row lists (16 RAMs of 1,280 × 15 bits), the tier-2 replay FIFO and, in the large build, the sequencer's four pending-read FIFOs (256 × 8 bits) sit in plain `cel_sram_1r1w` RAMs; `cel_fifo` has no error output for its owners to act on |
 | An uncorrectable word of the sequencer's context or state table is not acted on | both tables are SECDED wrappers, so single errors are corrected, but the sequencer has no rule yet that completes the job `ECC_ERROR` exactly once from a table word it cannot trust, and the flags have no reader |
 | The per-memory ECC event ports have no reader in `cel_top`, so `make lint-large` and `make lint-small` fail with `UNUSEDSIGNAL` | the copies of the encoder, precheck, checker and tier-1 engines (corrected, failed, bad), the encoder's output buffers, the code table's entries, the job manager's stored jobs and time stamps, and the engines' edge and frame memories have event ports connected to signals that the error-log section does not read yet; until it does, corrected reads of these memories reach neither the log nor `IRQ_STATUS` bit 5 |
 | `tb-ram-fault` and `tb-small-ram-fault` have not been run, so no flip inside a tier-1 engine has been shown to change a decode at the top level | the large bench was stopped after about 50 minutes on the loaded machine, with the engine block compiled and 26 of the 421 C++ files of the top compiled; `tb-hook-probe` shows that the hooks inside an engine block register under their design names and place flips at the requested cycle, and that an unplaced flip fails the check |
+| Corrected and uncorrectable reads of the code copies and the code table reach neither `IRQ_STATUS` bits 5 and 6 nor the error log, and `COPY_BAD0` and `COPY_BAD1` read 0 | in this tree the encoder, precheck, checker, tier-1 and tier-2 engines and the code table give their copies' corrected and uncorrectable reads and bad codes on no port, so `cel_top` ties the log's `i_copy_bad` inputs low and no kind-12 event is raised; only the code table's `CODE_ECC` counts are readable. The log side (copy sources, kind 12, the registers) is built and unit-tested |
 | The code-copy outcomes at the block's ports have no top-level test | the unit tests place the faults; the top-level bench was not built for this change |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | The tier-1 check network is not bound to row groups | every one of the 12 update sources reaches every one of the 16 rows, and each of the 8 read slots selects among all 16 (320,223 Yosys generic cells for `cel_t1_checks` alone in the small build). A binding of slots to rows changes the packing of the code copy, the compacted schedule of the issue stage, the column window of the variable-node stage, the held parts of stage 7 and the model's schedule, and was not built; the network is split into one module per row and one per read slot instead |
