@@ -23,7 +23,8 @@ TOP_ENGINES := $(foreach engine,0 1 2 3,g_t1[$(engine)].u_t1_engine)
 
 export TMPDIR := /tmp
 
-.PHONY: synth synth-top top-netlist synth-engine synth-t1 synth-t1-units synth-t2 flops-t2 check-flow
+.PHONY: synth synth-top top-netlist synth-engine synth-t1 synth-t1-units synth-t2 flops-t2 check-flow \
+  cells-t1-checks
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
@@ -71,6 +72,19 @@ flops-t2: check-flow
 	awk '$$2 ~ /^\$$.*dff.*_[0-9]+$$/ { n = split($$2, w, "_"); bits += $$1 * w[n] } \
 	  END { if (bits == 0) { print "FAIL: flops-t2: no flip-flop in $(T2_FLOPS)"; exit 1 } \
 	  print "cel_t2_engine $(T2_BUILD): " bits " flip-flop bits" }' $(T2_FLOPS)
+
+# Yosys generic cells of the tier-1 check network alone, mapped by the stock synth script
+T1_CHECKS_FILES := $(addprefix $(ROOT)/rtl/,cel_pkg.sv t1/cel_t1_check_row.sv t1/cel_t1_check_read.sv \
+  t1/cel_t1_checks.sv)
+T1_CHECKS_STAT := $(WORK)/t1/checks_cells_$(T1_BUILD).txt
+cells-t1-checks:
+	mkdir -p $(dir $(T1_CHECKS_STAT))
+	yosys -q -p "read_slang --ignore-assertions $(if $(filter small,$(T1_BUILD)),-D CEL_SMALL) \
+	  --top cel_t1_checks $(T1_CHECKS_FILES); synth -flatten -top cel_t1_checks; \
+	  tee -q -o $(T1_CHECKS_STAT) stat"
+	awk '$$2 == "cells" { cells = $$1 } END { if (cells == 0) { \
+	  print "FAIL: cells-t1-checks: no cell count in $(T1_CHECKS_STAT)"; exit 1 } \
+	  print "cel_t1_checks $(T1_BUILD): " cells " generic cells" }' $(T1_CHECKS_STAT)
 
 synth-t1-units: check-flow
 	for unit in $(T1_UNITS); do $(MAKE) synth-t1 T1_UNIT=$$unit || exit 1; done
