@@ -226,13 +226,13 @@ the macro outlines with their halo, summed over every instance of the memory.
      - ``fakeregfile_128x64``
      - 2, 2
      - 929, 929
-   * - tier-1 edge memory banks
-     - 32
+   * - tier-1 edge memory banks (``u_edges`` and ``u_edges_high``)
+     - 64
      - 88 x 2,560
      - parity, 40
      - ``fakeregfile_128x64``
      - 40, 41
-     - 594,862, 609,734
+     - 1,189,724, 1,219,468
    * - tier-1 channel and decision banks
      - 64
      - 20 x 512
@@ -348,9 +348,9 @@ Its worst path ends at a read address of a register file.
 
 The widest units of the engine are built from smaller modules, so that a run of the whole engine
 keeps pieces that ABC maps one at a time. Each of the 16 block rows of the check totals is a
-``cel_t1_check_row``, which merges the deltas of all 12 update sources (the eight slots and the
-four held parts of a column) into its totals and syndrome bits. Each of the eight read slots is a
-``cel_t1_check_read``, a multiplexer over all 16 rows. Each slot of ``cel_t1_front`` is a
+``cel_t1_check_row``, which merges the deltas of its three slots into its totals and syndrome
+bits. Each of the eight read slots is a ``cel_t1_check_read``, a multiplexer over its six rows.
+Each slot of ``cel_t1_front`` is a
 ``cel_t1_front_slot`` with its own gather shift, and the lanes of each slot of ``cel_t1_vn`` are
 mapped 64 at a time by ``cel_t1_vn_lanes``.
 

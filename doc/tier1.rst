@@ -152,6 +152,22 @@ check totals T and syndrome bits S of block row r are read and updated only by s
 Every entry of a block column is issued in the same cycle (W = 1), so no column is held across
 cycles, and the entries of one cycle sit in distinct slots.
 
+A network in which every update source reaches every row, and every read slot selects among all
+16 rows, needs 12 sources per row, because a column spread over two cycles adds four held parts
+to the eight slots. The binding cuts both the update and the read side.
+``make -C syn cells-t1-checks`` counts the Yosys generic cells of ``cel_t1_checks`` with its row
+and read modules, flattened and mapped by the stock ``synth`` script.
+
+.. list-table:: Bound check network, Yosys generic cells
+   :header-rows: 1
+
+   * - build
+     - cells
+     - of which flip-flops
+   * - small (Z = 128)
+     - 118,991
+     - 10,240
+
 Packing
 ~~~~~~~
 
@@ -201,6 +217,52 @@ Pass 0 loads. T and S start at zero. Each column is evaluated as in a decoding p
 differences: the new edge states are 0, the old messages X_e and the old decisions are taken as 0,
 and no totals are read. Once pass 0 is visible, T_c is the XOR of the first messages of the
 check's edges and S = H·y.
+
+Edge memory
+~~~~~~~~~~~
+
+The edge states s_e and messages X_e of slot j are held in bank j, one word of Z·(6 + KMAX) bits
+per packed cycle, so the entry of slot j in cycle w is at word w of bank j whether or not the other
+slots of that cycle are filled. A code takes at most one cycle per column, so a bank needs up to
+nb ≤ 160 words. Each bank is built from two memories of MAX_CIRC/8 = 88 words: ``u_edges`` holds
+words 0 to 87 and ``u_edges_high`` words 88 and above. Every stored word carries one parity bit per
+64 data bits, and a parity error in either memory fails the decode attempt as the interface
+chapter states.
+
+Two other layouts were compared for one large-build engine. Tiles are ``fakeregfile_128x64``
+macros (128 words of 64 bits), and a 2,600-bit word with its parity takes 41 of them side by side.
+
+.. list-table:: Edge memory layouts, one large-build engine
+   :header-rows: 1
+
+   * - layout
+     - words per bank
+     - tiles
+     - logic beside the memories
+   * - per packed cycle (the engine's layout)
+     - 176, of which at most 160 are used
+     - 656
+     - a 2-to-1 multiplexer per bank between the two memories
+   * - per slot, entries of a slot numbered in packing order
+     - at least 147 for some legal codes
+     - 656
+     - a bank address per entry in the code copy
+   * - per circulant, entry n of the packing (cycle, then slot) in bank n mod 8 at word ⌊n/8⌋
+     - 88
+     - 328
+     - a crossbar from eight banks to eight slots on the read data and from eight slots to eight
+       banks on the write data, 2 × 8 × 2,600 bits through 8-to-1 multiplexers
+
+Numbering entries within their slot cannot go below two tiles deep, because the binding of rows
+to slots concentrates some legal codes on a few slots. A code whose information columns all hold
+rows 0, 1, 8 and 9 (mb = 16, nb = 160) has 585 entries in rows that only slots 0 to 3 serve, so
+one of those banks holds at least 147 of them whatever the packing. Already ``code_w5`` puts 90
+entries into slot 4 with the packing rule above. Numbering entries over the whole packing keeps
+the eight entries of a cycle in eight different banks and every bank within 88 words, since
+E ≤ 704. Bank k then reads word ⌊b/8⌋ + 1 when k < b mod 8 and word ⌊b/8⌋ otherwise, where b is
+the number of entries before the cycle. The memory saved is then paid for by the crossbar, which
+has 41,600 multiplexers of eight inputs, against 8 × 1,024 multiplexers of six inputs on the read
+side of the bound check network.
 
 Edge update
 -----------
@@ -728,5 +790,5 @@ load word to its result beyond the model's cycle count. The simulation starts fr
      - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
      - 71 on ``code_mb9``, 72 on ``code_mb16`` and ``code_w5``
    * - tier-1 target, 200 codewords back to back on ``code_mb9`` at raw BER 10^−3
-     - 432.3 cycles per codeword against 600
+     - 523.1 cycles per codeword against 600
      -
