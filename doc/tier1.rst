@@ -167,6 +167,9 @@ and read modules, flattened and mapped by the stock ``synth`` script.
    * - small (Z = 128)
      - 118,991
      - 10,240
+   * - large (Z = 256)
+     - 237,775
+     - 20,480
 
 Packing
 ~~~~~~~
@@ -724,6 +727,11 @@ bit errors, runs the model and writes the frames and the expected results. The t
 five test codes through the broadcast, then sends the frames, and compares every result and every
 unloaded decision word with the model. It also recomputes H·x̂ from the unloaded decisions and
 compares its weight with the model's.
+
+The unit testbench and the top-level testbench verilate the engine as a hierarchical block, so its
+C++ is written and compiled once, however many engines the build has. For the large top-level
+testbench (``make tb-build``) Verilator writes 101.8 MB of C++ for the engine block and 113.6 MB
+for the rest of the testbench.
 
 .. list-table:: Unit test frames
    :header-rows: 1
