@@ -154,7 +154,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. On this release's RTL, rows 4 to 7, 9 to 12, 14, 16, 19 to 23 and 31 to 34 were run again with `dv/mutants/run_mutants.py` on their changed units: all killed but 31, which is waived. Row 13 left the table because its line is gone. Rows 35 to 41, drawn on the tier-1 code copy's packing and the check network's row read, were run against `test-t1-small`: 35 to 39 and 41 killed (37 on a second run, after the first hit the runner's 30-minute limit while compiling), and row 40 hit that limit while compiling and has no verdict (known issue below). No whole mutants stage has run on this release | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. On this release's RTL, rows 4 to 7, 9 to 12, 14, 16, 19 to 23 and 31 to 34 were run again with `dv/mutants/run_mutants.py` on their changed units: all killed but 31, which is waived. Row 13 left the table because its line is gone. Rows 35 to 41, drawn on the tier-1 code copy's packing and the check network's row read, were run against `test-t1-small`: all seven killed (37 and 40 on a second run, after the first hit the runner's 30-minute limit while compiling). No whole mutants stage has run on this release | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
@@ -192,8 +192,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
 | `tb-read-all`, `tb-read-codes` and `tb-read-throughput` have not run with the bound tier-1 check network, and the rate and the code-switch span in the results table were measured with the unbound one (55-cycle passes on the 9-row code, 69 now) | the large top-level bench's build from a cold compile cache (`make tb-build` with `CCACHE_RECACHE=1`) was still compiling after 90 minutes on a machine at a load average near 50, so no build time of that bench is known either. Verilator wrote 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the bench, which now holds tier 2; the flat bench of the unbound network was not verilated again for a comparison |
 | The tier-1 check network's size is known only for the bound network (118,991 and 237,775 Yosys generic cells in the small and large builds, `make -C syn cells-t1-checks`) | the same count of the unbound network (every source to every row, recorded at 320,223 generic cells in the small build before the binding) was still in ABC 95 minutes after its start on the loaded machine and was not finished, and there is no mapped-instance count of the network because no whole engine synthesis has finished |
-| Tier-1 mutant row 40 (window off by one in the code copy) has no verdict | its run hit the mutant runner's 30-minute wall-clock limit while compiling on the loaded machine, and its second run had not finished |
-| `make elab-large` has not finished on this tree | it was still in the run on `cel_top` after 60 minutes on the loaded machine; `make lint-large`, `make lint-small` and `make elab-small` pass |
 | The tier-1 edge memory holds 176 words per slot, twice the 704 × 2,560 bits per engine of one word per circulant (2,624 `fakeregfile_128x64` in the large build where 1,312 would do) | it is addressed by packed cycle, and a code can take up to 160 cycles; numbering the entries within their slot still needs at least 147 words for some legal codes, and storing one word per circulant (88 per bank) needs a crossbar from eight banks to eight slots on the read and write data, which is not built. The tier-1 chapter compares the three layouts |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
