@@ -197,7 +197,9 @@ Top-level tests
        last entry alone reads near the drifted levels. Each must end ``OK`` or ``UNCORRECTABLE``
        at the rung the generator found. The retry page is then read again with two bits flipped
        in its first retry plane (that rung is read again at the same offset), the soft page with
-       saturated LLR tables (entries of −8 and 7), and a planted ``twin`` codeword on a noiseless
+       saturated LLR tables (entries of −8 and 7), the soft page with its die drifted 12 mV further
+       once its hard read has been sensed (plane 0 of the soft read must differ from the hard read
+       at the same offset), and a planted ``twin`` codeword on a noiseless
        die with R = 2, which converges to the wrong codeword on every rung and must end
        ``UNCORRECTABLE`` at rung 4 with the miscorrection flag.
    * - ``tb-read-weak-die``
@@ -207,7 +209,10 @@ Top-level tests
        slot (8, 2 in the small build) to the weak die's channel, so every slot is taken and the
        rest wait in the recovery queue. A frame holds its slot at least from the acceptance of its
        second read request to the end of its last plane, and the most frames held at once that
-       way must equal the slot count. At least half of the weak-die reads must end past rung 0.
+       way must equal the slot count. At such a moment some frame must be waiting in the queue,
+       seen as a frame whose rung-0 plane ended more than 20,000 cycles earlier (longer than its
+       rung-0 decode) and whose retry is requested later. At least half of the weak-die reads
+       must end past rung 0.
        Every host read must complete within twice the longest latency of the same reads run alone
        just before, plus 2,000 cycles.
    * - ``tb-read-ladder-abort``

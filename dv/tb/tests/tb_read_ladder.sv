@@ -110,6 +110,52 @@ task automatic ladder_read(ladder_case_t c, cel_tb_job source, int allowed, outp
   flash[c.channel].retention[c.die] = 0.0;
 endtask
 
+// One read of a case page whose die drifts on by extra_drift once every hard rung of the read
+// has been sensed, so plane 0 of its soft read disagrees with the hard read at the same offset.
+task automatic ladder_disagree(ladder_case_t c, cel_tb_job source, int extra_drift);
+  cel_tb_job job;
+  bit hard[FRAMES_PER_SECTOR][];
+  int hard_ended = 0;
+  int differ = 0;
+  ladder_settings(c.retries, c.t2_ctrl, c.retry_offsets);
+  flash[c.channel].retention[c.die] = real'(c.drift);
+  job = new_read(RING_HOST, source);
+  job.allowed = mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE);
+  job.check_counts = 0;
+  fw_submit(job);
+  for (int waited = 0; waited < 200_000 && job.completions == 0; waited += 4) begin
+    hard_ended = 0;
+    foreach (chan_reads[r])
+      if (read_of(chan_reads[r], job) && chan_reads[r].soft_count == 0 && chan_reads[r].ended != 0)
+        hard_ended++;
+    if (hard_ended == (c.retries + 1) * FRAMES_PER_SECTOR) break;
+    wait_cycles(4);
+  end
+  if (hard_ended != (c.retries + 1) * FRAMES_PER_SECTOR || job.completions != 0) begin
+    tb_error($sformatf("%s: %0d hard reads ended before the soft rung, expected %0d",
+                       job.describe(), hard_ended, (c.retries + 1) * FRAMES_PER_SECTOR));
+    fw_drain(400_000);
+    flash[c.channel].retention[c.die] = 0.0;
+    return;
+  end
+  for (int f = 0; f < FRAMES_PER_SECTOR; f++)
+    hard[f] = flash[c.channel].last_hard[flash[c.channel].page_key(c.die, job.frame_page(f))];
+
+  flash[c.channel].retention[c.die] = real'(c.drift + extra_drift);
+  fw_drain(400_000);
+  flash[c.channel].retention[c.die] = 0.0;
+  if (ladder_read_taken(job, 1) == 0)
+    tb_error($sformatf("%s: no soft read after the drift moved", job.describe()));
+  for (int f = 0; f < FRAMES_PER_SECTOR; f++) begin
+    bit sensed[] = flash[c.channel].last_hard[flash[c.channel].page_key(c.die, job.frame_page(f))];
+    foreach (sensed[n]) if (n < hard[f].size() && sensed[n] != hard[f][n]) differ++;
+  end
+  $display("ladder case %s, soft read %0d mV further drifted: %0d bits differ from the hard read, %s rung %0d",
+           c.name, extra_drift, differ, status_name(job.status), job.cpl_rung);
+  if (differ == 0)
+    tb_error($sformatf("%s: the soft read agrees with the hard read", job.describe()));
+endtask
+
 task automatic test_read_ladder();
   ladder_case_t cases[$];
   cel_tb_job written[$];
@@ -181,6 +227,9 @@ task automatic test_read_ladder();
            job.status), job.cpl_rung);
   u_apb.write_ok(REG_LLR_TABLE + 16'(4 * (8 * cases[saturated].channel + cases[saturated].die)),
                  llr_word(0));
+
+  // the soft case with a soft read that disagrees with its hard read
+  ladder_disagree(cases[saturated], written[saturated], 12);
 
   // a planted weight-2 codeword of twin on a noiseless die: every rung converges to it
   flash[0].noiseless[5] = 1;

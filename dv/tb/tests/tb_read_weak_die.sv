@@ -13,35 +13,50 @@ endfunction
 // recovery slots of the build, from the interface chapter
 localparam int RECOVERY_SLOTS = NUM_CHANNELS > 2 ? 8 : 2;
 
-// Largest number of frames that held a recovery slot at once. A frame holds its slot at least from
-// the acceptance of its second read request, a retry, to the end of its last plane.
-function automatic int recovery_overlap(cel_tb_job reads[$]);
+// A frame whose rung-0 plane ended this long before a moment, and whose retry came after it, had
+// failed rung 0 by then and was waiting for a recovery slot. It covers the rung-0 decode with
+// room to spare, since skips are off and tier 1 stops at its pass limit.
+localparam longint unsigned QUEUE_MARGIN = 20_000;
+
+// Largest number of frames that held a recovery slot at once, and the most frames seen waiting in
+// the recovery queue while every slot was held. A frame holds its slot at least from the
+// acceptance of its second read request, a retry, to the end of its last plane.
+function automatic void recovery_overlap(cel_tb_job reads[$], output int best, output int queued);
   longint unsigned starts[$];
   longint unsigned ends[$];
-  int best = 0;
+  longint unsigned firsts[$];
+  best = 0;
+  queued = 0;
   foreach (reads[i]) begin
     for (int f = 0; f < FRAMES_PER_SECTOR; f++) begin
       int count = 0;
+      longint unsigned first = 0;
       longint unsigned second = 0;
       longint unsigned last = 0;
       foreach (chan_reads[r]) begin
         if (!read_of(chan_reads[r], reads[i]) || chan_reads[r].page[31] != f) continue;
         count++;
+        if (count == 1) first = chan_reads[r].ended;
         if (count == 2) second = chan_reads[r].accepted;
         if (chan_reads[r].ended > last) last = chan_reads[r].ended;
       end
-      if (count >= 2 && last > second) begin
+      if (count >= 2 && last > second && first != 0) begin
         starts.push_back(second);
         ends.push_back(last);
+        firsts.push_back(first);
       end
     end
   end
   foreach (starts[i]) begin
     int held = 0;
-    foreach (starts[j]) if (starts[j] <= starts[i] && ends[j] > starts[i]) held++;
+    int waiting = 0;
+    foreach (starts[j]) begin
+      if (starts[j] <= starts[i] && ends[j] > starts[i]) held++;
+      if (firsts[j] + QUEUE_MARGIN < starts[i] && starts[j] > starts[i]) waiting++;
+    end
     if (held > best) best = held;
+    if (held == RECOVERY_SLOTS && waiting > queued) queued = waiting;
   end
-  return best;
 endfunction
 
 task automatic test_read_weak_die();
@@ -55,6 +70,7 @@ task automatic test_read_weak_die();
   longint unsigned bound;
   int climbed = 0;
   int held;
+  int queued;
   reads_watched = 1;
   start_test(7, 6, 8);
   fw_load_code(0, code_file("code_mb9.txt"));
@@ -102,15 +118,17 @@ task automatic test_read_weak_die();
   foreach (weak_reads[i]) if (weak_reads[i].completions != 0 && weak_reads[i].cpl_rung > 0) climbed++;
   $display("weak die: %0d of %0d reads past rung 0; host reads took up to %0d cycles alone and %0d under load, bound %0d",
            climbed, weak_reads.size(), longest_latency(alone), longest_latency(loaded), bound);
-  held = recovery_overlap(weak_reads);
-  $display("weak die: up to %0d frames held a recovery slot at once, %0d slots", held,
-           RECOVERY_SLOTS);
+  recovery_overlap(weak_reads, held, queued);
+  $display("weak die: up to %0d frames held a recovery slot at once, %0d slots, and up to %0d waited behind them",
+           held, RECOVERY_SLOTS, queued);
   if (held > RECOVERY_SLOTS)
     tb_error($sformatf("%0d frames held a recovery slot at once, above the %0d slots", held,
                        RECOVERY_SLOTS));
   if (held < RECOVERY_SLOTS)
     tb_error($sformatf("at most %0d of %0d recovery slots were seen busy at once", held,
                        RECOVERY_SLOTS));
+  if (queued == 0)
+    tb_error("no frame was seen waiting in the recovery queue while every slot was held");
   if (2 * climbed < weak_reads.size())
     tb_error($sformatf("only %0d of %0d weak-die reads climbed past rung 0", climbed,
                        weak_reads.size()));
