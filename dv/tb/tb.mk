@@ -171,7 +171,6 @@ tb-read-throughput: tb-%: $(TB_BIN)
 TB_TRK_TESTS := rl-tracker rl-tracker-ladder err-log log-stats
 TB_TRK_TARGETS := $(addprefix tb-,$(TB_TRK_TESTS)) $(addprefix tb-small-,$(TB_TRK_TESTS))
 TB_TESTS += $(TB_TRK_TARGETS)
-$(TB_TRK_TARGETS): TB_LADDER = full
 .PHONY: $(TB_TRK_TARGETS)
 
 # the tracker runs with the model's reset word and its enable bit set
@@ -181,7 +180,7 @@ TB_TRK_WORD = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv/model'); 
 # $(1) bench folder, $(2) target name, $(3) test name, $(4) more plusargs
 TB_TRK_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log +TRK_LOG=$(1)/$(2).trk.log +LADDER=$(TB_LADDER) \
+	+JOB_LOG=$(1)/$(2).job.log +TRK_LOG=$(1)/$(2).trk.log \
 	+TRACKER=$(TB_TRK_WORD) $(4) > $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # $(1) bench folder, $(2) target name, $(3) Z, $(4) channels
