@@ -166,16 +166,14 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The ladder past rung 0 is not built in the sequencer | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the output checker's soft-data write is built and unit-tested but nothing drives it, and there are no recovery slots, recovery queue, retry, soft or tier-2 rungs at the top level. The top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`), except the ladder tests below, which expect the whole ladder. At raw BER 1e-3, 3 of 400 sectors of `tb-read-throughput` end this way and are left out of its rate |
+| The ladder tests have not run to their end on the whole ladder, and the small-build bench was not built for them | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and `tb-read-ladder-ecc` were started on the large bench and stopped unfinished, because the bench simulated about 140 cycles per CPU second and got a sixth of a core on the loaded machine. By then the `retry` and `soft` pages of `tb-read-ladder` had ended `OK` at rungs 2 and 1 as `dv/tests/cases/ladder_cases.txt` predicts, the `relaxed` page of `tb-read-ladder-ecc` had ended `OK` at rung 2 with one flipped bit in a tier-2 hard-decision word, and channel 0 of `tb-read-ladder-abort` had been aborted with a read on rung 1. None of these runs reached the read model. The other read tests, the `tb-small-` forms and `tb-read-throughput` have not been run with the whole ladder. The last run of `tb-small-read-weak-die`, before the ladder was built, also missed its host-read bound (up to 58,517 cycles under load against 17,696 alone, bound 37,392) while the failing rung-0 decodes of the weak die held the one tier-1 engine to its pass limit |
 | Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
 | The tracker is not driven in `cel_top`, and its 95% target is not measured at the top level | the sequencer has no outputs for a hard read's verdict (die, page type, offset used, ones count, transmitted bits, erased and failed) or for a success's corrected-bit counts, so the tracker's event inputs are tied low and offsets move only by firmware writes |
 | The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
 | Some error-log sources are not connected | tier 2's SECDED (tier 2 is not wired), the job manager (timeouts, aborts, write-job bus errors) and per-rung events of the sequencer have no event outputs; no source gives a tag or page, so those fields are 0, and a result's tier is taken as 1 when its last rung decoded |
 | Review finding 10 (tracker moving mid-ladder) has no test | it needs the tracker |
-| `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and their `tb-small-` forms fail (listed in `dv/known_failures.txt`) | they expect the ladder of the interface chapter, which the sequencer does not run yet |
-| No top-level test flips bits in a tier-2 memory during a ladder decode | tier 2 is not in `cel_top`, so the bench has no instance to reach; only `dv/unit/t2` does it |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
-| No chapter gives a bound on how soon an aborted or timed-out job completes | `tb-read-abort` and `tb-read-ladder-abort` use 4,000 cycles of their own choosing from the kill or the end of a plane in transfer |
+| `tb-read-abort` checks aborted and timed-out reads against 4,000 cycles of its own | the bound is tighter than the one the interface chapter gives for reads on any rung (9,911 cycles, 6,012 in the small build), which `tb-read-ladder-abort` checks, so a read of `tb-read-abort` killed in a later rung can fail it within the chapter's bound |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
 | The channel port's early release of drop entries has no mutant row, and neither do the tier-2 bypass, edge FIFO and message bank assignment and the shared CRC-32C | rows are added only by a new draw of `make mutants-draw` |
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
