@@ -80,6 +80,8 @@ in the design, and the test or run that covers it. A row without one says none.
        frame pairs in relaxed mode with each m and check the decisions of each pair against each
        other and against the model. ``tb-read-ladder`` reads a page that only the relaxed rung
        corrects, and its completion and data are checked against the model at the top level.
+       ``tb-read-ladder-ecc`` reads it again with flipped bits in tier-2 memories during its
+       relaxed decode. Both run in the small build too.
    * - 9
      - On pages read at an even number of levels, uniform drift moves the disparities in opposite
        directions, so a per-page-type tracker never moves.
@@ -122,7 +124,10 @@ in the design, and the test or run that covers it. A row without one says none.
      - ``tb-abort`` and ``unit-job-*`` (write side), ``test-oc-*`` and ``test-seq-*`` (drops with
        writes outstanding), ``tb-read-abort`` (no write reaches the buffers of an aborted or timed-out
        read, whose buffers then carry the data of new write jobs, and the next read on the slot
-       of a read aborted with its read outstanding gets its own page).
+       of a read aborted with its read outstanding gets its own page), ``tb-read-ladder-abort`` and
+       ``tb-small-read-ladder-abort`` (a channel aborted during retries and timeouts in the soft and
+       relaxed rungs, each read completing once within the interface chapter's bound with no
+       write after it).
    * - 12
      - A job submitted right after enabling a code could be encoded while the broadcast was
        still filling the encoder's copy, giving parity for a mix of old and new shifts.
