@@ -166,7 +166,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The ladder tests have not run to their end on the whole ladder, and the small-build bench was not built for them | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and `tb-read-ladder-ecc` were started on the large bench and stopped unfinished, because the bench simulated about 140 cycles per CPU second and got a sixth of a core on the loaded machine. By then the `retry` and `soft` pages of `tb-read-ladder` had ended `OK` at rungs 2 and 1 as `dv/tests/cases/ladder_cases.txt` predicts, the `relaxed` page of `tb-read-ladder-ecc` had ended `OK` at rung 2 with one flipped bit in a tier-2 hard-decision word, and channel 0 of `tb-read-ladder-abort` had been aborted with a read on rung 1. The read model, given the logs of the first two tests cut after their last finished read, predicted those three reads bit for bit (every offset, decode and completion), but no run reached the model through its make target. The other read tests, the `tb-small-` forms and `tb-read-throughput` have not been run with the whole ladder. The last run of `tb-small-read-weak-die`, before the ladder was built, also missed its host-read bound (up to 58,517 cycles under load against 17,696 alone, bound 37,392) while the failing rung-0 decodes of the weak die held the one tier-1 engine to its pass limit |
+| The ladder tests have not run to their end on the whole ladder, and the small-build bench was not built for them | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and `tb-read-ladder-ecc` were started on the large bench and stopped unfinished after 23 minutes, near cycle 30,000 each. The bench simulated about 140 cycles per CPU second and had about a sixth of a core on the loaded machine, so a whole run takes tens of CPU minutes. By then the `retry` and `soft` pages of `tb-read-ladder` had ended `OK` at rungs 2 and 1 as `dv/tests/cases/ladder_cases.txt` predicts, the `relaxed` page of `tb-read-ladder-ecc` had ended `OK` at rung 2 with one flipped bit in a tier-2 hard-decision word, and channel 0 of `tb-read-ladder-abort` had been aborted with a read on rung 1. The read model, given the logs of the first two tests cut after their last finished read, predicted those three reads bit for bit (every offset, decode and completion), but no run reached the model through its make target. The other read tests, the `tb-small-` forms and `tb-read-throughput` have not been run with the whole ladder. The last run of `tb-small-read-weak-die`, before the ladder was built, also missed its host-read bound (up to 58,517 cycles under load against 17,696 alone, bound 37,392) while the failing rung-0 decodes of the weak die held the one tier-1 engine to its pass limit |
 | Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
 | The tracker is not driven in `cel_top`, and its 95% target is not measured at the top level | the sequencer has no outputs for a hard read's verdict (die, page type, offset used, ones count, transmitted bits, erased and failed) or for a success's corrected-bit counts, so the tracker's event inputs are tied low and offsets move only by firmware writes |
 | The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
