@@ -97,11 +97,17 @@ module cel_top
   localparam int unsigned T2_MEMORIES = cel_seq_pkg::T2_MEMORIES;
   localparam int unsigned LOG_SEQ_EVENTS = 1 + T2_MEMORIES;
   localparam int unsigned LOG_SRC_FB = LOG_SRC_SEQ + LOG_SEQ_EVENTS;
-  localparam int unsigned LOG_SRC_ENC = LOG_SRC_FB + FB_STREAMS;
-  localparam int unsigned LOG_SRC_JOB = LOG_SRC_ENC + 1;
-  localparam int unsigned LOG_SRC_JOB_END = LOG_SRC_JOB + 1;
+  localparam int unsigned LOG_SRC_ENC_COPY = LOG_SRC_FB + FB_STREAMS;
+  localparam int unsigned LOG_SRC_ENC_BUF = LOG_SRC_ENC_COPY + 1;
+  localparam int unsigned LOG_SRC_PC_COPY = LOG_SRC_ENC_BUF + 1;
+  localparam int unsigned LOG_SRC_OC_COPY = LOG_SRC_PC_COPY + 1;
+  localparam int unsigned LOG_SRC_CODE = LOG_SRC_OC_COPY + 1;
+  localparam int unsigned LOG_SRC_JOB_ENTRY = LOG_SRC_CODE + 1;
+  localparam int unsigned LOG_SRC_JOB_STAMP = LOG_SRC_JOB_ENTRY + 1;
+  localparam int unsigned LOG_SRC_JOB_END = LOG_SRC_JOB_STAMP + 1;
   localparam int unsigned LOG_SRC_T1 = LOG_SRC_JOB_END + 1;
-  localparam int unsigned LOG_SOURCES = LOG_SRC_T1 + NUM_T1;
+  localparam int unsigned LOG_T1_EVENTS = 3;
+  localparam int unsigned LOG_SOURCES = LOG_SRC_T1 + LOG_T1_EVENTS * NUM_T1;
 
   // register file
   logic                                                       ct_valid;
@@ -245,10 +251,6 @@ module cel_top
   cel_fb_llr_word_t                                           fb_soft;
   logic             [         FB_STREAMS-1:0]                 ecc_corrected;
   logic             [         FB_STREAMS-1:0]                 ecc_uncorrectable;
-  logic                                                       enc_ecc_corrected;
-  logic                                                       enc_ecc_uncorrectable;
-  logic                                                       job_ecc_corrected;
-  logic                                                       job_ecc_uncorrectable;
 
   // ecc events by memory
   logic                                                       enc_copy_corrected;
@@ -270,7 +272,6 @@ module cel_top
   logic             [             SLOT_W-1:0]                 job_entry_ecc_slot;
   logic                                                       job_stamp_ecc_corrected;
   logic                                                       job_stamp_ecc_failed;
-  logic             [             NUM_T1-1:0]                 t1_ecc_error;
   logic             [             NUM_T1-1:0]                 t1_edge_error;
   logic             [             NUM_T1-1:0]                 t1_frame_error;
   logic             [             NUM_T1-1:0]                 t1_copy_corrected;
@@ -520,8 +521,11 @@ module cel_top
       .i_rd_result_valid(rd_result_valid),
       .o_rd_result_ready(rd_result_ready),
       .i_rd_result      (rd_result),
-      .o_ecc_corrected    (job_ecc_corrected),
-      .o_ecc_uncorrectable(job_ecc_uncorrectable),
+      // the log takes the per-table ports below
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_ecc_corrected    (),
+      .o_ecc_uncorrectable(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_entry_ecc_corrected(job_entry_ecc_corrected),
       .o_entry_ecc_failed   (job_entry_ecc_failed),
       .o_entry_ecc_slot     (job_entry_ecc_slot),
@@ -622,8 +626,11 @@ module cel_top
       .i_cw_ready    (cw_ready),
       .o_cw          (cw),
       .i_cw_sent     (cw_sent),
-      .o_ecc_corrected    (enc_ecc_corrected),
-      .o_ecc_uncorrectable(enc_ecc_uncorrectable),
+      // the log takes the per-memory ports below
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_ecc_corrected    (),
+      .o_ecc_uncorrectable(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_copy_corrected   (enc_copy_corrected),
       .o_copy_failed      (enc_copy_failed),
       .o_copy_bad         (enc_copy_bad),
@@ -849,7 +856,10 @@ module cel_top
         .o_unload_data (t1_unload_data[engine]),
         .o_unload_last (t1_unload_last[engine]),
         .o_unload_slot (t1_unload_slot[engine]),
-        .o_ecc_error   (t1_ecc_error[engine]),
+        // the log takes the per-memory ports below
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_ecc_error     (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .o_edge_error    (t1_edge_error[engine]),
         .o_frame_error   (t1_frame_error[engine]),
         .o_copy_corrected(t1_copy_corrected[engine]),
@@ -1051,14 +1061,41 @@ module cel_top
       log_event[LOG_SRC_FB+f].entry.memory = LOG_MEM_FB + LOG_MEMORY_W'(f);
     end
 
-    // the encoder reports its code copy and its output buffers together
-    log_valid[LOG_SRC_ENC] = enc_ecc_corrected || enc_ecc_uncorrectable;
-    log_event[LOG_SRC_ENC].entry.kind = enc_ecc_uncorrectable ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
-    log_event[LOG_SRC_ENC].entry.memory = LOG_MEM_COPY_ENCODER;
+    // code copies and output buffers of the encoder, the precheck and the checker
+    log_valid[LOG_SRC_ENC_COPY] = enc_copy_corrected || enc_copy_failed;
+    log_event[LOG_SRC_ENC_COPY].entry.kind = enc_copy_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_ENC_COPY].entry.memory = LOG_MEM_COPY_ENCODER;
 
-    log_valid[LOG_SRC_JOB] = job_ecc_corrected || job_ecc_uncorrectable;
-    log_event[LOG_SRC_JOB].entry.kind = job_ecc_uncorrectable ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
-    log_event[LOG_SRC_JOB].entry.memory = LOG_MEM_JOB_ENTRY;
+    log_valid[LOG_SRC_ENC_BUF] = enc_buf_corrected || enc_buf_failed;
+    log_event[LOG_SRC_ENC_BUF].entry.kind = enc_buf_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_ENC_BUF].entry.memory = LOG_MEM_ENC_OUT;
+
+    log_valid[LOG_SRC_PC_COPY] = pc_copy_corrected || pc_copy_failed;
+    log_event[LOG_SRC_PC_COPY].entry.kind = pc_copy_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_PC_COPY].entry.memory = LOG_MEM_COPY_PRECHECK;
+
+    log_valid[LOG_SRC_OC_COPY] = oc_copy_corrected || oc_copy_failed;
+    log_event[LOG_SRC_OC_COPY].entry.kind = oc_copy_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_OC_COPY].entry.memory = LOG_MEM_COPY_CHECKER;
+
+    // code table entries, with the code in the detail
+    log_valid[LOG_SRC_CODE] = code_ecc_corrected || code_ecc_failed;
+    log_event[LOG_SRC_CODE].entry.kind = code_ecc_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_CODE].entry.memory = LOG_MEM_CODE_TABLE;
+    log_event[LOG_SRC_CODE].entry.detail = 4'(code_ecc_code);
+
+    // job tables; a failed stored job names its slot
+    log_valid[LOG_SRC_JOB_ENTRY] = job_entry_ecc_corrected || job_entry_ecc_failed;
+    log_event[LOG_SRC_JOB_ENTRY].entry.kind = job_entry_ecc_failed ? LOG_ECC_FAILED
+                                                                   : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_JOB_ENTRY].entry.memory = LOG_MEM_JOB_ENTRY;
+    log_event[LOG_SRC_JOB_ENTRY].slot_valid = job_entry_ecc_failed;
+    log_event[LOG_SRC_JOB_ENTRY].slot = job_entry_ecc_slot;
+
+    log_valid[LOG_SRC_JOB_STAMP] = job_stamp_ecc_corrected || job_stamp_ecc_failed;
+    log_event[LOG_SRC_JOB_STAMP].entry.kind = job_stamp_ecc_failed ? LOG_ECC_FAILED
+                                                                   : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_JOB_STAMP].entry.memory = LOG_MEM_JOB_STAMP;
 
     log_valid[LOG_SRC_JOB_END] = job_end_valid;
     log_event[LOG_SRC_JOB_END].slot_valid = 1'b1;
@@ -1072,12 +1109,22 @@ module cel_top
       default: log_event[LOG_SRC_JOB_END].entry.kind = LOG_ECC_ERROR;
     endcase
 
-    // a tier-1 parity error names the engine's edge memory
+    // tier-1 edge and frame memory parity, and the engine's code copy
     for (int e = 0; e < NUM_T1; e++) begin
-      log_valid[LOG_SRC_T1+e] = t1_ecc_error[e];
+      log_valid[LOG_SRC_T1+e] = t1_edge_error[e];
       log_event[LOG_SRC_T1+e].entry.kind = LOG_ECC_FAILED;
       log_event[LOG_SRC_T1+e].entry.tier = LOG_TIER_1;
       log_event[LOG_SRC_T1+e].entry.memory = LOG_MEM_T1_EDGE + LOG_MEMORY_W'(e);
+
+      log_valid[LOG_SRC_T1+NUM_T1+e] = t1_frame_error[e];
+      log_event[LOG_SRC_T1+NUM_T1+e].entry.kind = LOG_ECC_FAILED;
+      log_event[LOG_SRC_T1+NUM_T1+e].entry.tier = LOG_TIER_1;
+      log_event[LOG_SRC_T1+NUM_T1+e].entry.memory = LOG_MEM_T1_FRAME + LOG_MEMORY_W'(e);
+
+      log_valid[LOG_SRC_T1+2*NUM_T1+e] = t1_copy_corrected[e] || t1_copy_failed[e];
+      log_event[LOG_SRC_T1+2*NUM_T1+e].entry.kind = t1_copy_failed[e] ? LOG_ECC_FAILED
+                                                                       : LOG_ECC_CORRECTED;
+      log_event[LOG_SRC_T1+2*NUM_T1+e].entry.memory = LOG_MEM_COPY_T1 + LOG_MEMORY_W'(e);
     end
   end
 
@@ -1089,10 +1136,14 @@ module cel_top
     end
   end
 
-  // no unit gives the bad codes of its copy yet
+  // bad codes of each reader's copy; tier 2 gives none
   always_comb begin
-    for (int c = 0; c < LOG_COPIES; c++) begin
-      copy_bad[c] = '0;
+    copy_bad[LOG_COPY_ENCODER] = enc_copy_bad;
+    copy_bad[LOG_COPY_PRECHECK] = pc_copy_bad;
+    copy_bad[LOG_COPY_CHECKER] = oc_copy_bad;
+    copy_bad[LOG_COPY_T2] = '0;
+    for (int e = 0; e < NUM_T1; e++) begin
+      copy_bad[LOG_COPY_T1+e] = t1_copy_bad[e];
     end
   end
 
