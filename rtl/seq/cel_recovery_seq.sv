@@ -763,7 +763,8 @@ module cel_recovery_seq
       o_log_valid[1+m] = t2_corrected_r[m] || t2_failed_r[m];
       o_log_event[1+m] = t2_context_r;
       o_log_event[1+m].entry.kind = t2_failed_r[m] ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
-      o_log_event[1+m].entry.detail = 4'(LOG_T2_MEMORY + m);
+      o_log_event[1+m].entry.detail = '0;
+      o_log_event[1+m].entry.memory = LOG_MEM_T2_APP + LOG_MEMORY_W'(m);
       o_log_event[1+m].entry.tier = LOG_TIER_2;
     end
   end

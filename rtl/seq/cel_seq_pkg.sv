@@ -31,9 +31,8 @@ package cel_seq_pkg;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAMP_W = 8;
 
-  // tier-2 memories that report SECDED events (APP, message, hard decisions), logged from 12
+  // tier-2 memories that report SECDED events (APP, message, hard decisions)
   localparam int unsigned T2_MEMORIES = 3;
-  localparam int unsigned LOG_T2_MEMORY = 12;
 
   // drop search, in groups of this many slots
   localparam int unsigned DROP_GROUP = 16;

@@ -2411,8 +2411,17 @@ module tb_recovery_seq;
                                                              LOG_BUS_ERROR})) begin
         fail("sequencer log event kind");
       end
+      // tier-2 memories are 13, 14 and 15 of the memory table, with detail 0
+      for (int m = 0; m < T2_MEMORIES; m++) begin
+        if (log_valid[1+m] && (log_event[1+m].entry.memory != LOG_MEMORY_W'(13 + m) ||
+                               log_event[1+m].entry.detail != '0 ||
+                               log_event[1+m].entry.tier != LOG_TIER_2 ||
+                               log_event[1+m].entry.kind != LOG_ECC_CORRECTED)) begin
+          fail($sformatf("tier-2 memory %0d log event fields", m));
+        end
+      end
     end
-    t2_ecc_corrected <= T2_MEMORIES'(chance(1) ? 1 : 0);
+    t2_ecc_corrected <= chance(1) ? T2_MEMORIES'(1 << $urandom_range(T2_MEMORIES - 1)) : '0;
     t2_ecc_failed <= '0;
   end
 
