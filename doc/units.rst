@@ -1105,8 +1105,8 @@ Memory error outcomes
 
 Every memory has one outcome for a corrected single error and one for an error that cannot be
 corrected. In the parity-protected memories every detected error takes the second outcome. Each
-memory reports its events to the error log, with the memory in the detail field as given in the
-top-level section.
+memory reports its events to the error log, with the memory in the entry's ``memory`` field as
+given in the interface chapter.
 
 .. list-table:: Outcome of a memory error
    :header-rows: 1
@@ -2666,9 +2666,11 @@ The sequencer reports to the read-level tracker one cycle after the event that d
        counts (0 on a bypass), ``retry`` on rungs 1 to R, and the epoch latched with the base
 
 The log events of the step are a read error or wrong length of any plane report, a
-miscorrection from a checker result, and a refused soft-data write. A tier-2 memory report is
-logged with the slot, page and rung of the frame that tier 2 was last given, and tier 2. Each
-event names its job slot, from which the error log takes the channel and die.
+miscorrection from a checker result, a refused soft-data write and a skip verdict, whose detail
+is 0 when the read waits for tier 2 and 1 when its hard-read slot is freed and the page is read
+again in a recovery slot. A tier-2 memory report is logged with the slot, page and rung of the
+frame that tier 2 was last given, tier 2, memory 13, 14 or 15 and detail 0. Each event names its
+job slot, from which the error log takes the channel and die.
 
 Drops
 ^^^^^

@@ -738,6 +738,14 @@ module cel_seq_step
       o_log_valid = 1'b1;
       o_log_event.entry.kind = LOG_MISCORRECTION;
     end
+    if ((i_event.kind == EV_VERDICT) && i_active && found && !i_dropped && !i_event.pc_ecc &&
+        (i_event.verdict == PC_SKIP)) begin
+      o_log_valid = 1'b1;
+      o_log_event.entry.kind = LOG_SKIP;
+      o_log_event.entry.detail = (i_event.recovery || (i_skip_held < wait_limit)) ?
+          LOG_SKIP_TIER2 : LOG_SKIP_REREAD;
+      o_log_event.entry.tier = LOG_TIER_NONE;
+    end
   end
 
   // a frame that ends gives its recovery slot back; no event ends two frames holding one
