@@ -81,7 +81,8 @@ def main():
         rows = [l.rstrip("\n").split("\t") for l in open(args.table)
                 if l.strip() and not l.startswith("#")]
     taken = {(r[1], r[2]) for r in rows}
-    next_id = len(rows) + 1
+    # ids of removed rows are never given again
+    next_id = max((int(r[0]) for r in rows), default=0) + 1
     for prefix, test, count in args.unit:
         files = sorted(os.path.join(d, f) for d, _, fs in os.walk("rtl") for f in fs
                        if f.endswith(".sv") and os.path.join(d, f).startswith(prefix))
