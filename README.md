@@ -23,12 +23,12 @@ correct or flagged.
         | cel_recovery_seq |------------->| cel_chan_port |x4 <--> channel sequencers
         +------------------+              +---------------+
              |    planes -> cel_frame_buf -> cel_precheck
-             |                    |
-             |              cel_t1_engine x4 -> cel_out_check ------------+
-             |                                        |
+             |                    |   \
+             |                    |    cel_fb_soft -> cel_t2_engine --+
+             |                    |                                   v
+             |              cel_t1_engine x4 --------------> cel_out_check ---+
+             |                                                  |
              +--------- results -------------> cel_err_log (events, histograms, hints)
-
-        cel_t2_engine (layered min-sum, unit level, not wired into cel_top)
 ```
 
 ## Features
@@ -50,7 +50,13 @@ correct or flagged.
   uncorrectable word marks the copy bad, and every frame that reads it fails until its code is
   broadcast again. The frame-buffer banks register their requests before
   the macros, one address copy per row of tiles.
-- Tier-2 engine (unit level): layered normalized min-sum, two circulants per cycle, relaxed mode
+- Recovery ladder in the sequencer: hard retries at the latched base plus `RETRY_TABLE`, one soft
+  read folded through the die's `LLR_TABLE`, tier 2 in normal and relaxed mode, and the frame's
+  4-bit LLRs written to `soft_addr` when every rung has failed. A syndrome-weight skip sends a
+  first read to tier 2. Frames past rung 0 hold one of 8 (large) or 2 (small) recovery slots,
+  granted in order within the `LADDER` in-flight limit and per-channel share. Retry and tier-2
+  work is decoded ahead of first reads, and host ahead of GC under the GC guard.
+- Tier-2 engine in `cel_top`: layered normalized min-sum, two circulants per cycle, relaxed mode
   with β = 2^−m and sign-symmetric rounding, one copy of every memory with an edge FIFO from
   pass 1 to pass 2, an APP bypass for columns shared by consecutive layers, SECDED on its APP,
   message, edge FIFO and hard-decision memories.
@@ -166,22 +172,19 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The ladder past rung 0 is not built in the sequencer | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the output checker's soft-data write is built and unit-tested but nothing drives it, and there are no recovery slots, recovery queue, retry, soft or tier-2 rungs at the top level. The top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`), except the ladder tests below, which expect the whole ladder. At raw BER 1e-3, 3 of 400 sectors of `tb-read-throughput` end this way and are left out of its rate |
-| Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
 | The tracker is not driven in `cel_top`, and its 95% target is not measured at the top level | the sequencer has no outputs for a hard read's verdict (die, page type, offset used, ones count, transmitted bits, erased and failed) or for a success's corrected-bit counts, so the tracker's event inputs are tied low and offsets move only by firmware writes |
 | The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
-| Some error-log sources are not connected | tier 2's SECDED (tier 2 is not wired), the job manager (timeouts, aborts, write-job bus errors) and per-rung events of the sequencer have no event outputs; no source gives a tag or page, so those fields are 0, and a result's tier is taken as 1 when its last rung decoded |
+| Some error-log sources are not connected | the job manager (timeouts, aborts, write-job bus errors) has no event output, and no source gives a tag, so that field is 0 |
 | Review finding 10 (tracker moving mid-ladder) has no test | it needs the tracker |
-| `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and their `tb-small-` forms fail (listed in `dv/known_failures.txt`) | they expect the ladder of the interface chapter, which the sequencer does not run yet |
-| No top-level test flips bits in a tier-2 memory during a ladder decode | tier 2 is not in `cel_top`, so the bench has no instance to reach; only `dv/unit/t2` does it |
+| `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort`, `tb-read-ladder-ecc` and their `tb-small-` forms are listed in `dv/known_failures.txt` | they have not yet been seen to pass with the whole ladder at the top level; `dv/known_failures.txt` gives what each run showed |
+| `tb-read-ladder-ecc` looks for tier-2 memory events in the wrong field | it expects memories 12 to 14 in the entry's detail, where the interface chapter gives memories 13 to 15 in the `memory` field with detail 0 |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
-| No chapter gives a bound on how soon an aborted or timed-out job completes | `tb-read-abort` and `tb-read-ladder-abort` use 4,000 cycles of their own choosing from the kill or the end of a plane in transfer |
+| `tb-read-abort` checks its own bound | it uses 4,000 cycles of its own choosing from the kill or the end of a plane in transfer, while `tb-read-ladder-abort` checks the bound of the interface chapter |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
 | The channel port's early release of drop entries has no mutant row, and neither do the tier-2 bypass, edge FIFO and message bank assignment and the shared CRC-32C | rows are added only by a new draw of `make mutants-draw` |
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| Tier 2's corrected single-bit errors are not reported | tier 2 is not wired, so its SECDED reports do not reach the error log |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The tier-1 code copies and edge and frame memories, the encoder output buffers and the job manager's and sequencer's tables have no parity or SECDED | SECDED covers the frame buffer, tier 2, the code table's entries and the code copies of the encoder, precheck and checker |
