@@ -2387,6 +2387,7 @@ module tb_recovery_seq;
   int count_trk_read = 0;
   int count_trk_success = 0;
   int count_log = 0;
+  int count_log_skip[2] = '{0, 0};
 
   always @(posedge clk) begin
     if (rst_n && trk_read_valid) begin
@@ -2408,8 +2409,14 @@ module tb_recovery_seq;
     if (rst_n) begin
       count_log += $countones(log_valid);
       if (log_valid[0] && !(log_event[0].entry.kind inside {LOG_READ_ERROR, LOG_MISCORRECTION,
-                                                             LOG_BUS_ERROR})) begin
+                                                             LOG_BUS_ERROR, LOG_SKIP})) begin
         fail("sequencer log event kind");
+      end
+      // skips: detail 0 decoded by tier 2, 1 read again in a recovery slot, nothing decoded yet
+      if (log_valid[0] && log_event[0].entry.kind == LOG_SKIP) begin
+        if (log_event[0].entry.detail > 4'd1 || log_event[0].entry.tier != LOG_TIER_NONE)
+          fail("skip log event fields");
+        else count_log_skip[log_event[0].entry.detail]++;
       end
       // tier-2 memories are 13, 14 and 15 of the memory table, with detail 0
       for (int m = 0; m < T2_MEMORIES; m++) begin
@@ -2791,6 +2798,9 @@ module tb_recovery_seq;
     t2_paused = 0;
     wait_done("skip limit", 200000);
     if (count_skip_reread == 0) fail("skip limit: no skipped read was read again");
+    if (count_log_skip[1] < count_skip_reread || count_log_skip[0] == 0)
+      fail($sformatf("skip log events %0d to tier 2 and %0d read again, %0d skipped reads read again",
+                     count_log_skip[0], count_log_skip[1], count_skip_reread));
 
     // The recovery queue: every frame fails rung 0 while tier 2 is held, with fewer recovery
     // jobs allowed than slots and a per-channel share of one.
