@@ -432,7 +432,7 @@ module cel_t2_engine
         .i_we_next   (load_we && (load_bank == 1'(s))),
         .i_waddr_next(load_addr),
         .i_wdata     (load_hard_r),
-        .i_re_next   (hard_re),
+        .i_re_next   (hard_re && frame_app_re[s]),
         .i_raddr_next(frame_app_raddr),
         .o_valid     (unused_valid[s][2]),
         .o_rdata     (hard_rdata[s]),

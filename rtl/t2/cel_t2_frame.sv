@@ -469,7 +469,11 @@ module cel_t2_frame
     o_app_re    = '0;
     o_app_raddr = scan_addr_r;
     if (scan_issue) begin
-      o_app_re = '1;
+      // only loaded columns are read, because an unwritten word would report a false double error
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        o_app_re[s] = (COL_W'({scan_addr_r, 1'(s)}) < pc) ||
+            ((COL_W'({scan_addr_r, 1'(s)}) >= kb) && (COL_W'({scan_addr_r, 1'(s)}) < nb));
+      end
     end else if (unload_issue) begin
       o_app_re[unload_col_r[0]] = 1'b1;
       o_app_raddr               = BANK_ADDR_W'(unload_col_r >> 1);

@@ -177,7 +177,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | Some error-log sources are not connected | the job manager (timeouts, aborts, write-job bus errors) has no event output, and no source gives a tag, so that field is 0 |
 | Review finding 10 (tracker moving mid-ladder) has no test | it needs the tracker |
 | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort`, `tb-read-ladder-ecc` and their `tb-small-` forms are listed in `dv/known_failures.txt` | they have not yet been seen to pass with the whole ladder at the top level; `dv/known_failures.txt` gives what each run showed |
-| Tier 2 reports uncorrectable APP and hard-decision words on soft and relaxed decodes at the top level with no fault placed | seen in `tb-err-log` (large build): each such decode logged uncorrectable events of the APP and hard-decision memories, and a double error ends a tier-2 attempt without convergence. The engine's SECDED reports are gated by its read strobes, so the reads are likely of words not written for the frame, whose contents the bench randomizes at reset while the tier-2 unit bench does not; the reads have not been traced |
+| The tier-2 scan fix for false uncorrectable reports is untested | `tb-err-log` (large build) logged uncorrectable APP and hard-decision words on every fault-free soft and relaxed decode, and a double error ends a tier-2 attempt. The frame scan read every column of both banks, including shortened columns that are never written and whose contents the top-level bench randomizes at reset. The scan now reads only loaded columns, but `test-t2-large`, `test-t2-small` and the top-level ladder tests have not been run on that change |
 | `tb-read-ladder-ecc` looks for tier-2 memory events in the wrong field | it expects memories 12 to 14 in the entry's detail, where the interface chapter gives memories 13 to 15 in the `memory` field with detail 0 |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
 | `tb-read-abort` checks its own bound | it uses 4,000 cycles of its own choosing from the kill or the end of a plane in transfer, while `tb-read-ladder-abort` checks the bound of the interface chapter |
