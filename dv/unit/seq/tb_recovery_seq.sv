@@ -965,6 +965,8 @@ module tb_recovery_seq;
   int rec_user   [RECOVERY_SLOTS];
   int max_holders = 0;
   int count_skip_wait = 0;
+  int count_pc_results = 0;
+  int count_failed_planes = 0;
   int count_skip_reread = 0;
   int count_soft = 0;
   int count_relaxed = 0;
@@ -1685,6 +1687,7 @@ module tb_recovery_seq;
     // plane reports through a held output register
     if (plane_valid && plane_ready) begin
       trace(plane_out.job, "plane report taken");
+      if (plane_out.status != PLANE_OK) count_failed_planes++;
       if (plane_out.status != PLANE_OK && !plane_out.recovery) hard_owner[plane_out.hard] = -1;
       if (plane_out.plane == plane_out.planes - 1) begin
         j_seen_reads[plane_out.job][plane_out.frame]++;
@@ -1850,6 +1853,7 @@ module tb_recovery_seq;
     if (pc_result_valid && pc_result_ready) begin
       int pid;
       pid = pc_q[0].pid;
+      count_pc_results++;
       j_seen_pc[pid_job(pid)][pid_frame(pid)]++;
       if (pc_q[0].hard >= 0 && pc_result.verdict == PC_SKIP && !pc_result.ecc_fail) begin
         int waiting;
@@ -2388,6 +2392,8 @@ module tb_recovery_seq;
   int count_trk_success = 0;
   int count_log = 0;
   int count_log_skip[2] = '{0, 0};
+  int count_log_misc = 0;
+  int count_oc_misc = 0;
 
   always @(posedge clk) begin
     if (rst_n && trk_read_valid) begin
@@ -2412,6 +2418,9 @@ module tb_recovery_seq;
                                                              LOG_BUS_ERROR, LOG_SKIP})) begin
         fail("sequencer log event kind");
       end
+      // every checker result with a miscorrection is logged once
+      if (oc_result_valid && oc_result_ready && oc_result.miscorrection) count_oc_misc++;
+      if (log_valid[0] && log_event[0].entry.kind == LOG_MISCORRECTION) count_log_misc++;
       // skips: detail 0 decoded by tier 2, 1 read again in a recovery slot, nothing decoded yet
       if (log_valid[0] && log_event[0].entry.kind == LOG_SKIP) begin
         if (log_event[0].entry.detail > 4'd1 || log_event[0].entry.tier != LOG_TIER_NONE)
@@ -3028,6 +3037,15 @@ module tb_recovery_seq;
     $display("tier-2 stops %0d, reads by rung %p", count_t2_stop, count_rung_hist);
     $display("soft-data dumps %0d, refused %0d, tracker reads %0d, successes %0d, log events %0d",
              count_dump, count_dump_refused, count_trk_read, count_trk_success, count_log);
+    // a tracker read comes only from a verdict or a failed plane
+    if (count_trk_read > count_pc_results + count_failed_planes) begin
+      fail($sformatf("%0d tracker reads for %0d verdicts and %0d failed planes", count_trk_read,
+                     count_pc_results, count_failed_planes));
+    end
+    if (count_log_misc != count_oc_misc || count_oc_misc == 0) begin
+      fail($sformatf("%0d miscorrection log events for %0d checker results with a miscorrection",
+                     count_log_misc, count_oc_misc));
+    end
     if (count_dump < 2 || count_dump_refused == 0 || count_trk_read == 0 ||
         count_trk_success == 0 || count_log == 0) begin
       fail("a dump, tracker or log case was not reached");
