@@ -176,7 +176,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
 | Some error-log sources are not connected | the job manager (timeouts, aborts, write-job bus errors) has no event output, and no source gives a tag, so that field is 0 |
 | Review finding 10 (tracker moving mid-ladder) has no test | it needs the tracker |
-| `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort`, `tb-read-ladder-ecc` and their `tb-small-` forms are listed in `dv/known_failures.txt` | they have not yet been seen to pass with the whole ladder at the top level; `dv/known_failures.txt` gives what each run showed |
+| `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort`, `tb-read-ladder-ecc`, `tb-small-read-weak-die`, `tb-small-read-ladder-abort` and `tb-small-read-ladder-ecc` are listed in `dv/known_failures.txt` | they have not yet been seen to pass with the whole ladder at the top level; `dv/known_failures.txt` gives what each run showed |
 | The tier-2 scan fix for false uncorrectable reports is untested | `tb-err-log` (large build) logged uncorrectable APP and hard-decision words on every fault-free soft and relaxed decode, and a double error ends a tier-2 attempt. The frame scan read every column of both banks, including shortened columns that are never written and whose contents the top-level bench randomizes at reset. The scan now reads only loaded columns, but `test-t2-large`, `test-t2-small` and the top-level ladder tests have not been run on that change |
 | `tb-read-ladder-ecc` looks for tier-2 memory events in the wrong field | it expects memories 12 to 14 in the entry's detail, where the interface chapter gives memories 13 to 15 in the `memory` field with detail 0 |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
