@@ -23,12 +23,12 @@ correct or flagged.
         | cel_recovery_seq |------------->| cel_chan_port |x4 <--> channel sequencers
         +------------------+              +---------------+
              |    planes -> cel_frame_buf -> cel_precheck
-             |                    |
-             |              cel_t1_engine x4 -> cel_out_check ------------+
-             |                                        |
+             |                    |   \
+             |                    |    cel_fb_soft -> cel_t2_engine --+
+             |                    |                                   v
+             |              cel_t1_engine x4 --------------> cel_out_check ---+
+             |                                                  |
              +--------- results -------------> cel_err_log (events, histograms, hints)
-
-        cel_t2_engine (layered min-sum, unit level, not wired into cel_top)
 ```
 
 ## Features
@@ -50,7 +50,13 @@ correct or flagged.
   uncorrectable word marks the copy bad, and every frame that reads it fails until its code is
   broadcast again. The frame-buffer banks register their requests before
   the macros, one address copy per row of tiles.
-- Tier-2 engine (unit level): layered normalized min-sum, two circulants per cycle, relaxed mode
+- Recovery ladder in the sequencer: hard retries at the latched base plus `RETRY_TABLE`, one soft
+  read folded through the die's `LLR_TABLE`, tier 2 in normal and relaxed mode, and the frame's
+  4-bit LLRs written to `soft_addr` when every rung has failed. A syndrome-weight skip sends a
+  first read to tier 2. Frames past rung 0 hold one of 8 (large) or 2 (small) recovery slots,
+  granted in order within the `LADDER` in-flight limit and per-channel share. Retry and tier-2
+  work is decoded ahead of first reads, and host ahead of GC under the GC guard.
+- Tier-2 engine in `cel_top`: layered normalized min-sum, two circulants per cycle, relaxed mode
   with β = 2^−m and sign-symmetric rounding, one copy of every memory with an edge FIFO from
   pass 1 to pass 2, an APP bypass for columns shared by consecutive layers, SECDED on its APP,
   message, edge FIFO and hard-decision memories.
@@ -168,8 +174,9 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The ladder tests have not run to their end on the whole ladder, and the small-build bench was not built for them | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and `tb-read-ladder-ecc` were started on the large bench and stopped unfinished after 23 minutes, near cycle 30,000 each. The bench simulated about 140 cycles per CPU second and had about a sixth of a core on the loaded machine, so a whole run takes tens of CPU minutes. By then the `retry` and `soft` pages of `tb-read-ladder` had ended `OK` at rungs 2 and 1 as `dv/tests/cases/ladder_cases.txt` predicts, the `relaxed` page of `tb-read-ladder-ecc` had ended `OK` at rung 2 with one flipped bit in a tier-2 hard-decision word, and channel 0 of `tb-read-ladder-abort` had been aborted with a read on rung 1. The read model, given the logs of the first two tests cut after their last finished read, predicted those three reads bit for bit (every offset, decode and completion), but no run reached the model through its make target. The other read tests, the `tb-small-` forms and `tb-read-throughput` have not been run with the whole ladder. The last run of `tb-small-read-weak-die`, before the ladder was built, also missed its host-read bound (up to 58,517 cycles under load against 17,696 alone, bound 37,392) while the failing rung-0 decodes of the weak die held the one tier-1 engine to its pass limit |
-| Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
+| `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort`, `tb-read-ladder-ecc`, `tb-small-read-weak-die`, `tb-small-read-ladder-abort` and `tb-small-read-ladder-ecc` are listed in `dv/known_failures.txt` | they have not yet been seen to pass with the whole ladder at the top level; `dv/known_failures.txt` gives what each run showed |
+| The tier-2 scan fix for false uncorrectable reports is untested | `tb-err-log` (large build) logged uncorrectable APP and hard-decision words on every fault-free soft and relaxed decode, and a double error ends a tier-2 attempt. The frame scan read every column of both banks, including shortened columns that are never written and whose contents the top-level bench randomizes at reset. The scan now reads only loaded columns, but `test-t2-large`, `test-t2-small` and the top-level ladder tests have not been run on that change |
+| `tb-read-ladder-ecc` looks for tier-2 memory events in the wrong field | it expects memories 12 to 14 in the entry's detail, where the interface chapter gives memories 13 to 15 in the `memory` field with detail 0 |
 | The tracker's 95% target at the top level has no figure here | the sequencer now drives the tracker in `cel_top`, but `make tb-rl-tracker` has not been run to its end on this tree, so only the model's figure is given |
 | Some error-log events lack a field or a source | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the encoder reports its code copy and output buffers on one pair of outputs (logged as memory 16), the job manager its stored jobs and time stamps on another (logged as memory 57), and a tier-1 engine all its parity errors on one output (logged as memory 32 + e); the sequencer gives a refused soft-data write without its AXI response (detail 0) and raises no skip event (kind 10). The split outputs exist on the units of the SRAM-ECC work but are not wired in this tree |
 | `tb-small-err-log` fails on seed 1, `tb-small-log-stats` was stopped at a 25-minute limit on the loaded machine, and `tb-err-log`, `tb-log-stats`, `tb-rl-tracker`, `tb-small-rl-tracker` and `tb-rl-tracker-ladder` were not run on this tree (all listed in `dv/known_failures.txt`) | in `tb-small-err-log` tier 2's memories raise uncorrectable events with no fault placed, which overflow the log so that read-error entries are lost, miscorrection events carry tier 0 instead of the decoding tier, frame-buffer events carry no job, and the bench still expects a frame-buffer stream in the detail, where the interface chapter now puts it in the memory field. Its timeout, abort, refused data write, read error and sector `ECC_ERROR` entries match the bench with their tags and pages; a write job's bus error carries detail 1 as the interface chapter gives, where the bench expects 0 |
@@ -182,7 +189,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network bound to three slots per row, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was still in Yosys's second coarse pass, after the choice of kept modules and before technology mapping and ABC, 1 hour 55 minutes after its start at 0.4 GB, on a machine at a load average near 50, so the small build's engine has no timing figure. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
+| 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The tier-2 code copy and the FIFOs held in RAM have no SECDED or parity | the tier-2 row lists (16 RAMs of 1,280 × 15 bits), the tier-2 replay FIFO and, in the large build, the sequencer's four pending-read FIFOs (256 × 8 bits) sit in plain `cel_sram_1r1w` RAMs; `cel_fifo` has no error output for its owners to act on |
 | An uncorrectable word of the sequencer's context or state table is not acted on | both tables are SECDED wrappers, so single errors are corrected, but the sequencer has no rule yet that completes the job `ECC_ERROR` exactly once from a table word it cannot trust, and the flags have no reader |
