@@ -254,17 +254,22 @@ Top-level tests
        base and then base + ``RETRY_TABLE[i]`` for each retry, each exactly once and in order,
        and the soft request must be at one of them.
    * - ``tb-err-log``
-     - every kind of the log entry table, each raised alone and matched field by field with the
-       entries the bench predicts from the interface chapter: a ``twin`` codeword that
-       miscorrects on every rung and ends ``UNCORRECTABLE``, one flipped frame-buffer bit on a
-       bypassed page (found by the precheck and the output checker), two flipped bits once and
-       twice (``ECC_ERROR``), a read-error plane on rung 0, a page read with eight more
-       metadata bytes than it holds (every plane of the wrong length), an ``UNCORRECTABLE``
-       page, a refused soft-data write, a refused data write, a write job's refused payload
-       read, a host timeout and an abort. Last, 37 write jobs with a refused payload read, one
-       at a time with nothing popped: the log keeps the first 32 entries in order,
-       ``LOG_DROPPED`` counts 5, ``IRQ_STATUS`` bits 8 and 9 and ``o_irq`` are set, and the
-       clear empties both.
+     - every kind of the log entry table, each raised alone and matched field by field (kind,
+       detail, tier, channel, die, rung, tag, page and memory) with the entries the bench
+       predicts from the interface chapter: a ``twin`` codeword that miscorrects on every rung
+       and ends ``UNCORRECTABLE``, one flipped frame-buffer bit on a bypassed page (found by the
+       precheck and the output checker), two flipped bits once and twice (``ECC_ERROR``), a
+       read-error plane on rung 0, a first read skipped to tier 2 with ``SKIP_THRESHOLD`` at 1,
+       a page read with eight more metadata bytes than it holds (every plane of the wrong
+       length), an ``UNCORRECTABLE`` page, a refused soft-data write (kind 11 for each frame and
+       the ``BUS_ERROR`` result), a refused data write, a write job's refused payload read, a
+       host timeout and an abort of a read job, the abort and the timeout of two write jobs held
+       behind a codeword that the channel does not take, and two flipped bits in the encoder's
+       code copy (kinds 4 and 12, memory 16). After each scenario ``IRQ_STATUS`` bits 5, 6 and 7
+       must be set exactly when an entry of kind 3, 4 or 1 is expected. Last, 37 write jobs with
+       a refused payload read, one at a time with nothing popped: the log keeps the first 32
+       entries in order, ``LOG_DROPPED`` counts 5, ``IRQ_STATUS`` bits 8 and 9 and ``o_irq``
+       are set, and the clear empties both.
    * - ``tb-log-stats``
      - 48 pages on dies 0 to 3 of every channel at 0, 90, 170 and 250 mV of retention loss read
        with R = 3 from both rings, the first half with ``REFRESH`` at 0 (no hint may be set) and

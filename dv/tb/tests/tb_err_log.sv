@@ -25,10 +25,20 @@ localparam int LOG_BUS_ERROR = 6;
 localparam int LOG_TIMEOUT = 7;
 localparam int LOG_ABORTED = 8;
 localparam int LOG_ECC_ERROR = 9;
+localparam int LOG_SKIP = 10;
+localparam int LOG_SOFT_REFUSED = 11;
+localparam int LOG_COPY_BAD = 12;
 localparam int MEMORY_PRECHECK = 0;
 localparam int MEMORY_CHECKER = 1;
+localparam int MEMORY_COPY_ENCODER = 16;
 localparam int DETAIL_READ_ERROR = 1;
 localparam int DETAIL_WRONG_LENGTH = 2;
+localparam int DETAIL_WRITE_JOB = 1;
+localparam int DETAIL_SLVERR = 2;
+localparam int IRQ_ECC_CORRECTED = 5;
+localparam int IRQ_ECC_UNCORRECTABLE = 6;
+localparam int IRQ_MISCORRECTION = 7;
+localparam logic [15:0] REG_SKIP_THRESHOLD = 16'h214;
 
 typedef struct {
   int kind;
@@ -39,6 +49,7 @@ typedef struct {
   int rung;
   int tag;
   bit [31:0] page;
+  int memory;
 } log_entry_t;
 
 log_entry_t log_expected[$];
@@ -46,18 +57,19 @@ log_entry_t log_held[$];
 int log_dropped = 0;
 
 function automatic string log_describe(log_entry_t entry);
-  return $sformatf("kind %0d detail %0d tier %0d ch %0d die %0d rung %0d tag %0d page %08x",
+  return $sformatf("kind %0d detail %0d tier %0d ch %0d die %0d rung %0d tag %0d page %08x memory %0d",
                    entry.kind, entry.detail, entry.tier, entry.channel, entry.die, entry.rung,
-                   entry.tag, entry.page);
+                   entry.tag, entry.page, entry.memory);
 endfunction
 
 function automatic bit log_same(log_entry_t a, log_entry_t b);
   return a.kind == b.kind && a.detail == b.detail && a.tier == b.tier && a.channel == b.channel &&
-      a.die == b.die && a.rung == b.rung && a.tag == b.tag && a.page == b.page;
+      a.die == b.die && a.rung == b.rung && a.tag == b.tag && a.page == b.page &&
+      a.memory == b.memory;
 endfunction
 
 function automatic void log_expect(int kind, int detail, int tier, cel_tb_job job, int rung,
-                                   int frame = 0);
+                                   int frame = 0, int memory = 0);
   log_entry_t entry;
   entry.kind = kind;
   entry.detail = detail;
@@ -67,6 +79,7 @@ function automatic void log_expect(int kind, int detail, int tier, cel_tb_job jo
   entry.rung = rung;
   entry.tag = int'(job.tag);
   entry.page = job.frame_page(frame);
+  entry.memory = memory;
   log_expected.push_back(entry);
 endfunction
 
@@ -86,6 +99,7 @@ task automatic log_read_head(output log_entry_t entry, output bit valid);
   entry.rung = int'(head0[23:16]);
   entry.tag = int'(head1[15:0]);
   entry.page = head2;
+  entry.memory = int'(head0[29:24]);
   if (!valid && (head0 != 0 || head1 != 0 || head2 != 0))
     tb_error($sformatf("empty log head reads %08x %08x %08x", head0, head1, head2));
 endtask
@@ -96,6 +110,12 @@ task automatic log_check(string scenario);
   logic [31:0] status;
   logic [31:0] irq;
   int held;
+  bit [2:0] causes = 0;
+  foreach (log_expected[e]) begin
+    if (log_expected[e].kind == LOG_ECC_CORRECTED) causes[0] = 1;
+    if (log_expected[e].kind == LOG_ECC_UNCORRECTABLE) causes[1] = 1;
+    if (log_expected[e].kind == LOG_MISCORRECTION) causes[2] = 1;
+  end
   wait_cycles(300);
   u_apb.read_ok(REG_LOG_STATUS, status);
   u_apb.read_ok(REG_IRQ_STATUS, irq);
@@ -105,6 +125,9 @@ task automatic log_check(string scenario);
                        log_expected.size()));
   if (irq[IRQ_LOG_NOT_EMPTY] != (held != 0))
     tb_error($sformatf("%s: IRQ_STATUS %08x with %0d entries held", scenario, irq, held));
+  if (irq[IRQ_MISCORRECTION:IRQ_ECC_CORRECTED] != causes)
+    tb_error($sformatf("%s: IRQ_STATUS %08x, expected ECC and miscorrection causes %03b", scenario,
+                       irq, causes));
   for (int i = 0; i < held; i++) begin
     log_entry_t entry;
     bit valid;
@@ -123,7 +146,7 @@ task automatic log_check(string scenario);
   log_expected.delete();
   u_apb.read_ok(REG_LOG_STATUS, status);
   if (status[15:0] != 0) tb_error($sformatf("%s: LOG_STATUS %08x after every pop", scenario, status));
-  u_apb.write_ok(REG_IRQ_STATUS, 32'h300);
+  u_apb.write_ok(REG_IRQ_STATUS, 32'h3E0);
   $display("error log, %s: %0d entries", scenario, held);
 endtask
 
@@ -186,22 +209,22 @@ task automatic test_err_log();
   // frame-buffer SECDED on a bypassed page: one flip is found by the precheck and the checker
   job = new_read(RING_HOST, written[0]);
   fb_fault_arm(job.channel, 1, 1, int'(job.tag), 0);
-  log_expect(LOG_ECC_CORRECTED, MEMORY_PRECHECK, 0, job, 0);
-  log_expect(LOG_ECC_CORRECTED, MEMORY_CHECKER, 0, job, 0);
+  log_expect(LOG_ECC_CORRECTED, 0, 0, job, 0, 0, MEMORY_PRECHECK);
+  log_expect(LOG_ECC_CORRECTED, 0, 0, job, 0, 0, MEMORY_CHECKER);
   log_read_alone(job);
   log_check("corrected frame-buffer word");
 
   job = new_read(RING_HOST, written[1]);
   fb_fault_arm(job.channel, 2, 1, int'(job.tag), 0);
-  log_expect(LOG_ECC_UNCORRECTABLE, MEMORY_PRECHECK, 0, job, 0);
+  log_expect(LOG_ECC_UNCORRECTABLE, 0, 0, job, 0, 0, MEMORY_PRECHECK);
   log_read_alone(job);
   log_check("uncorrectable frame-buffer word");
 
   job = new_read(RING_HOST, written[2]);
   job.allowed = mask_of(ST_ECC_ERROR);
   fb_fault_arm(job.channel, 2, 2, int'(job.tag), 0);
-  log_expect(LOG_ECC_UNCORRECTABLE, MEMORY_PRECHECK, 0, job, 0);
-  log_expect(LOG_ECC_UNCORRECTABLE, MEMORY_PRECHECK, 0, job, 0);
+  log_expect(LOG_ECC_UNCORRECTABLE, 0, 0, job, 0, 0, MEMORY_PRECHECK);
+  log_expect(LOG_ECC_UNCORRECTABLE, 0, 0, job, 0, 0, MEMORY_PRECHECK);
   log_expect(LOG_ECC_ERROR, 0, 0, job, 0);
   log_read_alone(job);
   log_check("ECC_ERROR");
@@ -215,6 +238,19 @@ task automatic test_err_log();
     tb_error($sformatf("%s ended at rung %0d after a read error on rung 0", job.describe(),
                        job.cpl_rung));
   log_check("read error");
+
+  // syndrome-weight skip: any nonzero weight sends the first read of a drifted page to tier 2
+  flash[1].retention[drift_die] = 60.0;
+  u_apb.write_ok(REG_SKIP_THRESHOLD, 32'h0002_0001);
+  job = new_read(RING_HOST, written[10]);
+  for (int f = 0; f < FRAMES_PER_SECTOR; f++) log_expect(LOG_SKIP, 0, 0, job, 0, f);
+  log_read_alone(job);
+  if (job.status != ST_OK || job.cpl_rung != 0)
+    tb_error($sformatf("%s ended %s at rung %0d after a skip to tier 2", job.describe(),
+                       status_name(job.status), job.cpl_rung));
+  u_apb.write_ok(REG_SKIP_THRESHOLD, 32'h0002_0000);
+  flash[1].retention[drift_die] = 0.0;
+  log_check("skip");
 
   // every plane of a page read with eight more metadata bytes than it holds has the wrong length
   u_apb.write_ok(REG_LADDER, 32'((ladder_word(0) & ~32'h30) | (1 << 4)));
@@ -244,6 +280,7 @@ task automatic test_err_log();
   job.soft_refused = 1;
   job.check_counts = 0;
   mem.add_error(job.soft_addr, job.soft_addr + job.soft_bytes(), 1'b1, RESP_SLVERR);
+  for (int f = 0; f < FRAMES_PER_SECTOR; f++) log_expect(LOG_SOFT_REFUSED, DETAIL_SLVERR, 2, job, 2, f);
   log_expect(LOG_BUS_ERROR, 0, 2, job, 2);
   log_read_alone(job);
   log_check("refused soft-data write");
@@ -261,7 +298,7 @@ task automatic test_err_log();
   job = new_write(RING_HOST, 0, 1, 3, 0);
   job.allowed = mask_of(ST_BUS_ERROR);
   mem.add_error(job.data_addr, job.data_addr + 32, 1'b0, RESP_DECERR);
-  log_expect(LOG_BUS_ERROR, 0, 0, job, 0);
+  log_expect(LOG_BUS_ERROR, DETAIL_WRITE_JOB, 0, job, 0);
   log_read_alone(job);
   log_check("write job bus error");
 
@@ -289,13 +326,59 @@ task automatic test_err_log();
   log_check("abort");
   cfg.tr_cycles[1][clean_die] = 400 + 50 * clean_die;
 
+  // write jobs queued behind a codeword that channel 0 does not take: one aborted, one timed out
+  begin
+    cel_tb_job blocker = new_write(RING_HOST, 0, 0, 0, 0);
+    cel_tb_job held = new_write(RING_HOST, 0, 0, 1, 0);
+    cel_tb_job late = new_write(RING_GC, 0, 0, 2, 0);
+    int waited = 0;
+    int ready = cfg.wr_ready_pct[0];
+    held.allowed = mask_of(ST_ABORTED);
+    late.allowed = mask_of(ST_TIMEOUT);
+    late.timeout_cycles = 6000;
+    cfg.wr_ready_pct[0] = 0;
+    u_apb.write_ok(REG_TIMEOUT_GC, 60);
+    log_expect(LOG_ABORTED, DETAIL_WRITE_JOB, 0, held, 0);
+    log_expect(LOG_TIMEOUT, DETAIL_WRITE_JOB, 0, late, 0);
+    fw_place(blocker);
+    fw_place(held);
+    fw_doorbell(RING_HOST);
+    fw_submit(late);
+    wait_cycles(2000);
+    held.abort_hit = 1;
+    held.abort_cycle = cycle;
+    u_apb.write_ok(REG_ABORT_TAG, held.tag);
+    while ((held.completions == 0 || late.completions == 0) && waited < 30_000) begin
+      wait_cycles(64);
+      waited += 64;
+    end
+    cfg.wr_ready_pct[0] = ready;
+    fw_drain(600_000);
+    u_apb.write_ok(REG_TIMEOUT_GC, 0);
+    log_check("write-job abort and timeout");
+  end
+
+  // two flipped bits in the encoder's copy of code 0 mark the copy bad, and the next broadcast
+  // repairs it
+  job = new_write(RING_HOST, 0, 1, 5, 0);
+  job.allowed = mask_of(ST_ECC_ERROR);
+  if (!cel_tb_ram_fault_pkg::ram_flip_on_read("u_encoder.u_colmem.u_ram.u_ram", -1, 0, 1))
+    tb_error("no fault hook on the encoder's code copy");
+  log_expect(LOG_ECC_UNCORRECTABLE, 0, 0, job, 0, 0, MEMORY_COPY_ENCODER);
+  log_expect(LOG_COPY_BAD, 0, 0, job, 0, 0, MEMORY_COPY_ENCODER);
+  log_read_alone(job);
+  if (cel_tb_ram_fault_pkg::ram_faults_open() != 0)
+    tb_error("the fault in the encoder's code copy was never read");
+  log_check("bad code copy");
+  fw_load_code(0, code_file("code_mb9.txt"));
+
   // overflow: write jobs with refused payload reads, one at a time, with nothing popped
   for (int i = 0; i < LOG_DEPTH + 5; i++) begin
     job = new_write(RING_HOST, 0, i % NUM_CHANNELS, i % DIES_PER_CHANNEL, 0);
     job.allowed = mask_of(ST_BUS_ERROR);
     mem.add_error(job.data_addr + SECTOR_BYTES - 32, job.data_addr + SECTOR_BYTES, 1'b0,
                   RESP_SLVERR);
-    log_expect(LOG_BUS_ERROR, 0, 0, job, 0);
+    log_expect(LOG_BUS_ERROR, DETAIL_WRITE_JOB, 0, job, 0);
     log_read_alone(job);
   end
   wait_cycles(300);
