@@ -150,7 +150,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | tier-2 cycles per iteration, 9-row code | 220 (two circulants per cycle) | 297 in both builds | `make test-t2-large`, `make test-t2-small` |
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
-| read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 84.6% (1,299 of 1,536; 96.4%, 94.8%, 82.0% and 65.1% by retention level) | `make rl-tracker-drift` |
+| read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran | `make test` |
@@ -169,7 +169,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The ladder past rung 0 is not built in the sequencer | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the output checker's soft-data write is built and unit-tested but nothing drives it, and there are no recovery slots, recovery queue, retry, soft or tier-2 rungs at the top level. The top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`), except the ladder tests below, which expect the whole ladder. At raw BER 1e-3, 3 of 400 sectors of `tb-read-throughput` end this way and are left out of its rate |
 | Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
 | The tracker is not driven in `cel_top`, and its 95% target is not measured at the top level | the sequencer has no outputs for a hard read's verdict (die, page type, offset used, ones count, transmitted bits, erased and failed) or for a success's corrected-bit counts, so the tracker's event inputs are tied low and offsets move only by firmware writes |
-| The tracker model misses its target (84.6% against 95%, listed in `dv/known_failures.txt`) | at 240 mV a die needs seven to eight steps from offset 0 and only lower pages move it, about 5 of the 16 uncounted reads, so early counted reads lag; the lower page's best level also sits one step above the middle and upper pages' at that drift. |
 | Some error-log sources are not connected | tier 2's SECDED (tier 2 is not wired), the job manager (timeouts, aborts, write-job bus errors) and per-rung events of the sequencer have no event outputs; no source gives a tag or page, so those fields are 0, and a result's tier is taken as 1 when its last rung decoded |
 | Review finding 10 (tracker moving mid-ladder) has no test | it needs the tracker |
 | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and their `tb-small-` forms fail (listed in `dv/known_failures.txt`) | they expect the ladder of the interface chapter, which the sequencer does not run yet |
