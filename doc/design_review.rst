@@ -168,4 +168,5 @@ in the design, and the test or run that covers it. A row without one says none.
        registers, and a success at a retry rung moves its die to that rung's offset unless the
        die's epoch changed (firmware write or freeze) after the job latched its base.
      - ``rl-tracker-drift`` (98.8% in the model), ``unit-trk-*`` (steps, saturation, adoption
-       accepted and refused). The top-level tracker target run is not built.
+       accepted and refused), ``tb-rl-tracker`` and ``tb-small-rl-tracker`` (the target with the
+       RTL tracker at the top level, every rung-0 offset as the tracker model predicts).
