@@ -547,6 +547,7 @@ package cel_tb_pkg;
     bit check_counts;
     // a write to the soft buffer was refused, which ends an uncorrectable frame BUS_ERROR with poison
     bit soft_refused;
+    bit soft_read_fails;
     bit [7:0] cpl_flags;
     int cpl_rung;
     int cpl_iterations;
@@ -567,6 +568,7 @@ package cel_tb_pkg;
       may_miscorrect = 0;
       check_counts = 1;
       soft_refused = 0;
+      soft_read_fails = 0;
     endfunction
 
     function int frame_tx_bits();
@@ -942,7 +944,8 @@ package cel_tb_pkg;
                                            job.describe(), wrong));
       end
 
-      if (cpl.status == ST_UNCORRECTABLE &&
+      // a frame whose soft read failed ends without soft data
+      if (cpl.status == ST_UNCORRECTABLE && !job.soft_read_fails &&
           memory.touches(job.soft_addr, job.soft_addr + job.soft_bytes(), job.doorbell_cycle, 1) == 0)
         tb_error($sformatf("%s completed UNCORRECTABLE with no soft data written", job.describe()));
     endfunction

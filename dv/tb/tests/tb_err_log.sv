@@ -257,12 +257,13 @@ task automatic test_err_log();
   job = new_read_page(RING_HOST, 0, 1, clean_die, 8, written[4].page);
   job.allowed = mask_of(ST_UNCORRECTABLE);
   job.check_counts = 0;
+  job.soft_read_fails = 1;
   for (int f = 0; f < FRAMES_PER_SECTOR; f++) begin
     log_expect(LOG_READ_ERROR, DETAIL_WRONG_LENGTH, 0, job, 0, f);
     log_expect(LOG_READ_ERROR, DETAIL_WRONG_LENGTH, 0, job, 1, f);
     log_expect(LOG_READ_ERROR, DETAIL_WRONG_LENGTH, 0, job, 1, f);
   end
-  log_expect(LOG_UNCORRECTABLE, 0, 2, job, 2);
+  log_expect(LOG_UNCORRECTABLE, 0, 0, job, 2);
   log_read_alone(job);
   log_check("wrong length");
 
