@@ -168,7 +168,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | --- | --- |
 | The ladder past rung 0 is not built in the sequencer | the sequencer runs rung 0 only, so a frame that fails rung 0 completes `UNCORRECTABLE` with poison at rung 0 (the interface chapter gives R + 2) and writes nothing to `soft_addr`; the output checker's soft-data write is built and unit-tested but nothing drives it, and there are no recovery slots, recovery queue, retry, soft or tier-2 rungs at the top level. The top-level tests and the read model run with `TB_LADDER=rung0` (`--ladder-rung0-only`), except the ladder tests below, which expect the whole ladder. At raw BER 1e-3, 3 of 400 sectors of `tb-read-throughput` end this way and are left out of its rate |
 | Tier 2 is not in `cel_top` | the engine passes its unit tests but is not wired; a skip verdict is decoded by tier 1, the tier-2 wait limit of `SKIP_THRESHOLD` has no effect, and `T2_CTRL`, `LADDER` and `RETRY_TABLE` have no consumer |
-| The tracker's 95% target has no figure at the top level, and `tb-rl-tracker`, `tb-rl-tracker-ladder`, `tb-log-stats` and their `tb-small-` forms have no result on this RTL (listed in `dv/known_failures.txt`) | the sequencer now drives the tracker and gives each result its tier, but these runs were not completed on it: `tb-rl-tracker` was stopped after about 140 of its 1,536 reads, and the small-build bench was not built. The model's figure (`make rl-tracker-drift`) stands alone |
+| The tracker's 95% target has no figure at the top level, and `tb-rl-tracker`, `tb-rl-tracker-ladder`, `tb-log-stats` and their `tb-small-` forms have no result on this RTL (listed in `dv/known_failures.txt`) | the sequencer now drives the tracker and gives each result its tier, but these runs were not completed on it: `tb-rl-tracker` was stopped after about 190 of its 1,536 reads, and the small-build bench was not built. The model's figure (`make rl-tracker-drift`) stands alone |
 | Error-log entries differ from the interface chapter (`tb-err-log` fails, listed in `dv/known_failures.txt`) | every entry reads tag 0; frame-buffer ECC events give channel, die and page 0 and the read stream in the detail field instead of the memory field; the `UNCORRECTABLE` and `ECC_ERROR` result events have page 0; miscorrections decoded by tier 1 carry tier 0; each soft and relaxed decode of the twin codeword logs six uncorrectable tier-2 memory events (detail 12 and 14, memory 0) with no fault placed and without `IRQ_STATUS` bit 6; a syndrome-weight skip logs no kind-10 event. The scenarios after the uncorrectable page (refused soft-data write, refused data and payload reads, job-manager events, bad code copy, overflow) have not been run on this RTL |
 | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort` and their `tb-small-` forms fail (listed in `dv/known_failures.txt`) | they expect the ladder of the interface chapter, which the sequencer does not run yet |
 | No top-level test flips bits in a tier-2 memory during a ladder decode | tier 2 is not in `cel_top`, so the bench has no instance to reach; only `dv/unit/t2` does it |
