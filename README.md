@@ -182,6 +182,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `tb-small-err-log` fails on seed 1, `tb-small-log-stats` was stopped at a 25-minute limit on the loaded machine, and `tb-err-log`, `tb-log-stats`, `tb-rl-tracker`, `tb-small-rl-tracker` and `tb-rl-tracker-ladder` were not run on this tree (all listed in `dv/known_failures.txt`) | in `tb-small-err-log` tier 2's memories raise uncorrectable events with no fault placed, which overflow the log so that read-error entries are lost, miscorrection events carry tier 0 instead of the decoding tier, frame-buffer events carry no job, and the bench still expects a frame-buffer stream in the detail, where the interface chapter now puts it in the memory field. Its timeout, abort, refused data write, read error and sector `ECC_ERROR` entries match the bench with their tags and pages; a write job's bus error carries detail 1 as the interface chapter gives, where the bench expects 0 |
 | The error log reads a job's record and tag when the event leaves its merge | a result or a job-manager end waits at most about two cycles per log source (about 56 in the large build) in the merge; a completion posted and its slot given to a new job within that time would give the event the new job's channel, die, page and tag. No test provokes it |
 | Review finding 10 (tracker moving mid-ladder) passes in the small build only | `tb-small-rl-tracker-ladder` passes (seed 1); the large-build `tb-rl-tracker-ladder` has not been run on this tree and stays listed in `dv/known_failures.txt` |
+| Error-log entries differ from the interface chapter (`tb-err-log` fails, listed in `dv/known_failures.txt`) | every entry reads tag 0; frame-buffer ECC events give channel, die and page 0 and the read stream in the detail field instead of the memory field; the `UNCORRECTABLE` and `ECC_ERROR` result events have page 0; miscorrections decoded by tier 1 carry tier 0; each soft and relaxed decode of the twin codeword logs six uncorrectable tier-2 memory events (detail 12 and 14, memory 0) with no fault placed and without `IRQ_STATUS` bit 6; a syndrome-weight skip logs no kind-10 event. The scenarios after the uncorrectable page (refused soft-data write, refused data and payload reads, job-manager events, bad code copy, overflow) have not been run on this RTL |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
 | `tb-read-abort` checks aborted and timed-out reads against 4,000 cycles of its own | the bound is tighter than the one the interface chapter gives for reads on any rung (9,911 cycles, 6,012 in the small build), which `tb-read-ladder-abort` checks, so a read of `tb-read-abort` killed in a later rung can fail it within the chapter's bound |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
