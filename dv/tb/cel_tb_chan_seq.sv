@@ -118,7 +118,7 @@ module cel_tb_chan_seq
     bits = new[count];
     foreach (bits[n]) bits[n] = packet.data[n/CHAN_DATA_W][n%CHAN_DATA_W];
     sb.packet_done(packet);
-    flash[CHANNEL].write_page(packet.die, packet.page, bits, count);
+    if (!packet.poison) flash[CHANNEL].write_page(packet.die, packet.page, bits, count);
     packets_done++;
     packet = null;
     packet_presented = 0;
@@ -144,7 +144,9 @@ module cel_tb_chan_seq
         sb.packet_presented(CHANNEL, packet.die, packet.page);
       end
       if (i_wr_tvalid && o_wr_tready) begin
-        if (i_wr_tuser != packet_user)
+        // poison may be set on the last beat only
+        if (i_wr_tuser[WR_USER_W-2:0] != packet_user[WR_USER_W-2:0] ||
+            (i_wr_tuser[WR_USER_W-1] && !i_wr_tlast))
           tb_error($sformatf(
                    "channel %0d: tuser %h changed to %h inside a packet",
                    CHANNEL,
@@ -156,6 +158,7 @@ module cel_tb_chan_seq
         packet.data.push_back(i_wr_tdata);
         packet.keep.push_back(i_wr_tkeep);
         if (i_wr_tlast) begin
+          packet.poison = i_wr_tuser[WR_USER_W-1];
           packet.finish = cycle;
           close_packet();
         end

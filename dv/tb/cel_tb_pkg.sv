@@ -551,6 +551,7 @@ package cel_tb_pkg;
     int cpl_rung;
     int cpl_iterations;
     int cpl_corrected;
+    int poisoned;
 
     function new();
       opcode = 1;
@@ -567,6 +568,7 @@ package cel_tb_pkg;
       may_miscorrect = 0;
       check_counts = 1;
       soft_refused = 0;
+      poisoned = 0;
     endfunction
 
     function int frame_tx_bits();
@@ -612,6 +614,7 @@ package cel_tb_pkg;
     longint unsigned finish;
     bit [63:0] data[$];
     bit [7:0] keep[$];
+    bit poison;
   endclass
 
   class cel_tb_scoreboard;
@@ -776,6 +779,7 @@ package cel_tb_pkg;
               ));
         last_seq[packet.channel][job.ring] = job.seq;
       end
+      if (packet.poison) job.poisoned++;
       packets.push_back(packet);
     endfunction
 
@@ -852,7 +856,15 @@ package cel_tb_pkg;
                  ));
       if (cpl.reserved != 0)
         tb_error($sformatf("%s: completion reserved bytes %08x", job.describe(), cpl.reserved));
-      if (cpl.status == ST_OK && job.opcode == 1) begin
+      if (job.poisoned != 0 && cpl.status != ST_ECC_ERROR)
+        tb_error($sformatf("%s completed %s after %0d poisoned packets", job.describe(),
+                           status_name(cpl.status), job.poisoned));
+      if (cpl.status == ST_ECC_ERROR && job.poisoned != 0) begin
+        // a poisoned sector is sent whole
+        if (job.packets != FRAMES_PER_SECTOR || job.packet_open)
+          tb_error($sformatf("%s completed ECC_ERROR with %0d of its packets sent",
+                             job.describe(), job.packets));
+      end else if (cpl.status == ST_OK && job.opcode == 1) begin
         if (job.packets != FRAMES_PER_SECTOR)
           tb_error($sformatf(
                    "%s completed OK with %0d packets sent%s",
@@ -1031,7 +1043,7 @@ package cel_tb_pkg;
         cel_tb_job job = packets[i].job;
         int frame = packets[i].frame;
         int frame_meta = job.meta_len / FRAMES_PER_SECTOR;
-        if (!job.must_log) continue;
+        if (!job.must_log || packets[i].poison) continue;
         $fwrite(fd, "job %0d code %0d die %0d page %08x meta %0d z %0d\n", job.tag, job.code_id,
                 job.die, packets[i].page, job.meta_len, Z);
         $fwrite(fd, "payload ");
