@@ -274,6 +274,34 @@ Top-level tests
        scoreboard's count of the completions after the clear, where a completion within 1,000
        cycles of the clear may fall on either side, and a second clear leaves every count at 0.
        Some read must climb past rung 0.
+   * - ``tb-ram-ecc``
+     - one and then two flipped bits, placed by the RAM hook on the next read of a RAM drawn from
+       each memory class: frame-buffer banks, tier-1 edge memories, tier-1 channel and decision
+       memories, the code copies of the encoder, the precheck, the checker, tier 2 and every
+       tier-1 engine, the encoder output buffers, the job manager's dispatch entries and time
+       stamps, the sequencer's context, state and event tables, and the tier-2 APP, message,
+       hard-decision and edge FIFO memories. Each fault is met by rounds of reads, writes or both
+       on two codes (tier 2 by reads of the ``relaxed`` ladder case) until it is placed, at most
+       six. A single flip in a SECDED memory must leave every job ``OK`` with exact data and
+       codewords, raise ``IRQ_STATUS`` bit 5 and not 6, and log a corrected event for the memory
+       of the interface chapter. Two flips in one check group, and any parity error, must raise
+       bit 6 and not 5, log an uncorrectable event, and end as the units chapter gives: a job
+       ``ECC_ERROR`` for the encoder's copy and output buffers, the job tables and the sequencer
+       tables; for a code copy, a bad-copy event, and every job submitted on that code afterwards
+       failing while every job on the other code ends ``OK``. The code table's entries are then
+       flipped during a broadcast (enabled with ``CODE_ECC`` counting a corrected read, then
+       refused with reason 7), and two flips in different parity groups are placed in the middle
+       word of a tier-1 edge memory during a decode. A RAM class missing from the hook's
+       registry, a stored width with no SECDED or parity layout, and a flip never placed all fail
+       the test. The read model is not run, because it knows no RAM fault.
+   * - ``tb-ram-ecc-sweep``
+     - 24 batches of mixed reads and writes on two codes, each preceded by one to four faults of
+       one or two bits (two in one check group) placed at random cycles in random words of random
+       RAMs of the hook's registry. Every code is broadcast again after each batch, and a page is
+       read only once its write has completed ``OK``. Every read must end ``OK`` with exact data,
+       ``UNCORRECTABLE`` or ``ECC_ERROR``, every write ``OK`` or ``ECC_ERROR``, no job may end
+       ``OK`` after a poisoned packet, and every codeword sent unpoisoned is checked against the
+       model by ``check_encoded.py``.
    * - ``tb-read-throughput``
      - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
        full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained
@@ -287,7 +315,7 @@ The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-sm
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
-``rl-tracker-ladder``, ``err-log`` and ``log-stats``. The bench
+``rl-tracker-ladder``, ``err-log``, ``log-stats``, ``ram-ecc`` and ``ram-ecc-sweep``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
@@ -398,6 +426,11 @@ that matches no RAM or more than one, or a word or bit outside the stored word, 
 Bits count in the stored word: data bits from 0, then the check or parity bits as the units
 chapter places them. The frame-buffer hook places its flips through ``ram_flip_at``. Every flip
 applied is printed with its cycle, RAM, word and bits.
+
+The channel sequencer model takes ``TUSER`` bit 35 (poison) on the last beat of a packet only. A
+poisoned packet is neither programmed into the NAND model nor logged for ``check_encoded.py``,
+and its write job must complete ``ECC_ERROR`` with every packet of its sector sent. A job that
+completes with any other status after a poisoned packet fails the test.
 
 Read-path checks
 ----------------

@@ -781,6 +781,7 @@ module cel_tb_top;
   `include "tests/tb_rl_tracker.sv"
   `include "tests/tb_err_log.sv"
   `include "tests/tb_read_ladder_ecc.sv"
+  `include "tests/tb_ram_ecc.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -1038,6 +1039,22 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_log_stats();
+      finish_test();
+    end
+
+  initial
+    if (selected("ram-ecc")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_ram_ecc();
+      finish_test();
+    end
+
+  initial
+    if (selected("ram-ecc-sweep")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_ram_ecc_sweep();
       finish_test();
     end
 

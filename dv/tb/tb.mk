@@ -216,3 +216,18 @@ tb-small-err-log tb-small-log-stats: tb-small-%: $(TB_SMALL_BIN)
 	$(call TB_TRK_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
 	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log
 	$(call TB_READ_MODEL_IN,$(TB_SMALL_DIR),tb-small-$*)
+
+# memory faults placed by the hook in every RAM class, both builds. The read model knows no RAM
+# fault, so the scoreboard checks every completion and check_encoded.py every codeword sent.
+TB_ECC_TESTS := ram-ecc ram-ecc-sweep
+TB_ECC_TARGETS := $(addprefix tb-,$(TB_ECC_TESTS)) $(addprefix tb-small-,$(TB_ECC_TESTS))
+TB_TESTS += $(TB_ECC_TARGETS)
+.PHONY: $(TB_ECC_TARGETS)
+
+$(addprefix tb-,$(TB_ECC_TESTS)): tb-%: $(TB_BIN)
+	$(TB_RUN)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-$*.enc.log
+
+$(addprefix tb-small-,$(TB_ECC_TESTS)): tb-small-%: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log

@@ -1,0 +1,595 @@
+// memory numbers of the error log
+localparam int ECC_MEM_CODE_TABLE = 12;
+localparam int ECC_MEM_T2_APP = 13;
+localparam int ECC_MEM_T2_MESSAGE = 14;
+localparam int ECC_MEM_T2_HARD = 15;
+localparam int ECC_MEM_ENC_CODE = 16;
+localparam int ECC_MEM_PRECHECK_CODE = 17;
+localparam int ECC_MEM_CHECKER_CODE = 18;
+localparam int ECC_MEM_T2_CODE = 19;
+localparam int ECC_MEM_T1_CODE = 24;
+localparam int ECC_MEM_T1_EDGE = 32;
+localparam int ECC_MEM_T1_CHANNEL = 40;
+localparam int ECC_MEM_T1_DECISION = 48;
+localparam int ECC_MEM_ENC_BUFFER = 56;
+localparam int ECC_MEM_ANY = -1;
+localparam int LOG_CODE_BAD = 12;
+localparam logic [15:0] REG_CODE_ECC = 16'h1008;
+
+// work that reads a memory
+localparam int ECC_READS = 0;
+localparam int ECC_WRITES = 1;
+localparam int ECC_MIXED = 2;
+localparam int ECC_LADDER = 3;
+
+localparam int ECC_ROUNDS = 6;
+
+typedef struct {
+  string label;
+  string part;
+  bit parity;
+  int memory;
+  int memory_span;
+  int memory_alt;
+  int work;
+  bit code_copy;
+  int double_status;
+} ecc_class_t;
+
+cel_tb_job ecc_sources[2][$];
+cel_tb_job ecc_jobs[$];
+ladder_case_t ecc_ladder;
+cel_tb_job ecc_ladder_source;
+int ecc_codes[2] = '{0, 1};
+
+function automatic bit ecc_has(string text, string part);
+  for (int i = 0; i + part.len() <= text.len(); i++)
+    if (text.substr(i, i + part.len() - 1) == part) return 1;
+  return 0;
+endfunction
+
+// RAMs of the hook's registry whose name contains a part
+function automatic void ecc_find(string part, ref int rams[$]);
+  rams.delete();
+  foreach (cel_tb_ram_fault_pkg::ram_names[i])
+    if (ecc_has(cel_tb_ram_fault_pkg::ram_names[i], part)) rams.push_back(i);
+endfunction
+
+// number after a prefix in a RAM name, 0 without the prefix
+function automatic int ecc_index(string name, string prefix);
+  int value = 0;
+  for (int i = 0; i + prefix.len() <= name.len(); i++) begin
+    if (name.substr(i, i + prefix.len() - 1) == prefix) begin
+      for (int k = i + prefix.len(); k < name.len() && name[k] >= "0" && name[k] <= "9"; k++)
+        value = 10 * value + int'(name[k] - "0");
+      return value;
+    end
+  end
+  return 0;
+endfunction
+
+// data bits of a stored word: SECDED adds 8 check bits per 64-bit group, parity one bit
+function automatic int ecc_data_width(int stored, bit parity);
+  for (int w = stored; w > 0; w--)
+    if (w + (parity ? (w + 63) / 64 : 8 * ((w + 63) / 64)) == stored) return w;
+  return -1;
+endfunction
+
+// One or two stored bits to flip. Two SECDED flips fall in one 64-bit group with its check bits,
+// and two parity flips in two different groups, so that both are an error the code must detect.
+function automatic bit ecc_pick_bits(int ram, bit parity, int flips, output int bit_a,
+                                     output int bit_b);
+  int stored = cel_tb_ram_fault_pkg::ram_width[ram];
+  int width = ecc_data_width(stored, parity);
+  int groups = (width + 63) / 64;
+  bit_a = -1;
+  bit_b = -1;
+  if (width < 0 || (parity && flips == 2 && groups < 2)) begin
+    tb_error($sformatf("%s stores %0d bits, which is no %s layout of the units chapter",
+                       cel_tb_ram_fault_pkg::ram_names[ram], stored, parity ? "parity" : "SECDED"));
+    return 0;
+  end
+  if (parity) begin
+    bit_a = rng.range(0, stored - 1);
+    if (flips == 2) begin
+      int group_a = bit_a < width ? bit_a % groups : bit_a - width;
+      do bit_b = rng.range(0, stored - 1);
+      while (bit_b == bit_a || (bit_b < width ? bit_b % groups : bit_b - width) == group_a);
+    end
+  end else begin
+    int group = rng.range(0, groups - 1);
+    int size = (group == groups - 1) ? width - 64 * group : 64;
+    int pos_a = rng.range(0, size + 7);
+    bit_a = pos_a < size ? 64 * group + pos_a : width + 8 * group + pos_a - size;
+    if (flips == 2) begin
+      int pos_b;
+      do pos_b = rng.range(0, size + 7); while (pos_b == pos_a);
+      bit_b = pos_b < size ? 64 * group + pos_b : width + 8 * group + pos_b - size;
+    end
+  end
+  return 1;
+endfunction
+
+// index of the last fault queued in the hook
+function automatic int ecc_last_fault();
+  return cel_tb_ram_fault_pkg::faults.size() - 1;
+endfunction
+
+task automatic ecc_log_clear();
+  logic [31:0] status;
+  u_apb.read_ok(REG_LOG_STATUS, status);
+  for (int i = 0; i < 2 * LOG_DEPTH && status[15:0] != 0; i++) begin
+    u_apb.write_ok(REG_LOG_CTRL, 32'h1);
+    u_apb.read_ok(REG_LOG_STATUS, status);
+  end
+  u_apb.write_ok(REG_LOG_CTRL, 32'h2);
+  u_apb.write_ok(REG_IRQ_STATUS, 32'h3FF);
+endtask
+
+// events of a kind for memories low to low + span - 1 or alt (any memory when low < 0), and the
+// code numbers of code-copy events; the log is emptied
+task automatic ecc_log_scan(int kind, int low, int span, int alt, output int count,
+                            ref int bad_codes[$]);
+  logic [31:0] status;
+  logic [31:0] head;
+  count = 0;
+  bad_codes.delete();
+  u_apb.read_ok(REG_LOG_STATUS, status);
+  for (int i = 0; i < 2 * LOG_DEPTH && status[15:0] != 0; i++) begin
+    u_apb.read_ok(REG_LOG_HEAD0, head);
+    if (int'(head[3:0]) == kind && (low < 0 || int'(head[29:24]) == alt ||
+                                    (int'(head[29:24]) >= low && int'(head[29:24]) < low + span)))
+      count++;
+    if (int'(head[3:0]) == LOG_CODE_BAD) bad_codes.push_back(int'(head[7:4]));
+    u_apb.write_ok(REG_LOG_CTRL, 32'h1);
+    u_apb.read_ok(REG_LOG_STATUS, status);
+  end
+endtask
+
+// disables, rewrites and enables a code, which broadcasts it to every copy again
+task automatic ecc_reload(int id, bit must_enable, output logic [31:0] ctrl);
+  fw_write_code(id, slot_code[id]);
+  u_apb.write_ok(code_ctrl_reg(id), 1);
+  fw_wait_code(id, ctrl);
+  if (must_enable && !ctrl[0])
+    tb_error($sformatf("code %0d not enabled after its reload, CODE_CTRL %08x", id, ctrl));
+endtask
+
+// reads of written pages on a code, one per channel and round-robin over the written pages
+task automatic ecc_submit_reads(int code, int count, int allowed);
+  for (int i = 0; i < count; i++) begin
+    cel_tb_job source = ecc_sources[code][rng.below(ecc_sources[code].size())];
+    cel_tb_job job = new_read(rng.chance(25) ? RING_GC : RING_HOST, source);
+    job.allowed = allowed;
+    ecc_jobs.push_back(job);
+    fw_place(job);
+  end
+endtask
+
+task automatic ecc_submit_writes(int code, int count, int allowed);
+  for (int i = 0; i < count; i++) begin
+    cel_tb_job job = new_write(rng.chance(25) ? RING_GC : RING_HOST, ecc_codes[code],
+                               i % NUM_CHANNELS, rng.range(0, 5), 8 * rng.range(0, 8));
+    job.allowed = allowed;
+    ecc_jobs.push_back(job);
+    fw_place(job);
+  end
+endtask
+
+task automatic ecc_doorbells();
+  if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
+  if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
+endtask
+
+// one round of work that reads the memory of a class, on both codes
+task automatic ecc_round(int work, int allowed);
+  real drift = 0.0;
+  case (work)
+    ECC_READS: begin
+      ecc_submit_reads(0, 2 * NUM_CHANNELS, allowed);
+      ecc_submit_reads(1, NUM_CHANNELS, allowed);
+    end
+    ECC_WRITES: begin
+      ecc_submit_writes(0, 2 * NUM_CHANNELS, allowed);
+      ecc_submit_writes(1, NUM_CHANNELS, allowed);
+    end
+    ECC_MIXED: begin
+      ecc_submit_reads(0, NUM_CHANNELS, allowed);
+      ecc_submit_writes(1, NUM_CHANNELS, allowed);
+      ecc_submit_reads(1, NUM_CHANNELS, allowed);
+      ecc_submit_writes(0, NUM_CHANNELS, allowed);
+    end
+    ECC_LADDER: begin
+      cel_tb_job job;
+      drift = flash[ecc_ladder.channel].retention[ecc_ladder.die];
+      ladder_settings(ecc_ladder.retries, ecc_ladder.t2_ctrl, ecc_ladder.retry_offsets);
+      flash[ecc_ladder.channel].retention[ecc_ladder.die] = real'(ecc_ladder.drift);
+      job = new_read(RING_HOST, ecc_ladder_source);
+      job.allowed = allowed;
+      job.check_counts = 0;
+      ecc_jobs.push_back(job);
+      fw_place(job);
+    end
+    default: ;
+  endcase
+  ecc_doorbells();
+  fw_drain(400_000);
+  if (work == ECC_LADDER) flash[ecc_ladder.channel].retention[ecc_ladder.die] = drift;
+endtask
+
+// jobs from first on that completed with a status
+function automatic int ecc_count(int first, int status);
+  int count = 0;
+  for (int i = first; i < ecc_jobs.size(); i++) if (ecc_jobs[i].status == status) count++;
+  return count;
+endfunction
+
+// One memory class: a fault placed on the next read of a random RAM of the class, and rounds of
+// work until it is placed. A single flip in a SECDED memory must be corrected (every job OK with
+// exact data, written codewords checked after the run, a corrected event and IRQ_STATUS bit 5).
+// Two flips, or any parity error, must be reported as uncorrectable (bit 6 and an event) and end
+// as the units chapter gives it, never as an OK job with wrong data.
+task automatic ecc_class_case(ecc_class_t c, int flips);
+  int rams[$];
+  int bad_codes[$];
+  int ram;
+  int bit_a;
+  int bit_b;
+  int fault;
+  int first_job;
+  int allowed;
+  int events;
+  int memory;
+  int expected;
+  bit detected = c.parity || flips == 2;
+  logic [31:0] irq_status;
+  logic [31:0] ctrl;
+  string name;
+  cel_tb_job after[$];
+
+  ecc_find(c.part, rams);
+  if (rams.size() == 0) begin
+    tb_error($sformatf("%s: no RAM named *%s* in the fault hook's registry", c.label, c.part));
+    return;
+  end
+  ram = rams[rng.below(rams.size())];
+  name = cel_tb_ram_fault_pkg::ram_names[ram];
+  if (!ecc_pick_bits(ram, c.parity, flips, bit_a, bit_b)) return;
+  memory = c.memory;
+  if (memory >= ECC_MEM_T1_CODE && memory < ECC_MEM_ENC_BUFFER)
+    memory += ecc_index(name, "g_t1[");
+
+  expected = c.work == ECC_LADDER ? ladder_expected_status(ecc_ladder) : ST_OK;
+  allowed = mask_of(expected);
+  if (detected) begin
+    allowed |= mask_of(ST_UNCORRECTABLE) | mask_of(ST_ECC_ERROR);
+    if (c.double_status >= 0) allowed |= mask_of(c.double_status);
+  end
+  ecc_log_clear();
+  first_job = ecc_jobs.size();
+  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, -1, bit_a, bit_b)) return;
+  fault = ecc_last_fault();
+  for (int r = 0; r < ECC_ROUNDS && !cel_tb_ram_fault_pkg::faults[fault].done; r++)
+    ecc_round(c.work, allowed);
+  if (!cel_tb_ram_fault_pkg::faults[fault].done) begin
+    tb_error($sformatf("%s: fault in %s never placed in %0d rounds", c.label, name, ECC_ROUNDS));
+    return;
+  end
+
+  // a bad code copy fails every later job on its code and no job on the other code
+  if (c.code_copy && detected) begin
+    for (int i = first_job; i < ecc_jobs.size(); i++)
+      if (ecc_jobs[i].doorbell_cycle > cel_tb_ram_fault_pkg::faults[fault].done_at)
+        after.push_back(ecc_jobs[i]);
+    for (int code = 0; code < 2; code++) begin
+      int start = ecc_jobs.size();
+      if (c.work == ECC_WRITES) ecc_submit_writes(code, NUM_CHANNELS, allowed);
+      else ecc_submit_reads(code, NUM_CHANNELS, allowed);
+      for (int i = start; i < ecc_jobs.size(); i++) after.push_back(ecc_jobs[i]);
+    end
+    ecc_doorbells();
+    fw_drain(400_000);
+  end
+
+  wait_cycles(300);
+  u_apb.read_ok(REG_IRQ_STATUS, irq_status);
+  ecc_log_scan(detected ? LOG_ECC_UNCORRECTABLE : LOG_ECC_CORRECTED, memory, c.memory_span,
+               c.memory_alt < 0 ? -1 : c.memory_alt + memory - c.memory, events, bad_codes);
+  if (irq_status[5] != !detected || irq_status[6] != detected)
+    tb_error($sformatf("%s, %0d flipped bits: IRQ_STATUS %08x", c.label, flips, irq_status));
+  if (events == 0)
+    tb_error($sformatf("%s, %0d flipped bits: no error-log event of kind %0d for memory %0d",
+                       c.label, flips, detected ? LOG_ECC_UNCORRECTABLE : LOG_ECC_CORRECTED, memory));
+  if (!detected)
+    for (int i = first_job; i < ecc_jobs.size(); i++)
+      if (ecc_jobs[i].status != expected)
+        tb_error($sformatf("%s, one flipped bit: %s completed %s", c.label,
+                           ecc_jobs[i].describe(), status_name(ecc_jobs[i].status)));
+  if (detected && c.double_status >= 0 && ecc_count(first_job, c.double_status) == 0)
+    tb_error($sformatf("%s, %0d flipped bits: no job completed %s", c.label, flips,
+                       status_name(c.double_status)));
+
+  if (c.code_copy && detected) begin
+    if (bad_codes.size() == 0) begin
+      tb_error($sformatf("%s, %0d flipped bits: no code copy marked bad", c.label, flips));
+    end else begin
+      int bad = bad_codes[0] == ecc_codes[1] ? 1 : 0;
+      foreach (after[i]) begin
+        bit on_bad = after[i].code_id == ecc_codes[bad];
+        if (on_bad && c.memory != ECC_MEM_T1_CODE && after[i].status == ST_OK)
+          tb_error($sformatf("%s: %s on the bad copy of code %0d completed OK", c.label,
+                             after[i].describe(), ecc_codes[bad]));
+        if (!on_bad && after[i].status != ST_OK)
+          tb_error($sformatf("%s: %s on the good code completed %s", c.label, after[i].describe(),
+                             status_name(after[i].status)));
+      end
+    end
+  end
+  if (c.code_copy || c.memory == ECC_MEM_T2_CODE)
+    for (int code = 0; code < 2; code++) ecc_reload(ecc_codes[code], 1, ctrl);
+  $display("ram-ecc: %s, %0d flipped bits in %s (bits %0d %0d): %0d jobs, %0d events, IRQ_STATUS %08x",
+           c.label, flips, name, bit_a, bit_b, ecc_jobs.size() - first_job, events, irq_status);
+endtask
+
+// The code table's entries are read by the broadcast only: a single flip is corrected and counted
+// in CODE_ECC, two flips refuse the code with reason 7 until the entry is written again.
+task automatic ecc_code_table_case(int flips);
+  int rams[$];
+  int ram;
+  int bit_a;
+  int bit_b;
+  int fault;
+  logic [31:0] ctrl;
+  logic [31:0] counts;
+  logic [31:0] irq_status;
+  int id = ecc_codes[1];
+  ecc_find("u_code_table.u_master", rams);
+  if (rams.size() != 1) begin
+    tb_error($sformatf("code table: %0d RAMs named *u_code_table.u_master*", rams.size()));
+    return;
+  end
+  ram = rams[0];
+  if (!ecc_pick_bits(ram, 0, flips, bit_a, bit_b)) return;
+  fw_write_code(id, slot_code[id]);
+  u_apb.write_ok(REG_CODE_ECC + 16'(32 * id), 0);
+  u_apb.write_ok(REG_IRQ_STATUS, 32'h3FF);
+  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(cel_tb_ram_fault_pkg::ram_names[ram], -1, bit_a,
+                                               bit_b))
+    return;
+  fault = ecc_last_fault();
+  u_apb.write_ok(code_ctrl_reg(id), 1);
+  fw_wait_code(id, ctrl);
+  u_apb.read_ok(REG_CODE_ECC + 16'(32 * id), counts);
+  u_apb.read_ok(REG_IRQ_STATUS, irq_status);
+  if (!cel_tb_ram_fault_pkg::faults[fault].done)
+    tb_error("code table: fault never placed by the broadcast");
+  if (flips == 1 && (!ctrl[0] || counts[7:0] == 0 || counts[15:8] != 0))
+    tb_error($sformatf("code table, one flipped bit: CODE_CTRL %08x CODE_ECC %08x", ctrl, counts));
+  if (flips == 2 && (ctrl[0] || !ctrl[2] || ctrl[7:4] != 7 || counts[15:8] == 0 ||
+                     !irq_status[IRQ_CODE_REFUSED]))
+    tb_error($sformatf("code table, two flipped bits: CODE_CTRL %08x CODE_ECC %08x IRQ_STATUS %08x",
+                       ctrl, counts, irq_status));
+  $display("ram-ecc: code table entries, %0d flipped bits (bits %0d %0d): CODE_CTRL %08x CODE_ECC %08x",
+           flips, bit_a, bit_b, ctrl, counts);
+
+  // the repaired code carries jobs again
+  if (flips == 2) ecc_reload(id, 1, ctrl);
+  begin
+    int first_job = ecc_jobs.size();
+    ecc_round(ECC_MIXED, mask_of(ST_OK));
+    for (int i = first_job; i < ecc_jobs.size(); i++)
+      if (ecc_jobs[i].status != ST_OK)
+        tb_error($sformatf("code table, %0d flipped bits: %s completed %s after the load", flips,
+                           ecc_jobs[i].describe(), status_name(ecc_jobs[i].status)));
+  end
+endtask
+
+// A double flip in a tier-1 edge word in the middle of the pass of a decode, not at its start.
+task automatic ecc_edge_mid_decode();
+  int rams[$];
+  int ram;
+  int bit_a;
+  int bit_b;
+  int fault;
+  int events;
+  int bad_codes[$];
+  int first_job = ecc_jobs.size();
+  int engine;
+  logic [31:0] irq_status;
+  string name;
+  ecc_find("u_t1_engine.u_edges", rams);
+  if (rams.size() == 0) begin
+    tb_error("mid-decode: no tier-1 edge RAM in the fault hook's registry");
+    return;
+  end
+  ram = rams[rng.below(rams.size())];
+  name = cel_tb_ram_fault_pkg::ram_names[ram];
+  engine = ecc_index(name, "g_t1[");
+  if (!ecc_pick_bits(ram, 1, 2, bit_a, bit_b)) return;
+  ecc_log_clear();
+  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, cel_tb_ram_fault_pkg::ram_depth[ram] / 2,
+                                               bit_a, bit_b))
+    return;
+  fault = ecc_last_fault();
+  for (int r = 0; r < ECC_ROUNDS && !cel_tb_ram_fault_pkg::faults[fault].done; r++)
+    ecc_round(ECC_READS, mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE));
+  if (!cel_tb_ram_fault_pkg::faults[fault].done) begin
+    tb_error($sformatf("mid-decode: fault in %s never placed", name));
+    return;
+  end
+  wait_cycles(300);
+  u_apb.read_ok(REG_IRQ_STATUS, irq_status);
+  ecc_log_scan(LOG_ECC_UNCORRECTABLE, ECC_MEM_T1_EDGE + engine, 1, -1, events, bad_codes);
+  if (!irq_status[6] || events == 0)
+    tb_error($sformatf("mid-decode: edge word %0d of %s, IRQ_STATUS %08x, %0d events for memory %0d",
+                       cel_tb_ram_fault_pkg::ram_depth[ram] / 2, name, irq_status, events,
+                       ECC_MEM_T1_EDGE + engine));
+  $display("ram-ecc: mid-decode double flip in %s word %0d: %0d jobs, %0d UNCORRECTABLE, %0d events",
+           name, cel_tb_ram_fault_pkg::ram_depth[ram] / 2, ecc_jobs.size() - first_job,
+           ecc_count(first_job, ST_UNCORRECTABLE), events);
+endtask
+
+// codes, pages on both, noisy dies for decodes, and the relaxed ladder case for tier 2
+task automatic ecc_setup();
+  ladder_case_t cases[$];
+  int code_ids[$];
+  reads_watched = 1;
+  start_test(6, 5, 6);
+  fw_load_code(ecc_codes[0], code_file("code_mb9.txt"));
+  fw_load_code(ecc_codes[1], code_file("code_mb16.txt"));
+  fw_read_tables();
+  for (int code = 0; code < 2; code++) begin
+    cel_tb_job written[$];
+    code_ids = '{ecc_codes[code]};
+    fw_write_pages(4 * NUM_CHANNELS, code_ids, 0, 5, written);
+    foreach (written[i]) ecc_sources[code].push_back(written[i]);
+  end
+  for (int c = 0; c < NUM_CHANNELS; c++)
+    for (int d = 0; d < 6; d++) flash[c].retention[d] = 40.0;
+  load_ladder_cases(cases);
+  foreach (cases[i]) begin
+    if (cases[i].name == "relaxed") begin
+      ecc_ladder = cases[i];
+      ladder_program(cases[i], ecc_ladder_source);
+    end
+  end
+  fw_drain(400_000);
+  if (ecc_ladder_source == null) tb_error("ladder cases without the relaxed case");
+endtask
+
+function automatic ecc_class_t ecc_class(string label, string part, bit parity, int memory,
+                                         int memory_span, int work, bit code_copy = 0,
+                                         int double_status = -1, int memory_alt = -1);
+  ecc_class_t c;
+  c.memory_alt = memory_alt;
+  c.label = label;
+  c.part = part;
+  c.parity = parity;
+  c.memory = memory;
+  c.memory_span = memory_span;
+  c.work = work;
+  c.code_copy = code_copy;
+  c.double_status = double_status;
+  return c;
+endfunction
+
+function automatic void ecc_classes(ref ecc_class_t classes[$]);
+  classes.delete();
+  classes.push_back(ecc_class("frame buffer", "u_frame_buf.g_bank", 0, 0, FB_STREAMS, ECC_READS));
+  classes.push_back(ecc_class("tier-1 edge memory", "u_t1_engine.u_edges", 1, ECC_MEM_T1_EDGE, 1,
+                              ECC_READS));
+  classes.push_back(ecc_class("tier-1 channel and decision memory", "u_t1_engine.u_mem", 1,
+                              ECC_MEM_T1_CHANNEL, 1, ECC_READS, 0, -1, ECC_MEM_T1_DECISION));
+  classes.push_back(ecc_class("encoder code copy", "u_encoder.u_colmem", 0, ECC_MEM_ENC_CODE, 1,
+                              ECC_WRITES, 1, ST_ECC_ERROR));
+  classes.push_back(ecc_class("precheck code copy", "u_precheck.u_code", 0, ECC_MEM_PRECHECK_CODE,
+                              1, ECC_READS, 1, ST_ECC_ERROR));
+  classes.push_back(ecc_class("checker code copy", "u_out_check.u_syndrome.u_colmem", 0,
+                              ECC_MEM_CHECKER_CODE, 1, ECC_READS, 1));
+  classes.push_back(ecc_class("tier-1 code copy", "u_t1_engine.u_code.u_words", 0, ECC_MEM_T1_CODE,
+                              1, ECC_READS, 1));
+  classes.push_back(ecc_class("tier-2 code copy", "u_t2_engine.u_code_copy.g_code[0]", 0,
+                              ECC_MEM_T2_CODE, 1, ECC_LADDER));
+  classes.push_back(ecc_class("encoder output buffer", "u_encoder.g_chan", 0, ECC_MEM_ENC_BUFFER, 1,
+                              ECC_WRITES, 0, ST_ECC_ERROR));
+  classes.push_back(ecc_class("job dispatch entries", "u_job_mgr.u_dispatch.u_jobs", 0, ECC_MEM_ANY,
+                              1, ECC_MIXED, 0, ST_ECC_ERROR));
+  classes.push_back(ecc_class("job time stamps", "u_job_mgr.u_table.u_stamps", 0, ECC_MEM_ANY, 1,
+                              ECC_MIXED, 0, ST_ECC_ERROR));
+  classes.push_back(ecc_class("sequencer context table", "u_recovery_seq.u_ctx_ram", 0, ECC_MEM_ANY,
+                              1, ECC_READS, 0, ST_ECC_ERROR));
+  classes.push_back(ecc_class("sequencer state table", "u_recovery_seq.u_state_ram", 0,
+                              ECC_MEM_ANY, 1, ECC_READS, 0, ST_ECC_ERROR));
+  classes.push_back(ecc_class("sequencer event table", "u_recovery_seq.u_events", 0, ECC_MEM_ANY,
+                              1, ECC_READS, 0, ST_ECC_ERROR));
+  classes.push_back(ecc_class("tier-2 APP memory", "u_app.g_part", 0, ECC_MEM_T2_APP, 1,
+                              ECC_LADDER));
+  classes.push_back(ecc_class("tier-2 message memory", "u_store.g_part", 0, ECC_MEM_T2_MESSAGE, 1,
+                              ECC_LADDER));
+  classes.push_back(ecc_class("tier-2 hard-decision memory", "u_hard.g_part", 0, ECC_MEM_T2_HARD, 1,
+                              ECC_LADDER));
+  classes.push_back(ecc_class("tier-2 edge FIFO", "u_t2_engine.u_fifo", 0, ECC_MEM_ANY, 1,
+                              ECC_LADDER));
+endfunction
+
+task automatic test_ram_ecc();
+  ecc_class_t classes[$];
+  string only;
+  ecc_setup();
+  ecc_classes(classes);
+  if (!$value$plusargs("ECC_CLASS=%s", only)) only = "";
+  foreach (classes[i]) begin
+    if (only != "" && !ecc_has(classes[i].label, only)) continue;
+    ecc_class_case(classes[i], 1);
+    ecc_class_case(classes[i], 2);
+  end
+  if (only == "" || ecc_has("code table entries", only)) begin
+    ecc_code_table_case(1);
+    ecc_code_table_case(2);
+  end
+  if (only == "" || ecc_has("mid-decode", only)) ecc_edge_mid_decode();
+endtask
+
+// Random single and double flips in random RAMs of the design over a mixed run of reads and writes
+// on two codes, with every code broadcast again between batches. Each completion must be OK with
+// exact data (codewords checked after the run) or carry an error status; a page is read only once
+// its write has completed OK.
+task automatic test_ram_ecc_sweep();
+  int batches = sectors(24);
+  int placed[2] = '{0, 0};
+  int read_allowed = mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE) | mask_of(ST_ECC_ERROR);
+  int write_allowed = mask_of(ST_OK) | mask_of(ST_ECC_ERROR);
+  logic [31:0] ctrl;
+  ecc_setup();
+  begin
+    int engine_rams[$];
+    ecc_find("u_t1_engine.", engine_rams);
+    if (engine_rams.size() == 0) tb_error("sweep: no tier-1 engine RAM in the fault hook's registry");
+  end
+  for (int n = 0; n < batches; n++) begin
+    int first_job = ecc_jobs.size();
+    int faults = rng.range(1, 4);
+    for (int k = 0; k < faults; k++) begin
+      int ram = rng.below(cel_tb_ram_fault_pkg::ram_names.size());
+      string name = cel_tb_ram_fault_pkg::ram_names[ram];
+      int stored = cel_tb_ram_fault_pkg::ram_width[ram];
+      int flips = rng.range(1, 2);
+      int bit_a = rng.range(0, stored - 1);
+      int bit_b = -1;
+      // two flips in one check group where the stored width has a layout, else anywhere
+      if (flips == 2) begin
+        bit parity = ecc_has(name, "u_t1_engine.u_edges") || ecc_has(name, "u_t1_engine.u_mem");
+        int width = ecc_data_width(stored, parity);
+        if (width > 0 && (!parity || width > 64)) void'(ecc_pick_bits(ram, parity, 2, bit_a, bit_b));
+        else if (stored > 1) do bit_b = rng.range(0, stored - 1); while (bit_b == bit_a);
+        else flips = 1;
+      end
+      void'(cel_tb_ram_fault_pkg::ram_flip_at(
+          name, rng.below(cel_tb_ram_fault_pkg::ram_depth[ram]), bit_a, bit_b,
+          cycle + 64'(rng.range(10, 3000))));
+      placed[flips-1]++;
+    end
+    ecc_submit_reads(0, NUM_CHANNELS, read_allowed);
+    ecc_submit_writes(1, NUM_CHANNELS, write_allowed);
+    ecc_submit_reads(1, NUM_CHANNELS, read_allowed);
+    ecc_submit_writes(0, NUM_CHANNELS, write_allowed);
+    ecc_doorbells();
+    fw_drain(400_000);
+
+    // written pages that completed OK are read in later batches
+    for (int i = first_job; i < ecc_jobs.size(); i++)
+      if (ecc_jobs[i].opcode == OP_WRITE && ecc_jobs[i].status == ST_OK)
+        ecc_sources[ecc_jobs[i].code_id == ecc_codes[1] ? 1 : 0].push_back(ecc_jobs[i]);
+
+    // every copy is repaired; a broadcast refused for a flipped table entry is loaded again
+    for (int code = 0; code < 2; code++) begin
+      ecc_reload(ecc_codes[code], 0, ctrl);
+      if (!ctrl[0]) ecc_reload(ecc_codes[code], 1, ctrl);
+    end
+    ecc_log_clear();
+  end
+  wait_cycles(4000);
+  $display("ram-ecc-sweep: %0d batches, %0d single and %0d double faults, %0d jobs: OK %0d, UNCORRECTABLE %0d, ECC_ERROR %0d",
+           batches, placed[0], placed[1], ecc_jobs.size(), ecc_count(0, ST_OK),
+           ecc_count(0, ST_UNCORRECTABLE), ecc_count(0, ST_ECC_ERROR));
+endtask
