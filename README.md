@@ -187,7 +187,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The tier-1 code copies and edge and frame memories, the encoder output buffers and the job manager's and sequencer's tables have no parity or SECDED | SECDED covers the frame buffer, tier 2, the code table's entries and the code copies of the encoder, precheck and checker |
 | A double error in the encoder's code copy is not flagged | the encoder instantiates `cel_code_colmem`, which corrects single errors but leaves the error outputs of `cel_code_colmem_ecc` open; the encoder must take `o_rd_error` and fail the write job |
 | Corrected and uncorrectable reads of the code copies and the code table reach neither `IRQ_STATUS` bits 5 and 6 nor an error log, and a bad code copy is not visible to firmware | `cel_precheck`, `cel_out_check` and `cel_code_table` have no event ports, because `cel_top` connects them by name and an open output fails lint; the copies' `o_rd_corrected` and `o_bad` stay inside the units, and only the code table's `CODE_ECC` counts are readable |
-| The code-copy outcomes at the block's ports have no top-level test | the unit tests place the faults; the top-level bench was not built for this change |
+| `tb-ram-ecc` and `tb-ram-ecc-sweep` fail (listed in `dv/known_failures.txt`) | the RAM fault hook registers no RAM inside the tier-1 engine block, so no flip reaches an engine's edge, channel, decision or code-copy memory and the sweep fails its own check for them. A corrected or uncorrectable word of the encoder's or the precheck's code copy raises neither `IRQ_STATUS` bit 5 or 6 nor an error-log event of kind 3, 4 or 12, although the encoder's bad copy does end its write jobs `ECC_ERROR`. The checker's copy behaves the same. `tb-ram-ecc` on seed 1 has results up to the checker's copy, so the classes after it (tier-2 code copy, encoder output buffers, job and sequencer tables, tier-2 memories, code table entries, the mid-decode edge fault) have none yet, and the sweep has not run to its end. The sweep also rewrote a code while its in-use count still lagged the last completion, which ends with `PSLVERR`; its reload now waits for the count to reach zero, and that change has not been run |
+| `tb-small-ram-ecc` and `tb-small-ram-ecc-sweep` have not run | the small-build bench has not been built with them |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the wrapper's macro choice keeps the same macros and tile counts, but `make synth` has not been run since, so no timing of the added decoders is known |
 | The tier-1 check network is not bound to row groups | every one of the 12 update sources reaches every one of the 16 rows, and each of the 8 read slots selects among all 16 (320,223 Yosys generic cells for `cel_t1_checks` alone in the small build). A binding of slots to rows changes the packing of the code copy, the compacted schedule of the issue stage, the column window of the variable-node stage, the held parts of stage 7 and the model's schedule, and was not built; the network is split into one module per row and one per read slot instead |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
