@@ -146,8 +146,20 @@ task automatic ecc_log_scan(int kind, int low, int span, int alt, output int cou
   end
 endtask
 
-// disables, rewrites and enables a code, which broadcasts it to every copy again
+// disables, rewrites and enables a code, which broadcasts it to every copy again. The in-use
+// count can lag the last completion seen in the ring, and the entries are written only once it
+// is zero.
 task automatic ecc_reload(int id, bit must_enable, output logic [31:0] ctrl);
+  int polls = 0;
+  u_apb.write_ok(code_ctrl_reg(id), 0);
+  do begin
+    wait_cycles(16);
+    u_apb.read_ok(code_ctrl_reg(id), ctrl);
+    polls++;
+  end while ((ctrl[24:16] != 0 || ctrl[1]) && polls < 1000);
+  if (ctrl[24:16] != 0 || ctrl[1])
+    tb_error($sformatf("code %0d still in use or loading before its reload, CODE_CTRL %08x", id,
+                       ctrl));
   fw_write_code(id, slot_code[id]);
   u_apb.write_ok(code_ctrl_reg(id), 1);
   fw_wait_code(id, ctrl);
