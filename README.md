@@ -194,15 +194,14 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The tier-2 code copy and the FIFOs held in RAM have no SECDED or parity | the tier-2 row lists (16 RAMs of 1,280 × 15 bits), the tier-2 replay FIFO and, in the large build, the sequencer's four pending-read FIFOs (256 × 8 bits) sit in plain `cel_sram_1r1w` RAMs; `cel_fifo` has no error output for its owners to act on |
 | An uncorrectable word of the sequencer's context or state table is not acted on | both tables are SECDED wrappers, so single errors are corrected, but the sequencer has no rule yet that completes the job `ECC_ERROR` exactly once from a table word it cannot trust, and the flags have no reader |
-| The per-memory ECC event ports have no reader in `cel_top`, so `make lint-large` and `make lint-small` fail with `UNUSEDSIGNAL` | the copies of the encoder, precheck, checker and tier-1 engines (corrected, failed, bad), the encoder's output buffers, the code table's entries, the job manager's stored jobs and time stamps, and the engines' edge and frame memories have event ports connected to signals that the error-log section does not read yet; until it does, corrected reads of these memories reach neither the log nor `IRQ_STATUS` bit 5 |
 | `tb-ram-fault` and `tb-small-ram-fault` have not been run, so no flip inside a tier-1 engine has been shown to change a decode at the top level | the large bench was stopped after about 50 minutes on the loaded machine, with the engine block compiled and 26 of the 421 C++ files of the top compiled; `tb-hook-probe` shows that the hooks inside an engine block register under their design names and place flips at the requested cycle, and that an unplaced flip fails the check |
-| Corrected and uncorrectable reads of the code copies and the code table reach neither `IRQ_STATUS` bits 5 and 6 nor the error log, and `COPY_BAD0` and `COPY_BAD1` read 0 | in this tree the encoder, precheck, checker, tier-1 and tier-2 engines and the code table give their copies' corrected and uncorrectable reads and bad codes on no port, so `cel_top` ties the log's `i_copy_bad` inputs low and no kind-12 event is raised; only the code table's `CODE_ECC` counts are readable. The log side (copy sources, kind 12, the registers) is built and unit-tested |
-| The code-copy outcomes at the block's ports have no top-level test | the unit tests place the faults; the top-level bench was not built for this change |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
 | `tb-read-all`, `tb-read-codes` and `tb-read-throughput` have not run with the bound tier-1 check network, and the rate and the code-switch span in the results table were measured with the unbound one (55-cycle passes on the 9-row code, 69 now) | the large top-level bench's build from a cold compile cache (`make tb-build` with `CCACHE_RECACHE=1`) was still compiling after 90 minutes on a machine at a load average near 50, so no build time of that bench is known either. Verilator wrote 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the bench, which now holds tier 2; the flat bench of the unbound network was not verilated again for a comparison |
 | The tier-1 check network's size is known only for the bound network (118,991 and 237,775 Yosys generic cells in the small and large builds, `make -C syn cells-t1-checks`) | the same count of the unbound network (every source to every row, recorded at 320,223 generic cells in the small build before the binding) was still in ABC 95 minutes after its start on the loaded machine and was not finished, and there is no mapped-instance count of the network because no whole engine synthesis has finished |
 | The tier-1 edge memory holds 176 words per slot, twice the 704 × 2,560 bits per engine of one word per circulant (2,624 `fakeregfile_128x64` in the large build where 1,312 would do) | it is addressed by packed cycle, and a code can take up to 160 cycles; numbering the entries within their slot still needs at least 147 words for some legal codes, and storing one word per circulant (88 per bank) needs a crossbar from eight banks to eight slots on the read and write data, which is not built. The tier-1 chapter compares the three layouts |
+| `tb-ram-ecc` and `tb-ram-ecc-sweep` fail (listed in `dv/known_failures.txt`) | the RAM fault hook registers no RAM inside the tier-1 engine block, so no flip reaches an engine's edge, channel, decision or code-copy memory and the sweep fails its own check for them. A corrected or uncorrectable word of the encoder's or the precheck's code copy raises neither `IRQ_STATUS` bit 5 or 6 nor an error-log event of kind 3, 4 or 12, although the encoder's bad copy does end its write jobs `ECC_ERROR`. The checker's copy behaves the same. `tb-ram-ecc` on seed 1 has results up to the checker's copy, so the classes after it (tier-2 code copy, encoder output buffers, job and sequencer tables, tier-2 memories, code table entries, the mid-decode edge fault) have none yet, and the sweep has not run to its end. The sweep also rewrote a code while its in-use count still lagged the last completion, which ends with `PSLVERR`; its reload now waits for the count to reach zero, and that change has not been run |
+| `tb-small-ram-ecc` and `tb-small-ram-ecc-sweep` have not run | the small-build bench has not been built with them |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
