@@ -246,9 +246,9 @@ Top-level tests
      - tier-2 memory faults placed by the bench hook while a ladder case page is read alone. On
        the ``relaxed`` case, whose frame 0 succeeds only on the relaxed rung, one flipped bit in a
        hard-decision word of the relaxed decode (``OK`` with the data exact, ``IRQ_STATUS`` bit 5
-       and not 6, an error-log event of kind 3 for memory 14), then two flipped bits there and
+       and not 6, an error-log event of kind 3 for memory 15), then two flipped bits there and
        two in an APP word (``UNCORRECTABLE`` at rung 2 with the soft data, bit 6 and not 5, an
-       event of kind 4 for memory 14 or 12). In the large build, two flipped bits in an APP word
+       event of kind 4 for memory 15 or 13). In the large build, two flipped bits in an APP word
        of the soft decode of the ``soft`` case, after which the relaxed rung decides. The read
        model predicts each outcome.
    * - ``tb-rl-tracker``

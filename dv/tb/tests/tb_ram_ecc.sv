@@ -51,8 +51,8 @@ endfunction
 // RAMs of the hook's registry whose name contains a part
 function automatic void ecc_find(string part, ref int rams[$]);
   rams.delete();
-  foreach (cel_tb_ram_fault_pkg::ram_names[i])
-    if (ecc_has(cel_tb_ram_fault_pkg::ram_names[i], part)) rams.push_back(i);
+  for (int i = 0; i < cel_tb_ram_fault_pkg::ram_count(); i++)
+    if (ecc_has(cel_tb_ram_fault_pkg::ram_name(i), part)) rams.push_back(i);
 endfunction
 
 // number after a prefix in a RAM name, 0 without the prefix
@@ -79,14 +79,14 @@ endfunction
 // and two parity flips in two different groups, so that both are an error the code must detect.
 function automatic bit ecc_pick_bits(int ram, bit parity, int flips, output int bit_a,
                                      output int bit_b);
-  int stored = cel_tb_ram_fault_pkg::ram_width[ram];
+  int stored = cel_tb_ram_fault_pkg::ram_width(ram);
   int width = ecc_data_width(stored, parity);
   int groups = (width + 63) / 64;
   bit_a = -1;
   bit_b = -1;
   if (width < 0 || (parity && flips == 2 && groups < 2)) begin
     tb_error($sformatf("%s stores %0d bits, which is no %s layout of the units chapter",
-                       cel_tb_ram_fault_pkg::ram_names[ram], stored, parity ? "parity" : "SECDED"));
+                       cel_tb_ram_fault_pkg::ram_name(ram), stored, parity ? "parity" : "SECDED"));
     return 0;
   end
   if (parity) begin
@@ -112,7 +112,7 @@ endfunction
 
 // index of the last fault queued in the hook
 function automatic int ecc_last_fault();
-  return cel_tb_ram_fault_pkg::faults.size() - 1;
+  return cel_tb_ram_fault_pkg::ram_fault_count() - 1;
 endfunction
 
 task automatic ecc_log_clear();
@@ -265,7 +265,7 @@ task automatic ecc_class_case(ecc_class_t c, int flips);
     return;
   end
   ram = rams[rng.below(rams.size())];
-  name = cel_tb_ram_fault_pkg::ram_names[ram];
+  name = cel_tb_ram_fault_pkg::ram_name(ram);
   if (!ecc_pick_bits(ram, c.parity, flips, bit_a, bit_b)) return;
   memory = c.memory;
   if (memory >= ECC_MEM_T1_CODE && memory < ECC_MEM_ENC_BUFFER)
@@ -281,9 +281,9 @@ task automatic ecc_class_case(ecc_class_t c, int flips);
   first_job = ecc_jobs.size();
   if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, -1, bit_a, bit_b)) return;
   fault = ecc_last_fault();
-  for (int r = 0; r < ECC_ROUNDS && !cel_tb_ram_fault_pkg::faults[fault].done; r++)
+  for (int r = 0; r < ECC_ROUNDS && !(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0); r++)
     ecc_round(c.work, allowed);
-  if (!cel_tb_ram_fault_pkg::faults[fault].done) begin
+  if (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0)) begin
     tb_error($sformatf("%s: fault in %s never placed in %0d rounds", c.label, name, ECC_ROUNDS));
     return;
   end
@@ -291,7 +291,7 @@ task automatic ecc_class_case(ecc_class_t c, int flips);
   // a bad code copy fails every later job on its code and no job on the other code
   if (c.code_copy && detected) begin
     for (int i = first_job; i < ecc_jobs.size(); i++)
-      if (ecc_jobs[i].doorbell_cycle > cel_tb_ram_fault_pkg::faults[fault].done_at)
+      if (ecc_jobs[i].doorbell_cycle > cel_tb_ram_fault_pkg::ram_fault_placed_at(fault))
         after.push_back(ecc_jobs[i]);
     for (int code = 0; code < 2; code++) begin
       int start = ecc_jobs.size();
@@ -365,7 +365,7 @@ task automatic ecc_code_table_case(int flips);
   fw_write_code(id, slot_code[id]);
   u_apb.write_ok(REG_CODE_ECC + 16'(32 * id), 0);
   u_apb.write_ok(REG_IRQ_STATUS, 32'h3FF);
-  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(cel_tb_ram_fault_pkg::ram_names[ram], -1, bit_a,
+  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(cel_tb_ram_fault_pkg::ram_name(ram), -1, bit_a,
                                                bit_b))
     return;
   fault = ecc_last_fault();
@@ -373,7 +373,7 @@ task automatic ecc_code_table_case(int flips);
   fw_wait_code(id, ctrl);
   u_apb.read_ok(REG_CODE_ECC + 16'(32 * id), counts);
   u_apb.read_ok(REG_IRQ_STATUS, irq_status);
-  if (!cel_tb_ram_fault_pkg::faults[fault].done)
+  if (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0))
     tb_error("code table: fault never placed by the broadcast");
   if (flips == 1 && (!ctrl[0] || counts[7:0] == 0 || counts[15:8] != 0))
     tb_error($sformatf("code table, one flipped bit: CODE_CTRL %08x CODE_ECC %08x", ctrl, counts));
@@ -415,17 +415,17 @@ task automatic ecc_edge_mid_decode();
     return;
   end
   ram = rams[rng.below(rams.size())];
-  name = cel_tb_ram_fault_pkg::ram_names[ram];
+  name = cel_tb_ram_fault_pkg::ram_name(ram);
   engine = ecc_index(name, "g_t1[");
   if (!ecc_pick_bits(ram, 1, 2, bit_a, bit_b)) return;
   ecc_log_clear();
-  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, cel_tb_ram_fault_pkg::ram_depth[ram] / 2,
+  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, cel_tb_ram_fault_pkg::ram_depth(ram) / 2,
                                                bit_a, bit_b))
     return;
   fault = ecc_last_fault();
-  for (int r = 0; r < ECC_ROUNDS && !cel_tb_ram_fault_pkg::faults[fault].done; r++)
+  for (int r = 0; r < ECC_ROUNDS && !(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0); r++)
     ecc_round(ECC_READS, mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE));
-  if (!cel_tb_ram_fault_pkg::faults[fault].done) begin
+  if (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0)) begin
     tb_error($sformatf("mid-decode: fault in %s never placed", name));
     return;
   end
@@ -434,10 +434,10 @@ task automatic ecc_edge_mid_decode();
   ecc_log_scan(LOG_ECC_UNCORRECTABLE, ECC_MEM_T1_EDGE + engine, 1, -1, events, bad_codes);
   if (!irq_status[6] || events == 0)
     tb_error($sformatf("mid-decode: edge word %0d of %s, IRQ_STATUS %08x, %0d events for memory %0d",
-                       cel_tb_ram_fault_pkg::ram_depth[ram] / 2, name, irq_status, events,
+                       cel_tb_ram_fault_pkg::ram_depth(ram) / 2, name, irq_status, events,
                        ECC_MEM_T1_EDGE + engine));
   $display("ram-ecc: mid-decode double flip in %s word %0d: %0d jobs, %0d UNCORRECTABLE, %0d events",
-           name, cel_tb_ram_fault_pkg::ram_depth[ram] / 2, ecc_jobs.size() - first_job,
+           name, cel_tb_ram_fault_pkg::ram_depth(ram) / 2, ecc_jobs.size() - first_job,
            ecc_count(first_job, ST_UNCORRECTABLE), events);
 endtask
 
@@ -562,9 +562,9 @@ task automatic test_ram_ecc_sweep();
     int first_job = ecc_jobs.size();
     int faults = rng.range(1, 4);
     for (int k = 0; k < faults; k++) begin
-      int ram = rng.below(cel_tb_ram_fault_pkg::ram_names.size());
-      string name = cel_tb_ram_fault_pkg::ram_names[ram];
-      int stored = cel_tb_ram_fault_pkg::ram_width[ram];
+      int ram = rng.below(cel_tb_ram_fault_pkg::ram_count());
+      string name = cel_tb_ram_fault_pkg::ram_name(ram);
+      int stored = cel_tb_ram_fault_pkg::ram_width(ram);
       int flips = rng.range(1, 2);
       int bit_a = rng.range(0, stored - 1);
       int bit_b = -1;
@@ -577,7 +577,7 @@ task automatic test_ram_ecc_sweep();
         else flips = 1;
       end
       void'(cel_tb_ram_fault_pkg::ram_flip_at(
-          name, rng.below(cel_tb_ram_fault_pkg::ram_depth[ram]), bit_a, bit_b,
+          name, rng.below(cel_tb_ram_fault_pkg::ram_depth(ram)), bit_a, bit_b,
           cycle + 64'(rng.range(10, 3000))));
       placed[flips-1]++;
     end

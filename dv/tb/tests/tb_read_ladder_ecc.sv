@@ -1,9 +1,9 @@
 
 // memory numbers of the error log's ECC events
 function automatic int t2_log_memory(string memory);
-  if (memory == "app") return 12;
-  if (memory == "message") return 13;
-  return 14;
+  if (memory == "app") return 13;
+  if (memory == "message") return 14;
+  return 15;
 endfunction
 
 task automatic log_empty();
@@ -24,7 +24,7 @@ task automatic log_count(int kind, int memory, output int count);
   u_apb.read_ok(REG_LOG_STATUS, status);
   for (int i = 0; i < 40 && status[15:0] != 0; i++) begin
     u_apb.read_ok(REG_LOG_HEAD0, head);
-    if (int'(head[3:0]) == kind && int'(head[7:4]) == memory) count++;
+    if (int'(head[3:0]) == kind && int'(head[29:24]) == memory && head[7:4] == 4'd0) count++;
     u_apb.write_ok(REG_LOG_CTRL, 32'h1);
     u_apb.read_ok(REG_LOG_STATUS, status);
   end
