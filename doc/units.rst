@@ -143,19 +143,25 @@ Each sets the memory of the interface chapter's memory table and leaves detail 0
        refused soft-data write as kind 6, which ``cel_top`` turns into kind 11
    * - sequencer, one per tier-2 memory
      - corrected and uncorrectable words of tier 2's APP, message and hard-decision memories
-       (memories 13 to 15), with the frame that tier 2 holds. The sequencer names the memory in the
-       detail, which ``cel_top`` moves to the memory field
+       (memories 13 to 15), with the frame that tier 2 holds
    * - frame buffer, one per read stream
      - kind 3 or 4 with the stream as its memory
    * - encoder
-     - kind 3 or 4 of its code copy and its output buffers, which it reports on one pair of
-       outputs, named memory 16
+     - kind 3 or 4 of its code copy (memory 16) and of its output buffers (memory 56), from two
+       sources
+   * - precheck, output checker
+     - kind 3 or 4 of their code copies, memories 17 and 18
+   * - code table
+     - kind 3 or 4 of its entries, memory 12, with the code of the entry as the detail
    * - job manager tables
-     - kind 3 or 4, memory 57
+     - kind 3 or 4 of the stored jobs (memory 57, with the job's slot when uncorrectable) and of
+       the time stamps (memory 58), from two sources
    * - job manager ends
      - kind 6, 7, 8 or 9 with the job's slot and rung, marked as the end of its job
    * - tier-1 engine e
-     - kind 4 with tier 1 for a parity error of any of its memories, named memory 32 + e
+     - kind 4 with tier 1 for a parity error of its edge memory (memory 32 + e) and of its frame
+       memory (memory 40 + e), and kind 3 or 4 of its code copy (memory 24 + e), from three
+       sources per engine
 
 The job manager raises an end for every completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or
 ``ECC_ERROR`` whose status it decides: every such write job, every job the scanner completes, and
@@ -165,8 +171,8 @@ own status (``UNCORRECTABLE``, ``BUS_ERROR`` or ``ECC_ERROR``) is logged from th
 passes the log, and a dropped result is not, so each failed job is logged exactly once. The job
 manager answers the log's tag lookup from its tag flops by slot, combinationally.
 
-No unit gives the bad codes of its copy to ``cel_top`` yet, so the log's ``i_copy_bad`` inputs are
-tied low, and the code table's entries raise no event.
+The bad codes of the encoder's, the precheck's, the checker's and each tier-1 engine's copy go to
+the log's ``i_copy_bad`` inputs. Tier 2 gives no bad codes of its copy, so its input is tied low.
 
 The ``o_unload_col`` and ``o_busy`` outputs of the tier-1 and tier-2 engines are open, because
 the sequencer counts the frames of each engine and the checker counts the columns of a frame

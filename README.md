@@ -45,11 +45,14 @@ correct or flagged.
   with SECDED, precheck (erased page, zero-syndrome bypass), tier-1 RHS decode, output checker
   with an independent H·x̂ re-check, descrambling and CRC-32C, data and metadata writes. The
   checker also writes a frame's 4-bit LLRs to `soft_addr` in the layout of the interface chapter.
-- SECDED RAM wrappers (`cel_sram_secded_1rw`, `cel_sram_secded_1r1w`) on the code table's entries
-  and on the code copies of the encoder, precheck and checker. In the precheck and the checker an
-  uncorrectable word marks the copy bad, and every frame that reads it fails until its code is
-  broadcast again. The frame-buffer banks register their requests before
-  the macros, one address copy per row of tiles.
+- SRAM ECC through shared wrappers (`cel_sram_secded_1rw`, `cel_sram_secded_1r1w`,
+  `cel_sram_parity_1r1w`): SECDED on the frame buffer, the code table's entries, the code copies
+  of the encoder, precheck, checker and tier-1 engines, the encoder's output buffers, the job
+  manager's and the sequencer's tables and tier 2's memories, and parity on the tier-1 edge and
+  frame memories. Each memory has one specified outcome for a corrected and for an uncorrectable
+  word (units chapter), and every event reaches the error log and `IRQ_STATUS`. A bad code copy
+  fails the frames that read it until its code is broadcast again. The frame-buffer banks register
+  their requests before the macros, one address copy per row of tiles.
 - Recovery ladder in the sequencer: hard retries at the latched base plus `RETRY_TABLE`, one soft
   read folded through the die's `LLR_TABLE`, tier 2 in normal and relaxed mode, and the frame's
   4-bit LLRs written to `soft_addr` when every rung has failed. A syndrome-weight skip sends a
@@ -123,19 +126,11 @@ Unit benches whose run is short against their C++ compile (`unit-lib-*`, `unit-j
 unit benches at -O1. The top-level benches compile their evaluation code at -O1 and the rest at
 -O0, because -O0 simulated the read path five times slower.
 
-Bench builds from a cold compile cache on two cores (`taskset -c 0,1`, `JOBS=2`, `nice -n 5`,
-empty HOME) of the RTL before the tier-1 split and the single-copy tier-2 engine, taken while other
-builds kept this 8-core machine at a load average of 20 to 40, so
-the CPU time (user and system) is the better guide:
-
-| bench | make target | wall | CPU |
-| --- | --- | --- | --- |
-| large top-level bench | `make tb-build` | 1,475 s | 1,296 s, of which 128 s Verilator |
-| small top-level bench | `make tb-small-build` | 959 s | 650 s |
-| tier-1 engine, large build | `make build/t1-large/obj/tb` | 270 s | 224 s |
-| tier-1 engine, small build | `make build/t1-small/obj/tb` | 284 s | 181 s |
-| tier-2 engine, large build | `make build/t2-large/obj/tb` | 572 s | 422 s |
-| tier-2 engine, small build | `make build/t2-small/obj/tb` | 323 s | 247 s |
+The tier-1 engine is verilated as a hierarchical block in both top-level benches
+(`dv/tb/cel_tb_hier.vlt`), so its C++ is generated and compiled once per build instead of once per
+engine instance, and the tier-1 unit bench is built from the same sources after its top-level
+bench and takes the engine's objects from the compile cache. The RAM fault hook keeps its registry
+in C (`dv/tb/cel_tb_ram_fault.cpp`), so that hooks inside the engine block and the bench share it.
 
 Measured times of `.ci/run`:
 
@@ -176,9 +171,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 | --- | --- |
 | `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort`, `tb-read-ladder-ecc`, `tb-small-read-weak-die`, `tb-small-read-ladder-abort` and `tb-small-read-ladder-ecc` are listed in `dv/known_failures.txt` | they have not yet been seen to pass with the whole ladder at the top level; `dv/known_failures.txt` gives what each run showed |
 | The tier-2 scan fix for false uncorrectable reports is untested | `tb-err-log` (large build) logged uncorrectable APP and hard-decision words on every fault-free soft and relaxed decode, and a double error ends a tier-2 attempt. The frame scan read every column of both banks, including shortened columns that are never written and whose contents the top-level bench randomizes at reset. The scan now reads only loaded columns, but `test-t2-large`, `test-t2-small` and the top-level ladder tests have not been run on that change |
-| `tb-read-ladder-ecc` looks for tier-2 memory events in the wrong field | it expects memories 12 to 14 in the entry's detail, where the interface chapter gives memories 13 to 15 in the `memory` field with detail 0 |
 | The tracker's 95% target at the top level has no figure here | the sequencer now drives the tracker in `cel_top`, but `make tb-rl-tracker` has not been run to its end on this tree, so only the model's figure is given |
-| Some error-log events lack a field or a source | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the encoder reports its code copy and output buffers on one pair of outputs (logged as memory 16), the job manager its stored jobs and time stamps on another (logged as memory 57), and a tier-1 engine all its parity errors on one output (logged as memory 32 + e); the sequencer gives a refused soft-data write without its AXI response (detail 0) and raises no skip event (kind 10). The split outputs exist on the units of the SRAM-ECC work but are not wired in this tree |
+| Some error-log events lack a field or a source | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the sequencer gives a refused soft-data write without its AXI response (detail 0); tier 2 gives no event or bad-code output for its code copy, so memory 19 never appears and `COPY_BAD0` shows no tier-2 code |
 | `tb-small-err-log` fails on seed 1, `tb-small-log-stats` was stopped at a 25-minute limit on the loaded machine, and `tb-err-log`, `tb-log-stats`, `tb-rl-tracker`, `tb-small-rl-tracker` and `tb-rl-tracker-ladder` were not run on this tree (all listed in `dv/known_failures.txt`) | in `tb-small-err-log` tier 2's memories raise uncorrectable events with no fault placed, which overflow the log so that read-error entries are lost, miscorrection events carry tier 0 instead of the decoding tier, frame-buffer events carry no job, and the bench still expects a frame-buffer stream in the detail, where the interface chapter now puts it in the memory field. Its timeout, abort, refused data write, read error and sector `ECC_ERROR` entries match the bench with their tags and pages; a write job's bus error carries detail 1 as the interface chapter gives, where the bench expects 0 |
 | The error log reads a job's record and tag when the event leaves its merge | a result or a job-manager end waits at most about two cycles per log source (about 56 in the large build) in the merge; a completion posted and its slot given to a new job within that time would give the event the new job's channel, die, page and tag. No test provokes it |
 | Review finding 10 (tracker moving mid-ladder) passes in the small build only | `tb-small-rl-tracker-ladder` passes (seed 1); the large-build `tb-rl-tracker-ladder` has not been run on this tree and stays listed in `dv/known_failures.txt` |
