@@ -136,7 +136,8 @@ Measured times of `.ci/run`:
 
 | run | lint | elab | test | mutants | total |
 | --- | --- | --- | --- | --- | --- |
-| 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, clean clone of this release before its last commits, which change comments, the two wall-clock limits and the README, nothing else running) | 149 s | 191 s | not finished: stopped after 4,331 s with 18 of 90 targets done. `tb-build` took 2,641 s and `tb-small-build` 1,219 s beside the unit tests, and `test-t1-large` passed the 20-minute limit of that run (now 40 minutes) | not reached | over 4,671 s |
+| 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before its last merges: the tier-1 binding, the ladder, the tracker and log wiring and SECDED everywhere were in, the later fixes, the per-memory log wiring and the RAM ECC tests were not). Other builds ran on the remaining six cores, kept off cores 0 and 1 | 226 s | 413 s | stopped after about 6,250 s with 40 of its 103 targets done. `tb-build` took 3,442 s and `tb-small-build` 1,855 s beside the unit tests, and `tb-read-ladder` 1,090 s | not reached | over 6,890 s |
+| 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, clean clone of the previous release before its last commits, which change comments, the two wall-clock limits and the README, nothing else running) | 149 s | 191 s | not finished: stopped after 4,331 s with 18 of 90 targets done. `tb-build` took 2,641 s and `tb-small-build` 1,219 s beside the unit tests, and `test-t1-large` passed the 20-minute limit of that run (now 40 minutes) | not reached | over 4,671 s |
 | 2 cores (`taskset -c 6,7`, `JOBS=2`, empty HOME, clean clone), before the small-build bench, the short runs and `tb-regs`, other builds on the remaining cores | 146 s | 171 s | 4,591 s, of which about 1,490 s waiting for a bench lock held by other builds | 1,625 s | 6,536 s |
 
 ## Measured results
@@ -156,8 +157,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
-| silent corruptions | zero | zero in every test that ran | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. On this release's RTL, rows 4 to 7, 9 to 12, 14, 16, 19 to 23 and 31 to 34 were run again with `dv/mutants/run_mutants.py` on their changed units: all killed but 31, which is waived. Row 13 left the table because its line is gone. Rows 35 to 41, drawn on the tier-1 code copy's packing and the check network's row read, were run against `test-t1-small`: all seven killed (37 and 40 on a second run, after the first hit the runner's 30-minute limit while compiling). No whole mutants stage has run on this release | `make mutants` |
+| silent corruptions | zero | zero in every test that ran, including 384 jobs of `tb-ram-ecc-sweep` with 49 flipped single and double bits | `make test` |
+| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. Rows 35 to 70 were added for this release and run one by one with `dv/mutants/run_mutants.py` against their unit tests: all killed but 49 and 65, which are waived (known issues). Row 21 left the table because its line is gone. No whole mutants stage has run on this release | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
@@ -169,14 +170,16 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| `tb-read-ladder`, `tb-read-weak-die`, `tb-read-ladder-abort`, `tb-read-ladder-ecc`, `tb-small-read-weak-die`, `tb-small-read-ladder-abort` and `tb-small-read-ladder-ecc` are listed in `dv/known_failures.txt` | they have not yet been seen to pass with the whole ladder at the top level; `dv/known_failures.txt` gives what each run showed |
-| The tier-2 scan fix for false uncorrectable reports is untested | `tb-err-log` (large build) logged uncorrectable APP and hard-decision words on every fault-free soft and relaxed decode, and a double error ends a tier-2 attempt. The frame scan read every column of both banks, including shortened columns that are never written and whose contents the top-level bench randomizes at reset. The scan now reads only loaded columns, but `test-t2-large`, `test-t2-small` and the top-level ladder tests have not been run on that change |
-| The tracker's 95% target at the top level has no figure here | the sequencer now drives the tracker in `cel_top`, but `make tb-rl-tracker` has not been run to its end on this tree, so only the model's figure is given |
+| The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | the run of 1,536 drifted reads with the tracker driven by the sequencer has not been seen to end on this tree within its 40-minute limit; the model gives 98.8% (`make rl-tracker-drift`) |
+| Error-log entries differ from the interface chapter (`tb-err-log` and `tb-small-err-log` fail, listed) | miscorrections decoded by tier 1 carry tier 0; a wrong-length plane on rung 1 is logged without its channel and die; a code copy with a bad word logs an uncorrectable event on every read of it, which floods the log; the other fields of the Some error-log events row below |
+| `tb-ram-fault` and `tb-small-ram-fault` fail (listed) | two flipped bits placed in a tier-1 edge-memory word and in an engine code-copy word do not set `IRQ_STATUS` bit 6; the code-copy case sets bit 5, so the two flips may lie in two SECDED groups of the stored layout, and the edge case is not analysed |
+| `tb-ram-ecc-sweep` fails, and `tb-ram-ecc` and the small-build forms have not been seen to end on this tree (listed) | in the sweep one read after a flipped bit completes `OK` with exact data and the miscorrection flag set, which the test counts as an error; the interface chapter does not say whether a flag raised on one rung and followed by a good rung is allowed. No job of its 384 ended `OK` with wrong data |
+| `unit-chan-port-large` fails on seed 1 (listed) | it ends with "slot 105 still owes 1 releases"; the channel port and its bench are unchanged, but the encoded-data sideband gained its poison bit, which changed the bench's random stimulus. The case has not been analysed, so a fault in the early release of drop entries is not ruled out |
+| `tb-small-read-weak-die` fails (listed) | host reads on channel 1 take up to 52,971 cycles beside the weak die against the bound of 39,002, because the weak die's failing rung-0 decodes hold the small build's one tier-1 engine to its pass limit |
+| Three mutant rows are waived, where the requirements allow two | row 31 (tier 2, equivalent, no tool proof: eqy and `equiv_simple` did not finish), row 49 (the rung-count generate loop run one step past the array, which writes nothing) and row 65 (the skip hold of a frame that is dropped, which no later event reads); the reasons are in `dv/mutants/waivers.txt`. No test kills rows 49 and 65 and no proof was run |
+| Rows 64, 66, 67, 68 and 38 were run alone, and the other new rows only by their designers | the whole mutants stage has not run on this tree; rows 35 to 70 were drawn for the SRAM ECC, tracker, log, tier-1 packing and ladder changes |
 | Some error-log events lack a field or a source | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the sequencer gives a refused soft-data write without its AXI response (detail 0); tier 2 gives no event or bad-code output for its code copy, so memory 19 never appears and `COPY_BAD0` shows no tier-2 code |
-| `tb-small-err-log` fails on seed 1, `tb-small-log-stats` was stopped at a 25-minute limit on the loaded machine, and `tb-err-log`, `tb-log-stats`, `tb-rl-tracker`, `tb-small-rl-tracker` and `tb-rl-tracker-ladder` were not run on this tree (all listed in `dv/known_failures.txt`) | in `tb-small-err-log` tier 2's memories raise uncorrectable events with no fault placed, which overflow the log so that read-error entries are lost, miscorrection events carry tier 0 instead of the decoding tier, frame-buffer events carry no job, and the bench still expects a frame-buffer stream in the detail, where the interface chapter now puts it in the memory field. Its timeout, abort, refused data write, read error and sector `ECC_ERROR` entries match the bench with their tags and pages; a write job's bus error carries detail 1 as the interface chapter gives, where the bench expects 0 |
 | The error log reads a job's record and tag when the event leaves its merge | a result or a job-manager end waits at most about two cycles per log source (about 56 in the large build) in the merge; a completion posted and its slot given to a new job within that time would give the event the new job's channel, die, page and tag. No test provokes it |
-| Review finding 10 (tracker moving mid-ladder) passes in the small build only | `tb-small-rl-tracker-ladder` passes (seed 1); the large-build `tb-rl-tracker-ladder` has not been run on this tree and stays listed in `dv/known_failures.txt` |
-| Error-log entries differ from the interface chapter (`tb-err-log` fails, listed in `dv/known_failures.txt`) | every entry reads tag 0; frame-buffer ECC events give channel, die and page 0 and the read stream in the detail field instead of the memory field; the `UNCORRECTABLE` and `ECC_ERROR` result events have page 0; miscorrections decoded by tier 1 carry tier 0; each soft and relaxed decode of the twin codeword logs six uncorrectable tier-2 memory events (detail 12 and 14, memory 0) with no fault placed and without `IRQ_STATUS` bit 6; a syndrome-weight skip logs no kind-10 event. The scenarios after the uncorrectable page (refused soft-data write, refused data and payload reads, job-manager events, bad code copy, overflow) have not been run on this RTL |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
 | `tb-read-abort` checks aborted and timed-out reads against 4,000 cycles of its own | the bound is tighter than the one the interface chapter gives for reads on any rung (9,911 cycles, 6,012 in the small build), which `tb-read-ladder-abort` checks, so a read of `tb-read-abort` killed in a later rung can fail it within the chapter's bound |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
@@ -188,20 +191,15 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The tier-2 code copy and the FIFOs held in RAM have no SECDED or parity | the tier-2 row lists (16 RAMs of 1,280 × 15 bits), the tier-2 replay FIFO and, in the large build, the sequencer's four pending-read FIFOs (256 × 8 bits) sit in plain `cel_sram_1r1w` RAMs; `cel_fifo` has no error output for its owners to act on |
 | An uncorrectable word of the sequencer's context or state table is not acted on | both tables are SECDED wrappers, so single errors are corrected, but the sequencer has no rule yet that completes the job `ECC_ERROR` exactly once from a table word it cannot trust, and the flags have no reader |
-| `tb-ram-fault` and `tb-small-ram-fault` have not been run, so no flip inside a tier-1 engine has been shown to change a decode at the top level | the large bench was stopped after about 50 minutes on the loaded machine, with the engine block compiled and 26 of the 421 C++ files of the top compiled; `tb-hook-probe` shows that the hooks inside an engine block register under their design names and place flips at the requested cycle, and that an unplaced flip fails the check |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
 | `tb-read-all`, `tb-read-codes` and `tb-read-throughput` have not run with the bound tier-1 check network, and the rate and the code-switch span in the results table were measured with the unbound one (55-cycle passes on the 9-row code, 69 now) | the large top-level bench's build from a cold compile cache (`make tb-build` with `CCACHE_RECACHE=1`) was still compiling after 90 minutes on a machine at a load average near 50, so no build time of that bench is known either. Verilator wrote 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the bench, which now holds tier 2; the flat bench of the unbound network was not verilated again for a comparison |
 | The tier-1 check network's size is known only for the bound network (118,991 and 237,775 Yosys generic cells in the small and large builds, `make -C syn cells-t1-checks`) | the same count of the unbound network (every source to every row, recorded at 320,223 generic cells in the small build before the binding) was still in ABC 95 minutes after its start on the loaded machine and was not finished, and there is no mapped-instance count of the network because no whole engine synthesis has finished |
 | The tier-1 edge memory holds 176 words per slot, twice the 704 × 2,560 bits per engine of one word per circulant (2,624 `fakeregfile_128x64` in the large build where 1,312 would do) | it is addressed by packed cycle, and a code can take up to 160 cycles; numbering the entries within their slot still needs at least 147 words for some legal codes, and storing one word per circulant (88 per bank) needs a crossbar from eight banks to eight slots on the read and write data, which is not built. The tier-1 chapter compares the three layouts |
-| `tb-ram-ecc` and `tb-ram-ecc-sweep` fail (listed in `dv/known_failures.txt`) | the RAM fault hook registers no RAM inside the tier-1 engine block, so no flip reaches an engine's edge, channel, decision or code-copy memory and the sweep fails its own check for them. A corrected or uncorrectable word of the encoder's or the precheck's code copy raises neither `IRQ_STATUS` bit 5 or 6 nor an error-log event of kind 3, 4 or 12, although the encoder's bad copy does end its write jobs `ECC_ERROR`. The checker's copy behaves the same. `tb-ram-ecc` on seed 1 has results up to the checker's copy, so the classes after it (tier-2 code copy, encoder output buffers, job and sequencer tables, tier-2 memories, code table entries, the mid-decode edge fault) have none yet, and the sweep has not run to its end. The sweep also rewrote a code while its in-use count still lagged the last completion, which ends with `PSLVERR`; its reload now waits for the count to reach zero, and that change has not been run |
-| `tb-small-ram-ecc` and `tb-small-ram-ecc-sweep` have not run | the small-build bench has not been built with them |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
-| Tier-2 mutant 31 is waived as equivalent without a tool proof | eqy and `equiv_simple` did not finish on the full module; the reason is in `dv/mutants/waivers.txt` |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
-| `.ci/run` does not finish within 60 minutes on two cores, and CI is far above the ten-minute aim of the requirements | the 2-core run of this release (Running) was stopped after 4,671 s, in its test stage with 72 of 90 targets left. The large top-level bench alone took 2,641 s to build beside the unit tests, because Verilator generates the tier-1 engine's functions once per engine instance (82 MB of the bench's 129 MB of C++), and a hierarchical block that would compile the engine once raced in parallel builds with the compile cache on. `test-t1-large` passed that run's 20-minute wall-clock limit while both top-level benches built beside it |
+| `.ci/run` does not finish within 60 minutes on two cores, and CI is far above the ten-minute aim of the requirements | after two attempts the best 2-core figure is a run stopped at 6,890 s in its test stage (Running), against the 60-minute goal. The slowest stages are the two top-level bench builds (3,442 s and 1,855 s on two cores, most of it the C++ of the tier-1 engine block, 102 MB, and of the rest of the large bench with tier 2, 114 MB), and the ladder, tracker and log simulations, in which the four tier-1 engines of Z = 256 take most of the time (`tb-read-ladder` 1,090 s on two cores). The hierarchical engine block and the word-wide parity of the tier-1 memories are in; cutting the engine evaluation further, or running the long top-level tests at reduced length in CI, was not done |
 | `tb-read-dead` runs at full length in CI | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
-| `dv/test_durations.txt` predates `tb-regs`, the short runs and the small-build bench | no whole `make test` ran on this tree to refresh it, so targets missing from it start first among the ready ones |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
