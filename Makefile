@@ -96,6 +96,7 @@ test:
 # deliberate test bugs, applied to copies
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --durations dv/test_durations.txt \
+	  --known dv/known_failures.txt \
 	  dv/mutants/mutants.tsv
 
 mutants-draw:

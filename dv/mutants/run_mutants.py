@@ -15,7 +15,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run_tests import judge, read_durations  # noqa: E402
+from run_tests import judge, read_durations, read_known  # noqa: E402
 
 WALL_LIMIT = 1800
 RUNTIME_FAILURE = ("FAIL:", "Assertion failed", "watchdog", "$fatal")
@@ -87,6 +87,7 @@ def main():
     parser.add_argument("-j", type=int, default=os.cpu_count())
     parser.add_argument("--root", default="build/mutants")
     parser.add_argument("--durations", help="table of target and seconds, read for the order")
+    parser.add_argument("--known", help="known failures; a row on a listed test is not run")
     args = parser.parse_args()
     rows = load(args.table)
     if not rows:
@@ -97,6 +98,14 @@ def main():
     if os.path.exists(waiver_file):
         waived = {l.split()[0] for l in open(waiver_file) if l.strip() and not l.startswith("#")}
     os.makedirs(args.root, exist_ok=True)
+
+    # a test that fails unmutated cannot kill a row, so its rows are reported and left out
+    known = read_known(args.known) if args.known else {}
+    for row in [r for r in rows if r["test"] in known]:
+        print("SKIP: mutant %s %s:%s not run, its test %s is a listed known failure"
+              % (row["id"], row["file"], row["line"], row["test"]), flush=True)
+    skipped = sum(1 for r in rows if r["test"] in known)
+    rows = [r for r in rows if r["test"] not in known]
 
     # Every copy compiles through the tree's own compile cache, so a row builds only the C++
     # files that its changed line alters and spends most of its time in one-thread verilation
@@ -112,7 +121,7 @@ def main():
             bad += 0 if ok else 1
             print("%s: mutant %s %s:%s %s (%s, %.0f s)" % ("PASS" if ok else "FAIL", row["id"],
                   row["file"], row["line"], result, row["test"], secs), flush=True)
-    print("mutants: %d passed, %d failed" % (len(rows) - bad, bad))
+    print("mutants: %d passed, %d failed, %d not run" % (len(rows) - bad, bad, skipped))
     return 1 if bad else 0
 
 

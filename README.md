@@ -94,7 +94,7 @@ It runs `lint` (Verilator `-Wall` and slang on both builds and on the tier-2 fil
 its own and `cel_top` with its engines as black boxes), `test` (every model, unit and top-level
 test of both builds, each with a 40-minute wall-clock limit, longest first from
 `dv/test_durations.txt`) and `mutants` (every row of `dv/mutants/mutants.tsv` on a copy of the
-tree, rows on the longest tests first). Tools: Verilator 5, slang, Yosys with `read_slang`,
+tree, rows on the longest tests first; a row whose test is listed in `dv/known_failures.txt` is reported as not run, because a test that fails unmutated cannot kill it). Tools: Verilator 5, slang, Yosys with `read_slang`,
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
 util-linux (apt) and NumPy and galois (pip); it fails when Verilator, slang or Yosys is missing.
 
