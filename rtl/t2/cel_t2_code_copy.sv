@@ -10,15 +10,21 @@ module cel_t2_code_copy
     output logic       o_bcast_ack,
 
     input  logic                         i_list_re,
+    input  logic [ SLOTS-1:0]            i_list_present,
     input  logic [CODE_W-1:0]            i_list_code,
     input  logic [ROWS_W-1:0]            i_list_row,
     input  logic [PAIR_W-1:0]            i_list_pair,
     output logic [ SLOTS-1:0][COL_W-1:0] o_list_col,
     output logic [ SLOTS-1:0][  Z_W-1:0] o_list_shift,
+    output logic                         o_list_error,
 
     input  logic [CODE_W-1:0]                   i_count_code,
     input  logic [ROWS_W-1:0]                   i_count_row,
     output logic [ SLOTS-1:0][LIST_COUNT_W-1:0] o_count,
+
+    output logic                 o_corrected,
+    output logic                 o_failed,
+    output logic [NUM_CODES-1:0] o_bad,
 
     output cel_code_dims_t [NUM_CODES-1:0] o_dims
 );
@@ -75,7 +81,16 @@ module cel_t2_code_copy
   logic [SLOTS-1:0][CODE_ADDR_W-1:0] read_addr;
   logic [CODE_W-1:0] read_code_r;
   logic [CODE_W-1:0] data_code_r;
+  logic read_r;
+  logic data_r;
   logic [NUM_CODES-1:0][SLOTS-1:0][LIST_ENTRY_W-1:0] list_rdata;
+  logic [NUM_CODES-1:0][SLOTS-1:0] list_corrected;
+  logic [NUM_CODES-1:0][SLOTS-1:0] list_failed;
+  logic word_failed;
+  logic [NUM_CODES-1:0] bad_r;
+  logic [NUM_CODES-1:0] bad_nxt;
+  logic corrected_r;
+  logic failed_r;
 
   // rows of a code are laid out LIST_LEN entries apart
   function automatic logic [CODE_ADDR_W-1:0] list_addr(logic [ROWS_W-1:0] row,
@@ -204,9 +219,21 @@ module cel_t2_code_copy
     data_code_r <= read_code_r;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r <= 1'b0;
+      data_r <= 1'b0;
+    end else begin
+      read_r <= i_list_re;
+      data_r <= read_r;
+    end
+  end
+
   // Row lists, one RAM per code and column parity, read a cycle after the request. Every RAM has
   // its own address and data registers, which load only for that RAM, so synthesis keeps them
-  // apart and no address net drives more than one RAM's tiles.
+  // apart and no address net drives more than one RAM's tiles. Only the slots that hold an entry
+  // are read, because a word past the end of a list may never have been written and would give a
+  // false uncorrectable error.
   for (genvar c = 0; c < NUM_CODES; c++) begin : g_code
     for (genvar s = 0; s < SLOTS; s++) begin : g_list
       logic                    we_r;
@@ -221,7 +248,7 @@ module cel_t2_code_copy
           re_r <= 1'b0;
         end else begin
           we_r <= list_we_nxt[s] && (code_r == CODE_W'(c));
-          re_r <= i_list_re && (i_list_code == CODE_W'(c));
+          re_r <= i_list_re && i_list_present[s] && (i_list_code == CODE_W'(c));
         end
       end
 
@@ -235,18 +262,21 @@ module cel_t2_code_copy
         end
       end
 
-      cel_sram_1r1w #(
-          .WIDTH(LIST_ENTRY_W),
-          .DEPTH(CODE_DEPTH)
+      cel_sram_secded_1r1w #(
+          .WIDTH  (LIST_ENTRY_W),
+          .DEPTH  (CODE_DEPTH),
+          .OUT_REG(1'b0)
       ) u_list (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_we   (we_r),
-          .i_waddr(waddr_r),
-          .i_wdata(wdata_r),
-          .i_re   (re_r),
-          .i_raddr(raddr_r),
-          .o_rdata(list_rdata[c][s])
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_we           (we_r),
+          .i_waddr        (waddr_r),
+          .i_wdata        (wdata_r),
+          .i_re           (re_r),
+          .i_raddr        (raddr_r),
+          .o_rdata        (list_rdata[c][s]),
+          .o_corrected    (list_corrected[c][s]),
+          .o_uncorrectable(list_failed[c][s])
       );
     end
   end
@@ -255,6 +285,38 @@ module cel_t2_code_copy
     assign o_list_col[s]   = {list_rdata[data_code_r][s][LIST_ENTRY_W-1:SHIFT_W], 1'(s)};
     assign o_list_shift[s] = list_rdata[data_code_r][s][Z_W-1:0];
   end
+
+  // only the RAMs of one code are read in a cycle, so the flags of all of them belong to that code
+  assign word_failed = |list_failed;
+
+  // A code stays bad from its first uncorrectable word until its next commit, so every later
+  // frame on it fails, even one that never reads the damaged word.
+  always_comb begin
+    bad_nxt = bad_r;
+    if (is_commit) begin
+      bad_nxt[code_r] = 1'b0;
+    end
+    if (word_failed) begin
+      bad_nxt[data_code_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_r       <= '0;
+      corrected_r <= 1'b0;
+      failed_r    <= 1'b0;
+    end else begin
+      bad_r       <= bad_nxt;
+      corrected_r <= (|list_corrected) && !word_failed;
+      failed_r    <= word_failed;
+    end
+  end
+
+  assign o_list_error = word_failed || (data_r && bad_r[data_code_r]);
+  assign o_corrected  = corrected_r;
+  assign o_failed     = failed_r;
+  assign o_bad        = bad_r;
 
   // assertions
   a_entry_in_header :
@@ -270,5 +332,12 @@ module cel_t2_code_copy
 
   a_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_entry |-> 32'(i_bcast.row) < MB_MAX);
+
+  a_flags_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((|list_corrected) || word_failed) |-> data_r);
+
+  a_read_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_list_re |-> i_list_present != '0);
 
 endmodule

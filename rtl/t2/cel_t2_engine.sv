@@ -37,6 +37,11 @@ module cel_t2_engine
     output logic [2:0] o_ecc_corrected,
     output logic [2:0] o_ecc_failed,
 
+    // code copy
+    output logic                 o_copy_corrected,
+    output logic                 o_copy_failed,
+    output logic [NUM_CODES-1:0] o_copy_bad,
+
     output logic o_busy
 );
 
@@ -46,10 +51,12 @@ module cel_t2_engine
   // code copy
   cel_code_dims_t [  NUM_CODES-1:0]                                   dims;
   logic                                                               list_re;
+  logic           [      SLOTS-1:0]                                   list_present;
   logic           [     ROWS_W-1:0]                                   list_row;
   logic           [     PAIR_W-1:0]                                   list_pair;
   logic           [      SLOTS-1:0][       COL_W-1:0]                 list_col;
   logic           [      SLOTS-1:0][         Z_W-1:0]                 list_shift;
+  logic                                                               list_error;
   logic           [     ROWS_W-1:0]                                   count_row;
   logic           [      SLOTS-1:0][LIST_COUNT_W-1:0]                 count;
 
@@ -148,21 +155,26 @@ module cel_t2_engine
   logic                                                               unused_pairs;
 
   cel_t2_code_copy u_code_copy (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_bcast_valid(i_bcast_valid),
-      .i_bcast      (i_bcast),
-      .o_bcast_ack  (o_bcast_ack),
-      .i_list_re    (list_re),
-      .i_list_code  (code),
-      .i_list_row   (list_row),
-      .i_list_pair  (list_pair),
-      .o_list_col   (list_col),
-      .o_list_shift (list_shift),
-      .i_count_code (code),
-      .i_count_row  (count_row),
-      .o_count      (count),
-      .o_dims       (dims)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bcast_valid (i_bcast_valid),
+      .i_bcast       (i_bcast),
+      .o_bcast_ack   (o_bcast_ack),
+      .i_list_re     (list_re),
+      .i_list_present(list_present),
+      .i_list_code   (code),
+      .i_list_row    (list_row),
+      .i_list_pair   (list_pair),
+      .o_list_col    (list_col),
+      .o_list_shift  (list_shift),
+      .o_list_error  (list_error),
+      .i_count_code  (code),
+      .i_count_row   (count_row),
+      .o_count       (count),
+      .o_corrected   (o_copy_corrected),
+      .o_failed      (o_copy_failed),
+      .o_bad         (o_copy_bad),
+      .o_dims        (dims)
   );
 
   cel_t2_frame u_frame (
@@ -232,10 +244,12 @@ module cel_t2_engine
       .i_limit          (limit),
       .i_stop           (stop_decode),
       .o_list_re        (list_re),
+      .o_list_present   (list_present),
       .o_list_row       (list_row),
       .o_list_pair      (list_pair),
       .i_list_col       (list_col),
       .i_list_shift     (list_shift),
+      .i_list_error     (list_error),
       .o_count_row      (count_row),
       .i_count          (count),
       .o_p1_request     (p1_request),

@@ -14,10 +14,12 @@ module cel_t2_sched
     input logic              i_stop,
 
     output logic                                o_list_re,
+    output logic [ SLOTS-1:0]                   o_list_present,
     output logic [ROWS_W-1:0]                   o_list_row,
     output logic [PAIR_W-1:0]                   o_list_pair,
     input  logic [ SLOTS-1:0][       COL_W-1:0] i_list_col,
     input  logic [ SLOTS-1:0][         Z_W-1:0] i_list_shift,
+    input  logic                                i_list_error,
     output logic [ROWS_W-1:0]                   o_count_row,
     input  logic [ SLOTS-1:0][LIST_COUNT_W-1:0] i_count,
 
@@ -55,7 +57,6 @@ module cel_t2_sched
 
   localparam int unsigned PAIR_BITS = $bits(cel_t2_pair_t);
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
   localparam int unsigned DRAIN_W = $clog2(P2_STAGES + 1);
   localparam int unsigned OPEN_W = 2;
 
@@ -109,7 +110,8 @@ module cel_t2_sched
   logic                                                replay_ready;
   logic                                                replay_valid;
   cel_t2_pair_t                                        replay_data;
-  logic         [  REPLAY_COUNT_W-1:0]                 unused_replay_count;
+  logic                                                replay_error;
+  logic                                                replay_bad;
   logic                                                replay_pop;
 
   // issue
@@ -147,6 +149,7 @@ module cel_t2_sched
   logic                                                ecc_nxt;
   logic         [         LAYER_W-1:0]                 ecc_layer_r;
   logic         [         LAYER_W-1:0]                 ecc_layer_nxt;
+  logic                                                list_ecc;
   logic                                                end_young;
   logic                                                end_all;
   logic                                                kill_young_r;
@@ -196,6 +199,7 @@ module cel_t2_sched
   assign fetch_mswap = fetch_single && (fetch_present[1] != fetch_toggle_r);
 
   assign o_list_re = fetch;
+  assign o_list_present = fetch_present;
   assign o_list_row = fetch_row_r;
   assign o_list_pair = fetch_pair_r;
 
@@ -280,7 +284,15 @@ module cel_t2_sched
       fetched.active[s] = meta_present_r[s] && ((i_list_col[s] < pc_r) || (i_list_col[s] >= kb_r));
       fetched.tail[s]   = meta_present_r[s] && tail_r && (i_list_col[s] + 1'b1 == pc_r);
     end
+
+    // an uncorrectable list word leaves its pair without edges, and the frame fails at its layer
+    if (i_list_error) begin
+      fetched.active = '0;
+      fetched.tail   = '0;
+    end
   end
+
+  assign list_ecc = meta_valid_r && i_list_error;
 
   cel_fifo #(
       .WIDTH(PAIR_BITS),
@@ -366,7 +378,7 @@ module cel_t2_sched
     issued_r <= issued;
   end
 
-  cel_fifo #(
+  cel_t2_ecc_fifo #(
       .WIDTH(PAIR_BITS),
       .DEPTH(REPLAY_DEPTH)
   ) u_replay (
@@ -378,12 +390,14 @@ module cel_t2_sched
       .o_valid(replay_valid),
       .i_ready(replay_pop),
       .o_data (replay_data),
-      .o_count(unused_replay_count)
+      .o_error(replay_error)
   );
 
   // Pass 2 starts a layer once its last pair is in the queue. The last pair of the next layer
-  // may be issued in the cycle in which pass 2 takes the last pair of the open layer.
-  assign issue2 = (state_r == ST_RUN) && replay_valid && open_r != '0;
+  // may be issued in the cycle in which pass 2 takes the last pair of the open layer. A pair
+  // read back uncorrectable is never issued, because its flags and columns cannot be trusted.
+  assign replay_bad = (state_r == ST_RUN) && replay_valid && open_r != '0 && replay_error;
+  assign issue2 = (state_r == ST_RUN) && replay_valid && open_r != '0 && !replay_error;
   assign replay_pop = issue2 || ((state_r == ST_DRAIN) && replay_valid);
   assign last_allowed = !(issue1_r && issued_r.last) &&
       (open_r == '0 || (issue2 && replay_data.last));
@@ -453,6 +467,10 @@ module cel_t2_sched
       ecc_nxt       = 1'b1;
       ecc_layer_nxt = i_p2_ecc_layer;
     end
+    if (list_ecc && (!ecc_nxt || meta_r.layer < ecc_layer_nxt)) begin
+      ecc_nxt       = 1'b1;
+      ecc_layer_nxt = meta_r.layer;
+    end
 
     case (state_r)
       ST_IDLE: begin
@@ -491,6 +509,12 @@ module cel_t2_sched
           end else begin
             decide_row_nxt = decide_row_r + 1'b1;
           end
+        end
+
+        // an uncorrectable replay word ends the frame at once, as a stop does
+        if (replay_bad && !end_all && !end_young) begin
+          end_all      = 1'b1;
+          ecc_fail_nxt = 1'b1;
         end
         if (end_all || end_young) begin
           state_nxt = ST_DRAIN;
