@@ -92,7 +92,7 @@ module cel_top
   localparam int unsigned WR_DATA = 32'(WR_CLIENT_DATA);
 
   // error log sources: the sequencer with the tier-2 memories, each frame-buffer reader, the
-  // encoder, the job manager's tables and job ends, each tier-1 engine
+  // encoder, the job manager's tables and job ends, each tier-1 engine, the tier-2 code copy
   localparam int unsigned LOG_SRC_SEQ = 0;
   localparam int unsigned T2_MEMORIES = cel_seq_pkg::T2_MEMORIES;
   localparam int unsigned LOG_SEQ_EVENTS = 1 + T2_MEMORIES;
@@ -107,7 +107,8 @@ module cel_top
   localparam int unsigned LOG_SRC_JOB_END = LOG_SRC_JOB_STAMP + 1;
   localparam int unsigned LOG_SRC_T1 = LOG_SRC_JOB_END + 1;
   localparam int unsigned LOG_T1_EVENTS = 3;
-  localparam int unsigned LOG_SOURCES = LOG_SRC_T1 + LOG_T1_EVENTS * NUM_T1;
+  localparam int unsigned LOG_SRC_T2_COPY = LOG_SRC_T1 + LOG_T1_EVENTS * NUM_T1;
+  localparam int unsigned LOG_SOURCES = LOG_SRC_T2_COPY + 1;
 
   // register file
   logic                                                       ct_valid;
@@ -277,6 +278,9 @@ module cel_top
   logic             [             NUM_T1-1:0]                 t1_copy_corrected;
   logic             [             NUM_T1-1:0]                 t1_copy_failed;
   logic             [             NUM_T1-1:0][ NUM_CODES-1:0] t1_copy_bad;
+  logic                                                       t2_copy_corrected;
+  logic                                                       t2_copy_failed;
+  logic             [          NUM_CODES-1:0]                 t2_copy_bad;
   logic                                                       job_end_valid;
   logic             [             SLOT_W-1:0]                 job_end_slot;
   cel_status_e                                                job_end_status;
@@ -900,6 +904,9 @@ module cel_top
       .o_unload_ecc_fail(t2_unload_ecc_fail),
       .o_ecc_corrected  (t2_ecc_corrected),
       .o_ecc_failed     (t2_ecc_failed),
+      .o_copy_corrected (t2_copy_corrected),
+      .o_copy_failed    (t2_copy_failed),
+      .o_copy_bad       (t2_copy_bad),
       // the sequencer knows which frame tier 2 holds, and the checker counts the columns itself
       /* verilator lint_off PINCONNECTEMPTY */
       .o_unload_col     (),
@@ -1126,6 +1133,12 @@ module cel_top
                                                                        : LOG_ECC_CORRECTED;
       log_event[LOG_SRC_T1+2*NUM_T1+e].entry.memory = LOG_MEM_COPY_T1 + LOG_MEMORY_W'(e);
     end
+
+    // tier-2 code copy
+    log_valid[LOG_SRC_T2_COPY] = t2_copy_corrected || t2_copy_failed;
+    log_event[LOG_SRC_T2_COPY].entry.kind = t2_copy_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
+    log_event[LOG_SRC_T2_COPY].entry.tier = LOG_TIER_2;
+    log_event[LOG_SRC_T2_COPY].entry.memory = LOG_MEM_COPY_T2;
   end
 
   // ECC causes of every source, before the merge can drop an event
@@ -1136,12 +1149,12 @@ module cel_top
     end
   end
 
-  // bad codes of each reader's copy; tier 2 gives none
+  // bad codes of each reader's copy
   always_comb begin
     copy_bad[LOG_COPY_ENCODER] = enc_copy_bad;
     copy_bad[LOG_COPY_PRECHECK] = pc_copy_bad;
     copy_bad[LOG_COPY_CHECKER] = oc_copy_bad;
-    copy_bad[LOG_COPY_T2] = '0;
+    copy_bad[LOG_COPY_T2] = t2_copy_bad;
     for (int e = 0; e < NUM_T1; e++) begin
       copy_bad[LOG_COPY_T1+e] = t1_copy_bad[e];
     end
