@@ -33,19 +33,24 @@ RELEASE_STAGE = 9
 STOP_NONE, STOP_DECODE, STOP_OTHER, STOP_LOAD, STOP_LATE = range(5)
 FAULT_NONE, FAULT_SINGLE, FAULT_DOUBLE, FAULT_HARD_SINGLE, FAULT_HARD_DOUBLE = range(5)
 FAULT_FIFO_SINGLE, FAULT_FIFO_DOUBLE = 5, 6
+FAULT_LIST_SINGLE, FAULT_LIST_DOUBLE, FAULT_REPLAY_SINGLE, FAULT_REPLAY_DOUBLE = 7, 8, 9, 10
+DOUBLE_FAULTS = (FAULT_DOUBLE, FAULT_HARD_DOUBLE, FAULT_FIFO_DOUBLE, FAULT_LIST_DOUBLE,
+                 FAULT_REPLAY_DOUBLE)
 
 
 class Spec:
     def __init__(self, code_slot, kind="awgn", noise=1.5, meta=None, limit=20, relaxed=False, m=1,
                  norm=4, stop=STOP_NONE, stop_at=0, fault=FAULT_NONE, fault_at=0, rewrite=None,
                  reset_at=-1, isolated=False, load_stall=0, unload_stall=0, load_ecc_col=-1,
-                 llr=None, word=None):
+                 llr=None, word=None, bad_code=False):
         self.code_slot, self.kind, self.noise, self.meta = code_slot, kind, noise, meta
         self.limit, self.relaxed, self.m, self.norm = limit, relaxed, m, norm
         self.stop, self.stop_at, self.fault, self.fault_at = stop, stop_at, fault, fault_at
         self.rewrite, self.reset_at, self.isolated = rewrite, reset_at, isolated
         self.load_stall, self.unload_stall, self.load_ecc_col = load_stall, unload_stall, load_ecc_col
         self.llr, self.word = llr, word
+        # the frame's code copy is bad, so the frame fails without a fault of its own
+        self.bad_code = bad_code
         self.tag = None
 
 
@@ -94,6 +99,11 @@ class Builder:
     def bcast(self, slot, table):
         self.slot_table[slot] = table
         self.ops.append(("bcast", slot, table))
+
+    def check_bad(self, mask, corrected, failed):
+        """Once the engine is idle, the bad codes of the copy and whether corrected and
+        uncorrectable row-list reads were reported since the last check (-1: either)."""
+        self.ops.append(("bad", mask, corrected, failed))
 
     def code_of(self, spec):
         return self.tables[self.slot_table[spec.code_slot]]
@@ -164,6 +174,9 @@ class Builder:
             if op[0] == "bcast":
                 out.append(f"bcast {op[1]} {op[2]}")
                 continue
+            if op[0] == "bad":
+                out.append(f"bad {op[1]} {op[2]} {op[3]}")
+                continue
             spec, sched = self.frames[op[1]]
             res = expected[spec.tag]
             code = self.tables[spec.table]
@@ -180,7 +193,7 @@ class Builder:
             word = spec.word.reshape(code.nb, z)
             out += [f"c {c} {bits_hex(word[c])}" for c in cols]
             stopped = spec.stop in (STOP_DECODE, STOP_LOAD)
-            ecc = spec.fault in (FAULT_DOUBLE, FAULT_HARD_DOUBLE, FAULT_FIFO_DOUBLE)
+            ecc = spec.fault in DOUBLE_FAULTS or spec.bad_code
             load_ecc = spec.load_ecc_col >= 0
             defined = not (stopped or ecc or load_ecc or spec.reset_at >= 0)
             x = res.xhat.reshape(code.nb, z)
@@ -327,6 +340,29 @@ def build(b):
     # edge fifo faults, met by pass 2 in the words written before them
     b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_FIFO_SINGLE, fault_at=300, isolated=True))
     b.add(Spec(2, noise=2.6, limit=30, fault=FAULT_FIFO_DOUBLE, fault_at=900, isolated=True))
+    b.add(Spec(1, noise=1.3))
+
+    # Row-list faults in every word of every list RAM, until the word is written again. A single
+    # error is corrected. A double error fails the frame that reads it and marks the code bad, and
+    # a frame on another code then reads its own damaged words. A broadcast repairs both codes.
+    b.check_bad(0, 0, 0)
+    b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_LIST_SINGLE, fault_at=100, isolated=True))
+    b.add(Spec(3, noise=1.3, isolated=True))
+    b.check_bad(0, 1, 0)
+    b.add(Spec(2, noise=2.6, limit=30, fault=FAULT_LIST_DOUBLE, fault_at=600, isolated=True))
+    b.check_bad(1 << 2, -1, 1)
+    b.add(Spec(1, noise=1.3, isolated=True, bad_code=True))
+    b.check_bad((1 << 2) | (1 << 1), 0, 1)
+    for slot in sorted(b.slot_table):
+        b.bcast(slot, b.slot_table[slot])
+    b.check_bad(0, 0, 0)
+    b.add(Spec(2, noise=1.3, isolated=True))
+    b.add(Spec(1, noise=1.5, relaxed=True, m=2, isolated=True))
+    b.check_bad(0, 0, 0)
+
+    # replay queue faults, met by pass 2 in the pairs held in the queue's RAM
+    b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_REPLAY_SINGLE, fault_at=300, isolated=True))
+    b.add(Spec(2, noise=2.6, limit=30, fault=FAULT_REPLAY_DOUBLE, fault_at=900, isolated=True))
     b.add(Spec(1, noise=1.3))
 
 

@@ -15,6 +15,13 @@ module tb_t2_engine;
   localparam int FAULT_HARD_DOUBLE = 4;
   localparam int FAULT_FIFO_SINGLE = 5;
   localparam int FAULT_FIFO_DOUBLE = 6;
+  localparam int FAULT_LIST_SINGLE = 7;
+  localparam int FAULT_LIST_DOUBLE = 8;
+  localparam int FAULT_REPLAY_SINGLE = 9;
+  localparam int FAULT_REPLAY_DOUBLE = 10;
+  localparam int OP_BCAST = 0;
+  localparam int OP_FRAME = 1;
+  localparam int OP_BAD = 2;
   localparam int unsigned HARD_STORED_W = Z + Z / 64 * 8;
 
   class t2_code;
@@ -101,6 +108,9 @@ module tb_t2_engine;
   logic                        unload_last;
   logic           [SLOT_W-1:0] unload_slot;
   logic                        unload_ecc_fail;
+  logic                        copy_corrected;
+  logic                        copy_failed;
+  logic           [NUM_CODES-1:0] copy_bad;
   logic                        busy;
 
   cel_t2_engine dut (
@@ -128,6 +138,9 @@ module tb_t2_engine;
       .o_unload_last    (unload_last),
       .o_unload_slot    (unload_slot),
       .o_unload_ecc_fail(unload_ecc_fail),
+      .o_copy_corrected (copy_corrected),
+      .o_copy_failed    (copy_failed),
+      .o_copy_bad       (copy_bad),
       .o_busy           (busy)
   );
 
@@ -135,6 +148,8 @@ module tb_t2_engine;
   int       op_kind      [$];
   int       op_a         [$];
   int       op_b         [$];
+  int       op_c         [$];
+  int       op_d         [$];
   t2_frame  frames       [$];
   t2_frame  by_tag       [int];
   t2_frame  by_slot      [int];
@@ -151,6 +166,9 @@ module tb_t2_engine;
   int       stops_seen = 0;
   int       ecc_seen = 0;
   int       miscorrections = 0;
+  int       copy_corrected_seen = 0;
+  int       copy_failed_seen = 0;
+  int       bad_checks = 0;
   int       planted_miscorrections = 0;
   int       unload_stall_now = 0;
   longint   cycle = 0;
@@ -222,9 +240,21 @@ module tb_t2_engine;
         int slot;
         int table_id;
         n = $fscanf(fd, "%d %d\n", slot, table_id);
-        op_kind.push_back(0);
+        op_kind.push_back(OP_BCAST);
         op_a.push_back(slot);
         op_b.push_back(table_id);
+        op_c.push_back(0);
+        op_d.push_back(0);
+      end else if (key == "bad") begin
+        int mask;
+        int corrected;
+        int failed;
+        n = $fscanf(fd, "%d %d %d\n", mask, corrected, failed);
+        op_kind.push_back(OP_BAD);
+        op_a.push_back(mask);
+        op_b.push_back(corrected);
+        op_c.push_back(failed);
+        op_d.push_back(0);
       end else if (key == "frame") begin
         int unused_slot;
         f = new();
@@ -289,9 +319,11 @@ module tb_t2_engine;
         f.slot = f.tag % JOB_SLOTS;
         frames.push_back(f);
         by_tag[f.tag] = f;
-        op_kind.push_back(1);
+        op_kind.push_back(OP_FRAME);
         op_a.push_back(f.tag);
         op_b.push_back(0);
+        op_c.push_back(0);
+        op_d.push_back(0);
       end else if (key == "mirror") begin
         t2_mirror mr = new();
         n = $fscanf(fd, "%d %d %d\n", mr.a, mr.b, count);
@@ -438,12 +470,45 @@ module tb_t2_engine;
     if (verbose) $display("%0d: frame %0d loaded", cycle, f.tag);
   endtask
 
+  // Bad codes of the copy once every frame is done, and the row-list reads reported since the last
+  // check: expected 1 when some must have been reported, 0 when none may, -1 for either.
+  task automatic check_copy(int mask, int corrected, int failed);
+    wait_idle();
+    repeat (4) @(negedge clk);
+    bad_checks++;
+    if (int'(copy_bad) != mask)
+      fail($sformatf("code copy: bad codes %b, expected %b", copy_bad, NUM_CODES'(mask)));
+    if ((corrected == 1 && copy_corrected_seen == 0) || (corrected == 0 && copy_corrected_seen != 0))
+      fail($sformatf("code copy: %0d corrected row-list reads since the last check, expected %s",
+                     copy_corrected_seen, corrected == 1 ? "some" : "none"));
+    if ((failed == 1 && copy_failed_seen == 0) || (failed == 0 && copy_failed_seen != 0))
+      fail($sformatf("code copy: %0d uncorrectable row-list reads since the last check, expected %s",
+                     copy_failed_seen, failed == 1 ? "some" : "none"));
+    if (verbose)
+      $display("%0d: code copy bad %b, %0d corrected and %0d uncorrectable reads", cycle, copy_bad,
+               copy_corrected_seen, copy_failed_seen);
+    copy_corrected_seen = 0;
+    copy_failed_seen = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (copy_corrected && copy_failed) fail("code copy: corrected and uncorrectable in one cycle");
+      copy_corrected_seen += int'(copy_corrected);
+      copy_failed_seen += int'(copy_failed);
+    end
+  end
+
   // the sequence of broadcasts and frames
   task automatic run_ops();
     t2_frame previous = null;
     for (int n = 0; n < op_kind.size(); n++) begin
-      if (op_kind[n] == 0) begin
+      if (op_kind[n] == OP_BCAST) begin
         broadcast(op_a[n], op_b[n]);
+        continue;
+      end
+      if (op_kind[n] == OP_BAD) begin
+        check_copy(op_a[n], op_b[n], op_c[n]);
         continue;
       end
       begin
@@ -464,7 +529,13 @@ module tb_t2_engine;
         end
         if (f.fault != FAULT_NONE) begin
           wait_cycles(f.load_done + longint'(f.fault_at));
-          if (f.fault >= FAULT_FIFO_SINGLE) begin
+          if (f.fault >= FAULT_REPLAY_SINGLE) begin
+            tb_t2_fault_pkg::depth = REPLAY_DEPTH;
+            tb_t2_fault_pkg::width = 0;
+          end else if (f.fault >= FAULT_LIST_SINGLE) begin
+            tb_t2_fault_pkg::depth = MB_MAX * LIST_LEN;
+            tb_t2_fault_pkg::width = 0;
+          end else if (f.fault >= FAULT_FIFO_SINGLE) begin
             tb_t2_fault_pkg::depth = FIFO_DEPTH;
             tb_t2_fault_pkg::width = 0;
           end else if (f.fault >= FAULT_HARD_SINGLE) begin
@@ -475,7 +546,9 @@ module tb_t2_engine;
             tb_t2_fault_pkg::width = 0;
           end
           tb_t2_fault_pkg::double_bit = (f.fault == FAULT_DOUBLE || f.fault == FAULT_HARD_DOUBLE ||
-                                         f.fault == FAULT_FIFO_DOUBLE);
+                                         f.fault == FAULT_FIFO_DOUBLE ||
+                                         f.fault == FAULT_LIST_DOUBLE ||
+                                         f.fault == FAULT_REPLAY_DOUBLE);
           tb_t2_fault_pkg::request++;
           if (verbose) $display("%0d: faults placed, kind %0d", cycle, f.fault);
         end
@@ -691,6 +764,7 @@ module tb_t2_engine;
     end
     if (tb_t2_fault_pkg::placed == 0) fail("no fault reached a message memory");
     if (planted_miscorrections == 0) fail("no frame converges to a wrong codeword");
+    if (bad_checks == 0) fail("the bad codes of the copy were never checked");
     foreach (bypass_reads[k])
       if (bypass_reads[k] == 0) fail($sformatf("no pass-1 read took bypass source %0d", k + 1));
     if (set_aside_moves == 0) fail("no pass-1 pair was set aside");
