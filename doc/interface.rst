@@ -1120,9 +1120,9 @@ Memory errors
 -------------
 
 The frame buffer, the tier-2 memories, the code table's entries, the code copies of the
-encoder, the precheck, the output checker and the tier-1 engines, and the sequencer's tables store
-SECDED check bits with every 64-bit group of a word. A single flipped bit in a group is corrected
-on every read and changes no result.
+encoder, the precheck, the output checker, tier 2 and the tier-1 engines, and the sequencer's
+tables store SECDED check bits with every 64-bit group of a word. A single flipped bit in a group
+is corrected on every read and changes no result.
 
 An entry of the code table that cannot be corrected stops the broadcast that reads it. The code
 stays disabled and is refused with reason 7, which raises ``IRQ_STATUS`` bit 4, and no reader
@@ -1132,7 +1132,8 @@ reads of each code's entries.
 
 A reader's copy of a code becomes bad at the first read of a word that cannot be corrected and
 stays bad until the code is broadcast again. Every frame that the precheck or the output checker
-checks against a bad copy fails, even one that does not read the damaged word:
+checks against a bad copy fails, even one that does not read the damaged word, and so does every
+frame that tier 1 or tier 2 decodes on it:
 
 .. list-table:: Frames on a bad code copy
    :header-rows: 1
@@ -1148,6 +1149,9 @@ checks against a bad copy fails, even one that does not read the damaged word:
    * - tier-1 engine
      - the decode ends without convergence, and the frame moves on to its next rung. The copy of
        each engine goes bad on its own, so only frames decoded by that engine fail
+   * - tier 2
+     - the decode ends with ``ecc_fail``, which fails the attempt, and the ladder goes on. The
+       decode that finds the damaged word fails once it reaches the layer that needs the word
 
 The encoder's copy goes bad in the same way, and every write job on a bad copy completes
 ``ECC_ERROR`` without sending a beat. The copy is repaired by the next broadcast of its code.

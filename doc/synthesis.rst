@@ -686,6 +686,13 @@ placement halo.
 Yosys took 1 hour 50 minutes and 3.6 GB on the shared machine. The hold check at the fast corner
 gives −1.7 ps, with an ideal clock, from a pass-1 register to a data pin of an edge FIFO macro.
 
+These runs were made before the row lists and the replay queue took SECDED check bits. A row-list
+word is 23 bits wide with its check bits (15 before) and still fits one column of
+``fakeregfile_128x64``, so each of the 16 row-list RAMs is ten macros deep and ``u_code_copy``
+keeps its 160 macros. The replay queue of ``u_sched`` holds 91 bits per word in the small build
+(75 before) and keeps its four macros. The decoders add logic between the RAM outputs and the
+registers they feed, without a register stage of their own.
+
 Run times
 ~~~~~~~~~
 

@@ -195,7 +195,8 @@ channel decisions already satisfy every row and no layer changes them.
      - the frame ended on a stop request
    * - ``ecc_fail``
      - 1
-     - an uncorrectable word was read from the engine's APP or message memory
+     - an uncorrectable word was read from a memory of the engine, or the frame's code is bad in
+       the engine's copy
    * - ``load_ecc_fail``
      - 1
      - a load word carried ``ecc_fail``
@@ -220,9 +221,10 @@ lanes, lane l in bit l. Shortened lanes read as 0.
 Memory errors
 -------------
 
-The APP, message and hard-decision memories and the edge FIFO are protected by SECDED on every
-64-bit group (``cel_secded_enc`` and ``cel_secded_dec``). A single error is corrected on the read
-and not written back. A double error in a read of an active slot of layer ℓ, by pass 1 from the
+Every memory of the engine is protected by SECDED on every 64-bit group. The APP, message and
+hard-decision memories and the edge FIFO place ``cel_secded_enc`` and ``cel_secded_dec`` in parts
+of their own, and the row lists and the replay queue are ``cel_sram_secded_1r1w`` RAMs. A single
+error is corrected on the read and not written back. A double error in a read of an active slot of layer ℓ, by pass 1 from the
 APP or message memory or by pass 2 from the edge FIFO, ends the frame with ``ecc_fail`` set, at
 the latest when layer ℓ completes, and nothing of a later layer is written. A frame that ends by convergence
 or by the limit at a layer before ℓ is not affected. Message reads of iteration 1 are ignored with
@@ -230,6 +232,19 @@ their ECC result, since the memory holds no value of the frame yet. A double err
 hard-decision word of an active column read by the count scan also sets ``ecc_fail``. A double
 error met by the unload sets ``o_unload_ecc_fail`` on that word, and the receiver must fail the
 attempt.
+
+Only the slots of a pair that hold an entry are read from the row lists. A row-list read with a
+double error, or any row-list read of a code whose copy is bad, gives a pair without active slots,
+and the frame ends with ``ecc_fail`` by the rule above, with ℓ the layer of the pair. The first
+such double error marks the code bad in ``o_copy_bad`` from the next cycle, and only a
+``BC_COMMIT`` of the code clears it, so every later frame on the code fails at its first layer.
+``o_copy_corrected`` and ``o_copy_failed`` pulse, registered, for each row-list read with a
+corrected or an uncorrectable word.
+
+A pair read back from the replay queue with a double error is not issued to pass 2, because its
+flags and columns cannot be trusted. The frame ends with ``ecc_fail`` when the pair reaches the
+head of the queue and pass 2 would take it, as a stop request ends it, and nothing more is
+written. Single errors of the edge FIFO and the replay queue are corrected without a report.
 
 Ports
 -----
@@ -275,6 +290,16 @@ Ports
      - out
      - 8, Z, 1, ``SLOT_W``, 1
      - block column, its decisions, last column, job slot, uncorrectable APP word
+   * - ``o_ecc_corrected``, ``o_ecc_failed``
+     - out
+     - 3, 3
+     - registered SECDED reports of the reads of the APP, message and hard-decision memories,
+       in bits 0, 1 and 2, a double error taking precedence over a single one
+   * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
+     - out
+     - 1, 1, ``NUM_CODES``
+     - registered pulses of a corrected or an uncorrectable row-list read, and the bad codes of
+       the copy, bit c for code c
    * - ``o_busy``
      - out
      - 1
@@ -464,8 +489,12 @@ Microarchitecture
      - organization
      - use
    * - row lists
-     - one RAM per code and column parity, 16 rows × 80 entries of column and shift
+     - one RAM per code and column parity, 16 rows × 80 words of 15 bits (column and shift) and
+       8 SECDED check bits
      - written by the broadcast, read once per pair
+   * - replay queue
+     - 165 words of 77 bits (one issued pair) and 16 SECDED check bits
+     - written after the issue of a pass-1 pair, read by pass 2
    * - APP
      - 2 banks by column parity × 80 words of Z·8 bits and SECDED
      - read by pass 1, the count scan and the unload, written by the load and pass 2
@@ -517,7 +546,8 @@ above need, and its data multiplexer at stage 2 has five inputs per slot.
 The table gives the RAM bits (data and SECDED, row lists and the replay queue included) and the
 flip-flop bits of the engine as written against a design that holds the APP and message memories
 once per pass, with message banks of 400 words. The flip-flops are counted by
-``make -C syn flops-t2`` before synthesis.
+``make -C syn flops-t2`` before synthesis. The figures of a copy per pass hold the row lists and
+the replay queue without their check bits.
 
 .. list-table:: Storage of the engine against a copy of each memory per pass
    :header-rows: 1
@@ -528,17 +558,18 @@ once per pass, with message banks of 400 words. The flip-flops are counted by
      - flip-flop bits, one copy and edge FIFO
      - flip-flop bits, copy per pass
    * - small (Z = 128)
-     - 1,859,223
+     - 2,025,703
      - 2,784,690
-     - 84,421
+     - 84,530
      - 99,902
    * - large (Z = 256)
-     - 3,399,201
+     - 3,565,681
      - 5,250,300
-     - 161,815
+     - 161,996
      - 192,928
 
-Of the 1,859,223 RAM bits of the small build, 912,384 are messages, 419,904 the edge FIFO and
-184,320 APP values. A copy per pass would hold 2,073,600 bits of messages and 368,640 of APP
-values. Pass 1 keeps the stored value R_e of each edge for two more stages to write it into the
-FIFO, and pass 2 has no shifter into check order, because it takes Q_e from the FIFO.
+Of the 2,025,703 RAM bits of the small build, 912,384 are messages, 471,040 the row lists,
+419,904 the edge FIFO and 184,320 APP values. A copy per pass would hold 2,073,600 bits of
+messages and 368,640 of APP values. Pass 1 keeps the stored value R_e of each edge for two more
+stages to write it into the FIFO, and pass 2 has no shifter into check order, because it takes Q_e
+from the FIFO.

@@ -162,6 +162,8 @@ Each sets the memory of the interface chapter's memory table and leaves detail 0
      - kind 4 with tier 1 for a parity error of its edge memory (memory 32 + e) and of its frame
        memory (memory 40 + e), and kind 3 or 4 of its code copy (memory 24 + e), from three
        sources per engine
+   * - tier-2 engine
+     - kind 3 or 4 with tier 2 for a row-list word of its code copy (memory 19)
 
 The job manager raises an end for every completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or
 ``ECC_ERROR`` whose status it decides: every such write job, every job the scanner completes, and
@@ -171,8 +173,8 @@ own status (``UNCORRECTABLE``, ``BUS_ERROR`` or ``ECC_ERROR``) is logged from th
 passes the log, and a dropped result is not, so each failed job is logged exactly once. The job
 manager answers the log's tag lookup from its tag flops by slot, combinationally.
 
-The bad codes of the encoder's, the precheck's, the checker's and each tier-1 engine's copy go to
-the log's ``i_copy_bad`` inputs. Tier 2 gives no bad codes of its copy, so its input is tied low.
+The bad codes of the copies of the encoder, the precheck, the checker, tier 2 and each tier-1
+engine go to the log's ``i_copy_bad`` inputs.
 
 The ``o_unload_col`` and ``o_busy`` outputs of the tier-1 and tier-2 engines are open, because
 the sequencer counts the frames of each engine and the checker counts the columns of a frame
@@ -1209,6 +1211,19 @@ given in the interface chapter.
      - the engine's copy is bad until its code is broadcast again; the attempt that read the word
        and every decode of the code started on that engine while the copy is bad end without
        convergence, and the ladder goes on
+   * - tier-2 code copy (row lists)
+     - SECDED
+     - corrected, event logged
+     - the copy is bad until its code is broadcast again; a decode that reaches the layer of the
+       word and every later decode of the code end with ``ecc_fail``, and the ladder goes on
+   * - tier-2 APP, message and hard-decision memories
+     - SECDED
+     - corrected, event logged
+     - the decode ends with ``ecc_fail`` as the tier-2 chapter gives it, and the ladder goes on
+   * - tier-2 edge FIFO and replay queue
+     - SECDED
+     - corrected
+     - the decode ends with ``ecc_fail`` as the tier-2 chapter gives it, and the ladder goes on
    * - sequencer context and state tables
      - SECDED
      - corrected
@@ -1217,8 +1232,8 @@ given in the interface chapter.
 A job that completes ``ECC_ERROR`` does so exactly once, because its completion goes through the
 slot's done bit like any other. Parity is used only in the tier-1 edge and frame memories, because
 their check must stay off the read-data path of the decode pipeline and a detected error there
-only costs an attempt. The tier-2 code copy and the FIFOs held in RAM (the sequencer's per-channel
-pending reads in the large build and the tier-2 replay FIFO) carry no protection.
+only costs an attempt. The sequencer's per-channel pending reads, held in RAM in the large build,
+carry no protection.
 
 FIFO
 ^^^^
