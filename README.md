@@ -158,7 +158,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran, including 384 jobs of `tb-ram-ecc-sweep` with 49 flipped single and double bits | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. Rows 35 to 70 were added for this release and run one by one with `dv/mutants/run_mutants.py` against their unit tests: all killed but 49 and 65, which are waived (known issues). Row 21 left the table because its line is gone. No whole mutants stage has run on this release | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. Rows 35 to 71 were added for this release and run one by one with `dv/mutants/run_mutants.py` against their unit tests: all killed but 49 and 65, which are waived (known issues). Row 21 left the table because its line is gone. No whole mutants stage has run on this release | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
@@ -177,7 +177,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `unit-chan-port-large` fails on seed 1 (listed) | it ends with "slot 105 still owes 1 releases"; the channel port and its bench are unchanged, but the encoded-data sideband gained its poison bit, which changed the bench's random stimulus. The case has not been analysed, so a fault in the early release of drop entries is not ruled out |
 | `tb-small-read-weak-die` fails (listed) | host reads on channel 1 take up to 52,971 cycles beside the weak die against the bound of 39,002, because the weak die's failing rung-0 decodes hold the small build's one tier-1 engine to its pass limit |
 | Three mutant rows are waived, where the requirements allow two | row 31 (tier 2, equivalent, no tool proof: eqy and `equiv_simple` did not finish), row 49 (the rung-count generate loop run one step past the array, which writes nothing) and row 65 (the skip hold of a frame that is dropped, which no later event reads); the reasons are in `dv/mutants/waivers.txt`. No test kills rows 49 and 65 and no proof was run |
-| Rows 64, 66, 67, 68 and 38 were run alone, and the other new rows only by their designers | the whole mutants stage has not run on this tree; rows 35 to 70 were drawn for the SRAM ECC, tracker, log, tier-1 packing and ladder changes |
+| Rows 64, 66, 67, 68, 38 and 71 were run alone, and the other new rows only by their designers | the whole mutants stage has not run on this tree; rows 35 to 70 were drawn for the SRAM ECC, tracker, log, tier-1 packing and ladder changes, and row 71 was written for the tier-2 row-list SECDED |
 | Some error-log events lack a field | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the sequencer gives a refused soft-data write without its AXI response (detail 0) |
 | The error log reads a job's record and tag when the event leaves its merge | a result or a job-manager end waits at most about two cycles per log source (about 56 in the large build) in the merge; a completion posted and its slot given to a new job within that time would give the event the new job's channel, die, page and tag. No test provokes it |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
