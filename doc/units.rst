@@ -1026,10 +1026,10 @@ stimulus and the random initial state of seed 1, and with stimulus and initial s
      - results
      - outcome
    * - ``unit-chan-port-large``
-     - 84,690 words, 1,383 reports, 177 releases, 365 drops, 53 channel resets, 100,438 packets
+     - 80,920 words, 1,343 reports, 194 releases, 345 drops, 44 channel resets, 96,129 packets
      - pass
    * - ``unit-chan-port-small``
-     - 114,415 words, 1,772 reports, 253 releases, 333 drops, 52 channel resets, 72,808 packets
+     - 111,407 words, 1,203 reports, 232 releases, 347 drops, 29 channel resets, 74,512 packets
      - pass
 
 Library

@@ -889,7 +889,9 @@ module tb_chan_port;
     waited = 0;
     idle = 0;
     requests_on = 1'b0;
-    while ((seq_queue.size() != 0 || outstanding.size() != 0 || pending_valid ||
+    // A request still offered to the port is taken once a credit frees, possibly after the
+    // rest has drained, so the drain also waits for it.
+    while ((seq_queue.size() != 0 || outstanding.size() != 0 || pending_valid || req_valid ||
             expected.size() != 0 || rd_tvalid || submitted.size() != 0) && waited < limit) begin
       @(posedge i_clk);
       waited++;
