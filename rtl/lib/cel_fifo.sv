@@ -12,6 +12,8 @@ module cel_fifo #(
     output logic               o_valid,
     input  logic               i_ready,
     output logic [  WIDTH-1:0] o_data,
+    output logic               o_corrected,
+    output logic               o_uncorrectable,
     output logic [COUNT_W-1:0] o_count
 );
 
@@ -57,7 +59,10 @@ module cel_fifo #(
     logic [PTR_W-1:0] rd_ptr_nxt;
 
     assign has_data = (count_r != '0);
-    assign o_data   = mem_r[rd_ptr_r];
+    assign o_data = mem_r[rd_ptr_r];
+
+    assign o_corrected = 1'b0;
+    assign o_uncorrectable = 1'b0;
 
     always_comb begin
       wr_ptr_nxt = wr_ptr_r;
@@ -90,33 +95,52 @@ module cel_fifo #(
 
     // The RAM answers a cycle late, so two output registers keep the head word ready and
     // sustain one word per cycle. A push goes straight to them while the RAM holds nothing,
-    // behind a word still in flight from the RAM.
+    // behind a word still in flight from the RAM. The ECC flags of a word travel with it.
     localparam int unsigned OUT_DEPTH = 2;
 
-    logic [  WIDTH-1:0] out_data_r    [OUT_DEPTH];
-    logic [  WIDTH-1:0] out_data_nxt  [OUT_DEPTH];
-    logic [        1:0] out_count_r;
-    logic [        1:0] out_count_nxt;
-    logic [COUNT_W-1:0] ram_count_r;
-    logic [COUNT_W-1:0] ram_count_nxt;
-    logic               pending_r;
-    logic               pending_nxt;
-    logic [  PTR_W-1:0] wr_ptr_r;
-    logic [  PTR_W-1:0] wr_ptr_nxt;
-    logic [  PTR_W-1:0] rd_ptr_r;
-    logic [  PTR_W-1:0] rd_ptr_nxt;
-    logic               bypass;
-    logic               ram_we;
-    logic               ram_re;
-    logic [  WIDTH-1:0] ram_rdata;
-    logic [        1:0] out_kept;
+    typedef struct packed {
+      logic             corrected;
+      logic             uncorrectable;
+      logic [WIDTH-1:0] data;
+    } out_word_t;
+
+    out_word_t               out_data_r        [OUT_DEPTH];
+    out_word_t               out_data_nxt      [OUT_DEPTH];
+    out_word_t               ram_word;
+    out_word_t               in_word;
+    logic      [        1:0] out_count_r;
+    logic      [        1:0] out_count_nxt;
+    logic      [COUNT_W-1:0] ram_count_r;
+    logic      [COUNT_W-1:0] ram_count_nxt;
+    logic                    pending_r;
+    logic                    pending_nxt;
+    logic      [  PTR_W-1:0] wr_ptr_r;
+    logic      [  PTR_W-1:0] wr_ptr_nxt;
+    logic      [  PTR_W-1:0] rd_ptr_r;
+    logic      [  PTR_W-1:0] rd_ptr_nxt;
+    logic                    bypass;
+    logic                    ram_we;
+    logic                    ram_re;
+    logic      [  WIDTH-1:0] ram_rdata;
+    logic                    ram_corrected;
+    logic                    ram_uncorrectable;
+    logic      [        1:0] out_kept;
 
     assign has_data = (out_count_r != '0);
-    assign o_data   = out_data_r[0];
+    assign o_data = out_data_r[0].data;
+    assign o_corrected = has_data && out_data_r[0].corrected;
+    assign o_uncorrectable = has_data && out_data_r[0].uncorrectable;
 
-    assign bypass   = push && (ram_count_r == '0) && ((out_kept + 2'(pending_r)) < 2'(OUT_DEPTH));
-    assign ram_we   = push && !bypass;
-    assign ram_re   = (ram_count_r != '0) && ((out_kept + 2'(pending_r)) < 2'(OUT_DEPTH));
+    assign ram_word.corrected = ram_corrected;
+    assign ram_word.uncorrectable = ram_uncorrectable;
+    assign ram_word.data = ram_rdata;
+    assign in_word.corrected = 1'b0;
+    assign in_word.uncorrectable = 1'b0;
+    assign in_word.data = i_data;
+
+    assign bypass = push && (ram_count_r == '0) && ((out_kept + 2'(pending_r)) < 2'(OUT_DEPTH));
+    assign ram_we = push && !bypass;
+    assign ram_re = (ram_count_r != '0) && ((out_kept + 2'(pending_r)) < 2'(OUT_DEPTH));
     assign out_kept = out_count_r - 2'(pop);
 
     always_comb begin
@@ -134,10 +158,10 @@ module cel_fifo #(
 
       // refill from the ram or the input
       if (pending_r) begin
-        out_data_nxt[out_kept[0]] = ram_rdata;
+        out_data_nxt[out_kept[0]] = ram_word;
       end
       if (bypass) begin
-        out_data_nxt[out_kept[0]|pending_r] = i_data;
+        out_data_nxt[out_kept[0]|pending_r] = in_word;
       end
       out_count_nxt = out_kept + 2'(pending_r) + 2'(bypass);
 
@@ -174,18 +198,20 @@ module cel_fifo #(
       out_data_r <= out_data_nxt;
     end
 
-    cel_sram_1r1w #(
+    cel_sram_secded_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_ram (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_we   (ram_we),
-        .i_waddr(wr_ptr_r),
-        .i_wdata(i_data),
-        .i_re   (ram_re),
-        .i_raddr(rd_ptr_r),
-        .o_rdata(ram_rdata)
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_we           (ram_we),
+        .i_waddr        (wr_ptr_r),
+        .i_wdata        (i_data),
+        .i_re           (ram_re),
+        .i_raddr        (rd_ptr_r),
+        .o_rdata        (ram_rdata),
+        .o_corrected    (ram_corrected),
+        .o_uncorrectable(ram_uncorrectable)
     );
 
     a_out_count :
@@ -205,6 +231,9 @@ module cel_fifo #(
       o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
+
+  a_flags_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_corrected && o_uncorrectable));
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == COUNT_W'(DEPTH) |-> !o_ready);

@@ -8,6 +8,8 @@ rtl/lib/cel_fifo.sv
 rtl/lib/cel_hsiao_pkg.sv
 rtl/lib/cel_secded_enc.sv
 rtl/lib/cel_secded_dec.sv
+rtl/lib/cel_secded_word.sv
+rtl/lib/cel_sram_secded_1r1w.sv
 rtl/lib/cel_circ_shift.sv
 rtl/t2/cel_t2_pkg.sv
 rtl/t2/cel_t2_ram_part.sv

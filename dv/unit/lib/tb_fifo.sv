@@ -20,7 +20,9 @@ module fifo_check #(
   logic                      out_ready;
   logic        [  WIDTH-1:0] out_data;
   logic        [COUNT_W-1:0] count;
-  logic        [  WIDTH-1:0] model     [$];
+  logic                      corrected;
+  logic                      uncorrectable;
+  logic        [  WIDTH-1:0] model         [$];
   int unsigned               rng;
   int unsigned               phase;
 
@@ -29,16 +31,26 @@ module fifo_check #(
       .DEPTH        (DEPTH),
       .FLOP_MAX_BITS(FLOP_MAX_BITS)
   ) dut (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(in_valid),
-      .o_ready(in_ready),
-      .i_data (in_data),
-      .o_valid(out_valid),
-      .i_ready(out_ready),
-      .o_data (out_data),
-      .o_count(count)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (in_valid),
+      .o_ready        (in_ready),
+      .i_data         (in_data),
+      .o_valid        (out_valid),
+      .i_ready        (out_ready),
+      .o_data         (out_data),
+      .o_corrected    (corrected),
+      .o_uncorrectable(uncorrectable),
+      .o_count        (count)
   );
+
+  // no word is flipped here, so no flag may rise
+  always @(posedge i_clk) begin
+    if (i_rst_n && out_valid && (corrected || uncorrectable)) begin
+      o_errors++;
+      $display("fifo %0dx%0d: ECC flag on an unflipped word", WIDTH, DEPTH);
+    end
+  end
 
   function automatic int unsigned next_rand(ref int unsigned s);
     s ^= s << 13;
@@ -124,6 +136,89 @@ module fifo_check #(
         model.push_back(in_data);
       end
     end
+  end
+
+endmodule
+
+// Words held in the RAM get one and two flipped bits in their stored form. The head word must
+// come out corrected with its flag, or flagged uncorrectable, and every other word clean.
+module fifo_fault (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_start,
+    output int   o_errors,
+    output bit   o_done
+);
+
+  localparam int unsigned WIDTH = 12;
+  localparam int unsigned DEPTH = 7;
+
+  logic             in_valid;
+  logic             in_ready;
+  logic [WIDTH-1:0] in_data;
+  logic             out_valid;
+  logic             out_ready;
+  logic [WIDTH-1:0] out_data;
+  logic             corrected;
+  logic             uncorrectable;
+  logic [      2:0] count;
+
+  cel_fifo #(
+      .WIDTH        (WIDTH),
+      .DEPTH        (DEPTH),
+      .FLOP_MAX_BITS(0)
+  ) dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (in_valid),
+      .o_ready        (in_ready),
+      .i_data         (in_data),
+      .o_valid        (out_valid),
+      .i_ready        (out_ready),
+      .o_data         (out_data),
+      .o_corrected    (corrected),
+      .o_uncorrectable(uncorrectable),
+      .o_count        (count)
+  );
+
+  initial begin
+    int flips[DEPTH];
+    o_errors = 0;
+    o_done = 0;
+    in_valid = 1'b0;
+    out_ready = 1'b0;
+    in_data = '0;
+    wait (i_start);
+    @(posedge i_clk);
+    // the first two words go to the output registers, the rest to RAM addresses 0 to 4
+    for (int w = 0; w < DEPTH; w++) begin
+      in_valid <= 1'b1;
+      in_data  <= WIDTH'(12'h5a0 + w);
+      @(posedge i_clk);
+    end
+    in_valid <= 1'b0;
+    @(posedge i_clk);
+    @(negedge i_clk);
+    flips = '{0, 0, 0, 1, 2, 0, 1};
+    for (int w = 2; w < DEPTH; w++) begin
+      for (int b = 0; b < flips[w]; b++) begin
+        dut.g_ram.u_ram.u_ram.g_flops.mem_r[w-2][3+b] = !dut.g_ram.u_ram.u_ram.g_flops.mem_r[w-2][3+b];
+      end
+    end
+    for (int w = 0; w < DEPTH; w++) begin
+      @(negedge i_clk);
+      while (!out_valid) @(negedge i_clk);
+      if ((flips[w] < 2 && out_data != WIDTH'(12'h5a0 + w)) || corrected != (flips[w] == 1) ||
+          uncorrectable != (flips[w] == 2)) begin
+        o_errors++;
+        $display("fifo fault: word %0d with %0d flips read %h, flags %b %b", w, flips[w], out_data,
+                 corrected, uncorrectable);
+      end
+      out_ready = 1'b1;
+      @(posedge i_clk);
+      #1 out_ready = 1'b0;
+    end
+    o_done = 1;
   end
 
 endmodule
@@ -233,6 +328,18 @@ module tb_fifo;
       .o_popped(popped[7])
   );
 
+  int   fault_errors;
+  bit   fault_done;
+  logic fault_start = 1'b0;
+
+  fifo_fault u_fault (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (fault_start),
+      .o_errors(fault_errors),
+      .o_done  (fault_done)
+  );
+
   initial begin
     int total;
     // reset in the middle of traffic, then traffic again
@@ -245,8 +352,13 @@ module tb_fifo;
     i_rst_n = 1'b1;
     repeat (3000) @(posedge i_clk);
     run = 1'b0;
+    fault_start = 1'b1;
     repeat (400) @(posedge i_clk);
-    total = 0;
+    if (!fault_done) begin
+      $display("FAIL: fifo: the fault case did not finish");
+      $fatal(1);
+    end
+    total = fault_errors;
     for (int i = 0; i < NUM_CHECKS; i++) begin
       total += errors[i];
       if (popped[i] < 1000) begin
