@@ -113,6 +113,7 @@ rtl/oc/cel_err_log.sv
 rtl/trk/cel_rl_tracker.sv
 rtl/seq/cel_seq_pkg.sv
 rtl/seq/cel_seq_slots.sv
+rtl/seq/cel_seq_pending.sv
 rtl/seq/cel_seq_events.sv
 rtl/seq/cel_seq_chan_req.sv
 rtl/seq/cel_seq_fields.sv

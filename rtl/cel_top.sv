@@ -95,7 +95,8 @@ module cel_top
   // encoder, the job manager's tables and job ends, each tier-1 engine
   localparam int unsigned LOG_SRC_SEQ = 0;
   localparam int unsigned T2_MEMORIES = cel_seq_pkg::T2_MEMORIES;
-  localparam int unsigned LOG_SEQ_EVENTS = 1 + T2_MEMORIES;
+  localparam int unsigned SEQ_MEMORIES = cel_seq_pkg::SEQ_MEMORIES;
+  localparam int unsigned LOG_SEQ_EVENTS = 1 + T2_MEMORIES + SEQ_MEMORIES;
   localparam int unsigned LOG_SRC_FB = LOG_SRC_SEQ + LOG_SEQ_EVENTS;
   localparam int unsigned LOG_SRC_ENC_COPY = LOG_SRC_FB + FB_STREAMS;
   localparam int unsigned LOG_SRC_ENC_BUF = LOG_SRC_ENC_COPY + 1;
@@ -1052,6 +1053,12 @@ module cel_top
       log_event[LOG_SRC_SEQ+1+m] = seq_log_event[1+m];
       log_event[LOG_SRC_SEQ+1+m].entry.detail = '0;
       log_event[LOG_SRC_SEQ+1+m].entry.memory = LOG_MEM_T2_APP + LOG_MEMORY_W'(m);
+    end
+
+    // the sequencer's own tables and pending reads, with their memory
+    for (int m = 0; m < SEQ_MEMORIES; m++) begin
+      log_valid[LOG_SRC_SEQ+1+T2_MEMORIES+m] = seq_log_valid[1+T2_MEMORIES+m];
+      log_event[LOG_SRC_SEQ+1+T2_MEMORIES+m] = seq_log_event[1+T2_MEMORIES+m];
     end
 
     for (int f = 0; f < FB_STREAMS; f++) begin

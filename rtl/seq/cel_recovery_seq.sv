@@ -6,7 +6,7 @@ module cel_recovery_seq
   import cel_log_pkg::*;
   import cel_seq_pkg::*;
 #(
-    parameter int unsigned LOG_EVENTS = 1 + T2_MEMORIES
+    parameter int unsigned LOG_EVENTS = 1 + T2_MEMORIES + SEQ_MEMORIES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -147,6 +147,7 @@ module cel_recovery_seq
   // slot flags
   logic               [         JOB_SLOTS-1:0] active;
   logic               [         JOB_SLOTS-1:0] dropped;
+  logic               [         JOB_SLOTS-1:0] ecc_failed;
   logic                                        drop_valid;
   logic               [            SLOT_W-1:0] drop_slot;
   logic                                        take_drop;
@@ -201,17 +202,41 @@ module cel_recovery_seq
   logic                                        read_slot;
   logic               [            SLOT_W-1:0] read_addr;
   cel_seq_ctx_t                                job_ctx;
+  cel_seq_ctx_t                                ctx_rdata;
   cel_seq_ctx_t                                ctx;
   cel_seq_state_t                              state_rdata;
+  cel_seq_hold_t                               hold_rdata;
+  cel_seq_hold_t                               hold_wdata;
   logic                                        ctx_corrected;
   logic                                        ctx_failed;
   logic                                        state_corrected;
   logic                                        state_failed;
-  logic                                        unused_table_ecc;
+  logic                                        hold_corrected;
+  logic                                        hold_failed;
   cel_seq_state_t                              state_in;
   logic                                        bypass_valid_r;
+  logic                                        bypass_hit;
   logic               [            SLOT_W-1:0] bypass_slot_r;
   cel_seq_state_t                              bypass_state_r;
+  logic               [            CHAN_W-1:0] bypass_channel_r;
+
+  // jobs ended by a memory error
+  logic                                        event_of_job;
+  logic                                        table_failed;
+  logic                                        ecc_kill;
+  logic                                        step_dropped;
+  logic                                        step_ecc_failed;
+  logic                                        pending_corrected;
+  logic                                        pending_failed;
+  logic               [            CHAN_W-1:0] pending_channel;
+  logic               [      SEQ_MEMORIES-1:0] mem_corrected;
+  logic               [      SEQ_MEMORIES-1:0] mem_failed;
+  logic               [      SEQ_MEMORIES-1:0] mem_valid_r;
+  logic               [      SEQ_MEMORIES-1:0] mem_failed_r;
+  logic                                        mem_slot_valid_r;
+  logic               [            SLOT_W-1:0] mem_slot_r;
+  cel_page_t                                   mem_page_r;
+  logic               [            CHAN_W-1:0] mem_channel_r;
 
   // step outputs
   logic                                        step_state_write;
@@ -300,8 +325,10 @@ module cel_recovery_seq
       .i_event_slot(event_r.slot),
       .i_active_set(step_active_set),
       .i_complete  (step_complete),
+      .i_ecc_fail  (ecc_kill),
       .o_active    (active),
       .o_dropped   (dropped),
+      .o_ecc_failed(ecc_failed),
       .o_drop_valid(drop_valid),
       .o_drop_slot (drop_slot),
       .i_take_drop (take_drop)
@@ -380,7 +407,10 @@ module cel_recovery_seq
       .i_ctx_channel        (ctx.channel),
       .o_read               (read_slot),
       .o_read_slot          (read_addr),
-      .o_event              (event_r)
+      .o_event              (event_r),
+      .o_pending_corrected  (pending_corrected),
+      .o_pending_failed     (pending_failed),
+      .o_pending_channel    (pending_channel)
   );
 
   // table
@@ -406,7 +436,7 @@ module cel_recovery_seq
       .i_wdata        (job_ctx),
       .i_re           (read_slot),
       .i_raddr        (read_addr),
-      .o_rdata        (ctx),
+      .o_rdata        (ctx_rdata),
       .o_corrected    (ctx_corrected),
       .o_uncorrectable(ctx_failed)
   );
@@ -427,20 +457,86 @@ module cel_recovery_seq
       .o_uncorrectable(state_failed)
   );
 
-  // Single errors are corrected. Nothing acts on an uncorrectable word, so its flag has no
-  // reader.
-  assign unused_table_ecc = ^{ctx_corrected, ctx_failed, state_corrected, state_failed};
+  // what each frame holds, written with the state; the channel comes from the context
+  always_comb begin
+    hold_wdata.channel   = (event_r.kind == EV_JOB) ? event_r.channel : ctx.channel;
+    hold_wdata.retries   = step_state.retries;
+    hold_wdata.first_out = step_state.first_out;
+    for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
+      hold_wdata.frame[f].state = step_state.frame[f].state;
+      hold_wdata.frame[f].rung = step_state.frame[f].rung;
+      hold_wdata.frame[f].bound = step_state.frame[f].bound;
+      hold_wdata.frame[f].hard_slot = step_state.frame[f].hard_slot;
+      hold_wdata.frame[f].engine = step_state.frame[f].engine;
+      hold_wdata.frame[f].recovery_valid = step_state.frame[f].recovery_valid;
+      hold_wdata.frame[f].recovery_slot = step_state.frame[f].recovery_slot;
+      hold_wdata.frame[f].planes_left = step_state.frame[f].planes_left;
+      hold_wdata.frame[f].skip_held = step_state.frame[f].skip_held;
+    end
+  end
 
-  // the ram misses the write of the event just before
-  assign state_in = (bypass_valid_r && (bypass_slot_r == event_r.slot)) ? bypass_state_r :
-      state_rdata;
+  cel_sram_secded_1r1w #(
+      .WIDTH($bits(cel_seq_hold_t)),
+      .DEPTH(JOB_SLOTS)
+  ) u_hold_ram (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_we           (step_state_write),
+      .i_waddr        (event_r.slot),
+      .i_wdata        (hold_wdata),
+      .i_re           (read_slot),
+      .i_raddr        (read_addr),
+      .o_rdata        (hold_rdata),
+      .o_corrected    (hold_corrected),
+      .o_uncorrectable(hold_failed)
+  );
+
+  // The rams miss the write of the event just before. A state word that cannot be corrected
+  // takes its held fields from the hold table, and a context word its channel, so that the job
+  // can still be stopped and its slots given back.
+  assign bypass_hit = bypass_valid_r && (bypass_slot_r == event_r.slot);
+
+  always_comb begin
+    state_in = state_rdata;
+    if (bypass_hit) begin
+      state_in = bypass_state_r;
+    end else if (state_failed) begin
+      state_in.retries   = hold_rdata.retries;
+      state_in.first_out = hold_rdata.first_out;
+      for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
+        state_in.frame[f].state = hold_rdata.frame[f].state;
+        state_in.frame[f].rung = hold_rdata.frame[f].rung;
+        state_in.frame[f].bound = hold_rdata.frame[f].bound;
+        state_in.frame[f].hard_slot = hold_rdata.frame[f].hard_slot;
+        state_in.frame[f].engine = hold_rdata.frame[f].engine;
+        state_in.frame[f].recovery_valid = hold_rdata.frame[f].recovery_valid;
+        state_in.frame[f].recovery_slot = hold_rdata.frame[f].recovery_slot;
+        state_in.frame[f].planes_left = hold_rdata.frame[f].planes_left;
+        state_in.frame[f].skip_held = hold_rdata.frame[f].skip_held;
+      end
+    end
+    ctx = ctx_rdata;
+    if (ctx_failed) begin
+      ctx.channel = bypass_hit ? bypass_channel_r : hold_rdata.channel;
+    end
+  end
+
+  // A job whose word of any table cannot be corrected, or whose pending read was rebuilt after
+  // its entry could not be, ends ECC_ERROR. It is stopped as by a drop from this event on.
+  assign event_of_job = (event_r.kind != EV_NONE) && (event_r.kind != EV_JOB) &&
+      active[event_r.slot];
+  assign table_failed = ctx_failed || state_failed || hold_failed;
+  assign ecc_kill = event_of_job && (table_failed || ((event_r.kind == EV_ISSUE) && event_r.lost));
+  assign step_dropped = dropped[event_r.slot] || ecc_kill;
+  assign step_ecc_failed = ecc_failed[event_r.slot] || ecc_kill;
 
   cel_seq_step u_step (
       .i_event              (event_r),
       .i_state              (state_in),
       .i_ctx                (ctx),
       .i_active             (active[event_r.slot]),
-      .i_dropped            (dropped[event_r.slot]),
+      .i_dropped            (step_dropped),
+      .i_ecc_failed         (step_ecc_failed),
       .i_dims               (i_code_dims[ctx.code]),
       .i_rl_offset          (i_rl_offset[ctx.channel][ctx.die]),
       .i_rl_epoch           (i_rl_epoch[ctx.channel][ctx.die]),
@@ -768,6 +864,33 @@ module cel_recovery_seq
   assign o_trk_success_valid = trk_success_valid_r;
   assign o_trk_success = trk_success_r;
 
+  // Table events name the job whose event read the word, and an uncorrectable word is logged
+  // once for its job. A pending-read event names only the channel of its queue.
+  assign mem_corrected[SEQ_MEM_CONTEXT] = event_of_job && ctx_corrected;
+  assign mem_corrected[SEQ_MEM_STATE] = event_of_job && state_corrected;
+  assign mem_corrected[SEQ_MEM_HOLD] = event_of_job && hold_corrected;
+  assign mem_corrected[SEQ_MEM_PENDING] = pending_corrected;
+  assign mem_failed[SEQ_MEM_CONTEXT] = event_of_job && ctx_failed && !ecc_failed[event_r.slot];
+  assign mem_failed[SEQ_MEM_STATE] = event_of_job && state_failed && !ecc_failed[event_r.slot];
+  assign mem_failed[SEQ_MEM_HOLD] = event_of_job && hold_failed && !ecc_failed[event_r.slot];
+  assign mem_failed[SEQ_MEM_PENDING] = pending_failed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_valid_r <= '0;
+    end else begin
+      mem_valid_r <= mem_corrected | mem_failed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mem_failed_r     <= mem_failed;
+    mem_slot_valid_r <= event_of_job;
+    mem_slot_r       <= event_r.slot;
+    mem_page_r       <= ctx_failed ? '0 : ctx.page;
+    mem_channel_r    <= pending_channel;
+  end
+
   // tier-2 memory reports name the frame that tier 2 holds
   always_comb begin
     o_log_valid[0] = log_valid_r;
@@ -780,6 +903,21 @@ module cel_recovery_seq
       o_log_event[1+m].entry.memory = LOG_MEM_T2_APP + LOG_MEMORY_W'(m);
       o_log_event[1+m].entry.tier = LOG_TIER_2;
     end
+    for (int unsigned m = 0; m < SEQ_MEMORIES; m++) begin
+      o_log_valid[1+T2_MEMORIES+m] = mem_valid_r[m];
+      o_log_event[1+T2_MEMORIES+m] = '0;
+      o_log_event[1+T2_MEMORIES+m].entry.kind = mem_failed_r[m] ? LOG_ECC_FAILED :
+          LOG_ECC_CORRECTED;
+      o_log_event[1+T2_MEMORIES+m].entry.tier = LOG_TIER_NONE;
+      o_log_event[1+T2_MEMORIES+m].slot_valid = mem_slot_valid_r && (m != SEQ_MEM_PENDING);
+      o_log_event[1+T2_MEMORIES+m].slot = mem_slot_r;
+      o_log_event[1+T2_MEMORIES+m].entry.page = (m != SEQ_MEM_PENDING) ? mem_page_r : '0;
+    end
+    o_log_event[1+T2_MEMORIES+SEQ_MEM_CONTEXT].entry.memory = LOG_MEM_SEQ_CONTEXT;
+    o_log_event[1+T2_MEMORIES+SEQ_MEM_STATE].entry.memory = LOG_MEM_SEQ_STATE;
+    o_log_event[1+T2_MEMORIES+SEQ_MEM_HOLD].entry.memory = LOG_MEM_SEQ_HOLD;
+    o_log_event[1+T2_MEMORIES+SEQ_MEM_PENDING].entry.memory = LOG_MEM_SEQ_PENDING +
+        LOG_MEMORY_W'(mem_channel_r);
   end
 
   // drop pulses to the channel ports, engines and checker
@@ -809,8 +947,9 @@ module cel_recovery_seq
 
   // datapath registers
   always_ff @(posedge i_clk) begin
-    bypass_slot_r   <= event_r.slot;
-    bypass_state_r  <= step_state;
+    bypass_slot_r <= event_r.slot;
+    bypass_state_r <= step_state;
+    bypass_channel_r <= hold_wdata.channel;
     drop_out_slot_r <= event_r.slot;
   end
 
@@ -892,6 +1031,15 @@ module cel_recovery_seq
       port_reads_r  <= port_reads_nxt;
     end
   end
+
+  // one fault at a time: a word of the job's tables is always readable from the other table
+  a_table_backup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_of_job |-> !(hold_failed && !bypass_hit && (ctx_failed || state_failed)));
+
+  a_lost_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (event_r.kind == EV_ISSUE) && event_r.lost |-> active[event_r.slot]);
 
   a_expected_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

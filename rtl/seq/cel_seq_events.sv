@@ -83,10 +83,13 @@ module cel_seq_events
 
     output logic                        o_read,
     output logic           [SLOT_W-1:0] o_read_slot,
-    output cel_seq_event_t              o_event
+    output cel_seq_event_t              o_event,
+
+    output logic              o_pending_corrected,
+    output logic              o_pending_failed,
+    output logic [CHAN_W-1:0] o_pending_channel
 );
 
-  localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
   localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
   localparam int unsigned DECODE_COUNT_W = $clog2(DECODE_DEPTH + 1);
   localparam int unsigned RETRY_COUNT_W = $clog2(RETRY_DECODE_DEPTH + 1);
@@ -122,7 +125,11 @@ module cel_seq_events
   logic               [   NUM_CHANNELS-1:0]              pending_push;
   logic               [   NUM_CHANNELS-1:0]              pending_pop;
   logic               [         SLOT_W-1:0]              pending_head        [NUM_CHANNELS];
-  logic               [PENDING_COUNT_W-1:0]              pending_count       [NUM_CHANNELS];
+  logic               [   NUM_CHANNELS-1:0]              pending_lost;
+  logic               [   NUM_CHANNELS-1:0]              pending_head_failed;
+  logic               [   NUM_CHANNELS-1:0]              pending_discard_ok;
+  logic               [   NUM_CHANNELS-1:0]              pending_corrected;
+  logic               [   NUM_CHANNELS-1:0]              pending_failed;
   logic               [   NUM_CHANNELS-1:0]              issue_ok;
   logic               [   NUM_CHANNELS-1:0]              issue_recovery;
   logic               [   NUM_CHANNELS-1:0]              retry_read_valid;
@@ -166,6 +173,7 @@ module cel_seq_events
   logic                                                  engine_any;
   logic               [       ENGINE_W-1:0]              engine_pick;
   logic                                                  unused_fields;
+  logic                                                  unused_head_failed;
 
   assign step_channel = (event_r.kind == EV_JOB) ? event_r.channel : i_ctx_channel;
 
@@ -200,7 +208,7 @@ module cel_seq_events
     logic [STAMP_W-1:0] waited;
     logic               unused_counts;
 
-    assign unused_counts = ^{release_count[c], pending_count[c], retry_read_count[c]};
+    assign unused_counts = ^{release_count[c], retry_read_count[c]};
 
     assign release_in[c].slot = i_drop_release_slot[c];
     assign release_in[c].stamp = sent_count_nxt[c];
@@ -223,21 +231,27 @@ module cel_seq_events
     assign waited = taken_count_r[c] - release_head[c].stamp;
     assign release_ok[c] = release_valid[c] && !waited[STAMP_W-1];
 
-    // jobs waiting to issue their read on this channel
-    cel_fifo #(
-        .WIDTH        (SLOT_W),
-        .DEPTH        (PENDING_DEPTH),
-        .FLOP_MAX_BITS(PENDING_FLOP_MAX_BITS)
-    ) u_pending (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(pending_push[c]),
-        .o_ready(pending_in_ready[c]),
-        .i_data (event_r.slot),
-        .o_valid(pending_valid[c]),
-        .i_ready(pending_pop[c]),
-        .o_data (pending_head[c]),
-        .o_count(pending_count[c])
+    // jobs waiting to issue their read on this channel; one ECC event a cycle, lowest channel first
+    if (c == 0) begin : g_first
+      assign pending_discard_ok[c] = !(|pending_corrected);
+    end else begin : g_later
+      assign pending_discard_ok[c] = !(|pending_corrected) && !(|pending_head_failed[c-1:0]);
+    end
+
+    cel_seq_pending u_pending (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_push       (pending_push[c]),
+        .o_push_ready (pending_in_ready[c]),
+        .i_push_slot  (event_r.slot),
+        .o_valid      (pending_valid[c]),
+        .i_pop        (pending_pop[c]),
+        .o_slot       (pending_head[c]),
+        .o_lost       (pending_lost[c]),
+        .o_head_failed(pending_head_failed[c]),
+        .i_discard_ok (pending_discard_ok[c]),
+        .o_corrected  (pending_corrected[c]),
+        .o_failed     (pending_failed[c])
     );
 
     assign pending_push[c] = i_pending_push && (step_channel == CHAN_W'(c));
@@ -266,7 +280,22 @@ module cel_seq_events
     assign issue_ok[c] = (pending_valid[c] || retry_read_valid[c]) &&
         !((event_r.kind == EV_ISSUE) && (event_r.channel == CHAN_W'(c))) &&
         (!i_out_valid[c] ||
-         (retry_read_valid[c] ? i_dropped[retry_read_head[c].slot] : i_dropped[pending_head[c]]));
+         (retry_read_valid[c] ? i_dropped[retry_read_head[c].slot] :
+          (i_dropped[pending_head[c]] || pending_lost[c])));
+  end
+
+  // pending-read ECC events, one a cycle: a correction at an issue, a bad entry at its discard
+  assign unused_head_failed = pending_head_failed[NUM_CHANNELS-1];
+
+  always_comb begin
+    o_pending_corrected = |pending_corrected;
+    o_pending_failed = |pending_failed;
+    o_pending_channel = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (pending_corrected[c] || pending_failed[c]) begin
+        o_pending_channel = CHAN_W'(c);
+      end
+    end
   end
 
   // frames waiting for an engine, host and gc
@@ -513,6 +542,7 @@ module cel_seq_events
         event_nxt.frame = retry_read_head[event_nxt.channel].frame;
       end else begin
         event_nxt.slot = pending_head[event_nxt.channel];
+        event_nxt.lost = pending_lost[event_nxt.channel];
       end
     end else if (i_rd_job_valid) begin
       o_rd_job_ready = 1'b1;
@@ -602,6 +632,11 @@ module cel_seq_events
   a_report_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !report_backlog[plane_channel][STAMP_W-1]);
+
+  a_pending_event_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pending_corrected | pending_failed
+  ));
 
   a_plane_of_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,6 +34,13 @@ package cel_seq_pkg;
   // tier-2 memories that report SECDED events (APP, message, hard decisions)
   localparam int unsigned T2_MEMORIES = 3;
 
+  // own memories that report SECDED events, in this order after the tier-2 ones
+  localparam int unsigned SEQ_MEM_CONTEXT = 0;
+  localparam int unsigned SEQ_MEM_STATE = 1;
+  localparam int unsigned SEQ_MEM_HOLD = 2;
+  localparam int unsigned SEQ_MEM_PENDING = 3;
+  localparam int unsigned SEQ_MEMORIES = 4;
+
   // drop search, in groups of this many slots
   localparam int unsigned DROP_GROUP = 16;
   localparam int unsigned DROP_GROUPS = JOB_SLOTS / DROP_GROUP;
@@ -92,6 +99,21 @@ package cel_seq_pkg;
 
   typedef cel_seq_frame_t [FRAMES_PER_SECTOR-1:0] cel_seq_frames_t;
 
+  // what a frame holds and where it waits, kept twice so that a job can be ended from either copy
+  typedef struct packed {
+    cel_seq_fstate_e               state;
+    logic [RUNG_W-1:0]             rung;
+    logic                          bound;
+    logic [FB_HARD_SLOT_W-1:0]     hard_slot;
+    logic [ENGINE_W-1:0]           engine;
+    logic                          recovery_valid;
+    logic [FB_RECOVERY_SLOT_W-1:0] recovery_slot;
+    logic [PLANE_W-1:0]            planes_left;
+    logic                          skip_held;
+  } cel_seq_frame_hold_t;
+
+  typedef cel_seq_frame_hold_t [FRAMES_PER_SECTOR-1:0] cel_seq_frame_holds_t;
+
   // ladder state of one job
   typedef struct packed {
     logic [OFFSET_W-1:0]    base;
@@ -102,6 +124,13 @@ package cel_seq_pkg;
     logic [SOFT_W-1:0]      soft_count;
     cel_seq_frames_t        frame;
   } cel_seq_state_t;
+
+  typedef struct packed {
+    logic [CHAN_W-1:0]    channel;
+    logic [RETRY_W-1:0]   retries;
+    logic                 first_out;
+    cel_seq_frame_holds_t frame;
+  } cel_seq_hold_t;
 
   // descriptor fields kept for the life of the job
   typedef struct packed {
@@ -163,6 +192,7 @@ package cel_seq_pkg;
     logic                          oc_miscorrection;
     logic                          oc_ecc;
     logic                          oc_bus_error;
+    logic                          lost;
   } cel_seq_event_t;
 
   // frame waiting for an engine

@@ -7,6 +7,7 @@ module cel_seq_result
     input logic           [SLOT_W-1:0] i_slot,
     input logic                        i_active,
     input logic                        i_dropped,
+    input logic                        i_ecc_failed,
     input cel_seq_state_t              i_state,
 
     output logic            o_complete,
@@ -56,7 +57,7 @@ module cel_seq_result
     end
     o_complete = i_active && (i_kind != EV_JOB) && (i_kind != EV_NONE) && (&done_mask);
     o_result.slot = i_slot;
-    o_result.status = i_dropped ? ST_ABORTED : seq_status(worst);
+    o_result.status = i_ecc_failed ? ST_ECC_ERROR : (i_dropped ? ST_ABORTED : seq_status(worst));
     o_result.poison = !i_dropped && ((worst == OUT_UNCORRECTABLE) || soft_refused);
     o_result.tier = i_dropped ? LOG_TIER_NONE : tier;
     o_result.miscorrection = !i_dropped && any_miscorrection;

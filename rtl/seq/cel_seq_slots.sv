@@ -14,9 +14,11 @@ module cel_seq_slots
     input logic           [SLOT_W-1:0] i_event_slot,
     input logic                        i_active_set,
     input logic                        i_complete,
+    input logic                        i_ecc_fail,
 
     output logic [JOB_SLOTS-1:0] o_active,
     output logic [JOB_SLOTS-1:0] o_dropped,
+    output logic [JOB_SLOTS-1:0] o_ecc_failed,
 
     output logic              o_drop_valid,
     output logic [SLOT_W-1:0] o_drop_slot,
@@ -32,6 +34,8 @@ module cel_seq_slots
   logic [    JOB_SLOTS-1:0] dropped_nxt;
   logic [    JOB_SLOTS-1:0] drop_pend_r;
   logic [    JOB_SLOTS-1:0] drop_pend_nxt;
+  logic [    JOB_SLOTS-1:0] ecc_failed_r;
+  logic [    JOB_SLOTS-1:0] ecc_failed_nxt;
   logic                     drop_meets_job;
   logic                     drop_valid;
   logic [       SLOT_W-1:0] drop_slot;
@@ -50,9 +54,10 @@ module cel_seq_slots
     active_nxt = active_r;
     dropped_nxt = dropped_r;
     drop_pend_nxt = drop_pend_r;
+    ecc_failed_nxt = ecc_failed_r;
     if (i_drop && drop_meets_job) begin
       dropped_nxt[i_drop_slot]   = 1'b1;
-      drop_pend_nxt[i_drop_slot] = 1'b1;
+      drop_pend_nxt[i_drop_slot] = drop_pend_r[i_drop_slot] || !ecc_failed_r[i_drop_slot];
     end
     if (i_take_drop) begin
       drop_pend_nxt[drop_slot] = 1'b0;
@@ -60,27 +65,39 @@ module cel_seq_slots
     if (i_active_set) begin
       active_nxt[i_event_slot] = 1'b1;
     end
+
+    // a job that read a table word it cannot trust is stopped as by a drop, once
+    if (i_ecc_fail) begin
+      ecc_failed_nxt[i_event_slot] = 1'b1;
+      dropped_nxt[i_event_slot] = 1'b1;
+      drop_pend_nxt[i_event_slot] = !dropped_r[i_event_slot] || drop_pend_nxt[i_event_slot];
+    end
+
     if (i_complete) begin
       active_nxt[i_event_slot] = 1'b0;
       dropped_nxt[i_event_slot] = 1'b0;
       drop_pend_nxt[i_event_slot] = 1'b0;
+      ecc_failed_nxt[i_event_slot] = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r    <= '0;
-      dropped_r   <= '0;
-      drop_pend_r <= '0;
+      active_r     <= '0;
+      dropped_r    <= '0;
+      drop_pend_r  <= '0;
+      ecc_failed_r <= '0;
     end else begin
-      active_r    <= active_nxt;
-      dropped_r   <= dropped_nxt;
-      drop_pend_r <= drop_pend_nxt;
+      active_r     <= active_nxt;
+      dropped_r    <= dropped_nxt;
+      drop_pend_r  <= drop_pend_nxt;
+      ecc_failed_r <= ecc_failed_nxt;
     end
   end
 
-  assign o_active  = active_r;
+  assign o_active = active_r;
   assign o_dropped = dropped_r;
+  assign o_ecc_failed = ecc_failed_r;
 
   // lowest slot with a drop to act on
   always_comb begin
@@ -116,6 +133,13 @@ module cel_seq_slots
 
   a_drop_of_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop_pend_r & ~dropped_r) == '0);
+
+  a_ecc_fail_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ecc_fail |-> active_r[i_event_slot] && i_event_kind != EV_JOB);
+
+  a_ecc_failed_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ecc_failed_r & ~dropped_r) == '0);
 
   a_take_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_drop |-> drop_valid);

@@ -11,6 +11,7 @@ module cel_seq_step
     input cel_seq_ctx_t                      i_ctx,
     input logic                              i_active,
     input logic                              i_dropped,
+    input logic                              i_ecc_failed,
     input cel_code_dims_t                    i_dims,
     input logic           [    OFFSET_W-1:0] i_rl_offset,
     input logic           [ TRK_EPOCH_W-1:0] i_rl_epoch,
@@ -120,7 +121,7 @@ module cel_seq_step
     return frames[(FRAMES>1)?which : 1'b0];
   endfunction
 
-  assign unused_ctx = ^{i_event.channel, i_event.plane};
+  assign unused_ctx = ^{i_event.channel, i_event.plane, i_event.lost};
 
   // soft count 1 or 2, whatever the register holds
   assign ladder_soft = (i_ladder[5:4] == 2'd0) ? 2'd1 : ((i_ladder[5:4] == 2'd3) ? 2'd2 :
@@ -763,13 +764,14 @@ module cel_seq_step
   end
 
   cel_seq_result u_result (
-      .i_kind    (i_event.kind),
-      .i_slot    (i_event.slot),
-      .i_active  (i_active),
-      .i_dropped (i_dropped),
-      .i_state   (o_state),
-      .o_complete(o_complete),
-      .o_result  (o_result)
+      .i_kind      (i_event.kind),
+      .i_slot      (i_event.slot),
+      .i_active    (i_active),
+      .i_dropped   (i_dropped),
+      .i_ecc_failed(i_ecc_failed),
+      .i_state     (o_state),
+      .o_complete  (o_complete),
+      .o_result    (o_result)
   );
 
 endmodule

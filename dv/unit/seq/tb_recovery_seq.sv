@@ -8,6 +8,7 @@ module tb_recovery_seq;
   import cel_trk_pkg::*;
   import cel_log_pkg::*;
   import cel_seq_pkg::T2_MEMORIES;
+  import cel_seq_pkg::SEQ_MEMORIES;
 
 `ifdef CEL_SMALL
   localparam string TEST_NAME = "seq_small";
@@ -63,8 +64,8 @@ module tb_recovery_seq;
   cel_trk_read_t                                     trk_read;
   logic                                              trk_success_valid;
   cel_trk_success_t                                  trk_success;
-  logic             [ 1+T2_MEMORIES-1:0]             log_valid;
-  cel_log_event_t                                    log_event         [1+T2_MEMORIES];
+  logic             [1+T2_MEMORIES+SEQ_MEMORIES-1:0] log_valid;
+  cel_log_event_t                                    log_event         [1+T2_MEMORIES+SEQ_MEMORIES];
   logic             [               7:0]             gc_guard;
   cel_code_dims_t                                    code_dims         [    NUM_CODES];
   logic             [              15:0]             ladder;
@@ -342,6 +343,14 @@ module tb_recovery_seq;
   bit          hold_requests = 1'b0;
   bit          present_at_reset_end = 1'b0;
 
+  // faults in the sequencer's own memories: 0 context, 1 state, 2 hold table, 3 pending reads
+  int          ecc_target_job = -1;
+  int          ecc_target_memory = 0;
+  int          ecc_target_bits = 0;
+  int          ecc_channel = 0;
+  bit          ecc_placed = 1'b0;
+  int          mem_events           [SEQ_MEMORIES][2] = '{default: 0};
+
   // ---------------------------------------------------------------------------------------------
   // jobs and their scenarios
 
@@ -390,6 +399,7 @@ module tb_recovery_seq;
   bit              j_done                         [MAXJ];
   bit              j_forgotten                    [MAXJ];
   bit              j_drop_sent                    [MAXJ];
+  bit              j_ecc_expect                   [MAXJ];
   bit              j_drop_queued                  [MAXJ];
   int              j_accept_cycle                 [MAXJ];
   bit              j_base_seen                    [MAXJ];
@@ -474,6 +484,7 @@ module tb_recovery_seq;
     j_done[j] = 0;
     j_forgotten[j] = 0;
     j_drop_sent[j] = 0;
+    j_ecc_expect[j] = 0;
     j_drop_queued[j] = 0;
     j_base_seen[j] = 0;
     j_retries[j] = cur_retries;
@@ -1219,6 +1230,13 @@ module tb_recovery_seq;
       sum01 += c01;
       sum10 += c10;
       misc |= m;
+    end
+    if (j_ecc_expect[j]) begin
+      if (r.status != ST_ECC_ERROR || r.poison || r.miscorrection || r.iterations != 0) begin
+        fail($sformatf("job %0d with a bad table word: status %0d poison %0d misc %0d passes %0d",
+                       j, r.status, r.poison, r.miscorrection, r.iterations));
+      end
+      return;
     end
     if (j_drop_sent[j] && r.status == ST_ABORTED) begin
       count_drops_aborted++;
@@ -2427,6 +2445,24 @@ module tb_recovery_seq;
           fail("skip log event fields");
         else count_log_skip[log_event[0].entry.detail]++;
       end
+      // own memories: context, state and hold tables name the job's slot, pending reads only
+      // the channel's queue
+      for (int m = 0; m < SEQ_MEMORIES; m++) begin
+        if (log_valid[1+T2_MEMORIES+m]) begin
+          cel_log_event_t ev;
+          int want_memory;
+          ev = log_event[1+T2_MEMORIES+m];
+          want_memory = (m == 3) ? 48 + ecc_channel : 44 + m;
+          mem_events[m][ev.entry.kind == LOG_ECC_FAILED]++;
+          if (!(ev.entry.kind inside {LOG_ECC_CORRECTED, LOG_ECC_FAILED}) ||
+              ev.entry.memory != LOG_MEMORY_W'(want_memory) || ev.entry.detail != '0 ||
+              ev.entry.tier != LOG_TIER_NONE || ev.slot_valid != (m != 3) ||
+              (m != 3 && (ecc_target_job < 0 || ev.slot != SLOT_W'(j_slot[ecc_target_job])))) begin
+            fail($sformatf("sequencer memory %0d log event fields: kind %0d memory %0d slot %0d/%0d",
+                           m, ev.entry.kind, ev.entry.memory, ev.slot_valid, ev.slot));
+          end
+        end
+      end
       // tier-2 memories are 13, 14 and 15 of the memory table, with detail 0
       for (int m = 0; m < T2_MEMORIES; m++) begin
         if (log_valid[1+m] && (log_event[1+m].entry.memory != LOG_MEMORY_W'(13 + m) ||
@@ -2976,6 +3012,27 @@ module tb_recovery_seq;
       if (dispatch_order.size() != (host_jobs + gc_jobs) * FR) fail("priority: dispatch count");
     end
 
+    // flipped words of the sequencer's tables and pending reads
+    begin
+      int ecc_before;
+      ecc_before = count_status[ST_ECC_ERROR];
+      for (int memory = 0; memory < 3; memory++) begin
+        table_fault_case(memory, 1);
+        table_fault_case(memory, 2);
+      end
+`ifndef CEL_SMALL
+      pending_fault_case(1);
+      pending_fault_case(2);
+      if (count_status[ST_ECC_ERROR] - ecc_before != 4) begin
+`else
+      $display("pending reads are held in flops in the small build, so they have no RAM fault case");
+      if (count_status[ST_ECC_ERROR] - ecc_before != 3) begin
+`endif
+        fail($sformatf("%0d ECC_ERROR completions in the memory fault cases",
+                       count_status[ST_ECC_ERROR] - ecc_before));
+      end
+    end
+
     // random traffic with drops, on a ladder of two retries
     set_ladder(2, 1, RECOVERY_SLOTS, (RECOVERY_SLOTS > 2) ? 3 : 1, 3);
     gc_guard = 8'd3;
@@ -3066,6 +3123,153 @@ module tb_recovery_seq;
     $display("PASS: %s", TEST_NAME);
     $finish;
   end
+
+  // Table words are flipped in the flop model of the RAM while the job's dispatch, decode result
+  // or checker result reads them, the first of them with no write of the slot in flight. The flips hit the job's channel in the context and hold
+  // words and frame 0's ladder state in the state word, and two flips are neighbours in one
+  // check group.
+  function automatic int flip_position(int memory, int n);
+    int top;
+    case (memory)
+      0: top = $bits(cel_seq_pkg::cel_seq_ctx_t) - 2 - CODE_W;
+      1: top = $bits(cel_seq_pkg::cel_seq_frame_t) - 1;
+      default: top = $bits(cel_seq_pkg::cel_seq_hold_t) - 1;
+    endcase
+    return top - n;
+  endfunction
+
+  task automatic flip_table_bit(int memory, int slot, int b);
+    case (memory)
+      0: dut.u_ctx_ram.u_ram.g_flops.mem_r[slot][b] = !dut.u_ctx_ram.u_ram.g_flops.mem_r[slot][b];
+      1: dut.u_state_ram.u_ram.g_flops.mem_r[slot][b] = !dut.u_state_ram.u_ram.g_flops.mem_r[slot][b];
+      default: dut.u_hold_ram.u_ram.g_flops.mem_r[slot][b] = !dut.u_hold_ram.u_ram.g_flops.mem_r[slot][b];
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && ecc_target_job >= 0 && !ecc_placed && ecc_target_memory < 3 &&
+        j_accepted[ecc_target_job] &&
+        (dut.u_events.event_nxt.kind inside {cel_seq_pkg::EV_DISPATCH, cel_seq_pkg::EV_DECODED,
+                                             cel_seq_pkg::EV_CHECKED}) &&
+        dut.read_addr == SLOT_W'(j_slot[ecc_target_job]) &&
+        !(dut.event_r.kind != cel_seq_pkg::EV_NONE && dut.event_r.slot == dut.read_addr)) begin
+      for (int n = 0; n < ecc_target_bits; n++) begin
+        flip_table_bit(ecc_target_memory, j_slot[ecc_target_job], flip_position(ecc_target_memory, n));
+      end
+      ecc_placed = 1;
+      if (ecc_target_bits > 1) j_drop_sent[ecc_target_job] = 1;
+    end
+  end
+
+  // one job, one flipped table word: a single flip is corrected and the job ends as its scenario
+  // gives, a double flip ends it ECC_ERROR once and gives back what it held
+  task automatic table_fault_case(int memory, int bits);
+    int j;
+    int corrected;
+    int failed;
+    string name;
+    name = $sformatf("%s table, %0d flipped bits", (memory == 0) ? "context" :
+                     (memory == 1) ? "state" : "hold", bits);
+    corrected = mem_events[memory][0];
+    failed = mem_events[memory][1];
+    if (flip_position(memory, 0) / 64 != flip_position(memory, 1) / 64) begin
+      fail($sformatf("%s: the two flips fall in two check groups", name));
+    end
+    j = new_job();
+    set_all(j, 0, PC_DECODE, 0, 0, 1, OC_SUCCESS);
+    j_ecc_expect[j] = (bits > 1);
+    ecc_target_job = j;
+    ecc_target_memory = memory;
+    ecc_target_bits = bits;
+    ecc_placed = 0;
+    submit(j);
+    wait_done(name, 20000);
+    corrected = mem_events[memory][0] - corrected;
+    failed = mem_events[memory][1] - failed;
+    if (!ecc_placed) fail($sformatf("%s: no flip placed", name));
+    if ((bits == 1) ? (corrected == 0 || failed != 0) : (failed != 1 || corrected != 0)) begin
+      fail($sformatf("%s: %0d corrected and %0d uncorrectable events", name, corrected, failed));
+    end
+    if (dut.active != '0 || dut.dropped != '0 || dut.ecc_failed != '0) begin
+      fail($sformatf("%s: slot flags left set", name));
+    end
+    ecc_target_job = -1;
+    $display("%s: %0d corrected, %0d uncorrectable events", name, corrected, failed);
+  endtask
+
+`ifndef CEL_SMALL
+  // RAM address of a slot's entry among the pending reads of channel 1, or -1
+  function automatic int pending_address(int slot);
+    int rd;
+    int held;
+    rd = 32'(dut.u_events.g_channel[1].u_pending.u_fifo.g_ram.rd_ptr_r);
+    held = 32'(dut.u_events.g_channel[1].u_pending.u_fifo.g_ram.ram_count_r);
+    for (int k = 0; k < held; k++) begin
+      int a;
+      a = (rd + k) % cel_seq_pkg::PENDING_DEPTH;
+      if (dut.u_events.g_channel[1].u_pending.u_fifo.g_ram.u_ram.u_ram.g_flops.mem_r[a][SLOT_W-1:0] ==
+          SLOT_W'(slot)) begin
+        return a;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Jobs queue on channel 1 behind a request the port does not take, so later entries sit in the
+  // RAM. One entry is flipped: one bit is corrected at its issue, two bits drop the entry and
+  // its job ends ECC_ERROR once the entries behind it have issued.
+  task automatic pending_fault_case(int bits);
+    int jobs[$];
+    int target;
+    int address;
+    int corrected;
+    int failed;
+    string name;
+    name = $sformatf("pending reads, %0d flipped bits", bits);
+    corrected = mem_events[3][0];
+    failed = mem_events[3][1];
+    hold_requests = 1;
+    for (int n = 0; n < 8; n++) begin
+      int j;
+      j = new_job();
+      set_all(j, 0, PC_DECODE, 0, 0, 1, OC_SUCCESS);
+      j_channel[j] = 1;
+      submit(j);
+      jobs.push_back(j);
+    end
+    while (!j_accepted[jobs[7]]) @(posedge clk);
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    target = -1;
+    address = -1;
+    for (int n = 5; n >= 3 && target < 0; n--) begin
+      address = pending_address(j_slot[jobs[n]]);
+      if (address >= 0) target = jobs[n];
+    end
+    if (target < 0) begin
+      fail($sformatf("%s: no entry of the test jobs is held in the RAM", name));
+    end else begin
+      for (int b = 0; b < bits; b++) begin
+        dut.u_events.g_channel[1].u_pending.u_fifo.g_ram.u_ram.u_ram.g_flops.mem_r[address][b] =
+            !dut.u_events.g_channel[1].u_pending.u_fifo.g_ram.u_ram.u_ram.g_flops.mem_r[address][b];
+      end
+      j_ecc_expect[target] = (bits > 1);
+      j_drop_sent[target] = (bits > 1);
+    end
+    ecc_channel = 1;
+    hold_requests = 0;
+    wait_done(name, 40000);
+    corrected = mem_events[3][0] - corrected;
+    failed = mem_events[3][1] - failed;
+    if ((bits == 1) ? (corrected != 1 || failed != 0) : (failed != 1 || corrected != 0)) begin
+      fail($sformatf("%s: %0d corrected and %0d uncorrectable events", name, corrected, failed));
+    end
+    if (dut.active != '0 || dut.dropped != '0 || dut.ecc_failed != '0) begin
+      fail($sformatf("%s: slot flags left set", name));
+    end
+    $display("%s: job %0d, %0d corrected, %0d uncorrectable events", name, target, corrected, failed);
+  endtask
+`endif
 
   function automatic int ENGINE_FRAMES_TB();
     return (2 * NT1 + FR - 1) / FR;

@@ -4,12 +4,13 @@ SEQ_RTL := rtl/cel_pkg.sv rtl/t2/cel_t2_pkg.sv rtl/oc/cel_oc_pkg.sv rtl/lib/cel_
   rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv rtl/lib/cel_secded_word.sv \
   rtl/lib/cel_sram_secded_1r1w.sv \
   rtl/lib/cel_fifo.sv $(wildcard rtl/lib/macro/*.sv) rtl/trk/cel_trk_pkg.sv rtl/oc/cel_log_pkg.sv rtl/seq/cel_seq_pkg.sv rtl/seq/cel_seq_slots.sv \
-  rtl/seq/cel_seq_events.sv rtl/seq/cel_seq_chan_req.sv rtl/seq/cel_seq_fields.sv rtl/seq/cel_seq_result.sv \
+  rtl/seq/cel_seq_pending.sv rtl/seq/cel_seq_events.sv rtl/seq/cel_seq_chan_req.sv rtl/seq/cel_seq_fields.sv rtl/seq/cel_seq_result.sv \
   rtl/seq/cel_seq_step.sv \
   rtl/seq/cel_seq_recovery.sv rtl/seq/cel_seq_t2_port.sv \
   rtl/seq/cel_seq_engine_port.sv rtl/seq/cel_seq_check_mux.sv rtl/seq/cel_recovery_seq.sv
-SEQ_DEFINE_large :=
-SEQ_DEFINE_small := -DCEL_SMALL
+# the RAMs are built as flops, where the bench flips bits of the stored words
+SEQ_DEFINE_large := -DCEL_SRAM_BEHAVIOURAL
+SEQ_DEFINE_small := -DCEL_SMALL -DCEL_SRAM_BEHAVIOURAL
 SEQ_SEED ?= 5
 SEQ_SEED_2 ?= 11
 
