@@ -1078,6 +1078,10 @@ and tier 0.
      - code copy of tier-1 engine e
    * - 32 + e, 40 + e
      - tier-1 engine e edge state memory, and its frame memory of channel bits and decisions
+   * - 44, 45, 46
+     - sequencer context, state and hold tables
+   * - 48 + c
+     - sequencer pending reads of channel c
    * - 56
      - encoder output buffers
    * - 57, 58
@@ -1120,7 +1124,8 @@ Memory errors
 -------------
 
 The frame buffer, the tier-2 memories, the code table's entries, the code copies of the
-encoder, the precheck, the output checker and the tier-1 engines, and the sequencer's tables store
+encoder, the precheck, the output checker and the tier-1 engines, the sequencer's tables, and every
+FIFO held in a RAM (among them the sequencer's pending reads in the large build) store
 SECDED check bits with every 64-bit group of a word. A single flipped bit in a group is corrected
 on every read and changes no result.
 
@@ -1154,9 +1159,12 @@ The encoder's copy goes bad in the same way, and every write job on a bad copy c
 Firmware starts it by writing 0 and then, once the in-use count of the code is zero, 1 to
 ``CODE_CTRL.enable``.
 
-The encoder's output buffers and the job manager's tables also store SECDED check bits:
+The outcome of a word of the encoder's output buffers, the job manager's tables or the sequencer
+that cannot be corrected is given below. A read job whose sequencer word is bad ends
+``ECC_ERROR`` with ``poison`` and ``miscorrection`` clear and zero counts, after every unit that
+held one of its frames has let it go.
 
-.. list-table:: Write jobs and table words that cannot be corrected
+.. list-table:: Jobs and table words that cannot be corrected
    :header-rows: 1
 
    * - memory
@@ -1168,6 +1176,11 @@ The encoder's output buffers and the job manager's tables also store SECDED chec
      - the job is never started and completes ``ECC_ERROR``
    * - time stamp of the job manager
      - the job is stopped as by an abort and completes ``ECC_ERROR``
+   * - sequencer context, state or hold table word of a read job
+     - the job is stopped as by an abort and completes ``ECC_ERROR``
+   * - sequencer pending read of a read job
+     - the job completes ``ECC_ERROR`` without its read, once the reads queued behind it on its
+       channel have been issued
 
 The tier-1 edge memory and its channel and decision memory store one parity bit per 64 data bits.
 A parity error found while a frame is decoded ends that attempt without convergence, and the

@@ -282,10 +282,19 @@ the macro outlines with their halo, summed over every instance of the memory.
      - ``fakeregfile_128x64``
      - 4, 6
      - 1,859, 2,788
+   * - sequencer hold table
+     - 1
+     - 256 x 30
+     - SECDED, 8
+     - ``fakeregfile_128x64``
+     - 2, 2
+     - 929, 929
 
-In the small build the sequencer's tables hold 32 words of 239 and 218 bits in
+In the small build the sequencer's context and state tables hold 32 words of 239 and 218 bits in
 ``fakeregfile_32x46`` tiles. Their check bits leave the context table at 6 tiles and take the
-state table from 5 to 6.
+state table from 5 to 6. The small build's hold table (32 x 42 bits, 50 with check bits) and the
+large build's pending reads (256 x 8 bits per channel, 13 with check bits) stay under the
+4,096-bit limit and are built from flops.
 
 SECDED in the output buffers costs no more tiles than parity would, because 260 and 288 bits both
 take five 64-bit columns. In the edge memory SECDED would take 45 columns where parity takes 41,

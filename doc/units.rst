@@ -1209,26 +1209,41 @@ given in the interface chapter.
      - the engine's copy is bad until its code is broadcast again; the attempt that read the word
        and every decode of the code started on that engine while the copy is bad end without
        convergence, and the ladder goes on
-   * - sequencer context and state tables
+   * - sequencer context, state and hold tables
+     - SECDED
+     - corrected, event logged
+     - the job is stopped as by a drop, gives back every slot it holds and completes
+       ``ECC_ERROR``
+   * - sequencer pending reads (RAM in the large build)
+     - SECDED
+     - corrected, event logged
+     - the entry is discarded and logged, its slot is rebuilt from the queue, and that job
+       completes ``ECC_ERROR`` without its read
+   * - other FIFOs held in RAM
      - SECDED
      - corrected
-     - not acted on
+     - flagged on the head word by ``cel_fifo`` and not acted on
 
 A job that completes ``ECC_ERROR`` does so exactly once, because its completion goes through the
 slot's done bit like any other. Parity is used only in the tier-1 edge and frame memories, because
 their check must stay off the read-data path of the decode pipeline and a detected error there
-only costs an attempt. The tier-2 code copy and the FIFOs held in RAM (the sequencer's per-channel
-pending reads in the large build and the tier-2 replay FIFO) carry no protection.
+only costs an attempt. The tier-2 code copy carries no protection.
 
 FIFO
 ^^^^
 
 ``cel_fifo`` is first-word fall-through: ``o_data`` is valid with ``o_valid`` in the cycle after the
 push. Up to ``FLOP_MAX_BITS`` bits of storage it is built from flops. Above that it stores the
-words in a ``cel_sram_1r1w`` and keeps two output registers ahead of the RAM, so it still moves one
-word per cycle. ``o_ready`` is high while fewer than ``DEPTH`` words are held and depends only on
-state, never on ``i_ready``. ``o_count`` counts every word held. ``o_ready`` and ``o_valid`` are low
-while ``i_rst_n`` is low.
+words in a ``cel_sram_secded_1r1w`` and keeps two output registers ahead of the RAM, so it still
+moves one word per cycle. ``o_ready`` is high while fewer than ``DEPTH`` words are held and depends
+only on state, never on ``i_ready``. ``o_count`` counts every word held. ``o_ready`` and
+``o_valid`` are low while ``i_rst_n`` is low.
+
+The flags of a word read from the RAM are kept with it in the output registers.
+``o_corrected`` and ``o_uncorrectable`` describe the head word while ``o_valid`` is high, and
+``o_data`` then carries the corrected word. A word that never went through the RAM has both flags
+low, and so does every word of a FIFO held in flops. An owner that acts on the flags pops the
+word once and counts the event then, and owners that ignore them may leave both outputs open.
 
 Circulant shift
 ^^^^^^^^^^^^^^^
@@ -2367,10 +2382,14 @@ place in the update logic, where the next rung is chosen.
    * - ``cel_recovery_seq``
      - slot table, output queues, drop pulses, engine ports and checker input
    * - ``cel_seq_slots``
-     - active, dropped and drop-pending bits of every slot, and the search for the next drop
+     - active, dropped, drop-pending and ECC-failed bits of every slot, and the search for the
+       next drop
    * - ``cel_seq_events``
      - event sources and their queues (releases, reads to issue, frames waiting for an engine),
        the event choice and the register between the two stages
+   * - ``cel_seq_pending``
+     - in the events unit, one per channel: the queue of jobs with a first read to issue, and the
+       recovery of an entry that cannot be corrected
    * - ``cel_seq_chan_req``
      - one read-request register per channel
    * - ``cel_seq_step``
@@ -2403,10 +2422,25 @@ from ``LADDER`` when the job is taken, and, per frame, its ladder state, outcome
 failure count, hard-read slot, engine, recovery slot, the offset of its last read, the lowest
 syndrome weight and its offset, the planes still to report, whether tier 2 holds or last decoded
 it, the tier of its last decode, whether it writes its soft data, miscorrection flag, passes and
-corrected-bit counts. Both words sit in
-``cel_sram_1r1w`` RAMs of ``JOB_SLOTS`` entries. The active, dropped and drop-pending bits of
-every slot are flops, so an event of a slot without a job is recognized without trusting RAM
-contents, which are not reset.
+corrected-bit counts. A third word, the hold word, repeats the fields that say what each frame
+holds and where it waits: its ladder state, rung, binding, hard-read slot, engine, recovery slot
+and planes still to report, whether it holds a skipped read, and the job's channel, retry count
+and first-read order. It is written with every state word. The three words sit in
+``cel_sram_secded_1r1w`` RAMs of ``JOB_SLOTS`` entries. The active, dropped, drop-pending and
+ECC-failed bits of every slot are flops, so an event of a slot without a job is recognized
+without trusting RAM contents, which are not reset.
+
+A single flipped bit in a group of any of the three words is corrected and the job goes on
+unchanged. When a word cannot be corrected, the event still knows its job, because the address of
+the word is the slot of the event and never comes from RAM data. The held fields of a state word
+that cannot be corrected are taken from the hold word, and the channel of a context word from it
+as well. The job is then stopped as by a drop from that event on (see Drops), so every frame ends
+through the usual path and gives back its hard-read slot, recovery slot and tier-2 hold, and the
+job is reported ``ECC_ERROR`` when its last frame has ended. The state and hold words are written
+back whole at the event, so only the context word stays bad, and every later event of the job
+takes the channel from the hold word again. The two copies of the held fields are in different RAMs, so a single
+fault leaves one of them readable. An assertion checks that no event reads a bad hold word
+together with a bad context or state word.
 
 An event is chosen in the first stage, which reads both words. The second stage forms the new
 state and writes it back. The state RAM does not see the write of the event just before, so a
@@ -2623,8 +2657,9 @@ handled.
      - tracker success events
    * - ``o_log_valid``, ``o_log_event``
      - out
-     - 4, ``cel_log_event_t`` [4]
-     - error-log events: the step's event, then one per tier-2 memory
+     - 8, ``cel_log_event_t`` [8]
+     - error-log events: the step's event, one per tier-2 memory, then the context, state and
+       hold tables and the pending reads
 
 While ``i_rst_n`` is low, every ready, valid and pulse output is low, and every job is forgotten.
 
@@ -2803,6 +2838,25 @@ again in a recovery slot. A tier-2 memory report is logged with the slot, page a
 frame that tier 2 was last given, tier 2, memory 13, 14 or 15 and detail 0. Each event names its
 job slot, from which the error log takes the channel and die.
 
+The sequencer's own memories are logged one cycle after the event that read them, with tier 0 and
+detail 0. A corrected or uncorrectable word of the context, state or hold table names the job of
+the event, memory 44, 45 or 46, and the page from the context word unless that word is bad. Only
+the first uncorrectable word of a job is logged, so a bad context word that is read at every
+later event of the job is logged once. Reads for an event without a job are not logged. A
+pending-read event has no job slot and gives memory 48 plus the channel of the queue. It is
+logged at the issue of a corrected entry and at the discard of an uncorrectable one.
+
+The pending reads of a channel are a ``cel_fifo`` of ``JOB_SLOTS`` slot numbers, which is held in a
+``cel_sram_secded_1r1w`` in the large build and in the FIFO's own flops in the small one. An entry
+that cannot be corrected is taken off the queue as soon as it reaches the head, one such discard
+per cycle over all channels, lowest channel first. ``cel_seq_pending`` keeps the exclusive-or of
+the slots of every entry in the queue, which at the discard equals the lost slot combined with the
+slots of the entries behind it, and it takes each of those out as they issue. Once they have all
+issued, the lost slot is known and is offered ahead of the queue. Its issue event stops the job as
+an uncorrectable table word does, so the job ends ``ECC_ERROR`` without its read. A second
+uncorrectable entry of the same queue before the first is recovered cannot be told apart, and an
+assertion checks that it does not occur.
+
 Drops
 ^^^^^
 
@@ -2818,6 +2872,12 @@ soft data gets a checker drop and ends with the checker's dropped result after i
 The job is reported ``ABORTED`` once every frame has ended,
 which is after the checker's dropped result, so every write of the job has been answered. A drop
 for a slot without a job, or for a job already reported, is ignored.
+
+A job with a memory error (see Table) is stopped in the same way. Its event sets the dropped,
+drop-pending and ECC-failed bits, and is itself handled as an event of a dropped job. The job is
+reported ``ECC_ERROR`` with poison, miscorrection, tier and counts at 0. A drop pulse that meets a
+job already stopped by a memory error sets no second drop event, and the job still ends
+``ECC_ERROR``.
 
 The reports of a channel reach the table through the frame buffer, which interleaves channels, so
 they are counted per channel as they leave the port (``i_port_done_valid`` and
@@ -2896,6 +2956,15 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
    * - random
      - 400 random jobs on a ladder of two retries, 12% of them dropped at a random point, offsets
        moving every few cycles
+   * - memory faults
+     - one and then two flipped bits (neighbours in one check group) in the context, state and
+       hold word of a job, on its channel in the context and hold words and on frame 0's ladder
+       state in the state word, placed in the flop model of the RAM as the job's dispatch,
+       decode result or checker result reads the word, and, in the large build, in the RAM entry
+       of a pending read queued behind a held request.
+       One flip must leave the job's result exact and log corrected events only, two flips must
+       end the job ``ECC_ERROR`` exactly once with one uncorrectable event, free every slot it
+       held and leave no slot flag set
    * - reset
      - a reset with 150 jobs in flight, a job presented in the first cycle after it, 100 more jobs
 

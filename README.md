@@ -48,11 +48,12 @@ correct or flagged.
 - SRAM ECC through shared wrappers (`cel_sram_secded_1rw`, `cel_sram_secded_1r1w`,
   `cel_sram_parity_1r1w`): SECDED on the frame buffer, the code table's entries, the code copies
   of the encoder, precheck, checker and tier-1 engines, the encoder's output buffers, the job
-  manager's and the sequencer's tables and tier 2's memories, and parity on the tier-1 edge and
-  frame memories. Each memory has one specified outcome for a corrected and for an uncorrectable
-  word (units chapter), and every event reaches the error log and `IRQ_STATUS`. A bad code copy
-  fails the frames that read it until its code is broadcast again. The frame-buffer banks register
-  their requests before the macros, one address copy per row of tiles.
+  manager's and the sequencer's tables, every FIFO held in RAM and tier 2's memories, and parity
+  on the tier-1 edge and frame memories. Each memory has one specified outcome for a corrected
+  and for an uncorrectable word (units chapter), and every event reaches the error log and
+  `IRQ_STATUS`. A bad code copy fails the frames that read it until its code is broadcast again.
+  The frame-buffer banks register their requests before the macros, one address copy per row of
+  tiles.
 - Recovery ladder in the sequencer: hard retries at the latched base plus `RETRY_TABLE`, one soft
   read folded through the die's `LLR_TABLE`, tier 2 in normal and relaxed mode, and the frame's
   4-bit LLRs written to `soft_addr` when every rung has failed. A syndrome-weight skip sends a
@@ -189,8 +190,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
-| The tier-2 code copy and the FIFOs held in RAM have no SECDED or parity | the tier-2 row lists (16 RAMs of 1,280 × 15 bits), the tier-2 replay FIFO and, in the large build, the sequencer's four pending-read FIFOs (256 × 8 bits) sit in plain `cel_sram_1r1w` RAMs; `cel_fifo` has no error output for its owners to act on |
-| An uncorrectable word of the sequencer's context or state table is not acted on | both tables are SECDED wrappers, so single errors are corrected, but the sequencer has no rule yet that completes the job `ECC_ERROR` exactly once from a table word it cannot trust, and the flags have no reader |
+| The tier-2 code copy and row lists have no SECDED or parity, and tier 2 does not act on an uncorrectable word of its replay FIFO | the tier-2 row lists (16 RAMs of 1,280 × 15 bits) sit in plain `cel_sram_1r1w` RAMs. The replay FIFO is a `cel_fifo` held in RAM, so its words store SECDED check bits and single errors are corrected, but tier 2 leaves its `o_corrected` and `o_uncorrectable` open, so a bad word is neither logged nor acted on |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
 | `tb-read-all`, `tb-read-codes` and `tb-read-throughput` have not run with the bound tier-1 check network, and the rate and the code-switch span in the results table were measured with the unbound one (55-cycle passes on the 9-row code, 69 now) | the large top-level bench's build from a cold compile cache (`make tb-build` with `CCACHE_RECACHE=1`) was still compiling after 90 minutes on a machine at a load average near 50, so no build time of that bench is known either. Verilator wrote 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the bench, which now holds tier 2; the flat bench of the unbound network was not verilated again for a comparison |
