@@ -144,6 +144,9 @@ Each sets the memory of the interface chapter's memory table and leaves detail 0
    * - sequencer, one per tier-2 memory
      - corrected and uncorrectable words of tier 2's APP, message and hard-decision memories
        (memories 13 to 15), with the frame that tier 2 holds
+   * - sequencer, one per own memory
+     - kind 3 or 4 of its context, state and hold tables (memories 44 to 46, with the job's slot)
+       and of its pending reads (memory 48 + c for channel c), from four sources
    * - frame buffer, one per read stream
      - kind 3 or 4 with the stream as its memory
    * - encoder
@@ -2975,25 +2978,25 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
      - results
      - outcome
    * - ``test-seq-large``, seed 5
-     - 696 jobs, 119 aborted, 16 dispatches ordered
-     - pass; 12 withdrawn requests, 16 dropped reads ended by their report, 92 reads of a
-       rung taken again, 36 soft reads, 13 relaxed decodes, 39 skipped reads taken again,
-       6 tier-2 stops, 4 soft-data dumps of which 1 refused
+     - 721 jobs, 97 aborted, 16 dispatches ordered
+     - pass; 12 withdrawn requests, 14 dropped reads ended by their report, 131 reads of a
+       rung taken again, 49 soft reads, 20 relaxed decodes, 40 skipped reads taken again,
+       5 tier-2 stops, 8 soft-data dumps of which 4 refused; the table and pending-read fault cases as given
    * - ``test-seq-large``, seed 11
-     - 699 jobs, 108 aborted, 16 dispatches ordered
-     - pass; 11 withdrawn requests, 12 dropped reads ended by their report, 129 reads of a
-       rung taken again, 41 soft reads, 16 relaxed decodes, 48 skipped reads taken again,
-       5 tier-2 stops, 6 soft-data dumps of which 1 refused
+     - 724 jobs, 112 aborted, 16 dispatches ordered
+     - pass; 11 withdrawn requests, 10 dropped reads ended by their report, 77 reads of a
+       rung taken again, 54 soft reads, 24 relaxed decodes, 54 skipped reads taken again,
+       5 tier-2 stops, 11 soft-data dumps of which 5 refused; the table and pending-read fault cases as given
    * - ``test-seq-small``, seed 5
-     - 628 jobs, 104 aborted, 4 dispatches ordered
-     - pass; 9 withdrawn requests, 22 dropped reads ended by their report, 139 reads of a
-       rung taken again, 63 soft reads, 29 relaxed decodes, 6 skipped reads taken again,
-       7 tier-2 stops, 12 soft-data dumps of which 4 refused
+     - 638 jobs, 96 aborted, 4 dispatches ordered
+     - pass; 6 withdrawn requests, 24 dropped reads ended by their report, 134 reads of a
+       rung taken again, 65 soft reads, 29 relaxed decodes, 7 skipped reads taken again,
+       6 tier-2 stops, 16 soft-data dumps of which 5 refused; the table fault cases as given
    * - ``test-seq-small``, seed 11
-     - 632 jobs, 97 aborted, 4 dispatches ordered
-     - pass; 10 withdrawn requests, 26 dropped reads ended by their report, 128 reads of a
-       rung taken again, 74 soft reads, 31 relaxed decodes, 6 skipped reads taken again,
-       9 tier-2 stops, 16 soft-data dumps of which 5 refused
+     - 638 jobs, 101 aborted, 4 dispatches ordered
+     - pass; 7 withdrawn requests, 34 dropped reads ended by their report, 105 reads of a
+       rung taken again, 65 soft reads, 31 relaxed decodes, 6 skipped reads taken again,
+       9 tier-2 stops, 12 soft-data dumps of which 5 refused; the table fault cases as given
 
 Read-level tracker
 ------------------
