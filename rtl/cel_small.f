@@ -17,6 +17,7 @@ rtl/lib/macro/fakeregfile_128x64.sv
 rtl/lib/macro/fakeregfile_32x46.sv
 rtl/lib/macro/fakeregfile_64x64.sv
 rtl/lib/cel_fifo.sv
+rtl/lib/cel_fifo_ecc.sv
 rtl/lib/cel_hsiao_pkg.sv
 rtl/lib/cel_secded_enc.sv
 rtl/lib/cel_secded_dec.sv

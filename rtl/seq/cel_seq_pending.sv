@@ -42,7 +42,7 @@ module cel_seq_pending
   logic [COUNT_W-1:0] behind_nxt;
   logic               lost_ready;
 
-  cel_fifo #(
+  cel_fifo_ecc #(
       .WIDTH        (SLOT_W),
       .DEPTH        (PENDING_DEPTH),
       .FLOP_MAX_BITS(PENDING_FLOP_MAX_BITS)

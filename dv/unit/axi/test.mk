@@ -1,4 +1,4 @@
-AXI_UNIT_SRC := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_fifo.sv rtl/lib/cel_sram_1r1w.sv \
+AXI_UNIT_SRC := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_fifo.sv rtl/lib/cel_fifo_ecc.sv rtl/lib/cel_sram_1r1w.sv \
   rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv rtl/lib/cel_secded_word.sv \
   rtl/lib/cel_sram_secded_1r1w.sv \
   $(wildcard rtl/lib/macro/*.sv) rtl/axi/cel_axi_split.sv rtl/axi/cel_axi_rd.sv rtl/axi/cel_axi_wr.sv \

@@ -1,5 +1,5 @@
 CHAN_UNIT_SRC := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv \
-  rtl/lib/cel_fifo.sv rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv \
+  rtl/lib/cel_fifo.sv rtl/lib/cel_fifo_ecc.sv rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv \
   rtl/lib/cel_secded_word.sv rtl/lib/cel_sram_secded_1r1w.sv rtl/chan/cel_chan_pkg.sv rtl/chan/cel_chan_req.sv rtl/chan/cel_chan_rd.sv \
   rtl/chan/cel_chan_wr.sv rtl/chan/cel_chan_port.sv
 CHAN_UNIT_TESTS := unit-chan-port-large unit-chan-port-small

@@ -1,5 +1,5 @@
 FB_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1rw.sv rtl/lib/cel_sram_1r1w.sv \
-  rtl/lib/cel_fifo.sv rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv \
+  rtl/lib/cel_fifo.sv rtl/lib/cel_fifo_ecc.sv rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv \
   rtl/lib/cel_secded_word.sv rtl/lib/cel_sram_secded_1r1w.sv \
   $(wildcard rtl/lib/macro/*.sv) \
   rtl/fb/cel_fb_rr_arb.sv rtl/fb/cel_fb_addr.sv rtl/fb/cel_fb_wr_port.sv \

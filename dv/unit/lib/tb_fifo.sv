@@ -1,8 +1,9 @@
 module fifo_check #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter int unsigned WIDTH         = 8,
+    parameter int unsigned DEPTH         = 4,
     parameter int unsigned FLOP_MAX_BITS = 4096,
-    parameter int unsigned SEED = 1
+    parameter int unsigned SEED          = 1,
+    parameter bit          FLAGS         = 1'b1
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -26,23 +27,45 @@ module fifo_check #(
   int unsigned               rng;
   int unsigned               phase;
 
-  cel_fifo #(
-      .WIDTH        (WIDTH),
-      .DEPTH        (DEPTH),
-      .FLOP_MAX_BITS(FLOP_MAX_BITS)
-  ) dut (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_valid        (in_valid),
-      .o_ready        (in_ready),
-      .i_data         (in_data),
-      .o_valid        (out_valid),
-      .i_ready        (out_ready),
-      .o_data         (out_data),
-      .o_corrected    (corrected),
-      .o_uncorrectable(uncorrectable),
-      .o_count        (count)
-  );
+  // the plain FIFO has the same behaviour, without the flags
+  if (FLAGS) begin : g_flags
+    cel_fifo_ecc #(
+        .WIDTH        (WIDTH),
+        .DEPTH        (DEPTH),
+        .FLOP_MAX_BITS(FLOP_MAX_BITS)
+    ) dut (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_valid        (in_valid),
+        .o_ready        (in_ready),
+        .i_data         (in_data),
+        .o_valid        (out_valid),
+        .i_ready        (out_ready),
+        .o_data         (out_data),
+        .o_corrected    (corrected),
+        .o_uncorrectable(uncorrectable),
+        .o_count        (count)
+    );
+  end else begin : g_plain
+    cel_fifo #(
+        .WIDTH        (WIDTH),
+        .DEPTH        (DEPTH),
+        .FLOP_MAX_BITS(FLOP_MAX_BITS)
+    ) dut (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(in_valid),
+        .o_ready(in_ready),
+        .i_data (in_data),
+        .o_valid(out_valid),
+        .i_ready(out_ready),
+        .o_data (out_data),
+        .o_count(count)
+    );
+
+    assign corrected = 1'b0;
+    assign uncorrectable = 1'b0;
+  end
 
   // no word is flipped here, so no flag may rise
   always @(posedge i_clk) begin
@@ -163,7 +186,7 @@ module fifo_fault (
   logic             uncorrectable;
   logic [      2:0] count;
 
-  cel_fifo #(
+  cel_fifo_ecc #(
       .WIDTH        (WIDTH),
       .DEPTH        (DEPTH),
       .FLOP_MAX_BITS(0)
@@ -238,7 +261,8 @@ module tb_fifo;
   fifo_check #(
       .WIDTH(8),
       .DEPTH(2),
-      .SEED (3)
+      .SEED (3),
+      .FLAGS(1'b0)
   ) u_flop2 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -284,7 +308,8 @@ module tb_fifo;
       .WIDTH(8),
       .DEPTH(3),
       .FLOP_MAX_BITS(0),
-      .SEED(13)
+      .SEED(13),
+      .FLAGS(1'b0)
   ) u_ram3 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

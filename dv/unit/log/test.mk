@@ -1,5 +1,5 @@
 # the bench keeps its own reference of the log, the counters and the hint rule
-LOG_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv \
+LOG_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv rtl/lib/cel_fifo_ecc.sv \
   rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv rtl/lib/cel_secded_word.sv \
   rtl/lib/cel_sram_secded_1r1w.sv \
   $(wildcard rtl/lib/macro/*.sv) rtl/oc/cel_log_pkg.sv rtl/oc/cel_log_merge.sv \

@@ -2,7 +2,7 @@
 # results, the write requests and beats and the memory contents against them
 OC_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_sram_1r1w.sv \
   rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv rtl/lib/cel_secded_word.sv \
-  rtl/lib/cel_sram_secded_1r1w.sv rtl/lib/cel_fifo.sv \
+  rtl/lib/cel_sram_secded_1r1w.sv rtl/lib/cel_fifo.sv rtl/lib/cel_fifo_ecc.sv \
   rtl/lib/cel_crc32c.sv \
   rtl/lib/cel_circ_shift.sv rtl/lib/cel_qc_accum.sv rtl/lib/cel_code_colmem_ecc.sv rtl/lib/cel_lfsr.sv \
   rtl/lib/cel_scrambler.sv rtl/oc/cel_oc_pkg.sv rtl/oc/cel_oc_input.sv rtl/oc/cel_oc_syndrome.sv \

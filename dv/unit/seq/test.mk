@@ -3,7 +3,7 @@
 SEQ_RTL := rtl/cel_pkg.sv rtl/t2/cel_t2_pkg.sv rtl/oc/cel_oc_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv \
   rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv rtl/lib/cel_secded_word.sv \
   rtl/lib/cel_sram_secded_1r1w.sv \
-  rtl/lib/cel_fifo.sv $(wildcard rtl/lib/macro/*.sv) rtl/trk/cel_trk_pkg.sv rtl/oc/cel_log_pkg.sv rtl/seq/cel_seq_pkg.sv rtl/seq/cel_seq_slots.sv \
+  rtl/lib/cel_fifo.sv rtl/lib/cel_fifo_ecc.sv $(wildcard rtl/lib/macro/*.sv) rtl/trk/cel_trk_pkg.sv rtl/oc/cel_log_pkg.sv rtl/seq/cel_seq_pkg.sv rtl/seq/cel_seq_slots.sv \
   rtl/seq/cel_seq_pending.sv rtl/seq/cel_seq_events.sv rtl/seq/cel_seq_chan_req.sv rtl/seq/cel_seq_fields.sv rtl/seq/cel_seq_result.sv \
   rtl/seq/cel_seq_step.sv \
   rtl/seq/cel_seq_recovery.sv rtl/seq/cel_seq_t2_port.sv \
