@@ -1072,6 +1072,9 @@ state.
    * - ``cel_fifo``
      - ``WIDTH``, ``DEPTH`` (2 or more), ``FLOP_MAX_BITS`` (4,096)
      - ``i_valid``, ``o_ready``, ``i_data``, ``o_valid``, ``i_ready``, ``o_data``, ``o_count``
+   * - ``cel_fifo_ecc``
+     - as ``cel_fifo``
+     - as ``cel_fifo``, with ``o_corrected`` and ``o_uncorrectable`` before ``o_count``
    * - ``cel_circ_shift``
      - ``LANES``, ``LANE_W``, ``STAGES`` (0 to 3), ``INVERSE``
      - ``i_valid``, ``i_shift``, ``i_data``, ``o_valid``, ``o_data``
@@ -1225,7 +1228,7 @@ given in the interface chapter.
    * - other FIFOs held in RAM
      - SECDED
      - corrected
-     - flagged on the head word by ``cel_fifo`` and not acted on
+     - passed on as read, because their owners use ``cel_fifo``, which gives no flags
 
 A job that completes ``ECC_ERROR`` does so exactly once, because its completion goes through the
 slot's done bit like any other. Parity is used only in the tier-1 edge and frame memories, because
@@ -1242,11 +1245,12 @@ moves one word per cycle. ``o_ready`` is high while fewer than ``DEPTH`` words a
 only on state, never on ``i_ready``. ``o_count`` counts every word held. ``o_ready`` and
 ``o_valid`` are low while ``i_rst_n`` is low.
 
-The flags of a word read from the RAM are kept with it in the output registers.
-``o_corrected`` and ``o_uncorrectable`` describe the head word while ``o_valid`` is high, and
-``o_data`` then carries the corrected word. A word that never went through the RAM has both flags
-low, and so does every word of a FIFO held in flops. An owner that acts on the flags pops the
-word once and counts the event then, and owners that ignore them may leave both outputs open.
+``cel_fifo_ecc`` is the same FIFO with the flags of each word read from the RAM, which are kept
+with it in the output registers. ``o_corrected`` and ``o_uncorrectable`` describe the head word
+while ``o_valid`` is high, and ``o_data`` then carries the corrected word. A word that never went
+through the RAM has both flags low, and so does every word of a FIFO held in flops. An owner that
+acts on the flags pops the word once and counts the event then. ``cel_fifo`` is a
+``cel_fifo_ecc`` whose flags are not used, so its words are still corrected.
 
 Circulant shift
 ^^^^^^^^^^^^^^^
@@ -2843,22 +2847,23 @@ job slot, from which the error log takes the channel and die.
 
 The sequencer's own memories are logged one cycle after the event that read them, with tier 0 and
 detail 0. A corrected or uncorrectable word of the context, state or hold table names the job of
-the event, memory 44, 45 or 46, and the page from the context word unless that word is bad. Only
-the first uncorrectable word of a job is logged, so a bad context word that is read at every
-later event of the job is logged once. Reads for an event without a job are not logged. A
-pending-read event has no job slot and gives memory 48 plus the channel of the queue. It is
-logged at the issue of a corrected entry and at the discard of an uncorrectable one.
+the event, memory 44, 45 or 46, the job's highest frame rung, and the page from the context word
+(frame 0) unless that word is bad. Only the first uncorrectable word of a job is logged, so a bad
+context word that is read at every later event of the job is logged once. Reads for an event
+without a job are not logged. A pending-read event has no job slot and gives memory 48 plus the
+channel of the queue. It is logged at the issue of a corrected entry and at the discard of an
+uncorrectable one.
 
-The pending reads of a channel are a ``cel_fifo`` of ``JOB_SLOTS`` slot numbers, which is held in a
-``cel_sram_secded_1r1w`` in the large build and in the FIFO's own flops in the small one. An entry
-that cannot be corrected is taken off the queue as soon as it reaches the head, one such discard
-per cycle over all channels, lowest channel first. ``cel_seq_pending`` keeps the exclusive-or of
-the slots of every entry in the queue, which at the discard equals the lost slot combined with the
-slots of the entries behind it, and it takes each of those out as they issue. Once they have all
-issued, the lost slot is known and is offered ahead of the queue. Its issue event stops the job as
-an uncorrectable table word does, so the job ends ``ECC_ERROR`` without its read. A second
-uncorrectable entry of the same queue before the first is recovered cannot be told apart, and an
-assertion checks that it does not occur.
+The pending reads of a channel are a ``cel_fifo_ecc`` of ``JOB_SLOTS`` slot numbers, which is held
+in a ``cel_sram_secded_1r1w`` in the large build and in the FIFO's own flops in the small one. An
+entry that cannot be corrected is taken off the queue as soon as it reaches the head, one such
+discard per cycle over all channels, lowest channel first. ``cel_seq_pending`` keeps the
+exclusive-or of the slots of every entry in the queue, which at the discard equals the lost slot
+combined with the slots of the entries behind it, and it takes each of those out as they issue.
+Once they have all issued, the lost slot is known and is offered ahead of the queue. Its issue
+event stops the job as an uncorrectable table word does, so the job ends ``ECC_ERROR`` without its
+read. A second uncorrectable entry of the same queue before the first is recovered cannot be told
+apart, and an assertion checks that it does not occur.
 
 Drops
 ^^^^^

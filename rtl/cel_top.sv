@@ -91,8 +91,8 @@ module cel_top
   localparam int unsigned WR_CPL = 32'(WR_CLIENT_CPL);
   localparam int unsigned WR_DATA = 32'(WR_CLIENT_DATA);
 
-  // error log sources: the sequencer with the tier-2 memories, each frame-buffer reader, the
-  // encoder, the job manager's tables and job ends, each tier-1 engine
+  // error log sources: the sequencer with the tier-2 memories and its own, each frame-buffer
+  // reader, the encoder, the job manager's tables and job ends, each tier-1 engine
   localparam int unsigned LOG_SRC_SEQ = 0;
   localparam int unsigned T2_MEMORIES = cel_seq_pkg::T2_MEMORIES;
   localparam int unsigned SEQ_MEMORIES = cel_seq_pkg::SEQ_MEMORIES;

@@ -236,6 +236,8 @@ module cel_recovery_seq
   logic                                        mem_slot_valid_r;
   logic               [            SLOT_W-1:0] mem_slot_r;
   cel_page_t                                   mem_page_r;
+  logic               [            RUNG_W-1:0] mem_rung;
+  logic               [            RUNG_W-1:0] mem_rung_r;
   logic               [            CHAN_W-1:0] mem_channel_r;
 
   // step outputs
@@ -883,8 +885,19 @@ module cel_recovery_seq
     end
   end
 
+  // the job's rung, the highest of its frames
+  always_comb begin
+    mem_rung = '0;
+    for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
+      if (state_in.frame[f].rung > mem_rung) begin
+        mem_rung = state_in.frame[f].rung;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     mem_failed_r     <= mem_failed;
+    mem_rung_r       <= mem_rung;
     mem_slot_valid_r <= event_of_job;
     mem_slot_r       <= event_r.slot;
     mem_page_r       <= ctx_failed ? '0 : ctx.page;
@@ -912,6 +925,7 @@ module cel_recovery_seq
       o_log_event[1+T2_MEMORIES+m].slot_valid = mem_slot_valid_r && (m != SEQ_MEM_PENDING);
       o_log_event[1+T2_MEMORIES+m].slot = mem_slot_r;
       o_log_event[1+T2_MEMORIES+m].entry.page = (m != SEQ_MEM_PENDING) ? mem_page_r : '0;
+      o_log_event[1+T2_MEMORIES+m].entry.rung = (m != SEQ_MEM_PENDING) ? 8'(mem_rung_r) : '0;
     end
     o_log_event[1+T2_MEMORIES+SEQ_MEM_CONTEXT].entry.memory = LOG_MEM_SEQ_CONTEXT;
     o_log_event[1+T2_MEMORIES+SEQ_MEM_STATE].entry.memory = LOG_MEM_SEQ_STATE;

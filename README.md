@@ -178,7 +178,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `unit-chan-port-large` fails on seed 1 (listed) | it ends with "slot 105 still owes 1 releases"; the channel port and its bench are unchanged, but the encoded-data sideband gained its poison bit, which changed the bench's random stimulus. The case has not been analysed, so a fault in the early release of drop entries is not ruled out |
 | `tb-small-read-weak-die` fails (listed) | host reads on channel 1 take up to 52,971 cycles beside the weak die against the bound of 39,002, because the weak die's failing rung-0 decodes hold the small build's one tier-1 engine to its pass limit |
 | Three mutant rows are waived, where the requirements allow two | row 31 (tier 2, equivalent, no tool proof: eqy and `equiv_simple` did not finish), row 49 (the rung-count generate loop run one step past the array, which writes nothing) and row 65 (the skip hold of a frame that is dropped, which no later event reads); the reasons are in `dv/mutants/waivers.txt`. No test kills rows 49 and 65 and no proof was run |
-| Rows 64, 66, 67, 68 and 38 were run alone, and the other new rows only by their designers | the whole mutants stage has not run on this tree; rows 35 to 70 were drawn for the SRAM ECC, tracker, log, tier-1 packing and ladder changes |
+| Rows 64, 66, 67, 68, 38, 71 and 72 were run alone, and the other new rows only by their designers | the whole mutants stage has not run on this tree; rows 35 to 70 were drawn for the SRAM ECC, tracker, log, tier-1 packing and ladder changes, and rows 71 and 72 were written for the sequencer's `ECC_ERROR` path (both killed when run alone) |
 | Some error-log events lack a field or a source | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the sequencer gives a refused soft-data write without its AXI response (detail 0); tier 2 gives no event or bad-code output for its code copy, so memory 19 never appears and `COPY_BAD0` shows no tier-2 code |
 | The error log reads a job's record and tag when the event leaves its merge | a result or a job-manager end waits at most about two cycles per log source (about 64 in the large build) in the merge; a completion posted and its slot given to a new job within that time would give the event the new job's channel, die, page and tag. No test provokes it |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
@@ -190,7 +190,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` was stopped after 50 minutes, still in the Yosys synth pass, because the shared machine could not finish it in the time available; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
-| The tier-2 code copy and row lists have no SECDED or parity, and tier 2 does not act on an uncorrectable word of its replay FIFO | the tier-2 row lists (16 RAMs of 1,280 × 15 bits) sit in plain `cel_sram_1r1w` RAMs. The replay FIFO is a `cel_fifo` held in RAM, so its words store SECDED check bits and single errors are corrected, but tier 2 leaves its `o_corrected` and `o_uncorrectable` open, so a bad word is neither logged nor acted on |
+| The tier-2 code copy and row lists have no SECDED or parity, and tier 2 does not act on an uncorrectable word of its replay FIFO | the tier-2 row lists (16 RAMs of 1,280 × 15 bits) sit in plain `cel_sram_1r1w` RAMs. The replay FIFO is a `cel_fifo` held in RAM, so its words store SECDED check bits and single errors are corrected, but `cel_fifo` gives no flags (`cel_fifo_ecc` does), so a bad word is neither logged nor acted on |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
 | `tb-read-all`, `tb-read-codes` and `tb-read-throughput` have not run with the bound tier-1 check network, and the rate and the code-switch span in the results table were measured with the unbound one (55-cycle passes on the 9-row code, 69 now) | the large top-level bench's build from a cold compile cache (`make tb-build` with `CCACHE_RECACHE=1`) was still compiling after 90 minutes on a machine at a load average near 50, so no build time of that bench is known either. Verilator wrote 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the bench, which now holds tier 2; the flat bench of the unbound network was not verilated again for a comparison |
