@@ -16,6 +16,7 @@ rtl/lib/macro/fakeregfile_128x64.sv
 rtl/lib/macro/fakeregfile_32x46.sv
 rtl/lib/macro/fakeregfile_64x64.sv
 rtl/lib/cel_fifo.sv
+rtl/lib/cel_fifo_ecc.sv
 rtl/lib/cel_hsiao_pkg.sv
 rtl/lib/cel_secded_enc.sv
 rtl/lib/cel_secded_dec.sv
@@ -113,6 +114,7 @@ rtl/oc/cel_err_log.sv
 rtl/trk/cel_rl_tracker.sv
 rtl/seq/cel_seq_pkg.sv
 rtl/seq/cel_seq_slots.sv
+rtl/seq/cel_seq_pending.sv
 rtl/seq/cel_seq_events.sv
 rtl/seq/cel_seq_chan_req.sv
 rtl/seq/cel_seq_fields.sv
