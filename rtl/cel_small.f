@@ -92,7 +92,6 @@ rtl/t1/cel_t1_xfer_rom.sv
 rtl/t2/cel_t2_pkg.sv
 rtl/t2/cel_t2_ram_part.sv
 rtl/t2/cel_t2_ecc_ram.sv
-rtl/t2/cel_t2_ecc_fifo.sv
 rtl/t2/cel_t2_edge_fifo.sv
 rtl/t2/cel_t2_code_copy.sv
 rtl/t2/cel_t2_frame.sv

@@ -15,7 +15,6 @@ rtl/lib/cel_circ_shift.sv
 rtl/t2/cel_t2_pkg.sv
 rtl/t2/cel_t2_ram_part.sv
 rtl/t2/cel_t2_ecc_ram.sv
-rtl/t2/cel_t2_ecc_fifo.sv
 rtl/t2/cel_t2_edge_fifo.sv
 rtl/t2/cel_t2_code_copy.sv
 rtl/t2/cel_t2_frame.sv

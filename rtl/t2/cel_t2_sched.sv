@@ -378,19 +378,21 @@ module cel_t2_sched
     issued_r <= issued;
   end
 
-  cel_t2_ecc_fifo #(
+  cel_fifo_ecc #(
       .WIDTH(PAIR_BITS),
       .DEPTH(REPLAY_DEPTH)
   ) u_replay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(issue1_r),
-      .o_ready(replay_ready),
-      .i_data (issued_r),
-      .o_valid(replay_valid),
-      .i_ready(replay_pop),
-      .o_data (replay_data),
-      .o_error(replay_error)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (issue1_r),
+      .o_ready        (replay_ready),
+      .i_data         (issued_r),
+      .o_valid        (replay_valid),
+      .i_ready        (replay_pop),
+      .o_data         (replay_data),
+      .o_corrected    (),
+      .o_uncorrectable(replay_error),
+      .o_count        ()
   );
 
   // Pass 2 starts a layer once its last pair is in the queue. The last pair of the next layer
