@@ -192,7 +192,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The tier-2 edge FIFO and replay queue report no error-log event | their single errors are corrected without a report and a double error only fails the decode; the interface chapter's memory table gives them no memory number, so they are not in the log and do not set `IRQ_STATUS` bits 5 and 6 |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
-| `tb-read-all`, `tb-read-codes` and `tb-read-throughput` have not run with the bound tier-1 check network, and the rate and the code-switch span in the results table were measured with the unbound one (55-cycle passes on the 9-row code, 69 now) | the large top-level bench's build from a cold compile cache (`make tb-build` with `CCACHE_RECACHE=1`) was still compiling after 90 minutes on a machine at a load average near 50, so no build time of that bench is known either. Verilator wrote 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the bench, which now holds tier 2; the flat bench of the unbound network was not verilated again for a comparison |
+| `tb-read-throughput` has not run with the bound tier-1 check network, and the rate and the code-switch span in the results table were measured with the unbound one (55-cycle passes on the 9-row code, 69 now) | `tb-read-all` passes with the bound network. `tb-read-codes` and `tb-read-codes-full` now fail their own sensitivity check (listed in `dv/known_failures.txt`): on seed 1 the full run's 64 timed reads span 14,834 cycles on one code and alternating alike, within the bound of 15,714, but a reader with a reload stall would only reach 10,921 cycles on the engines, so the channel, not the decode, sets the span and the test cannot show a stall. Verilator writes 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the large bench; the flat bench of the unbound network was not verilated again for a comparison |
 | The tier-1 check network's size is known only for the bound network (118,991 and 237,775 Yosys generic cells in the small and large builds, `make -C syn cells-t1-checks`) | the same count of the unbound network (every source to every row, recorded at 320,223 generic cells in the small build before the binding) was still in ABC 95 minutes after its start on the loaded machine and was not finished, and there is no mapped-instance count of the network because no whole engine synthesis has finished |
 | The tier-1 edge memory holds 176 words per slot, twice the 704 × 2,560 bits per engine of one word per circulant (2,624 `fakeregfile_128x64` in the large build where 1,312 would do) | it is addressed by packed cycle, and a code can take up to 160 cycles; numbering the entries within their slot still needs at least 147 words for some legal codes, and storing one word per circulant (88 per bank) needs a crossbar from eight banks to eight slots on the read and write data, which is not built. The tier-1 chapter compares the three layouts |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
