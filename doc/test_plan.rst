@@ -306,21 +306,26 @@ Top-level tests
        each memory class: frame-buffer banks, tier-1 edge memories, tier-1 channel and decision
        memories, the code copies of the encoder, the precheck, the checker, tier 2 and every
        tier-1 engine, the encoder output buffers, the job manager's dispatch entries and time
-       stamps, the sequencer's context, state and event tables, and the tier-2 APP, message,
-       hard-decision and edge FIFO memories. Each fault is met by rounds of reads, writes or both
-       on two codes (tier 2 by reads of the ``relaxed`` ladder case) until it is placed, at most
-       six. A single flip in a SECDED memory must leave every job ``OK`` with exact data and
+       stamps, the sequencer's context and state tables and, in the large build, its pending-read
+       FIFOs, and the tier-2 APP, message, hard-decision and edge FIFO memories. Each fault is met
+       by rounds of reads, writes or both on two codes (tier 2 by reads of the ``relaxed`` ladder
+       case) until it is placed, at most six. An edge-memory fault is placed on the second read of
+       a word in a decode, because the pass-0 read is not checked, and a time-stamp fault in
+       every stamp while the round's jobs are in flight, because stamps of free slots are not
+       checked. A single flip in a SECDED memory must leave every job ``OK`` with exact data and
        codewords, raise ``IRQ_STATUS`` bit 5 and not 6, and log a corrected event for the memory
        of the interface chapter. Two flips in one check group, and any parity error, must raise
        bit 6 and not 5, log an uncorrectable event, and end as the units chapter gives: a job
        ``ECC_ERROR`` for the encoder's copy and output buffers, the job tables and the sequencer
        tables; for a code copy, a bad-copy event, and every job submitted on that code afterwards
-       failing while every job on the other code ends ``OK``. The code table's entries are then
-       flipped during a broadcast (enabled with ``CODE_ECC`` counting a corrected read, then
-       refused with reason 7), and two flips in different parity groups are placed in the middle
-       word of a tier-1 edge memory during a decode. A RAM class missing from the hook's
-       registry, a stored width with no SECDED or parity layout, and a flip never placed all fail
-       the test. The read model is not run, because it knows no RAM fault.
+       failing while every job on the other code ends ``OK``. A read may carry the
+       miscorrection flag only in the uncorrectable case of the tier-1 channel and decision
+       memory, whose word read by the unload fails the checker's re-check. The code table's
+       entries are then flipped during a broadcast (enabled with ``CODE_ECC`` counting a
+       corrected read, then refused with reason 7), and two flips in different parity groups are
+       placed in the middle word of a tier-1 edge memory once a decode has run a pass. A RAM class missing
+       from the hook's registry, a stored width with no SECDED or parity layout, and a flip never
+       placed all fail the test. The read model is not run, because it knows no RAM fault.
    * - ``tb-ram-ecc-sweep``
      - 24 batches of mixed reads and writes on two codes, each preceded by one to four faults of
        one or two bits (two in one check group) placed at random cycles in random words of random
@@ -328,7 +333,10 @@ Top-level tests
        read only once its write has completed ``OK``. Every read must end ``OK`` with exact data,
        ``UNCORRECTABLE`` or ``ECC_ERROR``, every write ``OK`` or ``ECC_ERROR``, no job may end
        ``OK`` after a poisoned packet, and every codeword sent unpoisoned is checked against the
-       model by ``check_encoded.py``.
+       model by ``check_encoded.py``. A flipped word can make a decode converge to a wrong
+       codeword, which the checker rejects before the ladder goes on, so a read may carry the
+       miscorrection flag once a fault has been placed, and an ``OK`` read with the flag must
+       still return exact data.
    * - ``tb-read-throughput``
      - 400 reads queued with a sensing time of 21,250 cycles (50 µs at 425 MHz), 63 credits,
        full-rate models and 57 mV of retention loss (raw bit error rate near 1e-3). The sustained

@@ -12,6 +12,8 @@ localparam int ECC_MEM_T1_EDGE = 32;
 localparam int ECC_MEM_T1_CHANNEL = 40;
 localparam int ECC_MEM_T1_DECISION = 48;
 localparam int ECC_MEM_ENC_BUFFER = 56;
+localparam int ECC_MEM_JOBS = 57;
+localparam int ECC_MEM_STAMPS = 58;
 localparam int ECC_MEM_ANY = -1;
 localparam int LOG_CODE_BAD = 12;
 localparam logic [15:0] REG_CODE_ECC = 16'h1008;
@@ -24,6 +26,12 @@ localparam int ECC_LADDER = 3;
 
 localparam int ECC_ROUNDS = 6;
 
+// where the fault of a class case is placed
+localparam int ECC_ON_READ = 0;
+localparam int ECC_AFTER_PASS0 = 1;
+localparam int ECC_IN_FLIGHT = 2;
+localparam int ECC_FLIGHT_DELAY = 1500;
+
 typedef struct {
   string label;
   string part;
@@ -34,6 +42,8 @@ typedef struct {
   int work;
   bit code_copy;
   int double_status;
+  bit may_miscorrect;
+  int placement;
 } ecc_class_t;
 
 cel_tb_job ecc_sources[2][$];
@@ -115,6 +125,73 @@ function automatic int ecc_last_fault();
   return cel_tb_ram_fault_pkg::ram_fault_count() - 1;
 endfunction
 
+function automatic int ecc_parity_group(int stored, int bit_index);
+  int width = ecc_data_width(stored, 1);
+  int groups = (width + 63) / 64;
+  return bit_index < width ? bit_index % groups : bit_index - width;
+endfunction
+
+// word of a placed fault, from the hook's description of it
+function automatic int ecc_placed_word(int index);
+  string text = cel_tb_ram_fault_pkg::cel_ram_fault_describe(index);
+  int word = -1;
+  for (int i = 0; i + 6 <= text.len(); i++)
+    if (text.substr(i, i + 5) == " word ") begin
+      void'($sscanf(text.substr(i + 6, text.len() - 1), "%d", word));
+      break;
+    end
+  return word;
+endfunction
+
+// Queues the fault of a class case and gives the index of the fault that ends its rounds.
+//
+// The first read of a tier-1 edge word in a decode is its pass-0 read, which is not checked
+// because pass 0 writes the word before it is used. A marker flip in a parity group of its own is
+// placed on the first read of any word, and the fault on the next read of that word, or of the
+// given word once a pass of the longest code (one read of each word of the memory) has gone by.
+// Should a word not be written in pass 0, the marker adds one more detected group, so the outcome
+// stays the same.
+//
+// Time stamps of free slots are not checked, so every stamp is flipped at one cycle while the
+// round's jobs are in flight.
+task automatic ecc_arm(int placement, int ram, int word, int bit_a, int bit_b, output int fault);
+  string name = cel_tb_ram_fault_pkg::ram_name(ram);
+  int stored = cel_tb_ram_fault_pkg::ram_width(ram);
+  fault = -1;
+  case (placement)
+    ECC_AFTER_PASS0: begin
+      int marker;
+      int bit_m;
+      do bit_m = rng.range(0, stored - 1);
+      while (ecc_parity_group(stored, bit_m) == ecc_parity_group(stored, bit_a) ||
+             (bit_b >= 0 && ecc_parity_group(stored, bit_m) == ecc_parity_group(stored, bit_b)));
+      if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, -1, bit_m, -1)) return;
+      marker = ecc_last_fault();
+      fault = marker + 1;
+      fork
+        begin
+          int target = word;
+          while (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(marker) >= 0)) @(posedge clk);
+          if (target < 0) target = ecc_placed_word(marker);
+          else repeat (cel_tb_ram_fault_pkg::ram_depth(ram)) @(posedge clk);
+          void'(cel_tb_ram_fault_pkg::ram_flip_on_read(name, target, bit_a, bit_b));
+        end
+      join_none
+    end
+    ECC_IN_FLIGHT: begin
+      for (int w = 0; w < cel_tb_ram_fault_pkg::ram_depth(ram); w++)
+        if (!cel_tb_ram_fault_pkg::ram_flip_at(name, w, bit_a, bit_b,
+                                               cycle + 64'(ECC_FLIGHT_DELAY)))
+          return;
+      fault = ecc_last_fault();
+    end
+    default: begin
+      if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, word, bit_a, bit_b)) return;
+      fault = ecc_last_fault();
+    end
+  endcase
+endtask
+
 task automatic ecc_log_clear();
   logic [31:0] status;
   u_apb.read_ok(REG_LOG_STATUS, status);
@@ -168,11 +245,12 @@ task automatic ecc_reload(int id, bit must_enable, output logic [31:0] ctrl);
 endtask
 
 // reads of written pages on a code, one per channel and round-robin over the written pages
-task automatic ecc_submit_reads(int code, int count, int allowed);
+task automatic ecc_submit_reads(int code, int count, int allowed, bit may_miscorrect = 0);
   for (int i = 0; i < count; i++) begin
     cel_tb_job source = ecc_sources[code][rng.below(ecc_sources[code].size())];
     cel_tb_job job = new_read(rng.chance(25) ? RING_GC : RING_HOST, source);
     job.allowed = allowed;
+    job.may_miscorrect = may_miscorrect;
     ecc_jobs.push_back(job);
     fw_place(job);
   end
@@ -194,21 +272,21 @@ task automatic ecc_doorbells();
 endtask
 
 // one round of work that reads the memory of a class, on both codes
-task automatic ecc_round(int work, int allowed);
+task automatic ecc_round(int work, int allowed, bit may_miscorrect = 0);
   real drift = 0.0;
   case (work)
     ECC_READS: begin
-      ecc_submit_reads(0, 2 * NUM_CHANNELS, allowed);
-      ecc_submit_reads(1, NUM_CHANNELS, allowed);
+      ecc_submit_reads(0, 2 * NUM_CHANNELS, allowed, may_miscorrect);
+      ecc_submit_reads(1, NUM_CHANNELS, allowed, may_miscorrect);
     end
     ECC_WRITES: begin
       ecc_submit_writes(0, 2 * NUM_CHANNELS, allowed);
       ecc_submit_writes(1, NUM_CHANNELS, allowed);
     end
     ECC_MIXED: begin
-      ecc_submit_reads(0, NUM_CHANNELS, allowed);
+      ecc_submit_reads(0, NUM_CHANNELS, allowed, may_miscorrect);
       ecc_submit_writes(1, NUM_CHANNELS, allowed);
-      ecc_submit_reads(1, NUM_CHANNELS, allowed);
+      ecc_submit_reads(1, NUM_CHANNELS, allowed, may_miscorrect);
       ecc_submit_writes(0, NUM_CHANNELS, allowed);
     end
     ECC_LADDER: begin
@@ -218,6 +296,7 @@ task automatic ecc_round(int work, int allowed);
       flash[ecc_ladder.channel].retention[ecc_ladder.die] = real'(ecc_ladder.drift);
       job = new_read(RING_HOST, ecc_ladder_source);
       job.allowed = allowed;
+      job.may_miscorrect = may_miscorrect;
       job.check_counts = 0;
       ecc_jobs.push_back(job);
       fw_place(job);
@@ -279,10 +358,10 @@ task automatic ecc_class_case(ecc_class_t c, int flips);
   end
   ecc_log_clear();
   first_job = ecc_jobs.size();
-  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, -1, bit_a, bit_b)) return;
-  fault = ecc_last_fault();
+  ecc_arm(c.placement, ram, -1, bit_a, bit_b, fault);
+  if (fault < 0) return;
   for (int r = 0; r < ECC_ROUNDS && !(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0); r++)
-    ecc_round(c.work, allowed);
+    ecc_round(c.work, allowed, detected && c.may_miscorrect);
   if (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0)) begin
     tb_error($sformatf("%s: fault in %s never placed in %0d rounds", c.label, name, ECC_ROUNDS));
     return;
@@ -296,7 +375,7 @@ task automatic ecc_class_case(ecc_class_t c, int flips);
     for (int code = 0; code < 2; code++) begin
       int start = ecc_jobs.size();
       if (c.work == ECC_WRITES) ecc_submit_writes(code, NUM_CHANNELS, allowed);
-      else ecc_submit_reads(code, NUM_CHANNELS, allowed);
+      else ecc_submit_reads(code, NUM_CHANNELS, allowed, c.may_miscorrect);
       for (int i = start; i < ecc_jobs.size(); i++) after.push_back(ecc_jobs[i]);
     end
     ecc_doorbells();
@@ -409,7 +488,7 @@ task automatic ecc_edge_mid_decode();
   int engine;
   logic [31:0] irq_status;
   string name;
-  ecc_find("u_t1_engine.u_edges", rams);
+  ecc_find("u_t1_engine.u_edges.", rams);
   if (rams.size() == 0) begin
     tb_error("mid-decode: no tier-1 edge RAM in the fault hook's registry");
     return;
@@ -419,10 +498,8 @@ task automatic ecc_edge_mid_decode();
   engine = ecc_index(name, "g_t1[");
   if (!ecc_pick_bits(ram, 1, 2, bit_a, bit_b)) return;
   ecc_log_clear();
-  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(name, cel_tb_ram_fault_pkg::ram_depth(ram) / 2,
-                                               bit_a, bit_b))
-    return;
-  fault = ecc_last_fault();
+  ecc_arm(ECC_AFTER_PASS0, ram, cel_tb_ram_fault_pkg::ram_depth(ram) / 2, bit_a, bit_b, fault);
+  if (fault < 0) return;
   for (int r = 0; r < ECC_ROUNDS && !(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0); r++)
     ecc_round(ECC_READS, mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE));
   if (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0)) begin
@@ -471,8 +548,11 @@ endtask
 
 function automatic ecc_class_t ecc_class(string label, string part, bit parity, int memory,
                                          int memory_span, int work, bit code_copy = 0,
-                                         int double_status = -1, int memory_alt = -1);
+                                         int double_status = -1, int memory_alt = -1,
+                                         bit may_miscorrect = 0, int placement = ECC_ON_READ);
   ecc_class_t c;
+  c.may_miscorrect = may_miscorrect;
+  c.placement = placement;
   c.memory_alt = memory_alt;
   c.label = label;
   c.part = part;
@@ -488,10 +568,12 @@ endfunction
 function automatic void ecc_classes(ref ecc_class_t classes[$]);
   classes.delete();
   classes.push_back(ecc_class("frame buffer", "u_frame_buf.g_bank", 0, 0, FB_STREAMS, ECC_READS));
-  classes.push_back(ecc_class("tier-1 edge memory", "u_t1_engine.u_edges", 1, ECC_MEM_T1_EDGE, 1,
-                              ECC_READS));
+  // the high edge words of a bank are used only by codes of more than 88 packed cycles
+  classes.push_back(ecc_class("tier-1 edge memory", "u_t1_engine.u_edges.", 1, ECC_MEM_T1_EDGE, 1,
+                              ECC_READS, 0, -1, -1, 0, ECC_AFTER_PASS0));
+  // an error read by the unload passes the decode as converged and fails the checker's re-check
   classes.push_back(ecc_class("tier-1 channel and decision memory", "u_t1_engine.u_mem", 1,
-                              ECC_MEM_T1_CHANNEL, 1, ECC_READS, 0, -1, ECC_MEM_T1_DECISION));
+                              ECC_MEM_T1_CHANNEL, 1, ECC_READS, 0, -1, ECC_MEM_T1_DECISION, 1));
   classes.push_back(ecc_class("encoder code copy", "u_encoder.u_colmem", 0, ECC_MEM_ENC_CODE, 1,
                               ECC_WRITES, 1, ST_ECC_ERROR));
   classes.push_back(ecc_class("precheck code copy", "u_precheck.u_code", 0, ECC_MEM_PRECHECK_CODE,
@@ -504,16 +586,18 @@ function automatic void ecc_classes(ref ecc_class_t classes[$]);
                               ECC_MEM_T2_CODE, 1, ECC_LADDER));
   classes.push_back(ecc_class("encoder output buffer", "u_encoder.g_chan", 0, ECC_MEM_ENC_BUFFER, 1,
                               ECC_WRITES, 0, ST_ECC_ERROR));
-  classes.push_back(ecc_class("job dispatch entries", "u_job_mgr.u_dispatch.u_jobs", 0, ECC_MEM_ANY,
+  classes.push_back(ecc_class("job dispatch entries", "u_job_mgr.u_dispatch.u_jobs", 0, ECC_MEM_JOBS,
                               1, ECC_MIXED, 0, ST_ECC_ERROR));
-  classes.push_back(ecc_class("job time stamps", "u_job_mgr.u_table.u_stamps", 0, ECC_MEM_ANY, 1,
-                              ECC_MIXED, 0, ST_ECC_ERROR));
+  classes.push_back(ecc_class("job time stamps", "u_job_mgr.u_table.u_stamps", 0, ECC_MEM_STAMPS, 1,
+                              ECC_MIXED, 0, ST_ECC_ERROR, -1, 0, ECC_IN_FLIGHT));
   classes.push_back(ecc_class("sequencer context table", "u_recovery_seq.u_ctx_ram", 0, ECC_MEM_ANY,
                               1, ECC_READS, 0, ST_ECC_ERROR));
   classes.push_back(ecc_class("sequencer state table", "u_recovery_seq.u_state_ram", 0,
                               ECC_MEM_ANY, 1, ECC_READS, 0, ST_ECC_ERROR));
-  classes.push_back(ecc_class("sequencer event table", "u_recovery_seq.u_events", 0, ECC_MEM_ANY,
-                              1, ECC_READS, 0, ST_ECC_ERROR));
+  // the pending reads of each channel are held in RAM in the large build only
+  if (NUM_CHANNELS > 2)
+    classes.push_back(ecc_class("sequencer pending-read FIFO", "u_recovery_seq.u_events", 0,
+                                ECC_MEM_ANY, 1, ECC_READS, 0, ST_ECC_ERROR));
   classes.push_back(ecc_class("tier-2 APP memory", "u_app.g_part", 0, ECC_MEM_T2_APP, 1,
                               ECC_LADDER));
   classes.push_back(ecc_class("tier-2 message memory", "u_store.g_part", 0, ECC_MEM_T2_MESSAGE, 1,
@@ -542,13 +626,26 @@ task automatic test_ram_ecc();
   if (only == "" || ecc_has("mid-decode", only)) ecc_edge_mid_decode();
 endtask
 
+// earliest cycle at which a fault of the hook was placed, -1 before the first
+function automatic longint ecc_first_placed();
+  longint first = -1;
+  for (int i = 0; i < cel_tb_ram_fault_pkg::ram_fault_count(); i++) begin
+    longint at = cel_tb_ram_fault_pkg::ram_fault_placed_at(i);
+    if (at >= 0 && (first < 0 || at < first)) first = at;
+  end
+  return first;
+endfunction
+
 // Random single and double flips in random RAMs of the design over a mixed run of reads and writes
 // on two codes, with every code broadcast again between batches. Each completion must be OK with
 // exact data (codewords checked after the run) or carry an error status; a page is read only once
-// its write has completed OK.
+// its write has completed OK. A flipped word can make a decode converge to a wrong codeword, which
+// the checker rejects with the miscorrection flag before the ladder goes on, so a read may carry
+// the flag once a fault has been placed. Its data are still checked when it ends OK.
 task automatic test_ram_ecc_sweep();
   int batches = sectors(24);
   int placed[2] = '{0, 0};
+  int flagged[3] = '{0, 0, 0};
   int read_allowed = mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE) | mask_of(ST_ECC_ERROR);
   int write_allowed = mask_of(ST_OK) | mask_of(ST_ECC_ERROR);
   logic [31:0] ctrl;
@@ -560,6 +657,7 @@ task automatic test_ram_ecc_sweep();
   end
   for (int n = 0; n < batches; n++) begin
     int first_job = ecc_jobs.size();
+    int first_fault = cel_tb_ram_fault_pkg::ram_fault_count();
     int faults = rng.range(1, 4);
     for (int k = 0; k < faults; k++) begin
       int ram = rng.below(cel_tb_ram_fault_pkg::ram_count());
@@ -585,8 +683,28 @@ task automatic test_ram_ecc_sweep();
     ecc_submit_writes(1, NUM_CHANNELS, write_allowed);
     ecc_submit_reads(1, NUM_CHANNELS, read_allowed);
     ecc_submit_writes(0, NUM_CHANNELS, write_allowed);
+    for (int i = first_job; i < ecc_jobs.size(); i++)
+      if (ecc_jobs[i].opcode == OP_READ) ecc_jobs[i].may_miscorrect = 1;
     ecc_doorbells();
     fw_drain(400_000);
+
+    for (int i = first_fault; i < cel_tb_ram_fault_pkg::ram_fault_count(); i++)
+      $display("ram-ecc-sweep: batch %0d, %s", n, cel_tb_ram_fault_pkg::cel_ram_fault_describe(i));
+
+    // the miscorrection flag only after a placed fault
+    for (int i = first_job; i < ecc_jobs.size(); i++) begin
+      cel_tb_job job = ecc_jobs[i];
+      longint earliest = ecc_first_placed();
+      if (job.opcode != OP_READ || job.completions == 0 || !job.cpl_flags[2]) continue;
+      if (earliest < 0 || longint'(job.cpl_cycle) < earliest)
+        tb_error($sformatf("sweep: %s completed %s with the miscorrection flag before any fault",
+                           job.describe(), status_name(job.status)));
+      case (job.status)
+        ST_OK: flagged[0]++;
+        ST_UNCORRECTABLE: flagged[1]++;
+        default: flagged[2]++;
+      endcase
+    end
 
     // written pages that completed OK are read in later batches
     for (int i = first_job; i < ecc_jobs.size(); i++)
@@ -604,4 +722,6 @@ task automatic test_ram_ecc_sweep();
   $display("ram-ecc-sweep: %0d batches, %0d single and %0d double faults, %0d jobs: OK %0d, UNCORRECTABLE %0d, ECC_ERROR %0d",
            batches, placed[0], placed[1], ecc_jobs.size(), ecc_count(0, ST_OK),
            ecc_count(0, ST_UNCORRECTABLE), ecc_count(0, ST_ECC_ERROR));
+  $display("ram-ecc-sweep: miscorrection flag on %0d OK, %0d UNCORRECTABLE and %0d other reads",
+           flagged[0], flagged[1], flagged[2]);
 endtask
