@@ -244,11 +244,20 @@ task automatic ecc_reload(int id, bit must_enable, output logic [31:0] ctrl);
     tb_error($sformatf("code %0d not enabled after its reload, CODE_CTRL %08x", id, ctrl));
 endtask
 
-// reads of written pages on a code, one per channel and round-robin over the written pages
+// Reads of written pages on a code. The scoreboard checks the corrected counts of a rung-0
+// success against the page's last hard read, which a later rung of another read of the page
+// would replace, so no page is read twice in one call while others are left.
 task automatic ecc_submit_reads(int code, int count, int allowed, bit may_miscorrect = 0);
+  int unread[$];
   for (int i = 0; i < count; i++) begin
-    cel_tb_job source = ecc_sources[code][rng.below(ecc_sources[code].size())];
-    cel_tb_job job = new_read(rng.chance(25) ? RING_GC : RING_HOST, source);
+    int pick;
+    cel_tb_job source;
+    cel_tb_job job;
+    if (unread.size() == 0) foreach (ecc_sources[code][n]) unread.push_back(n);
+    pick = rng.below(unread.size());
+    source = ecc_sources[code][unread[pick]];
+    unread.delete(pick);
+    job = new_read(rng.chance(25) ? RING_GC : RING_HOST, source);
     job.allowed = allowed;
     job.may_miscorrect = may_miscorrect;
     ecc_jobs.push_back(job);
