@@ -157,7 +157,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
-| silent corruptions | zero | zero in every test that ran, including 384 jobs of `tb-ram-ecc-sweep` with 49 flipped single and double bits | `make test` |
+| silent corruptions | zero | zero in every test that ran, including 384 jobs of `tb-ram-ecc-sweep` with 49 flipped single and double bits on an earlier tree and 192 jobs of `tb-small-ram-ecc-sweep` with 35 single and 23 double faults | `make test` |
 | deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. Rows 35 to 70 were added for this release and run one by one with `dv/mutants/run_mutants.py` against their unit tests: all killed but 49 and 65, which are waived (known issues). Row 21 left the table because its line is gone. No whole mutants stage has run on this release | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
@@ -173,7 +173,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | the run of 1,536 drifted reads with the tracker driven by the sequencer has not been seen to end on this tree within its 40-minute limit; the model gives 98.8% (`make rl-tracker-drift`) |
 | Error-log entries differ from the interface chapter (`tb-err-log` and `tb-small-err-log` fail, listed) | miscorrections decoded by tier 1 carry tier 0; a wrong-length plane on rung 1 is logged without its channel and die; a code copy with a bad word logs an uncorrectable event on every read of it, which floods the log; the other fields of the Some error-log events row below |
 | `tb-ram-fault` and `tb-small-ram-fault` fail (listed) | two flipped bits placed in a tier-1 edge-memory word and in an engine code-copy word do not set `IRQ_STATUS` bit 6; the code-copy case sets bit 5, so the two flips may lie in two SECDED groups of the stored layout, and the edge case is not analysed |
-| `tb-ram-ecc-sweep` fails, and `tb-ram-ecc` and the small-build forms have not been seen to end on this tree (listed) | in the sweep one read after a flipped bit completes `OK` with exact data and the miscorrection flag set, which the test counts as an error; the interface chapter does not say whether a flag raised on one rung and followed by a good rung is allowed. No job of its 384 ended `OK` with wrong data |
+| `tb-small-ram-ecc` fails (listed) | seed 1 runs to its end (261 s) with 18 errors, all in memories that the units chapter leaves without protection or without an action: the tier-2 code copy, the tier-2 edge FIFO and the sequencer's context and state tables give no ECC event, so `IRQ_STATUS` bits 5 and 6 stay low, and two flipped bits in a sequencer table complete no job `ECC_ERROR`. In another draw two flipped bits in word 0 of a tier-1 engine's code copy (bits 14 and 31) stopped the run on the assertion `a_column_banks` of `cel_t1_vn` |
+| `tb-ram-ecc` and `tb-ram-ecc-sweep` have not run on this tree (listed) | the large bench was not built in the time available. `tb-small-ram-ecc-sweep` passes (seed 1, 122 s with `check_encoded.py`) |
 | `unit-chan-port-large` fails on seed 1 (listed) | it ends with "slot 105 still owes 1 releases"; the channel port and its bench are unchanged, but the encoded-data sideband gained its poison bit, which changed the bench's random stimulus. The case has not been analysed, so a fault in the early release of drop entries is not ruled out |
 | `tb-small-read-weak-die` fails (listed) | host reads on channel 1 take up to 52,971 cycles beside the weak die against the bound of 39,002, because the weak die's failing rung-0 decodes hold the small build's one tier-1 engine to its pass limit |
 | Three mutant rows are waived, where the requirements allow two | row 31 (tier 2, equivalent, no tool proof: eqy and `equiv_simple` did not finish), row 49 (the rung-count generate loop run one step past the array, which writes nothing) and row 65 (the skip hold of a frame that is dropped, which no later event reads); the reasons are in `dv/mutants/waivers.txt`. No test kills rows 49 and 65 and no proof was run |
