@@ -173,7 +173,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | the run of 1,536 drifted reads with the tracker driven by the sequencer has not been seen to end on this tree within its 40-minute limit; the model gives 98.8% (`make rl-tracker-drift`) |
 | Error-log entries differ from the interface chapter (`tb-err-log` and `tb-small-err-log` fail, listed) | miscorrections decoded by tier 1 carry tier 0; a wrong-length plane on rung 1 is logged without its channel and die; a code copy with a bad word logs an uncorrectable event on every read of it, which floods the log; the other fields of the Some error-log events row below |
 | `tb-ram-fault` and `tb-small-ram-fault` fail (listed) | two flipped bits placed in a tier-1 edge-memory word and in an engine code-copy word do not set `IRQ_STATUS` bit 6; the code-copy case sets bit 5, so the two flips may lie in two SECDED groups of the stored layout, and the edge case is not analysed |
-| `tb-small-ram-ecc` fails (listed) | seed 1 runs to its end (261 s) with 18 errors, all in memories that the units chapter leaves without protection or without an action: the tier-2 code copy, the tier-2 edge FIFO and the sequencer's context and state tables give no ECC event, so `IRQ_STATUS` bits 5 and 6 stay low, and two flipped bits in a sequencer table complete no job `ECC_ERROR`. In another draw two flipped bits in word 0 of a tier-1 engine's code copy (bits 14 and 31) stopped the run on the assertion `a_column_banks` of `cel_t1_vn` |
+| `tb-small-ram-ecc` fails (listed) | seed 1 runs to its end (261 s) and fails only in memories that the units chapter leaves without protection or without an action: the tier-2 code copy, the tier-2 edge FIFO and the sequencer's context and state tables give no ECC event, so `IRQ_STATUS` bits 5 and 6 stay low, and two flipped bits in a sequencer table complete no job `ECC_ERROR`. In another draw two flipped bits in word 0 of a tier-1 engine's code copy (bits 14 and 31) stopped the run on the assertion `a_column_banks` of `cel_t1_vn`, and with seed 2 two flipped bits in the tier-2 code copy (bits 0 and 13 of word 0 of list 1) left the relaxed ladder read without a completion |
 | `tb-ram-ecc` and `tb-ram-ecc-sweep` have not run on this tree (listed) | the large bench was not built in the time available. `tb-small-ram-ecc-sweep` passes (seed 1, 122 s with `check_encoded.py`) |
 | `unit-chan-port-large` fails on seed 1 (listed) | it ends with "slot 105 still owes 1 releases"; the channel port and its bench are unchanged, but the encoded-data sideband gained its poison bit, which changed the bench's random stimulus. The case has not been analysed, so a fault in the early release of drop entries is not ruled out |
 | `tb-small-read-weak-die` fails (listed) | host reads on channel 1 take up to 52,971 cycles beside the weak die against the bound of 39,002, because the weak die's failing rung-0 decodes hold the small build's one tier-1 engine to its pass limit |
