@@ -30,6 +30,7 @@ module cel_encoder
     output logic                             o_ecc_uncorrectable,
     output logic                             o_copy_corrected,
     output logic                             o_copy_failed,
+    output logic          [      SLOT_W-1:0] o_copy_slot,
     output logic          [   NUM_CODES-1:0] o_copy_bad,
     output logic                             o_buf_corrected,
     output logic                             o_buf_failed
@@ -61,6 +62,7 @@ module cel_encoder
   cel_enc_col_tag_t                                 col_tag;
   cel_col_word_t                                    col_word;
   logic                                             copy_error;
+  logic                                             copy_failed;
   logic                                             copy_corrected;
   logic                                             copy_fail;
   logic             [NUM_CHANNELS-1:0]              buf_corrected;
@@ -115,6 +117,7 @@ module cel_encoder
       .i_rd_col      (lookup_col_r),
       .o_rd_word     (col_word),
       .o_rd_error    (copy_error),
+      .o_rd_failed   (copy_failed),
       .o_rd_corrected(copy_corrected),
       .o_bad         (o_copy_bad),
       .o_dims        (dims)
@@ -281,10 +284,15 @@ module cel_encoder
       o_ecc_corrected     <= copy_corrected || (buf_corrected != '0);
       o_ecc_uncorrectable <= copy_fail || (buf_fail != '0);
       o_copy_corrected    <= copy_corrected;
-      o_copy_failed       <= copy_fail;
+      o_copy_failed       <= col_valid && copy_failed;
       o_buf_corrected     <= buf_corrected != '0;
       o_buf_failed        <= buf_fail != '0;
     end
+  end
+
+  // job of the column whose code word was read
+  always_ff @(posedge i_clk) begin
+    o_copy_slot <= ctx[col_tag.ctx].job.slot;
   end
 
   if (AXI_DATA_W != Z) begin : g_bad_width

@@ -16,6 +16,7 @@ module cel_code_colmem
 );
 
   logic                 unused_rd_error;
+  logic                 unused_rd_failed;
   logic                 unused_rd_corrected;
   logic [NUM_CODES-1:0] unused_bad;
 
@@ -34,6 +35,7 @@ module cel_code_colmem
       .i_rd_col      (i_rd_col),
       .o_rd_word     (o_rd_word),
       .o_rd_error    (unused_rd_error),
+      .o_rd_failed   (unused_rd_failed),
       .o_rd_corrected(unused_rd_corrected),
       .o_bad         (unused_bad),
       .o_dims        (o_dims)

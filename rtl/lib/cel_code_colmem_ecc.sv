@@ -13,6 +13,7 @@ module cel_code_colmem_ecc
     input  logic           [    COL_W-1:0] i_rd_col,
     output cel_col_word_t                  o_rd_word,
     output logic                           o_rd_error,
+    output logic                           o_rd_failed,
     output logic                           o_rd_corrected,
     output logic           [NUM_CODES-1:0] o_bad,
     output cel_code_dims_t [NUM_CODES-1:0] o_dims
@@ -212,6 +213,7 @@ module cel_code_colmem_ecc
 
   assign o_rd_error = rd_uncorrectable ||
       (rd_valid_r[RD_LATENCY-1] && bad_r[rd_code_r[RD_LATENCY-1]]);
+  assign o_rd_failed = rd_uncorrectable && !bad_r[rd_code_r[RD_LATENCY-1]];
   assign o_bad = bad_r;
 
   assign o_bcast_ack = ack_r;

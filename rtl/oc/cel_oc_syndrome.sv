@@ -32,6 +32,7 @@ module cel_oc_syndrome
   logic                                       unused_busy;
   logic                                       unused_tag;
   logic                                       col_error;
+  logic                                       col_failed;
   logic                                       col_corrected;
   logic                                       frame_error;
   logic                                       frame_error_r;
@@ -68,6 +69,7 @@ module cel_oc_syndrome
       .i_rd_col      (i_col_rd_col),
       .o_rd_word     (col_word),
       .o_rd_error    (col_error),
+      .o_rd_failed   (col_failed),
       .o_rd_corrected(col_corrected),
       .o_bad         (o_copy_bad),
       .o_dims        (o_dims)
@@ -170,7 +172,7 @@ module cel_oc_syndrome
       o_copy_failed    <= 1'b0;
     end else begin
       o_copy_corrected <= col_corrected;
-      o_copy_failed    <= col_error;
+      o_copy_failed    <= col_failed;
     end
   end
 

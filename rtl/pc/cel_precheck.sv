@@ -28,6 +28,7 @@ module cel_precheck
 
     output logic                 o_copy_corrected,
     output logic                 o_copy_failed,
+    output cel_fb_slot_t         o_copy_buffer,
     output logic [NUM_CODES-1:0] o_copy_bad
 );
 
@@ -111,6 +112,8 @@ module cel_precheck
   logic           [           Z-1:0]        lane_mask;
   cel_col_word_t                            col_word;
   logic                                     code_error;
+  logic                                     code_failed;
+  cel_fb_slot_t                             code_buffer_r  [2];
   logic                                     code_corrected;
   logic                                     ones_valid;
   logic           [LANE_COUNT_W-1:0]        ones_count;
@@ -248,6 +251,7 @@ module cel_precheck
       .i_rd_col      (i_fb.col),
       .o_rd_word     (col_word),
       .o_rd_error    (code_error),
+      .o_rd_failed   (code_failed),
       .o_rd_corrected(code_corrected),
       .o_bad         (o_copy_bad),
       .o_dims        (dims)
@@ -401,15 +405,21 @@ module cel_precheck
   assign o_result_valid = stats_valid;
   assign result_take = o_result_valid && i_result_ready;
 
-  // code-copy events
+  // code-copy events, with the frame-buffer slot of the frame whose column was read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_copy_corrected <= 1'b0;
       o_copy_failed    <= 1'b0;
     end else begin
       o_copy_corrected <= code_corrected;
-      o_copy_failed    <= code_error;
+      o_copy_failed    <= code_failed;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    code_buffer_r[0] <= ctx_r[stream_r].buffer;
+    code_buffer_r[1] <= code_buffer_r[0];
+    o_copy_buffer    <= code_buffer_r[1];
   end
 
   a_word_has_job :

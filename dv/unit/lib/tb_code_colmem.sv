@@ -13,6 +13,7 @@ module tb_code_colmem
   cel_col_word_t                  rd_word        [2];
   cel_code_dims_t [NUM_CODES-1:0] dims           [2];
   logic           [          1:0] rd_error;
+  logic           [          1:0] rd_failed;
   logic           [          1:0] rd_corrected;
   logic           [NUM_CODES-1:0] bad            [2];
 
@@ -32,6 +33,7 @@ module tb_code_colmem
         .i_rd_col      (rd_col),
         .o_rd_word     (rd_word[i]),
         .o_rd_error    (rd_error[i]),
+        .o_rd_failed   (rd_failed[i]),
         .o_rd_corrected(rd_corrected[i]),
         .o_bad         (bad[i]),
         .o_dims        (dims[i])
@@ -107,12 +109,18 @@ module tb_code_colmem
   end
 
   // A flagged read needs no data check. The code stays bad from its first uncorrectable word,
-  // and a corrected word is reported also on a bad code.
+  // which alone is reported as failed, and a corrected word is reported also on a bad code.
   task automatic check_word(int which, int code, int col);
     cel_col_word_t w;
     bit expect_error;
     w = rd_word[which];
     expect_error = double_word[code][col] || model_bad[which][code];
+    if (rd_failed[which] !== (double_word[code][col] && !model_bad[which][code])) begin
+      if (errors < 5)
+        $display("colmem latency %0d: code %0d col %0d failed %b, bad %b", which + 1, code, col,
+                 rd_failed[which], model_bad[which][code]);
+      errors++;
+    end
     if (rd_error[which] !== expect_error ||
         rd_corrected[which] !== (single_word[code][col] && !double_word[code][col])) begin
       if (errors < 5)
