@@ -19,6 +19,7 @@ module cel_axi_wr
     output logic         [    NUM_WR-1:0]                 o_resp_valid,
     input  logic         [    NUM_WR-1:0]                 i_resp_ready,
     output logic         [    NUM_WR-1:0]                 o_resp_err,
+    output logic         [    NUM_WR-1:0]                 o_resp_decerr,
     output logic                                          o_busy,
     output logic                                          o_awvalid,
     input  logic                                          i_awready,
@@ -97,14 +98,19 @@ module cel_axi_wr
   logic                                         bhold_valid_nxt;
   logic   [     CLIENT_W-1:0]                   bhold_client_r;
   logic                                         bhold_err_r;
+  logic                                         bhold_decerr_r;
   logic                                         bhold_last;
   logic                                         b_consume;
   logic   [       NUM_WR-1:0]                   err_acc_r;
   logic   [       NUM_WR-1:0]                   err_acc_nxt;
+  logic   [       NUM_WR-1:0]                   decerr_acc_r;
+  logic   [       NUM_WR-1:0]                   decerr_acc_nxt;
   logic   [       NUM_WR-1:0]                   resp_valid_r;
   logic   [       NUM_WR-1:0]                   resp_valid_nxt;
   logic   [       NUM_WR-1:0]                   resp_err_r;
   logic   [       NUM_WR-1:0]                   resp_err_nxt;
+  logic   [       NUM_WR-1:0]                   resp_decerr_r;
+  logic   [       NUM_WR-1:0]                   resp_decerr_nxt;
 
   // a burst needs a response entry and a place in the data order
   assign room = pend_ready & {NUM_WR{order_ready}};
@@ -251,17 +257,26 @@ module cel_axi_wr
     end
   end
 
+  // a request answers with its first error response, DECERR or SLVERR
   always_comb begin
-    err_acc_nxt    = err_acc_r;
-    resp_valid_nxt = resp_valid_r & ~i_resp_ready;
-    resp_err_nxt   = resp_err_r;
+    err_acc_nxt     = err_acc_r;
+    decerr_acc_nxt  = decerr_acc_r;
+    resp_valid_nxt  = resp_valid_r & ~i_resp_ready;
+    resp_err_nxt    = resp_err_r;
+    resp_decerr_nxt = resp_decerr_r;
     if (b_consume) begin
       if (bhold_last) begin
-        resp_valid_nxt[bhold_client_r] = 1'b1;
-        resp_err_nxt[bhold_client_r]   = err_acc_r[bhold_client_r] || bhold_err_r;
-        err_acc_nxt[bhold_client_r]    = 1'b0;
+        resp_valid_nxt[bhold_client_r]  = 1'b1;
+        resp_err_nxt[bhold_client_r]    = err_acc_r[bhold_client_r] || bhold_err_r;
+        resp_decerr_nxt[bhold_client_r] = err_acc_r[bhold_client_r] ?
+            decerr_acc_r[bhold_client_r] : (bhold_err_r && bhold_decerr_r);
+        err_acc_nxt[bhold_client_r]     = 1'b0;
+        decerr_acc_nxt[bhold_client_r]  = 1'b0;
       end else begin
         err_acc_nxt[bhold_client_r] = err_acc_r[bhold_client_r] || bhold_err_r;
+        if (!err_acc_r[bhold_client_r]) begin
+          decerr_acc_nxt[bhold_client_r] = bhold_err_r && bhold_decerr_r;
+        end
       end
     end
   end
@@ -270,13 +285,17 @@ module cel_axi_wr
     if (!i_rst_n) begin
       bhold_valid_r <= 1'b0;
       err_acc_r     <= '0;
+      decerr_acc_r  <= '0;
       resp_valid_r  <= '0;
       resp_err_r    <= '0;
+      resp_decerr_r <= '0;
     end else begin
       bhold_valid_r <= bhold_valid_nxt;
       err_acc_r     <= err_acc_nxt;
+      decerr_acc_r  <= decerr_acc_nxt;
       resp_valid_r  <= resp_valid_nxt;
       resp_err_r    <= resp_err_nxt;
+      resp_decerr_r <= resp_decerr_nxt;
     end
   end
 
@@ -284,11 +303,13 @@ module cel_axi_wr
     if (i_bvalid && o_bready) begin
       bhold_client_r <= CLIENT_W'(i_bid);
       bhold_err_r    <= (i_bresp == AXI_RESP_SLVERR) || (i_bresp == AXI_RESP_DECERR);
+      bhold_decerr_r <= (i_bresp == AXI_RESP_DECERR);
     end
   end
 
   assign o_resp_valid = resp_valid_r;
   assign o_resp_err   = resp_err_r;
+  assign o_resp_decerr = resp_decerr_r;
 
   always_comb begin
     o_busy = awvalid_r || wvalid_r || bhold_valid_r || (order_count != '0) || (resp_valid_r != '0);

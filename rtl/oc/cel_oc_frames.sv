@@ -29,6 +29,7 @@ module cel_oc_frames
     input  logic                                   i_resp,
     input  logic             [     OC_FRAME_W-1:0] i_resp_frame,
     input  logic                                   i_resp_err,
+    input  logic                                   i_resp_decerr,
     input  logic                                   i_drop,
     input  logic             [         SLOT_W-1:0] i_drop_slot,
     output logic                                   o_result_valid,
@@ -57,6 +58,8 @@ module cel_oc_frames
   logic           [ OC_FRAMES-1:0]                   bad_last_nxt;
   logic           [ OC_FRAMES-1:0]                   bus_err_r;
   logic           [ OC_FRAMES-1:0]                   bus_err_nxt;
+  logic           [ OC_FRAMES-1:0]                   bus_decerr_r;
+  logic           [ OC_FRAMES-1:0]                   bus_decerr_nxt;
   logic           [ OC_FRAMES-1:0][OC_PENDING_W-1:0] pending_r;
   logic           [ OC_FRAMES-1:0][OC_PENDING_W-1:0] pending_nxt;
   logic           [ OC_FRAMES-1:0]                   drop_hit;
@@ -104,6 +107,7 @@ module cel_oc_frames
     ecc_nxt           = ecc_r;
     bad_last_nxt      = bad_last_r;
     bus_err_nxt       = bus_err_r;
+    bus_decerr_nxt    = bus_decerr_r;
     pending_nxt       = pending_r;
     head_nxt          = head_r;
     tail_nxt          = tail_r;
@@ -125,8 +129,12 @@ module cel_oc_frames
     if (i_req_done) begin
       req_done_nxt[i_req_done_frame] = 1'b1;
     end
+    // the first refused write of a frame gives its response
     if (i_resp) begin
       bus_err_nxt[i_resp_frame] = bus_err_r[i_resp_frame] || i_resp_err;
+      if (!bus_err_r[i_resp_frame]) begin
+        bus_decerr_nxt[i_resp_frame] = i_resp_err && i_resp_decerr;
+      end
     end
     for (int unsigned f = 0; f < OC_FRAMES; f++) begin
       logic up;
@@ -159,6 +167,7 @@ module cel_oc_frames
       ecc_nxt[tail_r]           = 1'b0;
       bad_last_nxt[tail_r]      = 1'b0;
       bus_err_nxt[tail_r]       = 1'b0;
+      bus_decerr_nxt[tail_r]    = 1'b0;
       pending_nxt[tail_r]       = '0;
       tail_nxt                  = tail_r + 1'b1;
     end
@@ -182,6 +191,7 @@ module cel_oc_frames
       result_nxt.crc_fail = crc_fail;
       result_nxt.ecc_fail = ecc_r[head_r];
       result_nxt.bus_error = bus_err_r[head_r];
+      result_nxt.bus_decerr = bus_decerr_r[head_r];
       result_nxt.miscorrection = converged_r[head_r] && !ecc_r[head_r] &&
           (syndrome_fail || crc_fail);
       result_nxt.success = !syndrome_fail && !crc_fail && !ecc_r[head_r] && !bus_err_r[head_r];
@@ -207,6 +217,7 @@ module cel_oc_frames
       ecc_r           <= '0;
       bad_last_r      <= '0;
       bus_err_r       <= '0;
+      bus_decerr_r    <= '0;
       pending_r       <= '0;
       head_r          <= '0;
       tail_r          <= '0;
@@ -222,6 +233,7 @@ module cel_oc_frames
       ecc_r           <= ecc_nxt;
       bad_last_r      <= bad_last_nxt;
       bus_err_r       <= bus_err_nxt;
+      bus_decerr_r    <= bus_decerr_nxt;
       pending_r       <= pending_nxt;
       head_r          <= head_nxt;
       tail_r          <= tail_nxt;

@@ -77,6 +77,7 @@ package cel_oc_pkg;
     logic              miscorrection;
     logic              ecc_fail;
     logic              bus_error;
+    logic              bus_decerr;
   } cel_oc_result_t;
 
   // where a frame's payload sits, derived from its context and code

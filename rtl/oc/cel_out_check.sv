@@ -29,6 +29,7 @@ module cel_out_check
     input  logic                              i_wr_resp_valid,
     output logic                              o_wr_resp_ready,
     input  logic                              i_wr_resp_err,
+    input  logic                              i_wr_resp_decerr,
     output logic                              o_copy_corrected,
     output logic                              o_copy_failed,
     output logic             [ NUM_CODES-1:0] o_copy_bad
@@ -205,6 +206,7 @@ module cel_out_check
       .i_resp          (resp),
       .i_resp_frame    (resp_frame),
       .i_resp_err      (resp_err),
+      .i_resp_decerr   (i_wr_resp_decerr),
       .i_drop          (i_drop),
       .i_drop_slot     (i_drop_slot),
       .o_result_valid  (o_result_valid),

@@ -105,6 +105,7 @@ module tb_cel_axi_mgr;
       .o_wr_resp_valid(wr_resp_valid),
       .i_wr_resp_ready(wr_resp_ready),
       .o_wr_resp_err  (wr_resp_err),
+      .o_wr_resp_decerr(),
       .o_busy         (busy),
       .o_axi_awvalid  (awvalid),
       .i_axi_awready  (awready),

@@ -67,6 +67,7 @@ module tb_cel_out_check;
     int resp_count;
     longint t_last_resp = -1;
     bit err_sent;
+    bit decerr_sent;
   endclass
 
   class Owed;
@@ -117,6 +118,7 @@ module tb_cel_out_check;
   logic wr_resp_valid;
   logic wr_resp_ready;
   logic wr_resp_err;
+  logic wr_resp_decerr;
 
   cel_out_check u_dut (
       .i_clk          (clk),
@@ -145,7 +147,8 @@ module tb_cel_out_check;
       .o_wr_dlast     (wr_dlast),
       .i_wr_resp_valid(wr_resp_valid),
       .o_wr_resp_ready(wr_resp_ready),
-      .i_wr_resp_err  (wr_resp_err)
+      .i_wr_resp_err  (wr_resp_err),
+      .i_wr_resp_decerr(wr_resp_decerr)
   );
 
   always #1 clk = ~clk;
@@ -789,6 +792,7 @@ module tb_cel_out_check;
         r = resp_q.pop_front();
         r.frame.resp_count++;
         r.frame.t_last_resp = cycle;
+        if (r.err && !r.frame.err_sent) r.frame.decerr_sent = wr_resp_decerr;
         if (r.err) r.frame.err_sent = 1;
       end
       wr_req_ready <= pct(req_pct);
@@ -797,6 +801,7 @@ module tb_cel_out_check;
       if (resp_q.size() != 0 && resp_q[0].due <= cycle + 1) begin
         wr_resp_valid <= 1'b1;
         wr_resp_err   <= resp_q[0].err;
+        wr_resp_decerr <= resp_q[0].err && ($urandom_range(0, 1) == 1);
         if (resp_q[0].last && resp_q[0].frame.drop_at == DROP_AFTER_RESPONSES) begin
           schedule_drop(resp_q[0].frame.slot, 2);
         end
@@ -892,7 +897,7 @@ module tb_cel_out_check;
     success = !syndrome_fail && !crc_fail && !f.ecc && !f.err_sent;
     if (r.dropped || r.syndrome_fail != syndrome_fail || r.crc_fail != crc_fail ||
         r.ecc_fail != f.ecc || r.bus_error != f.err_sent || r.miscorrection != misc ||
-        r.success != success) begin
+        r.success != success || r.bus_decerr != (f.err_sent && f.decerr_sent)) begin
       fail($sformatf(
            "frame %0d (%s): result %p, expected syndrome %0d crc %0d ecc %0d bus %0d",
            f.id,
