@@ -30,7 +30,8 @@ module cel_fb_rd_lane
     output logic                      o_release_valid,
     output logic [FB_HARD_SLOT_W-1:0] o_release_slot,
     output logic                      o_ecc_corrected,
-    output logic                      o_ecc_uncorrectable
+    output logic                      o_ecc_uncorrectable,
+    output cel_fb_slot_t              o_ecc_buffer
 );
 
   // Words are read two cycles ahead of the queue, and a queue of four keeps one word a cycle
@@ -45,6 +46,7 @@ module cel_fb_rd_lane
     logic                      last;
     logic                      free_at_end;
     logic [FB_HARD_SLOT_W-1:0] hard_slot;
+    cel_fb_slot_t              buffer;
   } flight_t;
 
   typedef struct packed {
@@ -54,6 +56,7 @@ module cel_fb_rd_lane
     logic [COL_W-1:0]          kb;
     logic                      free_at_end;
     logic [FB_HARD_SLOT_W-1:0] hard_slot;
+    cel_fb_slot_t              buffer;
   } stream_t;
 
   // stream being issued, and the next one waiting behind it
@@ -96,6 +99,7 @@ module cel_fb_rd_lane
     requested.kb            = i_req.kb;
     requested.free_at_end   = i_req.free_at_end && !i_req.buffer.recovery;
     requested.hard_slot     = i_req.buffer.index[FB_HARD_SLOT_W-1:0];
+    requested.buffer        = i_req.buffer;
     if (i_req.buffer.recovery) begin
       requested.plane = PLANE_IDX_W'(HARD_SLOTS) +
           PLANE_IDX_W'(i_req.buffer.index) * PLANE_IDX_W'(RECOVERY_PLANES) +
@@ -163,6 +167,7 @@ module cel_fb_rd_lane
     flight_now.last        = last_issue;
     flight_now.free_at_end = stream_r.free_at_end && last_issue;
     flight_now.hard_slot   = stream_r.hard_slot;
+    flight_now.buffer      = stream_r.buffer;
   end
 
   always_ff @(posedge i_clk) begin
@@ -216,6 +221,7 @@ module cel_fb_rd_lane
   assign o_release_slot = flight2_r.hard_slot;
   assign o_ecc_corrected = flight2_valid_r && i_bank_single[flight2_r.bank];
   assign o_ecc_uncorrectable = flight2_valid_r && i_bank_double[flight2_r.bank];
+  assign o_ecc_buffer = flight2_r.buffer;
 
   a_queue_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight2_valid_r |-> queue_ready);

@@ -53,8 +53,9 @@ module cel_frame_buf
     input  logic                    i_soft_ready,
     output cel_fb_llr_word_t        o_soft,
 
-    output logic [FB_STREAMS-1:0] o_ecc_corrected,
-    output logic [FB_STREAMS-1:0] o_ecc_uncorrectable
+    output logic         [FB_STREAMS-1:0] o_ecc_corrected,
+    output logic         [FB_STREAMS-1:0] o_ecc_uncorrectable,
+    output cel_fb_slot_t [FB_STREAMS-1:0] o_ecc_buffer
 );
 
   localparam int unsigned SOFT_PLANES = 3;
@@ -116,6 +117,7 @@ module cel_frame_buf
   cel_fb_word_t   [     NUM_LANES-1:0]                     lane_word;
   logic           [     NUM_LANES-1:0]                     lane_corrected;
   logic           [     NUM_LANES-1:0]                     lane_uncorrectable;
+  cel_fb_slot_t   [     NUM_LANES-1:0]                     lane_ecc_buffer;
 
   // channel writers
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
@@ -296,7 +298,8 @@ module cel_frame_buf
         .o_release_valid    (lane_release_valid[l]),
         .o_release_slot     (lane_release_slot[l]),
         .o_ecc_corrected    (lane_corrected[l]),
-        .o_ecc_uncorrectable(lane_uncorrectable[l])
+        .o_ecc_uncorrectable(lane_uncorrectable[l]),
+        .o_ecc_buffer       (lane_ecc_buffer[l])
     );
   end
 
@@ -331,19 +334,28 @@ module cel_frame_buf
     );
   end
 
-  // ecc events by stream
+  // ecc events by stream, with the slot of the word
   always_comb begin
     o_ecc_corrected                      = '0;
     o_ecc_uncorrectable                  = '0;
     o_ecc_corrected[FB_STREAM_PC]        = lane_corrected[LANE_PC];
     o_ecc_uncorrectable[FB_STREAM_PC]    = lane_uncorrectable[LANE_PC];
+    o_ecc_buffer[FB_STREAM_PC]           = lane_ecc_buffer[LANE_PC];
     o_ecc_corrected[FB_STREAM_CHECK]     = lane_corrected[LANE_CHECK];
     o_ecc_uncorrectable[FB_STREAM_CHECK] = lane_uncorrectable[LANE_CHECK];
+    o_ecc_buffer[FB_STREAM_CHECK]        = lane_ecc_buffer[LANE_CHECK];
     o_ecc_corrected[FB_STREAM_SOFT]      = |lane_corrected[LANE_SOFT+:SOFT_PLANES];
     o_ecc_uncorrectable[FB_STREAM_SOFT]  = |lane_uncorrectable[LANE_SOFT+:SOFT_PLANES];
+    o_ecc_buffer[FB_STREAM_SOFT]         = lane_ecc_buffer[LANE_SOFT];
+    for (int p = SOFT_PLANES - 1; p >= 0; p--) begin
+      if (lane_corrected[LANE_SOFT+p] || lane_uncorrectable[LANE_SOFT+p]) begin
+        o_ecc_buffer[FB_STREAM_SOFT] = lane_ecc_buffer[LANE_SOFT+p];
+      end
+    end
     for (int unsigned e = 0; e < NUM_T1; e++) begin
       o_ecc_corrected[FB_STREAM_T1+e]     = lane_corrected[LANE_T1+e];
       o_ecc_uncorrectable[FB_STREAM_T1+e] = lane_uncorrectable[LANE_T1+e];
+      o_ecc_buffer[FB_STREAM_T1+e]        = lane_ecc_buffer[LANE_T1+e];
     end
   end
 

@@ -106,6 +106,7 @@ module tb_frame_buf;
   cel_fb_llr_word_t                      soft_word;
   logic             [    FB_STREAMS-1:0] ecc_corrected;
   logic             [    FB_STREAMS-1:0] ecc_uncorrectable;
+  cel_fb_slot_t     [    FB_STREAMS-1:0] ecc_buffer;
 
   cel_frame_buf dut (
       .i_clk              (clk),
@@ -153,7 +154,8 @@ module tb_frame_buf;
       .i_soft_ready       (soft_ready),
       .o_soft             (soft_word),
       .o_ecc_corrected    (ecc_corrected),
-      .o_ecc_uncorrectable(ecc_uncorrectable)
+      .o_ecc_uncorrectable(ecc_uncorrectable),
+      .o_ecc_buffer       (ecc_buffer)
   );
 
   always #5 clk = ~clk;
@@ -846,6 +848,12 @@ module tb_frame_buf;
         end
         if (ecc_corrected[STREAM]) seen_corrected[STREAM]++;
         if (ecc_uncorrectable[STREAM]) seen_uncorrectable[STREAM]++;
+        if (ecc_corrected[STREAM] || ecc_uncorrectable[STREAM]) begin
+          bit known = 0;
+          foreach (rd_expect[s][k]) if (rd_expect[s][k].req.buffer == ecc_buffer[STREAM]) known = 1;
+          if (!known) fail($sformatf("stream %0d: ecc event names slot %0d, no stream of it is read",
+                                     s, ecc_buffer[STREAM].index));
+        end
         if (rd_valid[s] && rd_ready[s]) begin
           if (rd_expect[s].size() == 0) begin
             fail($sformatf("stream %0d: word without a request", s));
