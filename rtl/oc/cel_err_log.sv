@@ -42,7 +42,8 @@ module cel_err_log
     input logic           [SOURCES-1:0] i_event_valid,
     input cel_log_event_t               i_event      [SOURCES],
 
-    input logic [NUM_CODES-1:0] i_copy_bad[LOG_COPIES],
+    input logic           [NUM_CODES-1:0] i_copy_bad[LOG_COPIES],
+    input cel_log_event_t                 i_copy_job[LOG_COPIES],
 
     output logic [1:0] o_irq_events
 );
@@ -91,8 +92,7 @@ module cel_err_log
   cel_page_t                          page_rdata;
   logic                               read_taken;
   logic                               write_taken;
-  logic                               ended;
-  logic           [       SLOT_W-1:0] ended_slot;
+  logic           [       MERGED-1:0] ended;
 
   // code copies
   logic           [    NUM_CODES-1:0] copy_bad_r            [LOG_COPIES];
@@ -118,14 +118,14 @@ module cel_err_log
   // events
   logic           [       MERGED-1:0] merge_valid;
   cel_log_event_t                     merge_event           [   MERGED];
+  cel_log_queued_t                    queued_event          [   MERGED];
   logic                               merged_valid;
-  cel_log_event_t                     merged_event;
+  cel_log_queued_t                    merged_event;
   logic           [       DROP_W-1:0] merge_dropped;
   logic                               push_valid_r;
   cel_log_entry_t                     push_entry_r;
   cel_log_entry_t                     push_entry;
   logic                               push_page_r;
-  logic                               push_detail_r;
   cel_log_entry_t                     log_entry;
   logic                               log_ready;
   logic                               log_valid;
@@ -159,8 +159,10 @@ module cel_err_log
     if (!i_rst_n) begin
       recorded_r <= '0;
     end else begin
-      if (ended) begin
-        recorded_r[ended_slot] <= 1'b0;
+      for (int s = 0; s < MERGED; s++) begin
+        if (ended[s]) begin
+          recorded_r[merge_event[s].slot] <= 1'b0;
+        end
       end
       if (read_taken) begin
         recorded_r[i_read_job_slot] <= 1'b1;
@@ -223,7 +225,7 @@ module cel_err_log
       .i_we   (page_we),
       .i_waddr(page_waddr),
       .i_wdata(page_wdata),
-      .i_re   (merged_valid && merged_event.job_end),
+      .i_re   (merged_valid && merged_event.page_lookup),
       .i_raddr(merged_event.slot),
       .o_rdata(page_rdata)
   );
@@ -324,9 +326,12 @@ module cel_err_log
       end
     end
 
+    // the copy gives the job fields of the word, which the kind, code and memory complete
     always_comb begin
-      merge_event[COPY_SOURCE+c] = '0;
+      merge_event[COPY_SOURCE+c] = i_copy_job[c];
+      merge_event[COPY_SOURCE+c].job_end = 1'b0;
       merge_event[COPY_SOURCE+c].entry.kind = LOG_COPY_BAD;
+      merge_event[COPY_SOURCE+c].entry.detail = '0;
       merge_event[COPY_SOURCE+c].entry.memory = log_copy_memory(c);
       for (int code = NUM_CODES - 1; code >= 0; code--) begin
         if (copy_marked[c][code]) begin
@@ -348,31 +353,53 @@ module cel_err_log
     assign merge_event[s+1] = i_event[s];
   end
 
+  // Channel and die are taken from the record as an event enters the merge, and an ending event
+  // empties the record there, so neither the order of the sources nor a job handed on while an
+  // event waits changes them.
+  for (genvar m = 0; m < MERGED; m++) begin : g_record
+    logic recorded;
+
+    assign recorded = merge_event[m].slot_valid && recorded_r[merge_event[m].slot];
+    assign ended[m] = merge_valid[m] && merge_event[m].slot_valid && merge_event[m].job_end;
+
+    always_comb begin
+      queued_event[m].entry = merge_event[m].entry;
+      queued_event[m].tag_lookup = merge_event[m].slot_valid;
+      queued_event[m].page_lookup = recorded;
+      queued_event[m].slot = merge_event[m].slot;
+      if (merge_event[m].slot_valid) begin
+        {queued_event[m].entry.channel, queued_event[m].entry.die} =
+            recorded ? 6'(location_r[merge_event[m].slot]) : '0;
+        if (!recorded) begin
+          queued_event[m].entry.page = '0;
+        end
+      end
+      if (merge_event[m].job_end && recorded && write_r[merge_event[m].slot] &&
+          (merge_event[m].entry.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT})) begin
+        queued_event[m].entry.detail = LOG_JOB_WRITE;
+      end
+    end
+  end
+
   cel_log_merge #(
       .SOURCES(MERGED)
   ) u_merge (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid  (merge_valid),
-      .i_event  (merge_event),
+      .i_event  (queued_event),
       .o_valid  (merged_valid),
       .o_event  (merged_event),
       .o_dropped(merge_dropped)
   );
 
-  // Every source reports while its job still holds the slot (a result or an end is reported
-  // before its completion is written), so the slot's record and tag are still the job's here.
+  // The tag and the page are still the job's here as long as its slot is not handed to a new
+  // job while the event waits in the merge.
   assign o_tag_slot = merged_event.slot;
-  assign ended = merged_valid && merged_event.job_end;
-  assign ended_slot = merged_event.slot;
 
   always_comb begin
     push_entry = merged_event.entry;
-    if (merged_event.slot_valid) begin
-      {push_entry.channel, push_entry.die} = '0;
-      if (recorded_r[merged_event.slot]) begin
-        {push_entry.channel, push_entry.die} = 6'(location_r[merged_event.slot]);
-      end
+    if (merged_event.tag_lookup) begin
       push_entry.tag = i_tag;
     end
   end
@@ -387,20 +414,15 @@ module cel_err_log
 
   always_ff @(posedge i_clk) begin
     push_entry_r <= push_entry;
-    push_page_r <= merged_event.job_end && recorded_r[merged_event.slot];
-    push_detail_r <= merged_event.job_end && recorded_r[merged_event.slot] &&
-        write_r[merged_event.slot] &&
-        (merged_event.entry.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT});
+    push_page_r <= merged_event.page_lookup;
   end
 
-  // the page of an ended job arrives from the page table one cycle after the lookup
+  // the page arrives from the page table one cycle after the lookup, with the source's frame
   always_comb begin
     log_entry = push_entry_r;
-    if (push_detail_r) begin
-      log_entry.detail = LOG_JOB_WRITE;
-    end
     if (push_page_r) begin
       log_entry.page = page_rdata;
+      log_entry.page.frame = push_entry_r.page.frame;
     end
   end
 

@@ -8,34 +8,34 @@ module cel_log_merge
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic           [SOURCES-1:0] i_valid,
-    input cel_log_event_t               i_event[SOURCES],
+    input logic            [SOURCES-1:0] i_valid,
+    input cel_log_queued_t               i_event[SOURCES],
 
-    output logic                        o_valid,
-    output cel_log_event_t              o_event,
-    output logic           [DROP_W-1:0] o_dropped
+    output logic                         o_valid,
+    output cel_log_queued_t              o_event,
+    output logic            [ DROP_W-1:0] o_dropped
 );
 
-  localparam int unsigned EVENT_W = $bits(cel_log_event_t);
+  localparam int unsigned EVENT_W = $bits(cel_log_queued_t);
   localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
   localparam int unsigned QUEUE_COUNT_W = $clog2(LOG_QUEUE_DEPTH + 1);
 
-  logic           [ SOURCES-1:0] queue_ready;
-  logic           [ SOURCES-1:0] queue_valid;
-  logic           [ SOURCES-1:0] queue_pop;
-  cel_log_event_t                queue_event [SOURCES];
-  logic           [ SOURCES-1:0] refused;
+  logic            [ SOURCES-1:0] queue_ready;
+  logic            [ SOURCES-1:0] queue_valid;
+  logic            [ SOURCES-1:0] queue_pop;
+  cel_log_queued_t                queue_event [SOURCES];
+  logic            [ SOURCES-1:0] refused;
 
-  logic           [SOURCE_W-1:0] next_r;
-  logic           [SOURCE_W-1:0] next_nxt;
-  logic           [ SOURCES-1:0] later;
-  logic           [ SOURCES-1:0] grant;
-  logic           [SOURCE_W-1:0] grant_index;
-  logic                          granted;
-  logic                          valid_r;
-  cel_log_event_t                event_r;
-  logic           [  DROP_W-1:0] dropped_r;
-  logic           [  DROP_W-1:0] dropped_nxt;
+  logic            [SOURCE_W-1:0] next_r;
+  logic            [SOURCE_W-1:0] next_nxt;
+  logic            [ SOURCES-1:0] later;
+  logic            [ SOURCES-1:0] grant;
+  logic            [SOURCE_W-1:0] grant_index;
+  logic                           granted;
+  logic                           valid_r;
+  cel_log_queued_t                event_r;
+  logic            [  DROP_W-1:0] dropped_r;
+  logic            [  DROP_W-1:0] dropped_nxt;
 
   // one small queue per source, so that sources reporting in one cycle all keep their events
   for (genvar s = 0; s < SOURCES; s++) begin : g_queue

@@ -43,6 +43,10 @@ package cel_log_pkg;
   localparam logic [3:0] LOG_SKIP_TIER2 = 4'd0;
   localparam logic [3:0] LOG_SKIP_REREAD = 4'd1;
 
+  // detail of a refused soft-data write, the AXI response
+  localparam logic [3:0] LOG_SOFT_SLVERR = 4'd2;
+  localparam logic [3:0] LOG_SOFT_DECERR = 4'd3;
+
   // detail of a bus error, timeout or abort reported by the job manager
   localparam logic [3:0] LOG_JOB_READ = 4'd0;
   localparam logic [3:0] LOG_JOB_WRITE = 4'd1;
@@ -94,14 +98,32 @@ package cel_log_pkg;
     log_ecc_causes[1] = valid && (kind == LOG_ECC_FAILED);
   endfunction
 
-  // event of a source; with slot_valid the channel, die and tag are looked up from the job's
-  // slot, and with job_end also the page and, for a write job, the detail
+  // event of a source; with slot_valid the channel, die, page and tag are looked up from the
+  // job's slot, the page keeping the source's frame, and job_end also sets the detail of a write
+  // job and empties the record
   typedef struct packed {
     cel_log_entry_t    entry;
     logic              slot_valid;
     logic              job_end;
     logic [SLOT_W-1:0] slot;
   } cel_log_event_t;
+
+  // an event in the merge queues, its channel and die already taken from the job's record; the
+  // tag and the page are read as it leaves
+  typedef struct packed {
+    cel_log_entry_t    entry;
+    logic              tag_lookup;
+    logic              page_lookup;
+    logic [SLOT_W-1:0] slot;
+  } cel_log_queued_t;
+
+  // job frame held by a frame-buffer slot, given by the sequencer with each plane report
+  typedef struct packed {
+    cel_fb_slot_t      buffer;
+    logic [SLOT_W-1:0] slot;
+    logic              frame;
+    logic [7:0]        rung;
+  } cel_log_owner_t;
 
   // readers holding a code copy, in the order of the COPY_BAD registers
   // verilator lint_off UNUSEDPARAM

@@ -36,6 +36,7 @@ module tb_err_log;
   logic [SLOT_W-1:0] tag_slot;
   logic [15:0] tag;
   logic [NUM_CODES-1:0] copy_bad[LOG_COPIES];
+  cel_log_event_t copy_job[LOG_COPIES];
 
   logic result_valid = 1'b0;
   logic result_ready_out;
@@ -103,6 +104,7 @@ module tb_err_log;
       .i_event_valid (event_valid),
       .i_event       (events),
       .i_copy_bad    (copy_bad),
+      .i_copy_job    (copy_job),
       .o_irq_events  (irq_events)
   );
 
@@ -209,16 +211,16 @@ module tb_err_log;
     write_job_valid = 1'b0;
   endtask
 
-  // the fields the log fills in for an event of a slot
+  // the fields the log fills in for an event of a slot; the page keeps the source's frame
   function automatic cel_log_entry_t located(cel_log_entry_t e, int slot, bit job_end);
+    logic frame = e.page.frame;
     {e.channel, e.die} = recorded[slot] ? 6'(location[slot]) : 6'd0;
     e.tag = tags[slot];
-    if (job_end) begin
-      e.page = recorded[slot] ? pages[slot] : 32'd0;
-      if (written_job[slot] && recorded[slot] && e.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT,
-          LOG_ABORT})
-        e.detail = 4'd1;
-    end
+    e.page = recorded[slot] ? pages[slot] : 32'd0;
+    if (recorded[slot]) e.page.frame = frame;
+    if (job_end && written_job[slot] && recorded[slot] && e.kind inside {LOG_BUS_ERROR,
+        LOG_TIMEOUT, LOG_ABORT})
+      e.detail = 4'd1;
     return e;
   endfunction
 
@@ -569,10 +571,19 @@ module tb_err_log;
         if ($urandom_range(0, 2) == 0) begin
           int code = $urandom_range(0, NUM_CODES - 1);
           if (!copy_bad[c][code]) begin
-            cel_log_entry_t e = '0;
+            cel_log_entry_t e;
+            // the job fields of the word, with a slot or without; kind, code and memory are the
+            // log's own
+            copy_job[c] = '0;
+            copy_job[c].entry = random_entry(0);
+            copy_job[c].slot_valid = 1'($urandom_range(0, 1));
+            copy_job[c].job_end = 1'($urandom_range(0, 1));
+            copy_job[c].slot = SLOT_W'($urandom_range(0, JOB_SLOTS / 2 - 1));
+            e = copy_job[c].entry;
             e.kind = LOG_COPY_BAD;
             e.memory = c >= LOG_COPY_T1 ? 6'(24 + c - LOG_COPY_T1) : 6'(16 + c);
             e.detail = 4'(code);
+            if (copy_job[c].slot_valid) e = located(e, int'(copy_job[c].slot), 0);
             sent[COPY_SOURCE+c].push_back(e);
             copy_bad[c][code] = 1'b1;
           end
@@ -581,6 +592,7 @@ module tb_err_log;
         end
       end
       @(negedge clk);
+      foreach (copy_job[c]) copy_job[c] = '0;
       reg_rd(LOG_A_COPY_BAD0, data);
       check(data == {copy_bad[3], copy_bad[2], copy_bad[1], copy_bad[0]}, $sformatf(
             "COPY_BAD0 %h", data));
@@ -611,8 +623,12 @@ module tb_err_log;
           check(data == 32'(refresh_rung << 16 | refresh_corrected), "REFRESH read back");
         end
       end
-      // slots of the lower half keep their jobs while their events wait in the merge
-      if (i % 7 == 0 && slot >= JOB_SLOTS / 2) new_job(slot);
+      // slots of the lower half keep their jobs while their events wait in the merge, and a slot
+      // of the upper half is handed to a new job only once an earlier result of it has left
+      if (i % 7 == 0 && slot >= JOB_SLOTS / 2) begin
+        repeat (2 * MERGED) @(negedge clk);
+        new_job(slot);
+      end
       send_result(slot, statuses[$urandom_range(0, 6)], c01, c10, $urandom_range(0, 20),
                   cel_log_tier_e'(2'($urandom_range(0, 2))), $urandom_range(0, 9) == 0);
       if (i % 3 == 0) report(SOURCES'($urandom()), $urandom_range(0, 1));
@@ -641,6 +657,7 @@ module tb_err_log;
     foreach (location[i]) location[i] = 0;
     foreach (events[s]) events[s] = '0;
     foreach (copy_bad[c]) copy_bad[c] = '0;
+    foreach (copy_job[c]) copy_job[c] = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int slot = 0; slot < JOB_SLOTS; slot += 2) new_job(slot, slot + 1, slot % 8 == 2);
