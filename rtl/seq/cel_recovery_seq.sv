@@ -135,7 +135,9 @@ module cel_recovery_seq
     output cel_trk_success_t o_trk_success,
 
     output logic           [LOG_EVENTS-1:0] o_log_valid,
-    output cel_log_event_t                  o_log_event[LOG_EVENTS]
+    output cel_log_event_t                  o_log_event[LOG_EVENTS],
+    output logic                            o_fb_owner_valid,
+    output cel_log_owner_t                  o_fb_owner
 );
 
   localparam int unsigned STATE_COUNT_W = $clog2(JOB_SLOTS * FRAMES_PER_SECTOR + 1);
@@ -281,6 +283,8 @@ module cel_recovery_seq
   logic               [       T2_MEMORIES-1:0] t2_corrected_r;
   logic               [       T2_MEMORIES-1:0] t2_failed_r;
   cel_log_event_t                              t2_context_r;
+  logic                                        fb_owner_valid_r;
+  cel_log_owner_t                              fb_owner_r;
 
   // drop pulses
   logic               [      NUM_CHANNELS-1:0] chan_drop_r;
@@ -743,12 +747,14 @@ module cel_recovery_seq
       trk_read_valid_r    <= 1'b0;
       trk_success_valid_r <= 1'b0;
       log_valid_r         <= 1'b0;
+      fb_owner_valid_r    <= 1'b0;
       t2_corrected_r      <= '0;
       t2_failed_r         <= '0;
     end else begin
       trk_read_valid_r    <= step_trk_read_valid && (event_r.kind != EV_NONE);
       trk_success_valid_r <= step_trk_success_valid && (event_r.kind != EV_NONE);
       log_valid_r         <= step_log_valid && (event_r.kind != EV_NONE);
+      fb_owner_valid_r    <= (event_r.kind == EV_PLANE);
       t2_corrected_r      <= i_t2_ecc_corrected;
       t2_failed_r         <= i_t2_ecc_failed;
     end
@@ -762,6 +768,20 @@ module cel_recovery_seq
       t2_context_r <= step_log_event;
     end
   end
+
+  // A plane report names the frame that its frame-buffer slot holds until the slot is written
+  // again. A report that finds no frame names a slot that nothing reads.
+  always_ff @(posedge i_clk) begin
+    fb_owner_r.buffer.recovery <= event_r.recovery;
+    fb_owner_r.buffer.index <= event_r.recovery ? FB_SLOT_W'(event_r.recovery_slot) :
+        FB_SLOT_W'(event_r.buffer);
+    fb_owner_r.slot <= event_r.slot;
+    fb_owner_r.frame <= step_log_event.entry.page.frame;
+    fb_owner_r.rung <= step_log_event.entry.rung;
+  end
+
+  assign o_fb_owner_valid = fb_owner_valid_r;
+  assign o_fb_owner = fb_owner_r;
 
   assign o_trk_read_valid = trk_read_valid_r;
   assign o_trk_read = trk_read_r;

@@ -434,6 +434,7 @@ module cel_seq_events
       event_nxt.oc_miscorrection = i_oc_result.miscorrection;
       event_nxt.oc_ecc = i_oc_result.ecc_fail;
       event_nxt.oc_bus_error = i_oc_result.bus_error;
+      event_nxt.oc_decerr = i_oc_result.bus_decerr;
     end else if ((|(i_t1_result_valid & i_loaded_valid)) && i_grant_space && i_result_space) begin
       event_nxt.kind = EV_DECODED;
       for (int e = NUM_T1 - 1; e >= 0; e--) begin

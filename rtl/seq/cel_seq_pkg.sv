@@ -163,6 +163,7 @@ package cel_seq_pkg;
     logic                          oc_miscorrection;
     logic                          oc_ecc;
     logic                          oc_bus_error;
+    logic                          oc_decerr;
   } cel_seq_event_t;
 
   // frame waiting for an engine

@@ -732,6 +732,7 @@ module cel_seq_step
         i_event.oc_bus_error) begin
       o_log_valid = 1'b1;
       o_log_event.entry.kind = LOG_BUS_ERROR;
+      o_log_event.entry.detail = i_event.oc_decerr ? LOG_SOFT_DECERR : LOG_SOFT_SLVERR;
     end
     if ((i_event.kind == EV_CHECKED) && i_active && found && !entry.dump &&
         i_event.oc_miscorrection) begin

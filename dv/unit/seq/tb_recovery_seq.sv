@@ -280,7 +280,9 @@ module tb_recovery_seq;
       .o_trk_success_valid (trk_success_valid),
       .o_trk_success       (trk_success),
       .o_log_valid         (log_valid),
-      .o_log_event         (log_event)
+      .o_log_event         (log_event),
+      .o_fb_owner_valid    (),
+      .o_fb_owner          ()
   );
 
   // random numbers
