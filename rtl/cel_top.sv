@@ -171,6 +171,7 @@ module cel_top
   logic             [     NUM_WR_CLIENTS-1:0]                 wr_resp_valid;
   logic             [     NUM_WR_CLIENTS-1:0]                 wr_resp_ready;
   logic             [     NUM_WR_CLIENTS-1:0]                 wr_resp_err;
+  logic             [     NUM_WR_CLIENTS-1:0]                 wr_resp_decerr;
   logic                                                       axi_busy;
 
   // write jobs
@@ -251,16 +252,22 @@ module cel_top
   cel_fb_llr_word_t                                           fb_soft;
   logic             [         FB_STREAMS-1:0]                 ecc_corrected;
   logic             [         FB_STREAMS-1:0]                 ecc_uncorrectable;
+  cel_fb_slot_t     [         FB_STREAMS-1:0]                 ecc_buffer;
 
   // ecc events by memory
   logic                                                       enc_copy_corrected;
   logic                                                       enc_copy_failed;
   logic             [          NUM_CODES-1:0]                 enc_copy_bad;
+  logic             [             SLOT_W-1:0]                 enc_copy_slot;
   logic                                                       enc_buf_corrected;
   logic                                                       enc_buf_failed;
   logic                                                       pc_copy_corrected;
   logic                                                       pc_copy_failed;
   logic             [          NUM_CODES-1:0]                 pc_copy_bad;
+  cel_fb_slot_t                                               pc_copy_buffer;
+  logic             [             SLOT_W-1:0]                 pc_copy_slot;
+  logic                                                       pc_copy_frame;
+  logic             [                    7:0]                 pc_copy_rung;
   logic                                                       oc_copy_corrected;
   logic                                                       oc_copy_failed;
   logic             [          NUM_CODES-1:0]                 oc_copy_bad;
@@ -346,6 +353,10 @@ module cel_top
   cel_trk_success_t                                           trk_success;
   logic             [     LOG_SEQ_EVENTS-1:0]                 seq_log_valid;
   cel_log_event_t                                             seq_log_event  [LOG_SEQ_EVENTS];
+  logic                                                       fb_owner_valid;
+  cel_log_owner_t                                             fb_owner;
+  logic             [         FB_STREAMS-1:0]                 fb_log_valid;
+  cel_log_event_t                                             fb_log_event   [FB_STREAMS];
   cel_oc_dump_job_t                                           oc_dump_job;
   cel_fb_llr_word_t                                           oc_dump;
   logic             [        T2_MEMORIES-1:0]                 t2_ecc_corrected;
@@ -371,6 +382,7 @@ module cel_top
   logic             [             SLOT_W-1:0]                 tag_slot;
   logic             [                   15:0]                 tag;
   logic             [          NUM_CODES-1:0]                 copy_bad       [LOG_COPIES];
+  cel_log_event_t                                             copy_job       [LOG_COPIES];
 
   // external handshakes, checked for stability
   logic             [AXI_ID_W+AXI_ADDR_W+7:0]                 aw_payload;
@@ -563,6 +575,7 @@ module cel_top
       .o_wr_resp_valid(wr_resp_valid),
       .i_wr_resp_ready(wr_resp_ready),
       .o_wr_resp_err  (wr_resp_err),
+      .o_wr_resp_decerr(wr_resp_decerr),
       .o_busy         (axi_busy),
       .o_axi_awvalid  (o_axi_awvalid),
       .i_axi_awready  (i_axi_awready),
@@ -633,6 +646,7 @@ module cel_top
       /* verilator lint_on PINCONNECTEMPTY */
       .o_copy_corrected   (enc_copy_corrected),
       .o_copy_failed      (enc_copy_failed),
+      .o_copy_slot        (enc_copy_slot),
       .o_copy_bad         (enc_copy_bad),
       .o_buf_corrected    (enc_buf_corrected),
       .o_buf_failed       (enc_buf_failed)
@@ -751,7 +765,9 @@ module cel_top
       .o_trk_success_valid (trk_success_valid),
       .o_trk_success       (trk_success),
       .o_log_valid         (seq_log_valid),
-      .o_log_event         (seq_log_event)
+      .o_log_event         (seq_log_event),
+      .o_fb_owner_valid    (fb_owner_valid),
+      .o_fb_owner          (fb_owner)
   );
 
   cel_frame_buf u_frame_buf (
@@ -800,7 +816,8 @@ module cel_top
       .i_soft_ready       (fb_soft_ready),
       .o_soft             (fb_soft),
       .o_ecc_corrected    (ecc_corrected),
-      .o_ecc_uncorrectable(ecc_uncorrectable)
+      .o_ecc_uncorrectable(ecc_uncorrectable),
+      .o_ecc_buffer       (ecc_buffer)
   );
 
   cel_precheck u_precheck (
@@ -825,6 +842,7 @@ module cel_top
       .o_result          (pc_result),
       .o_copy_corrected  (pc_copy_corrected),
       .o_copy_failed     (pc_copy_failed),
+      .o_copy_buffer     (pc_copy_buffer),
       .o_copy_bad        (pc_copy_bad)
   );
 
@@ -935,6 +953,7 @@ module cel_top
       .i_wr_resp_valid(wr_resp_valid[WR_DATA]),
       .o_wr_resp_ready(wr_resp_ready[WR_DATA]),
       .i_wr_resp_err  (wr_resp_err[WR_DATA]),
+      .i_wr_resp_decerr(wr_resp_decerr[WR_DATA]),
       .o_copy_corrected(oc_copy_corrected),
       .o_copy_failed   (oc_copy_failed),
       .o_copy_bad      (oc_copy_bad)
@@ -1055,22 +1074,24 @@ module cel_top
     end
 
     for (int f = 0; f < FB_STREAMS; f++) begin
-      log_valid[LOG_SRC_FB+f] = ecc_corrected[f] || ecc_uncorrectable[f];
-      log_event[LOG_SRC_FB+f].entry.kind = ecc_uncorrectable[f] ? LOG_ECC_FAILED
-                                                                : LOG_ECC_CORRECTED;
-      log_event[LOG_SRC_FB+f].entry.memory = LOG_MEM_FB + LOG_MEMORY_W'(f);
+      log_valid[LOG_SRC_FB+f] = fb_log_valid[f];
+      log_event[LOG_SRC_FB+f] = fb_log_event[f];
     end
 
-    // code copies and output buffers of the encoder, the precheck and the checker
+    // code copies and output buffers of the encoder, the precheck and the checker; the encoder
+    // names the write job of the word
     log_valid[LOG_SRC_ENC_COPY] = enc_copy_corrected || enc_copy_failed;
     log_event[LOG_SRC_ENC_COPY].entry.kind = enc_copy_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
     log_event[LOG_SRC_ENC_COPY].entry.memory = LOG_MEM_COPY_ENCODER;
+    log_event[LOG_SRC_ENC_COPY].slot_valid = copy_job[LOG_COPY_ENCODER].slot_valid;
+    log_event[LOG_SRC_ENC_COPY].slot = copy_job[LOG_COPY_ENCODER].slot;
 
     log_valid[LOG_SRC_ENC_BUF] = enc_buf_corrected || enc_buf_failed;
     log_event[LOG_SRC_ENC_BUF].entry.kind = enc_buf_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
     log_event[LOG_SRC_ENC_BUF].entry.memory = LOG_MEM_ENC_OUT;
 
     log_valid[LOG_SRC_PC_COPY] = pc_copy_corrected || pc_copy_failed;
+    log_event[LOG_SRC_PC_COPY] = copy_job[LOG_COPY_PRECHECK];
     log_event[LOG_SRC_PC_COPY].entry.kind = pc_copy_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
     log_event[LOG_SRC_PC_COPY].entry.memory = LOG_MEM_COPY_PRECHECK;
 
@@ -1136,7 +1157,25 @@ module cel_top
     end
   end
 
-  // bad codes of each reader's copy; tier 2 gives none
+  // frame of each frame-buffer slot, for the events of the read streams
+  cel_log_buffers u_log_buffers (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_owner_valid  (fb_owner_valid),
+      .i_owner        (fb_owner),
+      .i_corrected    (ecc_corrected),
+      .i_uncorrectable(ecc_uncorrectable),
+      .i_buffer       (ecc_buffer),
+      .o_event_valid  (fb_log_valid),
+      .o_event        (fb_log_event),
+      .i_lookup_buffer(pc_copy_buffer),
+      .o_lookup_slot  (pc_copy_slot),
+      .o_lookup_frame (pc_copy_frame),
+      .o_lookup_rung  (pc_copy_rung)
+  );
+
+  // bad codes of each reader's copy, and the job of its events where the reader names it, the
+  // encoder by job slot and the precheck by frame-buffer slot; tier 2 gives no bad codes
   always_comb begin
     copy_bad[LOG_COPY_ENCODER] = enc_copy_bad;
     copy_bad[LOG_COPY_PRECHECK] = pc_copy_bad;
@@ -1145,6 +1184,15 @@ module cel_top
     for (int e = 0; e < NUM_T1; e++) begin
       copy_bad[LOG_COPY_T1+e] = t1_copy_bad[e];
     end
+    for (int c = 0; c < LOG_COPIES; c++) begin
+      copy_job[c] = '0;
+    end
+    copy_job[LOG_COPY_ENCODER].slot_valid = 1'b1;
+    copy_job[LOG_COPY_ENCODER].slot = enc_copy_slot;
+    copy_job[LOG_COPY_PRECHECK].slot_valid = 1'b1;
+    copy_job[LOG_COPY_PRECHECK].slot = pc_copy_slot;
+    copy_job[LOG_COPY_PRECHECK].entry.page.frame = pc_copy_frame;
+    copy_job[LOG_COPY_PRECHECK].entry.rung = pc_copy_rung;
   end
 
   cel_err_log #(
@@ -1182,6 +1230,7 @@ module cel_top
       .i_event_valid (log_valid),
       .i_event       (log_event),
       .i_copy_bad    (copy_bad),
+      .i_copy_job    (copy_job),
       .o_irq_events  (log_irq_events)
   );
 
