@@ -196,12 +196,14 @@ task automatic test_err_log();
   flash[1].plant_flip(clean_die, twin.page, 69 * Z + lane);
   log_check("writes");
 
-  // output checker: the twin codeword converges wrongly on every rung
+  // output checker: the two flips make another codeword, which fails the CRC on every rung; the
+  // hard rungs send its zero syndrome past the decoders (tier 0), and tier 2 converges to it on
+  // the soft and relaxed rungs
   job = new_read(RING_HOST, twin);
   job.may_miscorrect = 1;
   job.allowed = mask_of(ST_UNCORRECTABLE);
   for (int rung = 0; rung <= retries + 2; rung++)
-    log_expect(LOG_MISCORRECTION, 0, rung <= retries ? 1 : 2, job, rung);
+    log_expect(LOG_MISCORRECTION, 0, rung <= retries ? 0 : 2, job, rung);
   log_expect(LOG_UNCORRECTABLE, 0, 2, job, retries + 2);
   log_read_alone(job);
   log_check("miscorrection");
@@ -360,13 +362,14 @@ task automatic test_err_log();
   end
 
   // two flipped bits in the encoder's copy of code 0 mark the copy bad, and the next broadcast
-  // repairs it
+  // repairs it; the job manager logs the write job's ECC_ERROR
   job = new_write(RING_HOST, 0, 1, 5, 0);
   job.allowed = mask_of(ST_ECC_ERROR);
   if (!cel_tb_ram_fault_pkg::ram_flip_on_read("u_encoder.u_colmem.u_ram.u_ram", -1, 0, 1))
     tb_error("no fault hook on the encoder's code copy");
   log_expect(LOG_ECC_UNCORRECTABLE, 0, 0, job, 0, 0, MEMORY_COPY_ENCODER);
   log_expect(LOG_COPY_BAD, 0, 0, job, 0, 0, MEMORY_COPY_ENCODER);
+  log_expect(LOG_ECC_ERROR, 0, 0, job, 0);
   log_read_alone(job);
   if (cel_tb_ram_fault_pkg::ram_faults_open() != 0)
     tb_error("the fault in the encoder's code copy was never read");
