@@ -1084,9 +1084,12 @@ and tier 0.
      - job manager stored jobs and time stamps
 
 The tier of an event is 0 when nothing was decoded, 1 or 2 for the tier that decoded the frame or
-owns the memory. The rung is the rung of the job when the event happened. Events of the sequencer carry the
-channel, die, page (with ``frame``) and rung of their frame, and a tier-2 memory event those of
-the frame that tier 2 holds.
+owns the memory. A frame-buffer event has the tier of the stream's reader (1 for a tier-1 engine,
+2 for the soft stream, 0 for the precheck and the output checker). The rung is the rung of the job
+when the event happened. Events of the sequencer carry the channel, die, page (with ``frame``) and
+rung of their frame, a tier-2 memory event those of the frame that tier 2 holds, and a
+frame-buffer event those of the frame whose plane the word belongs to. An event of the encoder's
+code copy, kind 12 included, carries the write job that read the word.
 
 ``IRQ_STATUS`` bit 5 is set in every cycle in which a source reports a corrected ECC event, and
 bit 6 in every cycle in which a source reports an uncorrectable one, including events that the log
@@ -1131,8 +1134,11 @@ repairs the entry by writing it again. ``CODE_ECC`` counts the corrected and the
 reads of each code's entries.
 
 A reader's copy of a code becomes bad at the first read of a word that cannot be corrected and
-stays bad until the code is broadcast again. Every frame that the precheck or the output checker
-checks against a bad copy fails, even one that does not read the damaged word:
+stays bad until the code is broadcast again. That read is logged once as an uncorrectable ECC
+error (kind 4) and once as the marking (kind 12). Later reads of the bad code, of the damaged word
+or of any other, are not logged until the code is broadcast again. Every frame that the precheck
+or the output checker checks against a bad copy fails, even one that does not read the damaged
+word:
 
 .. list-table:: Frames on a bad code copy
    :header-rows: 1
@@ -1171,7 +1177,8 @@ The encoder's output buffers and the job manager's tables also store SECDED chec
 
 The tier-1 edge memory and its channel and decision memory store one parity bit per 64 data bits.
 A parity error found while a frame is decoded ends that attempt without convergence, and the
-ladder goes on. Every corrected or uncorrectable word is logged, see the error log.
+ladder goes on. Every corrected or uncorrectable word is logged, except the later reads of a bad
+code copy, see the error log.
 
 Errors, aborts and timeouts
 ---------------------------

@@ -140,17 +140,21 @@ Each sets the memory of the interface chapter's memory table and leaves detail 0
    * - sequencer
      - read errors and wrong lengths of a rung's plane (kind 5), miscorrections (kind 1) and refused
        soft-data writes, with the slot, page, rung and tier of their frame. The sequencer gives a
-       refused soft-data write as kind 6, which ``cel_top`` turns into kind 11
+       refused soft-data write as kind 6 with the checker's first error response (2 SLVERR, 3
+       DECERR) as the detail, and ``cel_top`` turns it into kind 11
    * - sequencer, one per tier-2 memory
      - corrected and uncorrectable words of tier 2's APP, message and hard-decision memories
        (memories 13 to 15), with the frame that tier 2 holds
    * - frame buffer, one per read stream
-     - kind 3 or 4 with the stream as its memory
+     - kind 3 or 4 with the stream as its memory, from ``cel_log_buffers``, with the slot, frame
+       and rung of the frame that the word's frame-buffer slot holds and the tier of the stream's
+       reader (1 for a tier-1 engine, 2 for the soft stream, 0 for the precheck and the checker)
    * - encoder
-     - kind 3 or 4 of its code copy (memory 16) and of its output buffers (memory 56), from two
-       sources
+     - kind 3 or 4 of its code copy (memory 16) with the write job's slot, and of its output
+       buffers (memory 56), from two sources
    * - precheck, output checker
-     - kind 3 or 4 of their code copies, memories 17 and 18
+     - kind 3 or 4 of their code copies, memories 17 and 18, the precheck's with the frame it
+       checks
    * - code table
      - kind 3 or 4 of its entries, memory 12, with the code of the entry as the detail
    * - job manager tables
@@ -173,6 +177,21 @@ manager answers the log's tag lookup from its tag flops by slot, combinationally
 
 The bad codes of the encoder's, the precheck's, the checker's and each tier-1 engine's copy go to
 the log's ``i_copy_bad`` inputs. Tier 2 gives no bad codes of its copy, so its input is tied low.
+The encoder gives the job slot of its copy's events and the precheck the frame-buffer slot of the
+frame it checks, which ``cel_log_buffers`` turns into the job slot, frame and rung, so the kind-3,
+kind-4 and kind-12 events of these two copies name their job. The checker's and the tier-1 engines'
+copies name none. A copy reports its uncorrectable word only when the word makes a code bad, so a
+damaged code gives one kind-4 and one kind-12 event until it is broadcast again, however often it
+is read.
+
+``cel_log_buffers`` keeps, for every hard-read and recovery slot of the frame buffer, the job
+slot, frame and rung of the last plane report of that slot, which the sequencer gives as
+``o_fb_owner`` one cycle after it takes the report. Every read of the slot follows its report, so
+a frame-buffer event finds the frame that the slot holds. The table is ``HARD_SLOTS`` +
+``RECOVERY_SLOTS`` entries of flops, with one more read port for the precheck's copy events.
+
+To add a log source, append it to the source list of ``cel_top`` after the last entry, raise
+``LOG_SOURCES`` by its count, and drive it in the source block.
 
 The ``o_unload_col`` and ``o_busy`` outputs of the tier-1 and tier-2 engines are open, because
 the sequencer counts the frames of each engine and the checker counts the columns of a frame
@@ -634,8 +653,8 @@ burst of it.
      - ``NUM_WR``, ``NUM_WR``, ``AXI_DATA_W`` [``NUM_WR``], ``AXI_STRB_W`` [``NUM_WR``],
        ``NUM_WR``
      - write data, ``i_wr_dlast`` on the last beat of a request
-   * - ``o_wr_resp_valid``, ``i_wr_resp_ready``, ``o_wr_resp_err``
-     - out, in, out
+   * - ``o_wr_resp_valid``, ``i_wr_resp_ready``, ``o_wr_resp_err``, ``o_wr_resp_decerr``
+     - out, in, out, out
      - ``NUM_WR`` each
      - one response per write request
    * - ``o_busy``
@@ -667,7 +686,8 @@ Every client array is packed, indexed by client. The rules below hold at the cli
   client.
 - A write response is given after every burst of the request has been answered, with
   ``o_wr_resp_err`` set if any burst was answered SLVERR or DECERR, and it is held until
-  ``i_wr_resp_ready``. EXOKAY counts as OKAY on both sides.
+  ``i_wr_resp_ready``. ``o_wr_resp_decerr`` is set when the first of those answers was DECERR.
+  EXOKAY counts as OKAY on both sides.
 - ``AxSIZE`` is the bus width, ``AxCACHE`` 0011, ``AxPROT`` 000 and ``AxLOCK`` 0.
 - Every ready output, ``RREADY`` and ``BREADY`` included, is low while ``i_rst_n`` is low.
 
@@ -734,10 +754,12 @@ which the parity blocks follow the last payload bit without a gap.
      - 1, 1
      - registered pulses, a corrected or an uncorrectable word of the code copy or an output
        buffer
-   * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
+   * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_slot``, ``o_copy_bad``
      - out
-     - 1, 1, ``NUM_CODES``
-     - the code copy alone: registered pulses as above, and the copy's ``o_bad``
+     - 1, 1, ``SLOT_W``, ``NUM_CODES``
+     - the code copy alone: a registered pulse for a corrected word and one for the word that
+       makes a code bad (``o_rd_failed``), the job slot of the word read in the cycle before, and
+       the copy's ``o_bad``
    * - ``o_buf_corrected``, ``o_buf_failed``
      - out
      - 1, 1
@@ -1078,7 +1100,8 @@ state.
    * - ``cel_code_colmem_ecc``
      - ``RD_LATENCY`` (1 or 2)
      - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``, ``i_rd_valid``, ``i_rd_code``,
-       ``i_rd_col``, ``o_rd_word``, ``o_rd_error``, ``o_rd_corrected``, ``o_bad``, ``o_dims``
+       ``i_rd_col``, ``o_rd_word``, ``o_rd_error``, ``o_rd_failed``, ``o_rd_corrected``, ``o_bad``,
+       ``o_dims``
    * - ``cel_code_colmem``
      - ``RD_LATENCY`` (1 or 2)
      - ``i_bcast_valid``, ``i_bcast``, ``o_bcast_ack``, ``i_rd_valid``, ``i_rd_code``,
@@ -1265,14 +1288,16 @@ and the sixth and later entries of a column are ignored, so a broadcast never wr
 own code.
 
 The words are stored in a ``cel_sram_secded_1r1w`` of 65 data bits (two check groups), and
-``RD_LATENCY`` = 2 uses its output register. ``o_rd_corrected`` and ``o_rd_error`` come with
-``o_rd_word``. ``o_rd_corrected`` reports a corrected word. ``o_rd_error`` is high when the word
-read is uncorrectable or its code is marked bad, and the word must then not be used. The first
-uncorrectable word of a code sets its bit of ``o_bad`` in the next cycle, and only a
-``BC_COMMIT`` of that code clears it. A job that used the copy therefore fails, and so does every
-later job on the code, even if the failing word is never read again, until the code is broadcast
-anew. ``cel_code_colmem`` is the same copy without the three error outputs, for a reader without an
-error input. It still corrects single errors, but its uncorrectable words are not flagged.
+``RD_LATENCY`` = 2 uses its output register. ``o_rd_corrected``, ``o_rd_error`` and
+``o_rd_failed`` come with ``o_rd_word``. ``o_rd_corrected`` reports a corrected word. ``o_rd_error``
+is high when the word read is uncorrectable or its code is marked bad, and the word must then not
+be used. The first uncorrectable word of a code sets its bit of ``o_bad`` in the next cycle, and
+only a ``BC_COMMIT`` of that code clears it. A job that used the copy therefore fails, and so does
+every later job on the code, even if the failing word is never read again, until the code is
+broadcast anew. ``o_rd_failed`` is high only for an uncorrectable word of a code that is not yet
+bad, so a reader reports each marking once, however often the damaged code is read afterwards.
+``cel_code_colmem`` is the same copy without the four error outputs, for a reader without an error
+input. It still corrects single errors, but its uncorrectable words are not flagged.
 
 LFSR and scrambler
 ^^^^^^^^^^^^^^^^^^
@@ -1620,11 +1645,11 @@ same cycle.
      - out, in, out
      - ``cel_fb_llr_word_t``
      - soft stream columns of Z 4-bit LLRs
-   * - ``o_ecc_corrected``, ``o_ecc_uncorrectable``
+   * - ``o_ecc_corrected``, ``o_ecc_uncorrectable``, ``o_ecc_buffer``
      - out
-     - ``FB_STREAMS``
+     - ``FB_STREAMS``, ``FB_STREAMS``, ``cel_fb_slot_t`` [``FB_STREAMS``]
      - pulses per read stream, indexed by ``FB_STREAM_PC``, ``FB_STREAM_CHECK``,
-       ``FB_STREAM_SOFT`` and ``FB_STREAM_T1`` + engine
+       ``FB_STREAM_SOFT`` and ``FB_STREAM_T1`` + engine, with the slot of the word read
 
 While ``i_rst_n`` is low, every ready and valid output is low. The reset frees every hard-read
 slot and forgets every stream. The banks are not reset, so a word that has never been written
@@ -1692,8 +1717,9 @@ A word whose bank read found a double error has ``ecc_fail`` set, and the consum
 attempt. A soft column has ``ecc_fail`` set when the word of any plane it folds has, so a double
 error in a soft plane fails the rung as one in the hard plane does. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` pulse once for each word read with at
 least one corrected, or one uncorrectable, 64-bit group, in the cycle in which the word enters
-the lane queue. The soft stream pulses once per cycle for its three lanes together. Corrected
-data is not written back.
+the lane queue, and ``o_ecc_buffer`` names the hard-read or recovery slot of that word. The soft
+stream pulses once per cycle for its three lanes together, naming the slot of the lowest lane with
+an event. Corrected data is not written back.
 
 Bank arbitration
 ^^^^^^^^^^^^^^^^
@@ -1816,10 +1842,11 @@ syndrome, whatever the frame buffer holds there.
      - out, in, out
      - ``cel_pc_result_t``
      - job slot, buffer slot, verdict, ``ecc_fail``, ones count and syndrome weight
-   * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
+   * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_buffer``, ``o_copy_bad``
      - out
-     - 1, 1, ``NUM_CODES``
-     - registered pulses, a corrected or an uncorrectable word of the code copy; the copy's
+     - 1, 1, ``cel_fb_slot_t``, ``NUM_CODES``
+     - registered pulses, a corrected word of the code copy or the word that makes a code bad
+       (``o_rd_failed``), the frame-buffer slot of the frame whose column was read; the copy's
        ``o_bad``
 
 The following rules hold at the ports.
@@ -1978,15 +2005,15 @@ A dump issues exactly one write request:
      - out, in, out
      - 1, 1, ``AXI_DATA_W``, ``AXI_STRB_W``, 1
      - write beats of client 1
-   * - ``i_wr_resp_valid``, ``o_wr_resp_ready``, ``i_wr_resp_err``
-     - in, out, in
-     - 1, 1, 1
+   * - ``i_wr_resp_valid``, ``o_wr_resp_ready``, ``i_wr_resp_err``, ``i_wr_resp_decerr``
+     - in, out, in, in
+     - 1, 1, 1, 1
      - one response per request; ``o_wr_resp_ready`` is high out of reset
    * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
      - out
      - 1, 1, ``NUM_CODES``
-     - registered pulses, a corrected or an uncorrectable word of the code copy; the copy's
-       ``o_bad``
+     - registered pulses, a corrected word of the code copy or the word that makes a code bad
+       (``o_rd_failed``); the copy's ``o_bad``
 
 .. list-table:: cel_oc_job_t
    :header-rows: 1
@@ -2048,6 +2075,8 @@ A dump issues exactly one write request:
        ``o_rd_error``
    * - ``bus_error``
      - a write response of the frame was an error
+   * - ``bus_decerr``
+     - the first error response of the frame was DECERR, else SLVERR
    * - ``dropped``
      - the frame was dropped; every other flag is then zero
 
@@ -2216,17 +2245,27 @@ each read result on its way from the sequencer to the job manager. Its types are
      - ``NUM_CODES`` [``LOG_COPIES``]
      - bad codes of each code copy (encoder, precheck, checker, tier 2, each tier-1 engine), as
        held by the copy
+   * - ``i_copy_job``
+     - in
+     - ``cel_log_event_t`` [``LOG_COPIES``]
+     - job of the word that makes a code of the copy bad, in the cycle its bit rises (slot, tier,
+       rung and frame), where the copy names it
    * - ``o_irq_events``
      - out
      - 2
      - [0] log not empty, in every cycle, [1] an event dropped
 
 An event carries a log entry and may carry a job slot. With ``slot_valid`` set, the channel and die
-are taken from the slot's record and the tag from the job manager as the event leaves the merge.
-With ``job_end`` also set, the event ends its job, so the page is taken from the record as well,
-the detail of kind 6, 7 or 8 becomes 1 for a write job, and the record is marked empty. A slot
-whose record is empty (a job the job manager ended before handing it on, or a second end) gives
-channel, die and page 0. The source fills in every other field. The kinds, details and memory
+are taken from the slot's record as the event enters its merge queue, and the page from the record
+and the tag from the job manager as it leaves the merge. The page keeps the ``frame`` that the
+source gives, which is 0 for the end of a job. With ``job_end`` also set, the event ends its job,
+so the detail of kind 6, 7 or 8 becomes 1 for a write job and the record is marked empty, both as
+the event enters its queue. A slot whose record is empty (a job the job manager ended before
+handing it on, or a second end) gives channel, die and page 0. The source fills in every other
+field. Because the record is read at entry, an event that waits in its queue behind the end of its
+job keeps the job's channel and die. The tag and the page are read at the exit, so they stay the
+job's only while its slot is not handed to a new job, which takes longer than the merge delay in
+any practical system but is not enforced. The kinds, details and memory
 identifiers are the constants of ``cel_log_pkg``, named as in the interface chapter, and
 ``log_ecc_causes`` gives the ``IRQ_STATUS`` ECC causes of one event.
 
@@ -2240,7 +2279,7 @@ enough, which an assertion checks. Every event is reported while its job holds i
 result or an end is reported before its completion is posted, which frees the slot.
 
 A code copy whose bad codes gain a code gives kind 12 with that code as the detail and the copy's
-memory, from one merge source per copy. A copy reads one word per cycle, so it marks at most one
+memory, from one merge source per copy, with the slot, tier, rung and frame of its ``i_copy_job``. A copy reads one word per cycle, so it marks at most one
 code bad per cycle, which an assertion checks. ``COPY_BAD0`` and ``COPY_BAD1`` read the inputs
 directly.
 
@@ -2625,6 +2664,11 @@ handled.
      - out
      - 4, ``cel_log_event_t`` [4]
      - error-log events: the step's event, then one per tier-2 memory
+   * - ``o_fb_owner_valid``, ``o_fb_owner``
+     - out
+     - 1, ``cel_log_owner_t``
+     - frame-buffer slot of each plane report with the job slot, frame and rung it names, one
+       cycle after the step, for the frame-buffer events of the log
 
 While ``i_rst_n`` is low, every ready, valid and pulse output is low, and every job is forgotten.
 
@@ -2797,9 +2841,10 @@ The sequencer reports to the read-level tracker one cycle after the event that d
        counts (0 on a bypass), ``retry`` on rungs 1 to R, and the epoch latched with the base
 
 The log events of the step are a read error or wrong length of any plane report, a
-miscorrection from a checker result, a refused soft-data write and a skip verdict, whose detail
-is 0 when the read waits for tier 2 and 1 when its hard-read slot is freed and the page is read
-again in a recovery slot. A tier-2 memory report is logged with the slot, page and rung of the
+miscorrection from a checker result, a refused soft-data write, whose detail is the checker's
+first error response (2 SLVERR, 3 DECERR), and a skip verdict, whose detail is 0 when the read
+waits for tier 2 and 1 when its hard-read slot is freed and the page is read again in a recovery
+slot. A tier-2 memory report is logged with the slot, page and rung of the
 frame that tier 2 was last given, tier 2, memory 13, 14 or 15 and detail 0. Each event names its
 job slot, from which the error log takes the channel and die.
 
