@@ -2224,6 +2224,10 @@ each read result on its way from the sequencer to the job manager. Its types are
      - in
      - 1, 1, ``SLOT_W``, ``CHAN_W``, 3, ``cel_page_t``
      - write jobs handed to the encoder, recorded by slot
+   * - ``i_write_done_valid``, ``i_write_done_ready``, ``i_write_done``
+     - in
+     - 1, 1, ``cel_enc_done_t``
+     - write jobs completed by the encoder, seen on their way to the job manager
    * - ``o_tag_slot``, ``i_tag``
      - out, in
      - ``SLOT_W``, 16
@@ -2269,7 +2273,10 @@ any practical system but is not enforced. The kinds, details and memory
 identifiers are the constants of ``cel_log_pkg``, named as in the interface chapter, and
 ``log_ecc_causes`` gives the ``IRQ_STATUS`` ECC causes of one event.
 
-The record of a slot is written when its job is handed to the sequencer or the encoder. Channel,
+The record of a slot is written when its job is handed to the sequencer or the encoder. It is
+emptied by the event that ends the job, by any other read result except a dropped one, and by a
+write job that the encoder completes ``OK`` and not dropped, so every job that ends leaves no
+record behind. Channel,
 die, the job type and the record's valid bit are flops (``JOB_SLOTS`` × (``CHAN_W`` + 5) bits).
 The pages (``JOB_SLOTS`` × 32 bits) are in a ``cel_sram_1r1w``, read as an ending event leaves the
 merge, so the page joins the entry one cycle later, as it is written to the log. The table has one
@@ -2367,8 +2374,8 @@ of one of the sources.
        end
    * - copies
      - random codes of every copy marked bad, several copies in one cycle, codes cleared and marked
-       again: one kind-12 event per newly bad code with the copy's memory, ``COPY_BAD0`` and
-       ``COPY_BAD1`` after every change
+       again, each with random job fields with or without a slot: one kind-12 event per newly bad
+       code with the copy's memory and the job, ``COPY_BAD0`` and ``COPY_BAD1`` after every change
    * - job ends
      - read jobs, write jobs, and both handed on in one cycle with and without a stalled sequencer,
        each ended by a job-manager end of kind 6 to 9, some twice: channel, die, page, tag and the

@@ -29,6 +29,10 @@ module cel_err_log
     input logic [ DIE_W-1:0] i_write_job_die,
     input cel_page_t         i_write_job_page,
 
+    input logic          i_write_done_valid,
+    input logic          i_write_done_ready,
+    input cel_enc_done_t i_write_done,
+
     output logic [SLOT_W-1:0] o_tag_slot,
     input  logic [      15:0] i_tag,
 
@@ -93,6 +97,8 @@ module cel_err_log
   logic                               read_taken;
   logic                               write_taken;
   logic           [       MERGED-1:0] ended;
+  logic                               read_finished;
+  logic                               write_finished;
 
   // code copies
   logic           [    NUM_CODES-1:0] copy_bad_r            [LOG_COPIES];
@@ -146,6 +152,13 @@ module cel_err_log
   assign read_taken  = i_read_job_valid && i_read_job_ready;
   assign write_taken = i_write_job_valid && i_write_job_ready;
 
+  // A job that ends without a log event empties its record as well, so that a later job of the
+  // slot that ends before it is handed on finds none. A dropped read or a failed write is ended
+  // by the job manager's event instead.
+  assign read_finished = result_taken && (i_result.result.status != ST_ABORTED);
+  assign write_finished = i_write_done_valid && i_write_done_ready &&
+      (i_write_done.status == ST_OK) && !i_write_done.dropped;
+
   always_ff @(posedge i_clk) begin
     if (read_taken) begin
       location_r[i_read_job_slot] <= {i_read_job_channel, i_read_job_die};
@@ -159,6 +172,12 @@ module cel_err_log
     if (!i_rst_n) begin
       recorded_r <= '0;
     end else begin
+      if (read_finished) begin
+        recorded_r[i_result.result.slot] <= 1'b0;
+      end
+      if (write_finished) begin
+        recorded_r[i_write_done.slot] <= 1'b0;
+      end
       for (int s = 0; s < MERGED; s++) begin
         if (ended[s]) begin
           recorded_r[merge_event[s].slot] <= 1'b0;

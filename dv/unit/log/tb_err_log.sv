@@ -93,6 +93,9 @@ module tb_err_log;
       .i_write_job_channel(write_job_channel),
       .i_write_job_die    (write_job_die),
       .i_write_job_page   (write_job_page),
+      .i_write_done_valid (1'b0),
+      .i_write_done_ready (1'b1),
+      .i_write_done       ('0),
       .o_tag_slot         (tag_slot),
       .i_tag              (tag),
       .i_result_valid(result_valid),
@@ -298,8 +301,9 @@ module tb_err_log;
       e.tier = tier;
       e.rung = 8'(rung);
       sent[0].push_back(located(e, slot, 1));
-      recorded[slot] = 1'b0;
     end
+    // every result but a dropped one ends its job's record
+    if (status != ST_ABORTED) recorded[slot] = 1'b0;
   endtask
 
   // a job manager end event of a slot on source 0 of the top's list
