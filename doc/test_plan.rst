@@ -282,7 +282,7 @@ Top-level tests
        and ends ``UNCORRECTABLE``, one flipped frame-buffer bit on a bypassed page (found by the
        precheck and the output checker), two flipped bits once and twice (``ECC_ERROR``), a
        read-error plane on rung 0, a first read skipped to tier 2 with ``SKIP_THRESHOLD`` at 1,
-       a page read with eight more metadata bytes than it holds (every plane of the wrong
+       a page read with sixteen more metadata bytes than it holds (every plane of the wrong
        length), an ``UNCORRECTABLE`` page, a refused soft-data write (kind 11 for each frame and
        the ``BUS_ERROR`` result), a refused data write, a write job's refused payload read, a
        host timeout and an abort of a read job, the abort and the timeout of two write jobs held

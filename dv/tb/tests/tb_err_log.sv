@@ -254,9 +254,11 @@ task automatic test_err_log();
   flash[1].retention[drift_die] = 0.0;
   log_check("skip");
 
-  // every plane of a page read with eight more metadata bytes than it holds has the wrong length
+  // every plane of a page read with sixteen more metadata bytes than it holds ends early, so it
+  // has the wrong length in both builds (eight bytes, four per frame, keep the small build's beat
+  // count)
   u_apb.write_ok(REG_LADDER, 32'((ladder_word(0) & ~32'h30) | (1 << 4)));
-  job = new_read_page(RING_HOST, 0, 1, clean_die, 8, written[4].page);
+  job = new_read_page(RING_HOST, 0, 1, clean_die, 16, written[4].page);
   job.allowed = mask_of(ST_UNCORRECTABLE);
   job.check_counts = 0;
   job.soft_read_fails = 1;
