@@ -1089,7 +1089,8 @@ owns the memory. A frame-buffer event has the tier of the stream's reader (1 for
 when the event happened. Events of the sequencer carry the channel, die, page (with ``frame``) and
 rung of their frame, a tier-2 memory event those of the frame that tier 2 holds, and a
 frame-buffer event those of the frame whose plane the word belongs to. An event of the encoder's
-code copy, kind 12 included, carries the write job that read the word.
+code copy, kind 12 included, carries the write job that read the word, and one of the precheck's
+code copy the frame that it checked.
 
 ``IRQ_STATUS`` bit 5 is set in every cycle in which a source reports a corrected ECC event, and
 bit 6 in every cycle in which a source reports an uncorrectable one, including events that the log
