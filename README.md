@@ -171,7 +171,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | item | reason |
 | --- | --- |
 | The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | the run of 1,536 drifted reads with the tracker driven by the sequencer has not been seen to end on this tree within its 40-minute limit; the model gives 98.8% (`make rl-tracker-drift`) |
-| Error-log entries differ from the interface chapter (`tb-err-log` and `tb-small-err-log` fail, listed) | miscorrections decoded by tier 1 carry tier 0; a wrong-length plane on rung 1 is logged without its channel and die; a code copy with a bad word logs an uncorrectable event on every read of it, which floods the log; the other fields of the Some error-log events row below |
+| The error-log fixes have not been run at the top level (`tb-err-log` and `tb-small-err-log` listed) | the job of frame-buffer and encoder and precheck code-copy events, channel and die taken as an event enters the merge, the AXI response of a refused soft-data write, the single report of a bad code copy and the emptied record of a job that ends without an event pass the unit tests (`unit-log`, `unit-fb`, `test-oc`, `test-seq`, `unit-lib-code_colmem`), and the bench now expects tier 0 for the twin codeword's bypassed hard rungs, the job manager's `ECC_ERROR` end of the write job on the bad encoder copy and sixteen extra metadata bytes for the wrong-length page, but neither top-level bench has been built on this tree |
 | `tb-ram-fault` and `tb-small-ram-fault` fail (listed) | two flipped bits placed in a tier-1 edge-memory word and in an engine code-copy word do not set `IRQ_STATUS` bit 6; the code-copy case sets bit 5, so the two flips may lie in two SECDED groups of the stored layout, and the edge case is not analysed |
 | `tb-ram-ecc-sweep` fails, and `tb-ram-ecc` and the small-build forms have not been seen to end on this tree (listed) | in the sweep one read after a flipped bit completes `OK` with exact data and the miscorrection flag set, which the test counts as an error; the interface chapter does not say whether a flag raised on one rung and followed by a good rung is allowed. No job of its 384 ended `OK` with wrong data |
 | `unit-chan-port-large` fails on seed 1 (listed) | it ends with "slot 105 still owes 1 releases"; the channel port and its bench are unchanged, but the encoded-data sideband gained its poison bit, which changed the bench's random stimulus. The case has not been analysed, so a fault in the early release of drop entries is not ruled out |
