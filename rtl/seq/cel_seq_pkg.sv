@@ -193,6 +193,7 @@ package cel_seq_pkg;
     logic                          oc_ecc;
     logic                          oc_bus_error;
     logic                          lost;
+    logic                          oc_decerr;
   } cel_seq_event_t;
 
   // frame waiting for an engine

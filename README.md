@@ -172,15 +172,15 @@ Each figure was measured by the make target named beside it, in simulation unles
 | item | reason |
 | --- | --- |
 | The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | the run of 1,536 drifted reads with the tracker driven by the sequencer has not been seen to end on this tree within its 40-minute limit; the model gives 98.8% (`make rl-tracker-drift`) |
-| Error-log entries differ from the interface chapter (`tb-err-log` and `tb-small-err-log` fail, listed) | miscorrections decoded by tier 1 carry tier 0; a wrong-length plane on rung 1 is logged without its channel and die; a code copy with a bad word logs an uncorrectable event on every read of it, which floods the log; the other fields of the Some error-log events row below |
+| The error-log fixes have not been run at the top level (`tb-err-log` and `tb-small-err-log` listed) | the job of frame-buffer and encoder and precheck code-copy events, channel and die taken as an event enters the merge, the AXI response of a refused soft-data write, the single report of a bad code copy and the emptied record of a job that ends without an event pass the unit tests (`unit-log`, `unit-fb`, `test-oc`, `test-seq`, `unit-lib-code_colmem`), and the bench now expects tier 0 for the twin codeword's bypassed hard rungs, the job manager's `ECC_ERROR` end of the write job on the bad encoder copy and sixteen extra metadata bytes for the wrong-length page, but neither top-level bench has been built on this tree |
 | `tb-ram-fault` and `tb-small-ram-fault` fail (listed) | two flipped bits placed in a tier-1 edge-memory word and in an engine code-copy word do not set `IRQ_STATUS` bit 6; the code-copy case sets bit 5, so the two flips may lie in two SECDED groups of the stored layout, and the edge case is not analysed |
 | `tb-small-ram-ecc` fails (listed) | seed 1 runs to its end (261 s) and fails only in memories that the units chapter leaves without protection or without an action: the tier-2 code copy, the tier-2 edge FIFO and the sequencer's context and state tables give no ECC event, so `IRQ_STATUS` bits 5 and 6 stay low, and two flipped bits in a sequencer table complete no job `ECC_ERROR`. In another draw two flipped bits in word 0 of a tier-1 engine's code copy (bits 14 and 31) stopped the run on the assertion `a_column_banks` of `cel_t1_vn`, and with seed 2 two flipped bits in the tier-2 code copy (bits 0 and 13 of word 0 of list 1) left the relaxed ladder read without a completion |
 | `tb-ram-ecc` and `tb-ram-ecc-sweep` have not run on this tree (listed) | the large bench was not built after the bench's fixes; on the tree before them `tb-ram-ecc` failed with 31 errors and stopped, and `tb-ram-ecc-sweep` failed only on a flagged `OK` read that it now allows. `tb-small-ram-ecc-sweep` passes (seed 1, 122 s with `check_encoded.py`) |
 | `tb-small-read-weak-die` fails (listed) | 12 of the 24 host reads on channel 1 miss the bound beside the weak die (up to 79,867 cycles against 39,002, seed 1). The dispatch order is the specified one, but the weak die's rung-0 GC frames, each failing at the 16-pass limit of the one engine (about 1,250 cycles), hold all four hard-read slots while they wait for it. Slots are bound to the channels in turn, so each host plane waits about 1,250 cycles for a slot (about 30 alone) and host and GC first reads reach the engine one for one (48 host and 44 GC rung-0 decodes while the host reads ran). Even with a slot always free for channel 1, the GC guard of 2 gives one failing GC decode per two host frames, about 42,000 to 45,000 cycles for the 24 host reads |
 | Three mutant rows are waived, where the requirements allow two | row 31 (tier 2, equivalent, no tool proof: eqy and `equiv_simple` did not finish), row 49 (the rung-count generate loop run one step past the array, which writes nothing) and row 65 (the skip hold of a frame that is dropped, which no later event reads); the reasons are in `dv/mutants/waivers.txt`. No test kills rows 49 and 65 and no proof was run |
 | Rows 64, 66, 67, 68, 38, 71, 72 and 73 were run alone, and the other new rows only by their designers | the whole mutants stage has not run on this tree; rows 35 to 70 were drawn for the SRAM ECC, tracker, log, tier-1 packing and ladder changes, row 71 was written for the tier-2 row-list SECDED, and rows 72 and 73 for the sequencer's `ECC_ERROR` path (all three killed when run alone) |
-| Some error-log events lack a field | the frame-buffer streams give no job slot, so their events carry channel, die, tag and page 0; the sequencer gives a refused soft-data write without its AXI response (detail 0) |
-| The error log reads a job's record and tag when the event leaves its merge | a result or a job-manager end waits at most about two cycles per log source (about 64 in the large build) in the merge; a completion posted and its slot given to a new job within that time would give the event the new job's channel, die, page and tag. No test provokes it |
+| Some error-log events lack a field or a source | the code-copy events of the output checker, tier 2 and the tier-1 engines (kinds 3, 4 and 12 for memories 18, 19 and 24 + e) name no job, so their channel, die, tag, page and rung are 0 |
+| The error log reads a job's page and tag when the event leaves its merge | channel and die are taken from the job's record as an event enters the merge, but the page and the tag are read as it leaves, after at most about two cycles per merge source (about 80 in the large build); a completion posted and its slot given to a new job within that time would give the event the new job's page and tag. Taking them at entry needs a read port per source on the page table and on the job manager's tags. No test provokes it |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
 | `tb-read-abort` checks aborted and timed-out reads against 4,000 cycles of its own | the bound is tighter than the one the interface chapter gives for reads on any rung (9,911 cycles, 6,012 in the small build), which `tb-read-ladder-abort` checks, so a read of `tb-read-abort` killed in a later rung can fail it within the chapter's bound |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
