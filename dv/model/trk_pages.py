@@ -94,6 +94,7 @@ def main():
     parser.add_argument("--channels", type=int, required=True)
     parser.add_argument("--code", default=str(codec.CASES / "code_mb9.txt"))
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--reads", type=int, default=READS_PER_DIE, help="pages per die and level")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     code = codec.Code(args.code)
@@ -105,7 +106,7 @@ def main():
     for group in range(len(rl_tracker.RETENTION_MV)):
         channel = group % args.channels
         for die in range(DIES):
-            for index in range(READS_PER_DIE):
+            for index in range(args.reads):
                 page_type = int(rng.integers(0, tlc_channel.PAGE_TYPES))
                 for frame, page, data_seed, transmitted in frames(code, args.z, group, channel, die,
                                                                   index, page_type):

@@ -3,6 +3,7 @@ localparam logic [15:0] REG_TRACKER = 16'h21C;
 localparam logic [15:0] REG_RL_OFFSET = 16'h600;
 localparam int TRK_LEVELS = 4;
 localparam int TRK_WARMUP = 16;
+localparam int TRK_READS = 48;
 localparam int TRK_SWEEP_LOW = -40;
 localparam int TRK_SWEEP_HIGH = 24;
 localparam int TRK_MIN_COUNTED = 1000;
@@ -183,11 +184,14 @@ task automatic test_rl_tracker();
   int all_counted = 0;
   int all_within = 0;
   real share;
-  int reads_per_die = 0;
+  int reads_per_die = sectors(TRK_READS);
+  int expected_counted = 0;
+  int done = 0;
+  int past_rung0 = 0;
+  int uncorrectable = 0;
+  int within_so_far = 0;
   reads_watched = 1;
 
-  // a shorter run for diagnosis, which then counts too few reads to pass
-  void'($value$plusargs("TRK_READS=%d", reads_per_die));
   foreach (counted[g]) begin
     counted[g] = 0;
     near_best[g] = 0;
@@ -209,6 +213,18 @@ task automatic test_rl_tracker();
   trk_load_pages(pages_path);
   u_apb.write_ok(REG_TRACKER, tracker_word);
 
+  // the short run reads the first +SECTORS pages of every die
+  for (int g = 0; g < TRK_LEVELS; g++)
+    for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
+      if (trk_sectors[g][d].size() < reads_per_die)
+        tb_error($sformatf("%s holds %0d pages of group %0d die %0d, fewer than %0d", pages_path,
+                           trk_sectors[g][d].size(), g, d, reads_per_die));
+      else
+        trk_sectors[g][d] = trk_sectors[g][d][0:reads_per_die-1];
+      expected_counted += trk_sectors[g][d].size() > TRK_WARMUP ?
+          trk_sectors[g][d].size() - TRK_WARMUP : 0;
+    end
+
   for (int pass = 0; pass * NUM_CHANNELS < TRK_LEVELS; pass++) begin
     int next[TRK_LEVELS][DIES_PER_CHANNEL];
     cel_tb_trk_read open[TRK_LEVELS][DIES_PER_CHANNEL];
@@ -219,8 +235,6 @@ task automatic test_rl_tracker();
         u_apb.write_ok(rl_offset_reg(g % NUM_CHANNELS, d), 0);
         next[g][d] = 0;
         open[g][d] = null;
-        if (reads_per_die > 0 && reads_per_die < trk_sectors[g][d].size())
-          trk_sectors[g][d] = trk_sectors[g][d][0:reads_per_die-1];
         left += trk_sectors[g][d].size();
       end
 
@@ -241,7 +255,18 @@ task automatic test_rl_tracker();
             if (read.index >= TRK_WARMUP) begin
               counted[g]++;
               type_counted[read.page_type]++;
-              if (distance <= 1) near_best[g]++;
+              if (distance <= 1) begin
+                near_best[g]++;
+                within_so_far++;
+              end
+            end
+            done++;
+            if (read.job.cpl_rung != 0) past_rung0++;
+            if (read.job.status == ST_UNCORRECTABLE) uncorrectable++;
+            if (done % 64 == 0) begin
+              $display("tracker run: pass %0d, %0d reads at cycle %0d, %0d past rung 0, %0d uncorrectable, %0d counted within one step",
+                       pass, done, cycle, past_rung0, uncorrectable, within_so_far);
+              $fflush();
             end
             if (trk_fd != 0) begin
               $fwrite(trk_fd, "trk tag %0d group %0d ch %0d die %0d index %0d type %0d base %0d best",
@@ -272,10 +297,14 @@ task automatic test_rl_tracker();
     all_counted += counted[g];
     all_within += near_best[g];
   end
+  $display("tracker run: %0d reads in %0d cycles, %0d past rung 0, %0d uncorrectable", done, cycle,
+           past_rung0, uncorrectable);
   share = all_counted == 0 ? 0.0 : real'(all_within) / real'(all_counted);
   $display("tracker run: %0d of %0d counted reads within one step of the best level, %0.1f%% (target %0.0f%%)",
            all_within, all_counted, 100.0 * share, 100.0 * TRK_TARGET);
-  if (all_counted < TRK_MIN_COUNTED)
+  if (all_counted != expected_counted)
+    tb_error($sformatf("tracker run counted %0d reads, expected %0d", all_counted, expected_counted));
+  if (reads_per_die == TRK_READS && all_counted < TRK_MIN_COUNTED)
     tb_error($sformatf("tracker run counted %0d reads, fewer than %0d", all_counted, TRK_MIN_COUNTED));
   foreach (type_counted[t])
     if (type_counted[t] == 0) tb_error($sformatf("tracker run counted no read of page type %0d", t));
