@@ -261,8 +261,9 @@ Top-level tests
        offset its predecessor left. At submission the bench sweeps every offset from −40 to 24
        on the NAND model, outside the block, and counts the raw bit errors of the sector. A read
        after the first 16 of its die counts, and is within one step when its rung-0 offset is
-       within one step of an offset with the fewest errors. At least 1,000 reads must count, of
-       all three page types, and 95% of them must be within one step. ``trk_check.py`` then
+       within one step of an offset with the fewest errors. Every read after the 16th of each die
+       must count, the counted reads must hold all three page types, and 95% of them must be
+       within one step. At full length (``tb-rl-tracker-full``) at least 1,000 reads must count. ``trk_check.py`` then
        replays every hard read and success of the run through ``rl_tracker.py`` and compares the
        die's predicted offset with every rung-0 request. The two frames of a small-build sector
        may report in either order, so every order the ladder allows is tried and the states are
@@ -386,6 +387,14 @@ fault it is written for:
      - the codes still alternate on every channel, and code 0 still has reads in flight during
        the rewrite. The timed groups keep 16 pages per channel, so the switch-cost bound and its
        sensitivity check are those of the full run.
+   * - ``rl-tracker``
+     - 20 pages per die and retention level instead of 48 (``TB_TRK_SHORT_READS``), so 128 reads
+       count instead of 1,024
+     - every die of every level still starts at offset 0 with 16 uncounted reads to converge, and
+       the counted reads are held to the same 95% share. With the enable bit of ``TRACKER`` clear
+       every offset stays at 0, at least three steps from the best level of every page at 180
+       and 240 mV (best offsets −8 to −4 on seed 1), so at most the 64 counted reads at 60 and
+       120 mV can be within one step, half of the 128
    * - ``gc-guard``
      - host and GC rings of 8 and 16 entries instead of 16 and 32
      - each phase still fills both rings, wraps them and ends on a GC descriptor, and

@@ -105,7 +105,7 @@ filled, so it compiles only the C++ files that its changed line alters. `dv/run_
 the wall time of every target of a run to `durations.txt` in its log folder, and
 `dv/test_durations.txt` is a copy of that file from a `.ci/run`.
 
-Six of the longest top-level tests run in `make test` with fewer pages on seed `TB_SEED` (1). Their
+Seven of the longest top-level tests run in `make test` with fewer pages on seed `TB_SEED` (1). Their
 full-length runs have their own targets and are kept out of `make ci` for their run time. The
 section Short runs of `doc/test_plan.rst` gives each short run and what it still finds.
 
@@ -117,6 +117,7 @@ section Short runs of `doc/test_plan.rst` gives each short run and what it still
 | `tb-read-abort`, `tb-small-read-abort` | `tb-read-abort-full`, `tb-small-read-abort-full` |
 | `tb-read-codes`, `tb-small-read-codes` | `tb-read-codes-full`, `tb-small-read-codes-full` |
 | `tb-gc-guard` | `tb-gc-guard-full` |
+| `tb-rl-tracker`, `tb-small-rl-tracker` | `tb-rl-tracker-full`, `tb-small-rl-tracker-full` |
 
 Other targets kept out of `make ci` because of their run time: `make t2-target`,
 `make tb-read-throughput`, `make synth`, `make -C syn synth-top`, `synth-t1` and `synth-t2`.
@@ -155,6 +156,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
+| read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | no figure, the run stops at the bench's 3,000,000-cycle limit (known issue). Up to there, 523 of 523 counted reads within one step (256 at 60 mV, 256 at 120 mV, 11 at 180 mV) over 936 reads | `make tb-small-rl-tracker-full` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran, including 384 jobs of `tb-ram-ecc-sweep` with 49 flipped single and double bits | `make test` |
@@ -170,7 +172,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | the run of 1,536 drifted reads with the tracker driven by the sequencer has not been seen to end on this tree within its 40-minute limit; the model gives 98.8% (`make rl-tracker-drift`) |
+| The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | every tracker run reaches the bench's limit of 3,000,000 cycles before its last read. The small-build full run stopped after 936 of 1,536 reads (45 minutes on a shared machine), with all 523 counted reads so far within one step, and `trk_check.py` found every rung-0 offset of those reads as the tracker model predicts. The short run of 640 reads stopped after 571 (also 45 minutes, far over its 10-minute aim), with 90 of 91 counted reads within one step. Reads at 60 and 120 mV take about 2,200 cycles each, because the one tier-1 engine of the small build decodes both frames of 16 dies' reads in turn. Until a die's offset has moved, reads at 180 and 240 mV exhaust the four retries, go on to the soft and relaxed rungs and some end `UNCORRECTABLE`, about 9,000 cycles per read. The large-build runs have not been run on this tree. The model gives 98.8% (`make rl-tracker-drift`) |
 | Error-log entries differ from the interface chapter (`tb-err-log` and `tb-small-err-log` fail, listed) | miscorrections decoded by tier 1 carry tier 0; a wrong-length plane on rung 1 is logged without its channel and die; a code copy with a bad word logs an uncorrectable event on every read of it, which floods the log; the other fields of the Some error-log events row below |
 | `tb-ram-fault` and `tb-small-ram-fault` fail (listed) | two flipped bits placed in a tier-1 edge-memory word and in an engine code-copy word do not set `IRQ_STATUS` bit 6; the code-copy case sets bit 5, so the two flips may lie in two SECDED groups of the stored layout, and the edge case is not analysed |
 | `tb-ram-ecc-sweep` fails, and `tb-ram-ecc` and the small-build forms have not been seen to end on this tree (listed) | in the sweep one read after a flipped bit completes `OK` with exact data and the miscorrection flag set, which the test counts as an error; the interface chapter does not say whether a flag raised on one rung and followed by a good rung is allowed. No job of its 384 ended `OK` with wrong data |
