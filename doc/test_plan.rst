@@ -263,9 +263,9 @@ Top-level tests
        after the first 16 of its die counts, and is within one step when its rung-0 offset is
        within one step of an offset with the fewest errors. Every read after the 16th of each die
        must count, the counted reads must hold all three page types, and 95% of them must be
-       within one step. At full length (``tb-rl-tracker-full``) at least 1,000 reads must count. ``trk_check.py`` then
-       replays every hard read and success of the run through ``rl_tracker.py`` and compares the
-       die's predicted offset with every rung-0 request. The two frames of a small-build sector
+       within one step. At full length (``tb-rl-tracker-full``) at least 1,000 reads must count.
+       ``trk_check.py`` then replays every hard read and success of the run through
+       ``rl_tracker.py`` and compares the die's predicted offset with every rung-0 request. The two frames of a small-build sector
        may report in either order, so every order the ladder allows is tried and the states are
        narrowed by the next request.
    * - ``tb-rl-tracker-ladder``
