@@ -106,7 +106,7 @@ filled, so it compiles only the C++ files that its changed line alters. `dv/run_
 the wall time of every target of a run to `durations.txt` in its log folder, and
 `dv/test_durations.txt` is a copy of that file from a `.ci/run`.
 
-Six of the longest top-level tests run in `make test` with fewer pages on seed `TB_SEED` (1). Their
+Seven of the longest top-level tests run in `make test` with fewer pages on seed `TB_SEED` (1). Their
 full-length runs have their own targets and are kept out of `make ci` for their run time. The
 section Short runs of `doc/test_plan.rst` gives each short run and what it still finds.
 
@@ -118,6 +118,7 @@ section Short runs of `doc/test_plan.rst` gives each short run and what it still
 | `tb-read-abort`, `tb-small-read-abort` | `tb-read-abort-full`, `tb-small-read-abort-full` |
 | `tb-read-codes`, `tb-small-read-codes` | `tb-read-codes-full`, `tb-small-read-codes-full` |
 | `tb-gc-guard` | `tb-gc-guard-full` |
+| `tb-rl-tracker`, `tb-small-rl-tracker` | `tb-rl-tracker-full`, `tb-small-rl-tracker-full` |
 
 Other targets kept out of `make ci` because of their run time: `make t2-target`,
 `make tb-read-throughput`, `make synth`, `make -C syn synth-top`, `synth-t1` and `synth-t2`.
@@ -156,6 +157,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
+| read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | no figure, the run stops at the bench's 3,000,000-cycle limit (known issue). Up to there, 523 of 523 counted reads within one step (256 at 60 mV, 256 at 120 mV, 11 at 180 mV) over 936 reads | `make tb-small-rl-tracker-full` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran, including 384 jobs of `tb-ram-ecc-sweep` with 49 flipped single and double bits on an earlier tree and 192 jobs of `tb-small-ram-ecc-sweep` with 35 single and 23 double faults | `make test` |
@@ -171,7 +173,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | the run of 1,536 drifted reads with the tracker driven by the sequencer has not been seen to end on this tree within its 40-minute limit; the model gives 98.8% (`make rl-tracker-drift`) |
+| The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | every tracker run reaches the bench's limit of 3,000,000 cycles before its last read. The small-build full run stopped after 936 of 1,536 reads (45 minutes on a shared machine), with all 523 counted reads so far within one step, and `trk_check.py` found every rung-0 offset of those reads as the tracker model predicts. The short run of 640 reads stopped after 571 (also 45 minutes, far over its 10-minute aim), with 90 of 91 counted reads within one step. Reads at 60 and 120 mV take about 2,200 cycles each, because the one tier-1 engine of the small build decodes both frames of 16 dies' reads in turn. Until a die's offset has moved, reads at 180 and 240 mV exhaust the four retries, go on to the soft and relaxed rungs and some end `UNCORRECTABLE`, about 9,000 cycles per read. The large-build runs have not been run on this tree. The model gives 98.8% (`make rl-tracker-drift`) |
 | The error-log fixes have not been run at the top level (`tb-err-log` and `tb-small-err-log` listed) | the job of frame-buffer and encoder and precheck code-copy events, channel and die taken as an event enters the merge, the AXI response of a refused soft-data write, the single report of a bad code copy and the emptied record of a job that ends without an event pass the unit tests (`unit-log`, `unit-fb`, `test-oc`, `test-seq`, `unit-lib-code_colmem`), and the bench now expects tier 0 for the twin codeword's bypassed hard rungs, the job manager's `ECC_ERROR` end of the write job on the bad encoder copy and sixteen extra metadata bytes for the wrong-length page, but neither top-level bench has been built on this tree |
 | `tb-ram-fault` and `tb-small-ram-fault` fail (listed) | two flipped bits placed in a tier-1 edge-memory word and in an engine code-copy word do not set `IRQ_STATUS` bit 6; the code-copy case sets bit 5, so the two flips may lie in two SECDED groups of the stored layout, and the edge case is not analysed |
 | `tb-small-ram-ecc` fails (listed) | seed 1 runs to its end (261 s) and fails only in memories that the units chapter leaves without protection or without an action: the tier-2 code copy, the tier-2 edge FIFO and the sequencer's context and state tables give no ECC event, so `IRQ_STATUS` bits 5 and 6 stay low, and two flipped bits in a sequencer table complete no job `ECC_ERROR`. In another draw two flipped bits in word 0 of a tier-1 engine's code copy (bits 14 and 31) stopped the run on the assertion `a_column_banks` of `cel_t1_vn`, and with seed 2 two flipped bits in the tier-2 code copy (bits 0 and 13 of word 0 of list 1) left the relaxed ladder read without a completion |
