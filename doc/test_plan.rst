@@ -264,9 +264,11 @@ Top-level tests
        within one step of an offset with the fewest errors. Every read after the 16th of each die
        must count, the counted reads must hold all three page types, and 95% of them must be
        within one step. At full length (``tb-rl-tracker-full``) at least 1,000 reads must count.
-       ``trk_check.py`` then replays every hard read and success of the run through
-       ``rl_tracker.py`` and compares the die's predicted offset with every rung-0 request. The two frames of a small-build sector
-       may report in either order, so every order the ladder allows is tried and the states are
+       The short run may take 8,000,000 cycles and the full run 20,000,000 (``+MAX_CYCLES``),
+       against the bench's 3,000,000 for every other test. ``trk_check.py`` then replays every
+       hard read and success of the run through ``rl_tracker.py`` and compares the die's
+       predicted offset with every rung-0 request. The two frames of a small-build sector may
+       report in either order, so every order the ladder allows is tried and the states are
        narrowed by the next request.
    * - ``tb-rl-tracker-ladder``
      - design review finding 10: two pages on one die at 520 mV of retention loss climb the whole

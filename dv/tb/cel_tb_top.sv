@@ -5,6 +5,9 @@ module cel_tb_top;
 
   localparam longint unsigned MAX_CYCLES = 3_000_000;
 
+  // the tracker runs read many more pages than the other tests, so they raise the limit
+  longint unsigned max_cycles = MAX_CYCLES;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -318,8 +321,9 @@ module cel_tb_top;
   end
 
   initial begin
-    repeat (MAX_CYCLES) @(posedge clk);
-    $display("FAIL: tb-%s: no end after %0d cycles", test_name, MAX_CYCLES);
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    repeat (max_cycles) @(posedge clk);
+    $display("FAIL: tb-%s: no end after %0d cycles", test_name, max_cycles);
     $fatal(1);
   end
 

@@ -214,32 +214,37 @@ TB_TRK_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilat
 	+JOB_LOG=$(1)/$(2).job.log +TRK_LOG=$(1)/$(2).trk.log \
 	+TRACKER=$(TB_TRK_WORD) $(4) > $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
-# make test reads the first TB_TRK_SHORT_READS pages of every die, and the -full targets all 48
+# make test reads the first TB_TRK_SHORT_READS pages of every die, and the -full targets all 48;
+# both need more cycles than the bench's default limit
 TB_TRK_SHORT_READS := 20
+TB_TRK_SHORT_CYCLES := 8000000
+TB_TRK_FULL_CYCLES := 20000000
 
-# $(1) bench folder, $(2) target name, $(3) Z, $(4) channels, $(5) pages per die, empty for all
+# $(1) bench folder, $(2) target name, $(3) Z, $(4) channels, $(5) pages per die, empty for all,
+# $(6) cycle limit
 define TB_TRK_TARGET_RUN
 	$(PYTHON) dv/model/trk_pages.py --z $(3) --channels $(4) --seed $(TB_SEED) \
 		$(if $(5),--reads $(5)) --out $(1)/$(2).pages
-	$(call TB_TRK_RUN_IN,$(1),$(2),rl-tracker,+PAGES=$(1)/$(2).pages $(if $(5),+SECTORS=$(5)))
+	$(call TB_TRK_RUN_IN,$(1),$(2),rl-tracker,+PAGES=$(1)/$(2).pages $(if $(5),+SECTORS=$(5)) \
+		+MAX_CYCLES=$(6))
 	$(PYTHON) dv/model/trk_check.py --self-test $(1)
 	$(PYTHON) dv/model/trk_check.py --pages $(1)/$(2).pages --nand $(1)/$(2).nand.log \
 		--job $(1)/$(2).job.log --trk $(1)/$(2).trk.log
 endef
 
 tb-rl-tracker: $(TB_BIN)
-	$(call TB_TRK_TARGET_RUN,$(TB_DIR),tb-rl-tracker,256,4,$(TB_TRK_SHORT_READS))
+	$(call TB_TRK_TARGET_RUN,$(TB_DIR),tb-rl-tracker,256,4,$(TB_TRK_SHORT_READS),$(TB_TRK_SHORT_CYCLES))
 
 tb-small-rl-tracker: $(TB_SMALL_BIN)
-	$(call TB_TRK_TARGET_RUN,$(TB_SMALL_DIR),tb-small-rl-tracker,128,2,$(TB_TRK_SHORT_READS))
+	$(call TB_TRK_TARGET_RUN,$(TB_SMALL_DIR),tb-small-rl-tracker,128,2,$(TB_TRK_SHORT_READS),$(TB_TRK_SHORT_CYCLES))
 
 # full-length runs, kept out of make test
 .PHONY: tb-rl-tracker-full tb-small-rl-tracker-full
 tb-rl-tracker-full: $(TB_BIN)
-	$(call TB_TRK_TARGET_RUN,$(TB_DIR),tb-rl-tracker-full,256,4)
+	$(call TB_TRK_TARGET_RUN,$(TB_DIR),tb-rl-tracker-full,256,4,,$(TB_TRK_FULL_CYCLES))
 
 tb-small-rl-tracker-full: $(TB_SMALL_BIN)
-	$(call TB_TRK_TARGET_RUN,$(TB_SMALL_DIR),tb-small-rl-tracker-full,128,2)
+	$(call TB_TRK_TARGET_RUN,$(TB_SMALL_DIR),tb-small-rl-tracker-full,128,2,,$(TB_TRK_FULL_CYCLES))
 
 tb-rl-tracker-ladder: $(TB_BIN)
 	$(call TB_TRK_RUN_IN,$(TB_DIR),tb-rl-tracker-ladder,rl-tracker-ladder)
