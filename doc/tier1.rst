@@ -218,8 +218,8 @@ An edge is therefore always read after its own update of the previous pass is vi
 
 Pass 0 loads. T and S start at zero. Each column is evaluated as in a decoding pass, with these
 differences: the new edge states are 0, the old messages X_e and the old decisions are taken as 0,
-and no totals are read. Once pass 0 is visible, T_c is the XOR of the first messages of the
-check's edges and S = H·y.
+and no totals or edge words are read. Once pass 0 is visible, T_c is the XOR of the first
+messages of the check's edges and S = H·y.
 
 Edge memory
 ~~~~~~~~~~~

@@ -1462,9 +1462,9 @@ The following rules hold at the ports.
 
 - The edge memory and the channel and decision memory are ``cel_sram_parity_1r1w`` RAMs. A
   parity error on a word read by the decode or the corrected-bit count clears ``converged`` in
-  that frame's result, which is then reported as decoded without convergence. Edge words read in
-  pass 0 and scan words past the frame's last column are not checked, because this frame has not
-  written them. An error on a word read by the unload only pulses ``o_ecc_error``.
+  that frame's result, which is then reported as decoded without convergence. Pass 0 reads no
+  edge word, and scan words past the frame's last column are not checked, because this frame has
+  not written them. An error on a word read by the unload only pulses ``o_ecc_error``.
 
 - The code copy and the reach table are ``cel_sram_secded_1r1w`` RAMs, so a single error is
   corrected and the decode goes on unchanged. An uncorrectable word marks the engine's copy of

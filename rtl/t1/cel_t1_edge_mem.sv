@@ -19,8 +19,6 @@ module cel_t1_edge_mem
     input  logic [SLOTS-1:0][  WORD_W-1:0] i_raddr,
     output logic [SLOTS-1:0][Z*EDGE_W-1:0] o_rdata,
 
-    // words read in the first pass were not written by this decode
-    input  logic i_first_pass2,
     output logic o_error3
 );
 
@@ -49,12 +47,11 @@ module cel_t1_edge_mem
         i_we[j] && i_re[j] |-> i_waddr[j] != i_raddr[j]);
   end
 
-  // parity error of a word written in this decode
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error3_r <= 1'b0;
     end else begin
-      error3_r <= (bank_error != '0) && !i_first_pass2;
+      error3_r <= bank_error != '0;
     end
   end
 

@@ -464,6 +464,7 @@ module cel_t1_engine
       .i_live0     (issue_live),
       .i_word0     (issue_word),
       .i_valid1    (pipe_valid[1]),
+      .i_pass0_1   (pipe_pass0[1]),
       .i_shift1    (pipe_shift[1]),
       .i_live1     (pipe_live[1]),
       .o_edge_re   (edge_re),
@@ -505,7 +506,6 @@ module cel_t1_engine
       .i_re         (edge_lo_re),
       .i_raddr      (edge_lo_raddr),
       .o_rdata      (edge_lo_rdata),
-      .i_first_pass2(pipe_pass0[2]),
       .o_error3     (edge_lo_error3)
   );
 
@@ -518,7 +518,6 @@ module cel_t1_engine
       .i_re         (edge_hi_re),
       .i_raddr      (edge_hi_raddr),
       .o_rdata      (edge_hi_rdata),
-      .i_first_pass2(pipe_pass0[2]),
       .o_error3     (edge_hi_error3)
   );
 

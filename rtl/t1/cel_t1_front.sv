@@ -25,6 +25,7 @@ module cel_t1_front
 
     // stage 1: gather shift and edge read
     input  logic                         i_valid1,
+    input  logic                         i_pass0_1,
     input  logic [SLOTS-1:0][   Z_W-1:0] i_shift1,
     input  logic [SLOTS-1:0]             i_live1,
     output logic [SLOTS-1:0]             o_edge_re,
@@ -93,7 +94,9 @@ module cel_t1_front
     end
   end
 
-  assign o_edge_re    = i_valid1 ? i_live1 : '0;
+  // Pass 0 reads no edge word, because the frame has not written its words yet. Every edge word
+  // that is read is therefore checked.
+  assign o_edge_re    = (i_valid1 && !i_pass0_1) ? i_live1 : '0;
   assign o_edge_raddr = raddr_r;
 
   // stages 1 to 3, one module per slot so that synthesis maps the slots one at a time
