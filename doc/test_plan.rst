@@ -200,10 +200,11 @@ Top-level tests
      - flips placed with ``ram_flip_on_read`` in the memories of the first tier-1 engine, which the
        bench builds as a hierarchical block: two bits of an edge-memory bank and of two banks of
        the channel and decision memory, one bit of the code copy and of the reach table, then two
-       bits of the code copy. Reads of noisy pages run in rounds until each flip is placed. After
-       each double flip ``IRQ_STATUS`` bit 6 must be set, the reads may end ``UNCORRECTABLE``, and
-       after a single flip they must end ``OK`` with their data. Code 0 is then loaded again, and
-       every read after that must end ``OK``. All 10 bits must have been flipped. The read model
+       bits of the code copy once code 0 has been loaded again to clear the single flips. Reads of
+       noisy pages run in rounds until each flip is placed. After each double flip
+       ``IRQ_STATUS`` bit 6 must be set, the reads may end ``UNCORRECTABLE``, and after a single
+       flip they must end ``OK`` with their data. Code 0 is then loaded again, and every read after
+       that must end ``OK``. All 10 bits must have been flipped. The read model
        is not run, because the faults change outcomes that it does not predict.
    * - ``tb-read-ladder``
      - pages of ``dv/tests/cases/ladder_cases.txt`` (see `Ladder cases`_), each programmed with

@@ -60,7 +60,10 @@ task automatic test_ram_fault();
   ram_fault_case({engine, ".u_code.u_words"}, 3, -1, written, next, reads);
   ram_fault_case({engine, ".u_code.u_starts"}, 2, -1, written, next, reads);
 
-  // a double error marks the engine's copy of code 0 bad until the code is loaded again
+  // A single flip stays in the copy until the code is loaded again, and the next read of any word
+  // may find that word again, where two more flips in its group are beyond SECDED. The copy is
+  // therefore loaded afresh before the double error, which marks it bad until the next load.
+  fw_load_code(0, code_file("code_mb9.txt"));
   ram_fault_case({engine, ".u_code.u_words"}, 10, 11, written, next, reads);
   fw_load_code(0, code_file("code_mb9.txt"));
   for (int i = 0; i < 4 * NUM_CHANNELS; i++) begin
