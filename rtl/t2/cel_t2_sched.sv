@@ -111,6 +111,9 @@ module cel_t2_sched
   logic                                                replay_valid;
   cel_t2_pair_t                                        replay_data;
   logic                                                replay_error;
+  logic                                                replay_corrected;
+  logic [                  $clog2(REPLAY_DEPTH + 1)-1:0] replay_count;
+  logic                                                unused_replay;
   logic                                                replay_bad;
   logic                                                replay_pop;
 
@@ -390,10 +393,13 @@ module cel_t2_sched
       .o_valid        (replay_valid),
       .i_ready        (replay_pop),
       .o_data         (replay_data),
-      .o_corrected    (),
+      .o_corrected    (replay_corrected),
       .o_uncorrectable(replay_error),
-      .o_count        ()
+      .o_count        (replay_count)
   );
+
+  // single errors are corrected in the queue, and its fill is not needed
+  assign unused_replay = ^{replay_corrected, replay_count};
 
   // Pass 2 starts a layer once its last pair is in the queue. The last pair of the next layer
   // may be issued in the cycle in which pass 2 takes the last pair of the open layer. A pair
