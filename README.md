@@ -172,7 +172,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | --- | --- |
 | The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | the run of 1,536 drifted reads with the tracker driven by the sequencer has not been seen to end on this tree within its 40-minute limit; the model gives 98.8% (`make rl-tracker-drift`) |
 | Error-log entries differ from the interface chapter (`tb-err-log` and `tb-small-err-log` fail, listed) | miscorrections decoded by tier 1 carry tier 0; a wrong-length plane on rung 1 is logged without its channel and die; a code copy with a bad word logs an uncorrectable event on every read of it, which floods the log; the other fields of the Some error-log events row below |
-| `tb-ram-fault` has not been run on this tree (listed) | the large build of the bench was not run after tier 1 stopped reading edge words in pass 0 and the test began to load code 0 again before its double code-copy flip; `tb-small-ram-fault` passes with both changes |
 | `tb-ram-ecc-sweep` fails, and `tb-ram-ecc` and the small-build forms have not been seen to end on this tree (listed) | in the sweep one read after a flipped bit completes `OK` with exact data and the miscorrection flag set, which the test counts as an error; the interface chapter does not say whether a flag raised on one rung and followed by a good rung is allowed. No job of its 384 ended `OK` with wrong data |
 | `unit-chan-port-large` fails on seed 1 (listed) | it ends with "slot 105 still owes 1 releases"; the channel port and its bench are unchanged, but the encoded-data sideband gained its poison bit, which changed the bench's random stimulus. The case has not been analysed, so a fault in the early release of drop entries is not ruled out |
 | `tb-small-read-weak-die` fails (listed) | host reads on channel 1 take up to 52,971 cycles beside the weak die against the bound of 39,002, because the weak die's failing rung-0 decodes hold the small build's one tier-1 engine to its pass limit |
