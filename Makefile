@@ -87,7 +87,8 @@ TB_SMALL_TESTS := $(filter tb-small-%,$(TB_TESTS))
 T1_UNIT_TESTS := $(filter test-t1-%,$(UNIT_TESTS))
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
-	  --limit 2400 --durations dv/test_durations.txt \
+	  --limit 2400 $(foreach t,$(TB_TRK_SHORT_TARGETS),--limit-of $(t)=$(TB_TRK_SHORT_LIMIT)) \
+	  --durations dv/test_durations.txt \
 	  --targets $(MODEL_TESTS) $(filter-out $(T1_UNIT_TESTS),$(UNIT_TESTS)) \
 	  --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
 	  $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS)) \

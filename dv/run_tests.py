@@ -130,6 +130,8 @@ def main():
     parser.add_argument("--durations", help="table of target and seconds, read for the order")
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--limit", type=int, default=1200, help="wall-clock seconds per target")
+    parser.add_argument("--limit-of", action="append", default=[], metavar="TARGET=SECONDS",
+                        help="wall-clock limit of one target in place of --limit")
     parser.add_argument("--prebuild", action=OrderedArgs,
                         help="make target built before the --after targets that follow it")
     parser.add_argument("--after", nargs="*", action=OrderedArgs,
@@ -138,6 +140,10 @@ def main():
     args = parser.parse_args()
     sequence = getattr(args, "sequence", None) or []
     jobs = plan(sequence, read_durations(args.durations))
+    limits = {}
+    for item in args.limit_of:
+        name, _, secs = item.partition("=")
+        limits[name] = int(secs)
     tests = [j for j in jobs if not j.is_build]
     if not tests:
         print("FAIL: no test targets")
@@ -192,7 +198,8 @@ def main():
             if job.is_build:
                 passed, reason, secs, log = build(job.name, args.log_dir)
             elif made:
-                passed, reason, secs, log = run(job.name, args.log_dir, args.limit)
+                passed, reason, secs, log = run(job.name, args.log_dir,
+                                                limits.get(job.name, args.limit))
             else:
                 passed, reason, secs, log = False, "%s failed" % job.needs.name, 0.0, None
             with lock:

@@ -92,7 +92,7 @@ TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
 # sources with the same options, so its engine block is the same C++ and comes from the cache.
 # the generated code is compiled at -O1, because -O0 simulated the read path five times slower
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
-TB_LOCK ?= $(TB_DIR)/build.lock
+TB_LOCK ?=
 TB_HIER := dv/tb/cel_tb_hier.vlt
 TB_VFLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style --x-assign unique \
 	--x-initial unique --timescale 1ns/1ps -Idv/tb --output-split 5000 --output-split-cfuncs 1000 \
@@ -117,13 +117,13 @@ tb-build: $(TB_BIN)
 
 tb-small-build: $(TB_SMALL_BIN)
 
-# both benches, one after the other under the lock
+# both benches
 tb-build-all: $(TB_BIN) $(TB_SMALL_BIN)
 
 # bench binary: $(1) bench folder, $(2) file list
 define TB_COMPILE
-	@mkdir -p $(1) $(dir $(TB_LOCK))
-	flock $(TB_LOCK) sh -c '$(call TB_VERILATE,$(1)/obj,$(2),cel_tb_top,Vcel_tb_top,$(1)/build.log)' \
+	@mkdir -p $(1) $(dir $(or $(TB_LOCK),$(1)/build.lock))
+	flock $(or $(TB_LOCK),$(1)/build.lock) sh -c '$(call TB_VERILATE,$(1)/obj,$(2),cel_tb_top,Vcel_tb_top,$(1)/build.log)' \
 		|| { tail -40 $(1)/build.log; exit 1; }
 endef
 
@@ -217,6 +217,11 @@ TB_TRK_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilat
 # make test reads the first TB_TRK_SHORT_READS pages of every die, and the -full targets all 48;
 # both need more cycles than the bench's default limit
 TB_TRK_SHORT_READS := 20
+
+# make test gives the two short runs 25 minutes of wall-clock time instead of 40, because neither
+# has been seen to end within its cycle limit and both would otherwise set the length of CI
+TB_TRK_SHORT_TARGETS := tb-rl-tracker tb-small-rl-tracker
+TB_TRK_SHORT_LIMIT := 1500
 TB_TRK_SHORT_CYCLES := 8000000
 TB_TRK_FULL_CYCLES := 20000000
 

@@ -93,14 +93,14 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang on both builds and on the tier-2 file list), `elab`
 (Yosys: no latch, loop, undriven or multiply driven net; the tier-1 engine is elaborated once on
 its own and `cel_top` with its engines as black boxes), `test` (every model, unit and top-level
-test of both builds, each with a 40-minute wall-clock limit, longest first from
+test of both builds, each with a 40-minute wall-clock limit (25 minutes for the short tracker runs, which have not been seen to end), longest first from
 `dv/test_durations.txt`) and `mutants` (every row of `dv/mutants/mutants.tsv` on a copy of the
 tree, rows on the longest tests first; a row whose test is listed in `dv/known_failures.txt` is reported as not run, because a test that fails unmutated cannot kill it). Tools: Verilator 5, slang, Yosys with `read_slang`,
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
 util-linux (apt) and NumPy and galois (pip); it fails when Verilator, slang or Yosys is missing.
 
 Each top-level bench is built once per run, before its own tests and while the model and unit
-tests run. The register cases through `cel_top` run on it as `tb-regs` and `tb-small-regs`. Every
+tests run, and the two benches build side by side, each under a lock of its own folder. The register cases through `cel_top` run on it as `tb-regs` and `tb-small-regs`. Every
 mutant row builds only the unit bench its test names, through the compile cache that `test` has
 filled, so it compiles only the C++ files that its changed line alters. `dv/run_tests.py` writes
 the wall time of every target of a run to `durations.txt` in its log folder, and
@@ -161,7 +161,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | no figure, the run stops at the bench's 3,000,000-cycle limit (known issue). Up to there, 523 of 523 counted reads within one step (256 at 60 mV, 256 at 120 mV, 11 at 180 mV) over 936 reads | `make tb-small-rl-tracker-full` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
-| silent corruptions | zero | zero in every test that ran, including 384 jobs of `tb-ram-ecc-sweep` with 49 flipped single and double bits on an earlier tree and 192 jobs of `tb-small-ram-ecc-sweep` with 35 single and 23 double faults | `make test` |
+| silent corruptions | zero | zero in every test that ran, including 417 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed and 192 jobs of `tb-small-ram-ecc-sweep` with 35 single and 23 double faults | `make test` |
 | deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. Rows 35 to 73 were added for this release and run one by one with `dv/mutants/run_mutants.py` against their unit tests: all killed but 49 and 65, which are waived (known issues). Row 21 left the table because its line is gone. No whole mutants stage has run on this release | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
