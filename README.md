@@ -175,7 +175,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | item | reason |
 | --- | --- |
 | The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | every tracker run reaches the bench's limit of 3,000,000 cycles before its last read. The small-build full run stopped after 936 of 1,536 reads (45 minutes on a shared machine), with all 523 counted reads so far within one step, and `trk_check.py` found every rung-0 offset of those reads as the tracker model predicts. The short run of 640 reads stopped after 571 (also 45 minutes, far over its 10-minute aim), with 90 of 91 counted reads within one step. Reads at 60 and 120 mV take about 2,200 cycles each, because the one tier-1 engine of the small build decodes both frames of 16 dies' reads in turn. Until a die's offset has moved, reads at 180 and 240 mV exhaust the four retries, go on to the soft and relaxed rungs and some end `UNCORRECTABLE`, about 9,000 cycles per read. The large-build runs have not been run on this tree. The model gives 98.8% (`make rl-tracker-drift`) |
-| The error-log fixes have not been run at the top level (`tb-err-log` and `tb-small-err-log` listed) | the job of frame-buffer and encoder and precheck code-copy events, channel and die taken as an event enters the merge, the AXI response of a refused soft-data write, the single report of a bad code copy and the emptied record of a job that ends without an event pass the unit tests (`unit-log`, `unit-fb`, `test-oc`, `test-seq`, `unit-lib-code_colmem`), and the bench now expects tier 0 for the twin codeword's bypassed hard rungs, the job manager's `ECC_ERROR` end of the write job on the bad encoder copy and sixteen extra metadata bytes for the wrong-length page, but neither top-level bench has been built on this tree |
 | `tb-small-ram-ecc` fails (listed) | seed 1 runs to its end (261 s) and fails only in memories that the units chapter leaves without protection or without an action: the tier-2 code copy, the tier-2 edge FIFO and the sequencer's context and state tables give no ECC event, so `IRQ_STATUS` bits 5 and 6 stay low, and two flipped bits in a sequencer table complete no job `ECC_ERROR`. In another draw two flipped bits in word 0 of a tier-1 engine's code copy (bits 14 and 31) stopped the run on the assertion `a_column_banks` of `cel_t1_vn`, and with seed 2 two flipped bits in the tier-2 code copy (bits 0 and 13 of word 0 of list 1) left the relaxed ladder read without a completion |
 | `tb-ram-ecc` and `tb-ram-ecc-sweep` have not run on this tree (listed) | the large bench was not built after the bench's fixes; on the tree before them `tb-ram-ecc` failed with 31 errors and stopped, and `tb-ram-ecc-sweep` failed only on a flagged `OK` read that it now allows. `tb-small-ram-ecc-sweep` passes (seed 1, 122 s with `check_encoded.py`) |
 | `tb-small-read-weak-die` fails (listed) | 12 of the 24 host reads on channel 1 miss the bound beside the weak die (up to 79,867 cycles against 39,002, seed 1). The dispatch order is the specified one, but the weak die's rung-0 GC frames, each failing at the 16-pass limit of the one engine (about 1,250 cycles), hold all four hard-read slots while they wait for it. Slots are bound to the channels in turn, so each host plane waits about 1,250 cycles for a slot (about 30 alone) and host and GC first reads reach the engine one for one (48 host and 44 GC rung-0 decodes while the host reads ran). Even with a slot always free for channel 1, the GC guard of 2 gives one failing GC decode per two host frames, about 42,000 to 45,000 cycles for the 24 host reads |
