@@ -174,9 +174,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | every tracker run reaches the bench's limit of 3,000,000 cycles before its last read. The small-build full run stopped after 936 of 1,536 reads (45 minutes on a shared machine), with all 523 counted reads so far within one step, and `trk_check.py` found every rung-0 offset of those reads as the tracker model predicts. The short run of 640 reads stopped after 571 (also 45 minutes, far over its 10-minute aim), with 90 of 91 counted reads within one step. Reads at 60 and 120 mV take about 2,200 cycles each, because the one tier-1 engine of the small build decodes both frames of 16 dies' reads in turn. Until a die's offset has moved, reads at 180 and 240 mV exhaust the four retries, go on to the soft and relaxed rungs and some end `UNCORRECTABLE`, about 9,000 cycles per read. The large-build runs have not been run on this tree. The model gives 98.8% (`make rl-tracker-drift`) |
-| `tb-small-ram-ecc` fails (listed) | seed 1 runs to its end (261 s) and fails only in memories that the units chapter leaves without protection or without an action: the tier-2 code copy, the tier-2 edge FIFO and the sequencer's context and state tables give no ECC event, so `IRQ_STATUS` bits 5 and 6 stay low, and two flipped bits in a sequencer table complete no job `ECC_ERROR`. In another draw two flipped bits in word 0 of a tier-1 engine's code copy (bits 14 and 31) stopped the run on the assertion `a_column_banks` of `cel_t1_vn`, and with seed 2 two flipped bits in the tier-2 code copy (bits 0 and 13 of word 0 of list 1) left the relaxed ladder read without a completion |
-| `tb-ram-ecc` and `tb-ram-ecc-sweep` have not run on this tree (listed) | the large bench was not built after the bench's fixes; on the tree before them `tb-ram-ecc` failed with 31 errors and stopped, and `tb-ram-ecc-sweep` failed only on a flagged `OK` read that it now allows. `tb-small-ram-ecc-sweep` passes (seed 1, 122 s with `check_encoded.py`) |
+| The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | every tracker run reaches the bench's limit of 3,000,000 cycles before its last read. The small-build full run stopped after 936 of 1,536 reads (45 minutes on a shared machine), with all 523 counted reads so far within one step, and `trk_check.py` found every rung-0 offset of those reads as the tracker model predicts. The short run of 640 reads stopped after 571 (also 45 minutes, far over its 10-minute aim), with 90 of 91 counted reads within one step. Reads at 60 and 120 mV take about 2,200 cycles each, because the one tier-1 engine of the small build decodes both frames of 16 dies' reads in turn. Until a die's offset has moved, reads at 180 and 240 mV exhaust the four retries, go on to the soft and relaxed rungs and some end `UNCORRECTABLE`, about 9,000 cycles per read. The large-build short run had done 448 reads at cycle 567,993 when its 40-minute limit ended it; the large bench simulates about 240 cycles per second here. The model gives 98.8% (`make rl-tracker-drift`) |
+| `tb-ram-ecc` and `tb-small-ram-ecc` fail (listed) | on seed 1 one and two flipped bits in the sequencer's context and state tables raise no ECC event, leave `IRQ_STATUS` bits 5 and 6 low and end no job `ECC_ERROR`, although the sequencer's unit bench shows both outcomes for flips in the flop model of each table. The hook places the flip on the next read of the RAM, and the sequencer reports a table error only on an event of an active job, so the flip may land on a read that is discarded; this has not been analysed. The pending-read FIFO flips of the large build are never placed in six rounds, because the queues never held an entry in RAM. The tier-2 edge FIFO gives no event (next rows). In the small build every code-table write after the edge-FIFO case is refused with `PSLVERR`, so the code-table double-flip case fails; the cause is not analysed. Every other class passes in both builds. In a run on a tree before the tier-1 edge-read change, two flipped bits in word 0 of a tier-1 engine's code copy stopped the run on the assertion `a_column_banks` of `cel_t1_vn`; that draw has not come again and the case has not been analysed |
 | `tb-small-read-weak-die` fails (listed) | 12 of the 24 host reads on channel 1 miss the bound beside the weak die (up to 79,867 cycles against 39,002, seed 1). The dispatch order is the specified one, but the weak die's rung-0 GC frames, each failing at the 16-pass limit of the one engine (about 1,250 cycles), hold all four hard-read slots while they wait for it. Slots are bound to the channels in turn, so each host plane waits about 1,250 cycles for a slot (about 30 alone) and host and GC first reads reach the engine one for one (48 host and 44 GC rung-0 decodes while the host reads ran). Even with a slot always free for channel 1, the GC guard of 2 gives one failing GC decode per two host frames, about 42,000 to 45,000 cycles for the 24 host reads |
 | Three mutant rows are waived, where the requirements allow two | row 31 (tier 2, equivalent, no tool proof: eqy and `equiv_simple` did not finish), row 49 (the rung-count generate loop run one step past the array, which writes nothing) and row 65 (the skip hold of a frame that is dropped, which no later event reads); the reasons are in `dv/mutants/waivers.txt`. No test kills rows 49 and 65 and no proof was run |
 | Rows 64, 66, 67, 68, 38, 71, 72 and 73 were run alone, and the other new rows only by their designers | the whole mutants stage has not run on this tree; rows 35 to 70 were drawn for the SRAM ECC, tracker, log, tier-1 packing and ladder changes, row 71 was written for the tier-2 row-list SECDED, and rows 72 and 73 for the sequencer's `ECC_ERROR` path (all three killed when run alone) |
@@ -198,6 +197,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The tier-1 check network's size is known only for the bound network (118,991 and 237,775 Yosys generic cells in the small and large builds, `make -C syn cells-t1-checks`) | the same count of the unbound network (every source to every row, recorded at 320,223 generic cells in the small build before the binding) was still in ABC 95 minutes after its start on the loaded machine and was not finished, and there is no mapped-instance count of the network because no whole engine synthesis has finished |
 | The tier-1 edge memory holds 176 words per slot, twice the 704 × 2,560 bits per engine of one word per circulant (2,624 `fakeregfile_128x64` in the large build where 1,312 would do) | it is addressed by packed cycle, and a code can take up to 160 cycles; numbering the entries within their slot still needs at least 147 words for some legal codes, and storing one word per circulant (88 per bank) needs a crossbar from eight banks to eight slots on the read and write data, which is not built. The tier-1 chapter compares the three layouts |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
+| The two RAM fault hooks of the bench (`cel_tb_ram_fault_1rw.sv` and `cel_tb_ram_fault_1r1w.sv`) repeat 76 lines | they differ only in their ports; a shared include was not written |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
