@@ -201,6 +201,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
-| `.ci/run` does not finish within 60 minutes on two cores, and CI is far above the ten-minute aim of the requirements | after two attempts the best 2-core figure is a run stopped at 6,890 s in its test stage (Running), against the 60-minute goal. The slowest stages are the two top-level bench builds (3,442 s and 1,855 s on two cores, most of it the C++ of the tier-1 engine block, 102 MB, and of the rest of the large bench with tier 2, 114 MB), and the ladder, tracker and log simulations, in which the four tier-1 engines of Z = 256 take most of the time (`tb-read-ladder` 1,090 s on two cores). The hierarchical engine block and the word-wide parity of the tier-1 memories are in; cutting the engine evaluation further, or running the long top-level tests at reduced length in CI, was not done |
+| `.ci/run` does not finish within 60 minutes on two cores, and CI is far above the ten-minute aim of the requirements | after two attempts the best 2-core figure is a run stopped at 6,890 s in its test stage (Running), against the 60-minute goal, and a 4-core run of this release took 6,978 s to the end of its test stage. The slowest stages are the two top-level bench builds (3,442 s and 1,855 s on two cores, 1,882 s and 2,222 s on four, most of it the C++ of the tier-1 engine block, 102 MB, and of the rest of the large bench with tier 2, 114 MB), the two short tracker runs, which end only at their wall-clock limit, and the ladder, error-log and RAM ECC simulations, in which the four tier-1 engines of Z = 256 take most of the time (`tb-read-ladder-abort` 1,535 s and `tb-ram-ecc` 1,831 s on a loaded 8-core machine). The hierarchical engine block, the word-wide parity of the tier-1 memories, the short runs and benches built side by side are in; cutting the engine evaluation further was not done. No 2-core run of this release was measured |
 | `tb-read-dead` runs at full length in CI | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
