@@ -162,7 +162,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
 | span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran, including 417 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed and 192 jobs of `tb-small-ram-ecc-sweep` with 35 single and 23 double faults | `make test` |
-| deliberate test bugs caught | every row of the mutant table | 33 of 34 killed and row 31 waived as equivalent (`dv/mutants/waivers.txt`) in the mutants stage of the previous release's `.ci/run`. Rows 35 to 73 were added for this release and run one by one with `dv/mutants/run_mutants.py` against their unit tests: all killed but 49 and 65, which are waived (known issues). Row 21 left the table because its line is gone. No whole mutants stage has run on this release | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 65 of the 71 rows killed and rows 31, 49 and 65 waived (`dv/mutants/waivers.txt`, known issues) in a whole `make mutants` run on this release's final RTL (8 cores, 674 s). Rows 32 to 34 did not match their lines in that run because the lines had moved; after the table was corrected they were run again alone, and all three were killed. Row 21 left the table because its line is gone | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
@@ -178,7 +178,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `tb-ram-ecc` and `tb-small-ram-ecc` fail (listed) | on seed 1 one and two flipped bits in the sequencer's context and state tables raise no ECC event, leave `IRQ_STATUS` bits 5 and 6 low and end no job `ECC_ERROR`, although the sequencer's unit bench shows both outcomes for flips in the flop model of each table. The hook places the flip on the next read of the RAM, and the sequencer reports a table error only on an event of an active job, so the flip may land on a read that is discarded; this has not been analysed. The pending-read FIFO flips of the large build are never placed in six rounds, because the queues never held an entry in RAM. The tier-2 edge FIFO gives no event (next rows). In the small build every code-table write after the edge-FIFO case is refused with `PSLVERR`, so the code-table double-flip case fails; the cause is not analysed. Every other class passes in both builds. In a run on a tree before the tier-1 edge-read change, two flipped bits in word 0 of a tier-1 engine's code copy stopped the run on the assertion `a_column_banks` of `cel_t1_vn`; that draw has not come again and the case has not been analysed |
 | `tb-small-read-weak-die` fails (listed) | 12 of the 24 host reads on channel 1 miss the bound beside the weak die (up to 79,867 cycles against 39,002, seed 1). The dispatch order is the specified one, but the weak die's rung-0 GC frames, each failing at the 16-pass limit of the one engine (about 1,250 cycles), hold all four hard-read slots while they wait for it. Slots are bound to the channels in turn, so each host plane waits about 1,250 cycles for a slot (about 30 alone) and host and GC first reads reach the engine one for one (48 host and 44 GC rung-0 decodes while the host reads ran). Even with a slot always free for channel 1, the GC guard of 2 gives one failing GC decode per two host frames, about 42,000 to 45,000 cycles for the 24 host reads |
 | Three mutant rows are waived, where the requirements allow two | row 31 (tier 2, equivalent, no tool proof: eqy and `equiv_simple` did not finish), row 49 (the rung-count generate loop run one step past the array, which writes nothing) and row 65 (the skip hold of a frame that is dropped, which no later event reads); the reasons are in `dv/mutants/waivers.txt`. No test kills rows 49 and 65 and no proof was run |
-| Rows 64, 66, 67, 68, 38, 71, 72 and 73 were run alone, and the other new rows only by their designers | the whole mutants stage has not run on this tree; rows 35 to 70 were drawn for the SRAM ECC, tracker, log, tier-1 packing and ladder changes, row 71 was written for the tier-2 row-list SECDED, and rows 72 and 73 for the sequencer's `ECC_ERROR` path (all three killed when run alone) |
 | Some error-log events lack a field or a source | the code-copy events of the output checker, tier 2 and the tier-1 engines (kinds 3, 4 and 12 for memories 18, 19 and 24 + e) name no job, so their channel, die, tag, page and rung are 0 |
 | The error log reads a job's page and tag when the event leaves its merge | channel and die are taken from the job's record as an event enters the merge, but the page and the tag are read as it leaves, after at most about two cycles per merge source (about 80 in the large build); a completion posted and its slot given to a new job within that time would give the event the new job's page and tag. Taking them at entry needs a read port per source on the page table and on the job manager's tags. No test provokes it |
 | `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
