@@ -79,20 +79,33 @@ elab-top-%: rtl/cel_%.f
 	  %ci*:-$(ELAB_ENGINE) t:$(ELAB_ENGINE) %co t:$(ELAB_ENGINE) %d %i"
 
 # tests: every listed target runs; known failures are reported but do not fail the run
-# Each top-level bench is built once while the model and unit tests run, and its own tests start
-# after it, the longest targets of the durations table first. The tier-1 unit bench of a build
-# also waits for that build's top-level bench, because it takes the engine's objects from the
-# compile cache that the bench has filled.
+# make test, which CI runs, takes the models, the unit tests and the small build's top-level
+# bench. The large build's top-level bench and its tier-1 unit bench, which takes the engine's
+# objects from the compile cache that the bench fills, run in make test-large, and make test-all
+# runs both. Each top-level bench is built once while the model and unit tests run, and its own
+# tests start after it, the longest targets of the durations table first.
 TB_SMALL_TESTS := $(filter tb-small-%,$(TB_TESTS))
+TB_LARGE_TESTS := $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS))
 T1_UNIT_TESTS := $(filter test-t1-%,$(UNIT_TESTS))
+RUN_TESTS = $(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt \
+  --log-dir $(BUILD)/logs/$(1) --limit 2400 \
+  $(foreach t,$(TB_TRK_SHORT_TARGETS),--limit-of $(t)=$(TB_TRK_SHORT_LIMIT)) \
+  --durations dv/test_durations.txt
+CI_TARGETS := $(MODEL_TESTS) $(filter-out $(T1_UNIT_TESTS),$(UNIT_TESTS))
+SMALL_BENCH := --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNIT_TESTS)) \
+  $(TB_SMALL_TESTS)
+LARGE_BENCH := --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
+  $(TB_LARGE_TESTS)
+
+.PHONY: test-large test-all
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
-	  --limit 2400 $(foreach t,$(TB_TRK_SHORT_TARGETS),--limit-of $(t)=$(TB_TRK_SHORT_LIMIT)) \
-	  --durations dv/test_durations.txt \
-	  --targets $(MODEL_TESTS) $(filter-out $(T1_UNIT_TESTS),$(UNIT_TESTS)) \
-	  --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
-	  $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS)) \
-	  --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNIT_TESTS)) $(TB_SMALL_TESTS)
+	$(call RUN_TESTS,test) --targets $(CI_TARGETS) $(SMALL_BENCH)
+
+test-large:
+	$(call RUN_TESTS,test-large) $(LARGE_BENCH)
+
+test-all:
+	$(call RUN_TESTS,test-all) --targets $(CI_TARGETS) $(LARGE_BENCH) $(SMALL_BENCH)
 
 # deliberate test bugs, applied to copies
 mutants:
