@@ -360,6 +360,16 @@ small-build write job must send two packets, frame 0 and then frame 1, each with
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
 read model reads the build from the ``build`` line of the job log.
 
+Test selections
+---------------
+
+``make test`` runs every model test, every unit test except ``test-t1-large``, and the
+small-build bench with its tests. ``make test-large`` builds the large bench and runs its tests
+and ``test-t1-large``, which takes the engine's objects from the compile cache that the large
+bench fills. ``make test-all`` runs both selections in one pass. The short tracker runs
+(``tb-rl-tracker`` and ``tb-small-rl-tracker``) run in ``make test-large`` and ``make test-all``
+only. Every selection reads the same known-failure list and the same durations table.
+
 Short runs
 ----------
 
