@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from a fixed random source, per unit, half from control logic. Each
 drawn line takes the first operator of OPERATORS that applies. Rows already in the table stay;
-a new draw only adds rows, for the units named on the command line.
+a new draw only adds rows, for the units named on the command line. A unit can be narrowed to
+the lines that match a pattern, so that a draw lands on one part of a large file.
 """
 import argparse
 import os
@@ -36,11 +37,16 @@ NOT_LOGIC = re.compile(r"unused|\$error|\$fatal|g_bad|\|->|\|=>|\$stable|\$past"
 FIELDS = ["id", "file", "line", "old", "new", "test", "kind"]
 
 
-def candidates(files):
+def candidates(files, lines=None):
     out = []
     for path in files:
         in_assertion = False
-        for number, text in enumerate(open(path), 1):
+        text_lines = open(path).read().split("\n")
+        # rows are matched again by their old text when lines move, so that text must be unique
+        seen = {}
+        for text in text_lines:
+            seen[text.strip()] = seen.get(text.strip(), 0) + 1
+        for number, text in enumerate(text_lines, 1):
             body = text.rstrip("\n")
             if ASSERTION.search(body):
                 in_assertion = True
@@ -48,6 +54,8 @@ def candidates(files):
                 in_assertion = ";" not in body.split("//")[0]
                 continue
             if SKIP.search(body) or NOT_LOGIC.search(body) or not body.strip():
+                continue
+            if seen[body.strip()] > 1 or (lines and not lines.search(body)):
                 continue
             for pattern, new in OPERATORS:
                 code = body.split("//")[0]
@@ -72,27 +80,37 @@ def shuf(items, count, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
-    parser.add_argument("--unit", nargs=3, action="append", default=[],
-                        metavar=("GLOB_DIR", "TEST", "COUNT"),
-                        help="RTL folder or file prefix, the test that must catch, rows to add")
+    parser.add_argument("--unit", nargs="+", action="append", default=[],
+                        metavar="GLOB_DIR TEST COUNT [PATTERN]",
+                        help="RTL folder or file prefix, the test that must catch, rows to add, "
+                        "and a pattern that the drawn lines must match")
     args = parser.parse_args()
+    for unit in args.unit:
+        if len(unit) not in (3, 4):
+            parser.error("--unit takes a prefix, a test, a count and an optional pattern")
     rows = []
     if os.path.exists(args.table):
         rows = [l.rstrip("\n").split("\t") for l in open(args.table)
                 if l.strip() and not l.startswith("#")]
     taken = {(r[1], r[2]) for r in rows}
+    # a line that has moved since its row was drawn is known by its text
+    taken_text = {(r[1], r[3]) for r in rows}
     # ids stay unique when a row has left the table
     next_id = max((int(r[0]) for r in rows), default=0) + 1
-    for prefix, test, count in args.unit:
+    for unit in args.unit:
+        prefix, test, count = unit[:3]
+        lines = re.compile(unit[3]) if len(unit) == 4 else None
         files = sorted(os.path.join(d, f) for d, _, fs in os.walk("rtl") for f in fs
                        if f.endswith(".sv") and os.path.join(d, f).startswith(prefix))
-        pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
+        pool = [c for c in candidates(files, lines)
+                if (c[0], str(c[1])) not in taken and (c[0], c[2].strip()) not in taken_text]
         count = int(count)
         control = [c for c in pool if c[4] == "control"]
         data = [c for c in pool if c[4] == "data"]
-        half = (count + 1) // 2
-        picked = shuf(control, half, "control-" + prefix) + \
-            shuf(data, count - half, "data-" + prefix)
+        # a kind with too few lines leaves its share to the other
+        half = max((count + 1) // 2, count - len(data))
+        picked = shuf(control, half, "control-" + prefix)
+        picked += shuf(data, count - len(picked), "data-" + prefix)
         for path, number, old, new, kind in picked:
             rows.append([str(next_id), path, str(number), old.strip(), new.strip(), test, kind])
             next_id += 1
