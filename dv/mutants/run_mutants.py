@@ -88,10 +88,18 @@ def main():
     parser.add_argument("--root", default="build/mutants")
     parser.add_argument("--durations", help="table of target and seconds, read for the order")
     parser.add_argument("--known", help="known failures; a row on a listed test is not run")
+    parser.add_argument("--ids", nargs="+", default=[], metavar="ID",
+                        help="run only these rows, each an id or a range such as 74-85")
     args = parser.parse_args()
     rows = load(args.table)
+    if args.ids:
+        wanted = set()
+        for item in args.ids:
+            first, _, last = item.partition("-")
+            wanted.update(str(i) for i in range(int(first), int(last or first) + 1))
+        rows = [r for r in rows if r["id"] in wanted]
     if not rows:
-        print("FAIL: mutant table is empty")
+        print("FAIL: no row of the mutant table is selected")
         return 1
     waived = set()
     waiver_file = os.path.join(os.path.dirname(args.table), "waivers.txt")
