@@ -17,3 +17,20 @@ unit-log-large unit-log-small: unit-log-%: $(LOG_RTL) dv/unit/log/tb_err_log.sv
 	  -Mdir $(BUILD)/log/$*/obj -o tb $(LOG_RTL) dv/unit/log/tb_err_log.sv \
 	  > $(BUILD)/log/$*/build.log 2>&1 || (tail -20 $(BUILD)/log/$*/build.log; exit 1)
 	$(BUILD)/log/$*/obj/tb +verilator+seed+$(LOG_SEED) +verilator+rand+reset+2
+
+# the frame-buffer owner table, on its own
+LOG_BUFFERS_RTL := rtl/cel_pkg.sv rtl/oc/cel_log_pkg.sv rtl/oc/cel_log_buffers.sv
+
+UNIT_TESTS += unit-log-buffers unit-log-buffers-small
+
+.PHONY: unit-log-buffers unit-log-buffers-small
+unit-log-buffers: LOG_BUFFERS_BUILD := large
+unit-log-buffers-small: LOG_BUFFERS_BUILD := small
+unit-log-buffers unit-log-buffers-small: SIM_CXX_OPT := -O0
+unit-log-buffers unit-log-buffers-small: $(LOG_BUFFERS_RTL) dv/unit/log/tb_log_buffers.sv
+	@mkdir -p $(BUILD)/log-buffers/$(LOG_BUFFERS_BUILD)
+	$(VERILATOR) $(VFLAGS_SIM) $(LOG_DEFINE_$(LOG_BUFFERS_BUILD)) --top-module tb_log_buffers \
+	  -Mdir $(BUILD)/log-buffers/$(LOG_BUFFERS_BUILD)/obj -o tb $(LOG_BUFFERS_RTL) \
+	  dv/unit/log/tb_log_buffers.sv > $(BUILD)/log-buffers/$(LOG_BUFFERS_BUILD)/build.log 2>&1 || \
+	  (tail -20 $(BUILD)/log-buffers/$(LOG_BUFFERS_BUILD)/build.log; exit 1)
+	$(BUILD)/log-buffers/$(LOG_BUFFERS_BUILD)/obj/tb +verilator+seed+$(LOG_SEED) +verilator+rand+reset+2
