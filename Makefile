@@ -27,6 +27,7 @@ MODEL_TESTS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/tb/tb.mk
 -include dv/model/model.mk
+-include dv/mutants/mutants.mk
 
 ci: lint elab test mutants
 

@@ -4,7 +4,9 @@
 A row is killed when its test fails at run time with a non-zero exit: a FAIL line, a failed
 assertion or the testbench's cycle watchdog. A build error, a wall-clock time-out or a line that
 no longer matches is reported as such and is never a kill. A mutant survives when the test runner
-would pass its test. Only the named test is built, in the copy's own build folder.
+would pass its test, and a survivor passes only when waivers.txt waives it or equivalent.txt names
+the make target of a tool proof that it is equivalent. Only the named test is built, in the
+copy's own build folder.
 """
 import argparse
 import concurrent.futures
@@ -105,6 +107,12 @@ def main():
     waiver_file = os.path.join(os.path.dirname(args.table), "waivers.txt")
     if os.path.exists(waiver_file):
         waived = {l.split()[0] for l in open(waiver_file) if l.strip() and not l.startswith("#")}
+    # a survivor that a tool proof shows equivalent passes; the proofs are make targets of their own
+    proved = {}
+    proof_file = os.path.join(os.path.dirname(args.table), "equivalent.txt")
+    if os.path.exists(proof_file):
+        proved = {l.split()[0]: l.split()[1] for l in open(proof_file)
+                  if l.strip() and not l.startswith("#")}
     os.makedirs(args.root, exist_ok=True)
 
     # a test that fails unmutated cannot kill a row, so its rows are reported and left out
@@ -125,7 +133,12 @@ def main():
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
         for row, result, secs in pool.map(lambda r: run(r, args.root, 2), order):
-            ok = result == "KILLED" or (result == "SURVIVED" and row["id"] in waived)
+            ok = result == "KILLED" or (result == "SURVIVED" and
+                                        (row["id"] in waived or row["id"] in proved))
+            if result == "SURVIVED" and row["id"] in proved:
+                result += ", proved equivalent by make " + proved[row["id"]]
+            elif result == "SURVIVED" and row["id"] in waived:
+                result += ", waived"
             bad += 0 if ok else 1
             print("%s: mutant %s %s:%s %s (%s, %.0f s)" % ("PASS" if ok else "FAIL", row["id"],
                   row["file"], row["line"], result, row["test"], secs), flush=True)

@@ -1,0 +1,24 @@
+# equivalence proofs of surviving mutant rows, each on the module that holds the row's line
+MUTANT_PROVE = $(PYTHON) dv/mutants/prove_equivalent.py --root $(BUILD)/proofs dv/mutants/mutants.tsv
+
+.PHONY: mutant-proofs mutant-proof-31 mutant-proof-49 mutant-proof-76
+
+# These take seconds, so they run with the unit tests. Each mutant's extra loop step indexes past
+# an array, which slang rejects unless told to warn.
+UNIT_TESTS += mutant-proof-49 mutant-proof-76
+
+mutant-proof-49:
+	$(MUTANT_PROVE) 49 --top cel_log_stats --build large --slang=-Wno-error=index-oob
+	$(MUTANT_PROVE) 49 --top cel_log_stats --build small --slang=-Wno-error=index-oob
+
+mutant-proof-76:
+	$(MUTANT_PROVE) 76 --top cel_secded_enc --build large --slang=-Wno-error=index-oob
+	$(MUTANT_PROVE) 76 --top cel_secded_enc --build small --slang=-Wno-error=index-oob
+
+# Tier 2's pass 1 is too wide for equiv_simple, so its miter goes to ABC. This takes minutes and
+# stays out of the unit tests.
+mutant-proof-31:
+	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build large --method sec
+	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build small --method sec
+
+mutant-proofs: mutant-proof-31 mutant-proof-49 mutant-proof-76

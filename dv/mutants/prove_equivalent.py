@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Prove a mutant row equivalent to the unmutated RTL with Yosys.
+
+The row's line is replaced in a copy of its file, and both versions of the module are read with
+slang from the build's file list and flattened. The equiv method compares them with equiv_make,
+equiv_struct, equiv_simple and equiv_induct, and passes only when equiv_status finds no unproven
+cell. The sec method, for modules too wide for equiv_simple, builds a miter of the two, both
+started from all flip-flops at zero, and passes only when ABC's dprove finds it equivalent by
+induction.
+"""
+import argparse
+import os
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_mutants import load  # noqa: E402
+
+
+def mutate(row, source, target):
+    lines = open(source).read().split("\n")
+    number = int(row["line"]) - 1
+    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        # the table is aligned by old text when lines move
+        if len(hits) != 1:
+            raise SystemExit("FAIL: mutant %s: its old text is not on exactly one line of %s"
+                             % (row["id"], row["file"]))
+        number = hits[0]
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    open(target, "w").write("\n".join(lines))
+
+
+def file_list(listing, original, replacement, target):
+    out = []
+    found = False
+    for line in open(listing):
+        if line.strip() == original:
+            line = replacement + "\n"
+            found = True
+        out.append(line)
+    if replacement != original and not found:
+        raise SystemExit("FAIL: %s is not in %s" % (original, listing))
+    open(target, "w").writelines(out)
+
+
+def read_script(listing, top, name, options):
+    return ("read_slang --ignore-assertions %s -f %s --top %s\n"
+            "hierarchy -check -top %s\nproc\nflatten\nopt_clean\nrename %s %s\n"
+            "design -stash %s\n" % (" ".join(options), listing, top, top, top, name, name))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("table")
+    parser.add_argument("id")
+    parser.add_argument("--top", required=True, help="module that holds the row's line")
+    parser.add_argument("--build", choices=["large", "small"], required=True)
+    parser.add_argument("--method", choices=["equiv", "sec"], default="equiv")
+    parser.add_argument("--seq", type=int, default=2, help="equiv_simple -seq depth")
+    parser.add_argument("--root", default="build/proofs")
+    parser.add_argument("--slang", action="append", default=[],
+                        help="slang option for both reads, such as -Wno-error=index-oob")
+    args = parser.parse_args()
+
+    rows = [r for r in load(args.table) if r["id"] == args.id]
+    if len(rows) != 1:
+        print("FAIL: mutant %s is not in %s" % (args.id, args.table))
+        return 1
+    row = rows[0]
+    work = os.path.abspath(os.path.join(args.root, "m%s-%s" % (args.id, args.build)))
+    os.makedirs(work, exist_ok=True)
+
+    mutated = os.path.join(work, os.path.basename(row["file"]))
+    mutate(row, row["file"], mutated)
+    listing = "rtl/cel_%s.f" % args.build
+    gold = os.path.join(work, "gold.f")
+    gate = os.path.join(work, "gate.f")
+    file_list(listing, row["file"], row["file"], gold)
+    file_list(listing, row["file"], mutated, gate)
+
+    script = os.path.join(work, "proof.ys")
+    aiger = os.path.join(work, "miter.aig")
+    with open(script, "w") as out:
+        out.write(read_script(gold, args.top, "gold", args.slang))
+        out.write(read_script(gate, args.top, "gate", args.slang))
+        out.write("design -copy-from gold -as gold gold\n"
+                  "design -copy-from gate -as gate gate\n")
+        if args.method == "equiv":
+            # the reduced widths let equiv_struct merge the two copies cell by cell
+            out.write("opt -full\nwreduce\nopt_clean\n"
+                      "equiv_make gold gate equiv\nhierarchy -top equiv\n"
+                      "equiv_struct\nequiv_simple -seq %d\nequiv_induct\n"
+                      "equiv_status -assert\n" % args.seq)
+        else:
+            out.write("miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
+                      "setundef -zero -init\nopt -full\ntechmap\nopt -fast\ndffunmap\n"
+                      "aigmap\nopt_clean\nwrite_aiger %s\n" % aiger)
+
+    start = time.time()
+    log = os.path.join(work, "proof.log")
+    rc = subprocess.call(["yosys", "-q", "-l", log, "-s", script],
+                         stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    if args.method == "equiv":
+        status = [l.strip() for l in open(log, errors="replace") if "equiv" in l.lower() and
+                  ("proven" in l or "unproven" in l.lower() or "Found" in l)]
+    else:
+        status = []
+        if rc == 0:
+            abc = subprocess.run(["yosys-abc", "-c", "read_aiger %s; print_stats; strash; dprove"
+                                  % aiger], capture_output=True, text=True)
+            open(log, "a").write(abc.stdout + abc.stderr)
+            status = [l.strip() for l in abc.stdout.splitlines() if "quivalent" in l or
+                      "failed" in l or "asserted" in l or "UNDECIDED" in l]
+            # dprove answers in its text, not in its exit code
+            if abc.returncode != 0 or not any(l.startswith("Networks are equivalent")
+                                              for l in status):
+                rc = 1
+    secs = time.time() - start
+    for line in status[-4:]:
+        print("  " + line)
+    if rc != 0:
+        print("FAIL: mutant %s (%s, %s build) not proved equivalent, see %s (%.0f s)"
+              % (args.id, args.top, args.build, os.path.relpath(log), secs))
+        return 1
+    print("PASS: mutant %s (%s, %s build) is equivalent by %s (%.0f s)"
+          % (args.id, args.top, args.build, args.method, secs))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
