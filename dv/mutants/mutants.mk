@@ -1,12 +1,14 @@
 # equivalence proofs of surviving mutant rows, each on the module that holds the row's line
-MUTANT_PROVE = $(PYTHON) dv/mutants/prove_equivalent.py --root $(BUILD)/proofs dv/mutants/mutants.tsv
+MUTANT_PROVE = $(PYTHON) dv/mutants/prove_equivalent.py --root $(BUILD)/proofs \
+  dv/mutants/mutants.tsv
 
-.PHONY: mutant-proofs mutant-proof-31 mutant-proof-49 mutant-proof-76
+.PHONY: mutant-proofs mutant-proof-31 mutant-proof-49 mutant-proof-65 mutant-proof-76
 
-# These take seconds, so they run with the unit tests. Each mutant's extra loop step indexes past
-# an array, which slang rejects unless told to warn.
-UNIT_TESTS += mutant-proof-49 mutant-proof-76
+# these take seconds, so they run with the unit tests
+UNIT_TESTS += mutant-proof-49 mutant-proof-65 mutant-proof-76
 
+# The extra loop step of rows 49 and 76 indexes past an array, which slang rejects unless told to
+# warn.
 mutant-proof-49:
 	$(MUTANT_PROVE) 49 --top cel_log_stats --build large --slang=-Wno-error=index-oob
 	$(MUTANT_PROVE) 49 --top cel_log_stats --build small --slang=-Wno-error=index-oob
@@ -15,10 +17,18 @@ mutant-proof-76:
 	$(MUTANT_PROVE) 76 --top cel_secded_enc --build large --slang=-Wno-error=index-oob
 	$(MUTANT_PROVE) 76 --top cel_secded_enc --build small --slang=-Wno-error=index-oob
 
+# Row 65 changes a field that the sequencer stores and no later step reads, so the step's two
+# versions are compared on states that differ in that field wherever it is stale.
+mutant-proof-65:
+	$(MUTANT_PROVE) 65 --top cel_seq_step --build large --method relational \
+	  --harness dv/formal/cel_seq_step_hold_proof.sv
+	$(MUTANT_PROVE) 65 --top cel_seq_step --build small --method relational \
+	  --harness dv/formal/cel_seq_step_hold_proof.sv
+
 # Tier 2's pass 1 is too wide for equiv_simple, so its miter goes to ABC. This takes minutes and
 # stays out of the unit tests.
 mutant-proof-31:
 	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build large --method sec
 	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build small --method sec
 
-mutant-proofs: mutant-proof-31 mutant-proof-49 mutant-proof-76
+mutant-proofs: mutant-proof-31 mutant-proof-49 mutant-proof-65 mutant-proof-76

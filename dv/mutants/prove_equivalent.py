@@ -7,9 +7,15 @@ equiv_struct, equiv_simple and equiv_induct, and passes only when equiv_status f
 cell. The sec method, for modules too wide for equiv_simple, builds a miter of the two, both
 started from all flip-flops at zero, and passes only when ABC's dprove finds it equivalent by
 induction.
+
+The relational method is for a combinational module whose mutant differs at its outputs only in
+a value that its parent stores and that no later step reads. A harness module instantiates the
+two versions, renamed <top>_gold and <top>_gate, and drives o_equal, which SAT must prove always
+1, and o_identical, which SAT must show can be 0, so that the proof is not vacuous.
 """
 import argparse
 import os
+import re
 import subprocess
 import sys
 import time
@@ -38,7 +44,7 @@ def file_list(listing, original, replacement, target):
     found = False
     for line in open(listing):
         if line.strip() == original:
-            line = replacement + "\n"
+            line = "".join(name + "\n" for name in replacement.split())
             found = True
         out.append(line)
     if replacement != original and not found:
@@ -58,7 +64,8 @@ def main():
     parser.add_argument("id")
     parser.add_argument("--top", required=True, help="module that holds the row's line")
     parser.add_argument("--build", choices=["large", "small"], required=True)
-    parser.add_argument("--method", choices=["equiv", "sec"], default="equiv")
+    parser.add_argument("--method", choices=["equiv", "sec", "relational"], default="equiv")
+    parser.add_argument("--harness", help="harness module file of the relational method")
     parser.add_argument("--seq", type=int, default=2, help="equiv_simple -seq depth")
     parser.add_argument("--root", default="build/proofs")
     parser.add_argument("--slang", action="append", default=[],
@@ -83,27 +90,62 @@ def main():
 
     script = os.path.join(work, "proof.ys")
     aiger = os.path.join(work, "miter.aig")
-    with open(script, "w") as out:
-        out.write(read_script(gold, args.top, "gold", args.slang))
-        out.write(read_script(gate, args.top, "gate", args.slang))
-        out.write("design -copy-from gold -as gold gold\n"
-                  "design -copy-from gate -as gate gate\n")
+    if args.method == "relational":
+        if not args.harness:
+            parser.error("the relational method needs --harness")
+        copies = []
+        for name, source in (("gold", row["file"]), ("gate", mutated)):
+            text = open(source).read()
+            header = "module %s\n" % args.top
+            if text.count(header) != 1:
+                raise SystemExit("FAIL: module %s is not declared once in %s" % (args.top, source))
+            copies.append(os.path.join(work, "%s_%s.sv" % (args.top, name)))
+            open(copies[-1], "w").write(text.replace(header, "module %s_%s\n" % (args.top, name)))
+        # a port that the harness leaves open would weaken the proof without failing it
+        text = open(row["file"]).read()
+        header = text[text.index("module %s\n" % args.top):]
+        header = header[:header.index(");")]
+        ports = re.findall(r"^\s*(?:input|output)\b.*?(\w+)\s*(?:\[[^\]]*\])?\s*,?\s*$",
+                           header, re.M)
+        connected = re.findall(r"^\s*\.(\w+)\s*\(", open(args.harness).read(), re.M)
+        missing = [p for p in ports if connected.count(p) != 2]
+        if not ports or missing:
+            raise SystemExit("FAIL: the harness does not connect %s on both copies"
+                             % ", ".join(missing or ["any port"]))
+        both = os.path.join(work, "both.f")
+        file_list(listing, row["file"], " ".join(copies + [args.harness]), both)
+        harness = os.path.splitext(os.path.basename(args.harness))[0]
+        text = ("read_slang --ignore-assertions %s -f %s --top %s\n"
+                "hierarchy -check -top %s\nproc\nflatten\nopt\n"
+                "sat -prove o_identical 1 -falsify\n"
+                "sat -prove o_equal 1 -verify\n"
+                % (" ".join(args.slang), both, harness, harness))
+    else:
+        text = (read_script(gold, args.top, "gold", args.slang) +
+                read_script(gate, args.top, "gate", args.slang) +
+                "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n")
         if args.method == "equiv":
             # the reduced widths let equiv_struct merge the two copies cell by cell
-            out.write("opt -full\nwreduce\nopt_clean\n"
-                      "equiv_make gold gate equiv\nhierarchy -top equiv\n"
-                      "equiv_struct\nequiv_simple -seq %d\nequiv_induct\n"
-                      "equiv_status -assert\n" % args.seq)
+            text += ("opt -full\nwreduce\nopt_clean\n"
+                     "equiv_make gold gate equiv\nhierarchy -top equiv\n"
+                     "equiv_struct\nequiv_simple -seq %d\nequiv_induct\n"
+                     "equiv_status -assert\n" % args.seq)
         else:
-            out.write("miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
-                      "setundef -zero -init\nopt -full\ntechmap\nopt -fast\ndffunmap\n"
-                      "aigmap\nopt_clean\nwrite_aiger %s\n" % aiger)
+            text += ("miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
+                     "setundef -zero -init\nopt -full\ntechmap\nopt -fast\ndffunmap\n"
+                     "aigmap\nopt_clean\nwrite_aiger %s\n" % aiger)
+    open(script, "w").write(text)
 
     start = time.time()
     log = os.path.join(work, "proof.log")
     rc = subprocess.call(["yosys", "-q", "-l", log, "-s", script],
                          stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-    if args.method == "equiv":
+    if args.method == "relational":
+        answers = [l.strip() for l in open(log, errors="replace")
+                   if l.startswith("SAT proof finished") or l.startswith("ERROR")]
+        labels = ["o_identical, which must fail:", "o_equal, which must hold:"]
+        status = ["%s %s" % (label, answer) for label, answer in zip(labels, answers)]
+    elif args.method == "equiv":
         status = [l.strip() for l in open(log, errors="replace") if "equiv" in l.lower() and
                   ("proven" in l or "unproven" in l.lower() or "Found" in l)]
     else:
@@ -122,11 +164,15 @@ def main():
     for line in status[-4:]:
         print("  " + line)
     if rc != 0:
-        print("FAIL: mutant %s (%s, %s build) not proved equivalent, see %s (%.0f s)"
+        print("FAIL: mutant %s (%s, %s build) not proved, see %s (%.0f s)"
               % (args.id, args.top, args.build, os.path.relpath(log), secs))
         return 1
-    print("PASS: mutant %s (%s, %s build) is equivalent by %s (%.0f s)"
-          % (args.id, args.top, args.build, args.method, secs))
+    if args.method == "relational":
+        print("PASS: mutant %s (%s, %s build) agrees with the RTL outside the harness's field "
+              "(%.0f s)" % (args.id, args.top, args.build, secs))
+    else:
+        print("PASS: mutant %s (%s, %s build) is equivalent by %s (%.0f s)"
+              % (args.id, args.top, args.build, args.method, secs))
     return 0
 
 
