@@ -25,8 +25,8 @@ mutant-proof-65:
 	$(MUTANT_PROVE) 65 --top cel_seq_step --build small --method relational \
 	  --harness dv/formal/cel_seq_step_hold_proof.sv
 
-# Tier 2's pass 1 is too wide for equiv_simple, so its miter goes to ABC. This takes minutes and
-# stays out of the unit tests.
+# Tier 2's pass 1 is too wide for equiv_simple, so its miter goes to ABC. This takes about 8 and 3
+# minutes for the two builds and stays out of the unit tests.
 mutant-proof-31:
 	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build large --method sec
 	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build small --method sec
