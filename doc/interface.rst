@@ -461,6 +461,11 @@ bit set, so firmware resumes it by writing 0 and then 1.
      - RW
      - 0x1000_0800
      - [15:0] threshold T6; [31:16] threshold T7
+   * - 0x22C
+     - ``HARD_SHARE``
+     - RW
+     - 16, small 4
+     - [4:0] hard-read slots one channel may hold at once, 1 to the hard-read slot count
    * - 0x400 + 4·(8·ch + die)
      - ``LLR_TABLE``
      - RW
@@ -758,6 +763,14 @@ read to the output checker without decoding. A syndrome weight at or above ``SKI
 sends it to tier 2. At most ``SKIP_THRESHOLD[20:16]`` hard-read slots may wait for tier 2 at once; a
 further skipped read frees its hard-read slot at once, and the job is queued for a recovery slot
 and reads the page again there, so healthy reads never wait behind tier 2.
+
+A rung-0 read holds a hard-read slot from the first beat of its plane until the plane has been
+read for the last time, or is no longer needed. A channel holds at most
+``HARD_SHARE`` hard-read slots at once. A plane of a channel at its share waits, with ``TREADY``
+low, for a slot of that channel to be freed even while other slots are free. With the reset value
+a channel may take every slot. A lower share keeps the first reads of one channel, such as those
+of a weak die that wait long for a decoder, from holding the slots that the reads of the other
+channels need, at the cost of the rate one channel reaches alone.
 
 Read requests carry a request id that is a per-channel sequence number, incremented for every
 request and cleared only by the block reset. The channel port matches each plane with its

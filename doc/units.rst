@@ -280,6 +280,10 @@ and error.
      - out
      - 5
      - ``SKIP_THRESHOLD[20:16]``, 1 to ``HARD_SLOTS``
+   * - ``o_hard_share``
+     - out
+     - ``FB_HARD_COUNT_W``
+     - ``HARD_SHARE``, 1 to ``HARD_SLOTS``
    * - ``o_llr_table``, ``o_retry_table``
      - out
      - [ch][die] 32, [16] 8
@@ -310,8 +314,8 @@ The following rules are not spelled out in the interface chapter:
 - An address with ``i_paddr[1:0]`` non-zero is refused with ``o_pslverr``.
 - A field with a stated range refuses a write outside it with ``o_pslverr``, as the ring sizes do:
   ``CHAN_CREDITS`` 0, ``T1_CTRL.k`` 0 or above 4, ``T1_ITER_CAP`` 0, ``T2_CTRL.m`` 0, a
-  ``LADDER`` soft-read count of 0 or 3, and a ``LADDER`` recovery count or per-channel share of 0
-  or above the recovery slot count.
+  ``LADDER`` soft-read count of 0 or 3, a ``LADDER`` recovery count or per-channel share of 0
+  or above the recovery slot count, and a ``HARD_SHARE`` of 0 or above the hard-read slot count.
 - ``T2_CTRL`` resets to 0x0000_4114 (limit 20, m = 1, n = 4). ``LADDER`` resets to 0x0000_2424
   in the large build and 0x0000_2224 in the small build, so that every field starts inside its
   range.
@@ -1608,7 +1612,8 @@ same cycle.
    * - ``cel_fb_wr_port``
      - one per channel: binding, word count, check bits, plane reports
    * - ``cel_fb_slots``
-     - free map of the hard-read slots, one binding per cycle, binding report
+     - free map of the hard-read slots, slots held per channel, one binding per cycle, binding
+       report
    * - ``cel_fb_rd_lane``
      - one plane stream: address sequence, credits, four-word output queue
    * - ``cel_fb_soft``
@@ -1627,6 +1632,10 @@ same cycle.
      - dir
      - type or width
      - description
+   * - ``i_hard_share``
+     - in
+     - ``FB_HARD_COUNT_W``
+     - ``HARD_SHARE``, the hard-read slots one channel may hold
    * - ``i_wr_valid``, ``o_wr_ready``, ``i_wr``, ``i_wr_target``
      - in, out, in, in
      - ``cel_plane_word_t``, ``cel_fb_target_t``, per channel
@@ -1704,6 +1713,13 @@ rung-0 read, and its plane (index 0) is bound to a hard-read slot when its first
 channels in turn, to the lowest free slot, and only while the binding report register is empty or
 being read. A slot freed in cycle t can be bound in cycle t + 1.
 
+``cel_fb_slots`` keeps the channel of every bound slot and a count of the slots bound per
+channel. A channel whose count is not below ``i_hard_share`` takes no part in the turn, so its
+plane waits even while other slots are free. The count rises with the binding and falls in the
+cycle in which a slot of the channel is freed, so that slot counts against the share until then.
+Lowering the share while a channel holds more slots frees none of them, and the channel binds again
+once its count has fallen below the new share.
+
 A word is taken in the cycle in which its bank grants the write, so ``o_wr_ready`` is the grant.
 After the word with ``last``, the port takes no word of that channel until the plane's report
 arrives, and it takes no word in a cycle in which a report is presented. The report ends the
@@ -1771,8 +1787,8 @@ own, and waits at most R − 1 cycles (12 in the large build, 7 in the small one
 words is thus written or read within n·R cycles even when every requester meets it on every bank,
 as long as its consumer takes the words. Streams on different planes fall into different banks
 after their first conflict, so the waits seen in the unit test stay well below the bound. A
-channel waits for a hard-read slot only while every slot is bound, and slots are freed by units
-that never wait on a channel.
+channel waits for a hard-read slot only while every slot is bound or it holds its share, and slots
+are freed by units that never wait on a channel.
 
 .. list-table:: Requests that meet in the frame buffer
    :header-rows: 1
@@ -1802,7 +1818,10 @@ Tests
    * - ``unit-fb-large``, ``unit-fb-small``
      - four writers (two in the small build) and every read stream at once with random stalls
        and random initial state; data read back against the data written; binding with every
-       slot bound (ready held low 214 and 209 cycles, then resumed); a plane cut by a channel
+       slot bound (ready held low 214 and 209 cycles, then resumed); a share of
+       ``HARD_SLOTS`` / 2 − 1, where the first channel holds exactly its share and waits with
+       slots free while the last channel binds its own share, then random traffic under a random
+       share, with no binding of a channel that already holds its share; a plane cut by a channel
        reset; single errors in data and check bits corrected and counted per stream, double
        errors flagged, against faults placed in the RAM model by the bank mapping above, on
        every plane of a recovery slot; soft columns against a model of the table lookup, also

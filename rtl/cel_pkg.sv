@@ -382,6 +382,7 @@ package cel_pkg;
   localparam int unsigned FB_WORD_W = $clog2(FB_PLANE_WORDS + 1);
   localparam int unsigned FB_PLANES = HARD_SLOTS + 3 * RECOVERY_SLOTS;
   localparam int unsigned FB_HARD_SLOT_W = $clog2(HARD_SLOTS);
+  localparam int unsigned FB_HARD_COUNT_W = $clog2(HARD_SLOTS + 1);
   localparam int unsigned FB_RECOVERY_SLOT_W = (RECOVERY_SLOTS > 1) ? $clog2(RECOVERY_SLOTS) : 1;
   localparam int unsigned FB_SLOT_W =
       (FB_HARD_SLOT_W > FB_RECOVERY_SLOT_W) ? FB_HARD_SLOT_W : FB_RECOVERY_SLOT_W;

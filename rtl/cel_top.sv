@@ -140,6 +140,7 @@ module cel_top
   logic             [                    7:0]                 rl_offset          [NUM_CHANNELS] [8];
   logic             [                   15:0]                 t2_ctrl;
   logic             [                    4:0]                 t2_wait_limit;
+  logic             [      FB_HARD_COUNT_W-1:0]                 hard_share;
   logic             [                   15:0]                 ladder;
   logic             [                    7:0]                 retry_table        [          16];
 
@@ -459,6 +460,7 @@ module cel_top
       .o_rl_write_offset (rl_value),
       .o_t2_ctrl         (t2_ctrl),
       .o_t2_wait_limit   (t2_wait_limit),
+      .o_hard_share      (hard_share),
       .o_ladder          (ladder),
       .o_retry_table     (retry_table),
       .i_irq_events      (irq_events),
@@ -779,6 +781,7 @@ module cel_top
   cel_frame_buf u_frame_buf (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_hard_share       (hard_share),
       .i_wr_valid         (plane_word_valid),
       .o_wr_ready         (plane_word_ready),
       .i_wr               (plane_word),

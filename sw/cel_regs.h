@@ -117,6 +117,7 @@
 #define CEL_LADDER                0x218u
 #define CEL_TRACKER               0x21Cu
 #define CEL_TRACKER_STEP(i)       (0x220u + 4u * (i))   /* i = 0 to 2 */
+#define CEL_HARD_SHARE            0x22Cu
 
 #define CEL_T1_CTRL_K_SHIFT       0
 #define CEL_T1_CTRL_K_MASK        0x00000007u
@@ -147,6 +148,10 @@
 #define CEL_LADDER_FLIGHT_MASK    0x00000F00u
 #define CEL_LADDER_SHARE_SHIFT    12
 #define CEL_LADDER_SHARE_MASK     0x0000F000u
+
+/* hard-read slots per channel, 1 to the hard-read slot count of the build, which is the reset */
+#define CEL_HARD_SHARE_MASK       0x0000001Fu
+#define CEL_HARD_SHARE_MIN        1u
 
 #define CEL_TRACKER_THRESHOLD_MASK 0x0000FFFFu
 #define CEL_TRACKER_ENABLE        (1u << 16)

@@ -18,6 +18,7 @@ package cel_tb_pkg;
   localparam logic [15:0] REG_TIMEOUT_GC = 16'h030;
   localparam logic [15:0] REG_GC_GUARD = 16'h034;
   localparam logic [15:0] REG_CHAN_CREDITS = 16'h038;
+  localparam logic [15:0] REG_HARD_SHARE = 16'h22C;
   localparam logic [15:0] REG_HSQ_BASE = 16'h100;
   localparam logic [15:0] REG_GSQ_BASE = 16'h120;
   localparam logic [15:0] REG_CQ_BASE_LO = 16'h140;

@@ -4,6 +4,8 @@ module cel_frame_buf
     input logic i_clk,
     input logic i_rst_n,
 
+    input logic [FB_HARD_COUNT_W-1:0] i_hard_share,
+
     input  logic            [NUM_CHANNELS-1:0] i_wr_valid,
     output logic            [NUM_CHANNELS-1:0] o_wr_ready,
     input  cel_plane_word_t [NUM_CHANNELS-1:0] i_wr,
@@ -181,6 +183,7 @@ module cel_frame_buf
   cel_fb_slots u_slots (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_share     (i_hard_share),
       .i_bind_req  (bind_req),
       .i_bind_job  (bind_job),
       .o_bind_grant(bind_grant),

@@ -49,6 +49,7 @@ module cel_regs
     output logic         [15:0] o_skip_threshold,
     output logic         [ 4:0] o_t2_wait_limit,
     output logic         [15:0] o_ladder,
+    output logic         [FB_HARD_COUNT_W-1:0] o_hard_share,
     output cel_trk_cfg_t        o_tracker,
     output logic         [31:0] o_llr_table       [NUM_CHANNELS][8],
     output logic         [ 7:0] o_retry_table     [          16],
@@ -97,6 +98,7 @@ module cel_regs
   localparam logic [4:0] T2_WAIT_RESET = 5'd2;
   localparam logic [3:0] RECOVERY_FLIGHT_RESET = 4'((RECOVERY_SLOTS < 4) ? RECOVERY_SLOTS : 4);
   localparam logic [15:0] LADDER_RESET = {4'd2, RECOVERY_FLIGHT_RESET, 2'd0, 2'd2, 4'd4};
+  localparam logic [FB_HARD_COUNT_W-1:0] HARD_SHARE_RESET = FB_HARD_COUNT_W'(HARD_SLOTS);
   localparam logic [27:0] TRACKER_RESET = 28'hF44_0040;
   localparam logic [31:0] TRACKER_STEP_RESET[3] = '{32'h0100_0080, 32'h0400_0200, 32'h1000_0800};
 
@@ -132,6 +134,7 @@ module cel_regs
   localparam logic [APB_ADDR_W-1:0] A_TRACKER_STEP0 = 16'h0220;
   localparam logic [APB_ADDR_W-1:0] A_TRACKER_STEP1 = 16'h0224;
   localparam logic [APB_ADDR_W-1:0] A_TRACKER_STEP2 = 16'h0228;
+  localparam logic [APB_ADDR_W-1:0] A_HARD_SHARE = 16'h022C;
 
   // ring registers: host at 0x100, gc at 0x120, completion at 0x140
   localparam logic [2:0] R_BASE_LO = 3'd0;
@@ -234,6 +237,8 @@ module cel_regs
   logic           [             4:0] t2_wait_nxt;
   logic           [            15:0] ladder_r;
   logic           [            15:0] ladder_nxt;
+  logic           [ FB_HARD_COUNT_W-1:0] hard_share_r;
+  logic           [ FB_HARD_COUNT_W-1:0] hard_share_nxt;
   logic           [   TRACKER_W-1:0] tracker_r;
   logic           [   TRACKER_W-1:0] tracker_nxt;
   logic           [            31:0] tracker_step_r   [TRACKER_STEPS];
@@ -422,6 +427,10 @@ module cel_regs
                 || (wdata_r[11:8] == 4'd0) || (32'(wdata_r[11:8]) > RECOVERY_SLOTS)
                 || (wdata_r[15:12] == 4'd0) || (32'(wdata_r[15:12]) > RECOVERY_SLOTS);
           end
+          A_HARD_SHARE: begin
+            rdata = 32'(hard_share_r);
+            field_bad = (wdata_r[4:0] == 5'd0) || (32'(wdata_r[4:0]) > HARD_SLOTS);
+          end
           A_TRACKER: rdata = 32'(tracker_r);
           A_TRACKER_STEP0: rdata = tracker_step_r[0];
           A_TRACKER_STEP1: rdata = tracker_step_r[1];
@@ -469,6 +478,7 @@ module cel_regs
     skip_nxt = skip_r;
     t2_wait_nxt = t2_wait_r;
     ladder_nxt = ladder_r;
+    hard_share_nxt = hard_share_r;
     tracker_nxt = tracker_r;
     tracker_step_nxt = tracker_step_r;
     ring_base_nxt = ring_base_r;
@@ -532,6 +542,7 @@ module cel_regs
             t2_wait_nxt = wdata_r[20:16];
           end
           A_LADDER: ladder_nxt = wdata_r[15:0] & LADDER_MASK;
+          A_HARD_SHARE: hard_share_nxt = FB_HARD_COUNT_W'(wdata_r[4:0]);
           A_TRACKER: tracker_nxt = wdata_r[TRACKER_W-1:0];
           A_TRACKER_STEP0: tracker_step_nxt[0] = wdata_r;
           A_TRACKER_STEP1: tracker_step_nxt[1] = wdata_r;
@@ -585,6 +596,7 @@ module cel_regs
       skip_r <= '0;
       t2_wait_r <= T2_WAIT_RESET;
       ladder_r <= LADDER_RESET;
+      hard_share_r <= HARD_SHARE_RESET;
       tracker_r <= TRACKER_RESET;
       tracker_step_r <= TRACKER_STEP_RESET;
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -620,6 +632,7 @@ module cel_regs
       skip_r <= skip_nxt;
       t2_wait_r <= t2_wait_nxt;
       ladder_r <= ladder_nxt;
+      hard_share_r <= hard_share_nxt;
       tracker_r <= tracker_nxt;
       tracker_step_r <= tracker_step_nxt;
       ring_base_r <= ring_base_nxt;
@@ -678,6 +691,7 @@ module cel_regs
   assign o_skip_threshold = skip_r;
   assign o_t2_wait_limit = t2_wait_r;
   assign o_ladder = ladder_r;
+  assign o_hard_share = hard_share_r;
   assign o_tracker = {tracker_step_r[2], tracker_step_r[1], tracker_step_r[0], tracker_r};
   assign o_llr_table = llr_r;
   assign o_retry_table = retry_r;
@@ -707,6 +721,10 @@ module cel_regs
   a_t2_wait_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (t2_wait_r != '0) && (32'(t2_wait_r) <= HARD_SLOTS));
+
+  a_hard_share_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (hard_share_r != '0) && (32'(hard_share_r) <= HARD_SLOTS));
 
   // BUILD reports the slot counts as log2
   if ((1 << $clog2(HARD_SLOTS)) != HARD_SLOTS || (1 << $clog2(RECOVERY_SLOTS)) != RECOVERY_SLOTS)

@@ -69,6 +69,7 @@ task automatic test_regs();
   regs_expect(REG_CHAN_CREDITS, 32'hFFFF_FFFF, 32'd32);
   regs_expect(16'h200, 32'hFFFF_FFFF, 32'h0000_0504);
   regs_expect(16'h214, 32'hFFFF_FFFF, 32'h0002_0000);
+  regs_expect(REG_HARD_SHARE, 32'hFFFF_FFFF, 32'(HARD_SLOTS));
 
   // code 0 goes through the encoder's copy and comes back enabled
   regs_write_code(0, mb9, 1'b0);

@@ -107,10 +107,12 @@ module tb_frame_buf;
   logic             [    FB_STREAMS-1:0] ecc_corrected;
   logic             [    FB_STREAMS-1:0] ecc_uncorrectable;
   cel_fb_slot_t     [    FB_STREAMS-1:0] ecc_buffer;
+  logic             [FB_HARD_COUNT_W-1:0] hard_share;
 
   cel_frame_buf dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
+      .i_hard_share       (hard_share),
       .i_wr_valid         (wr_valid),
       .o_wr_ready         (wr_ready),
       .i_wr               (wr_word),
@@ -182,6 +184,7 @@ module tb_frame_buf;
   int                  job_hslot           [int];
   int                  rslot_busy          [RECOVERY_SLOTS];
   int                  hs_state            [    HARD_SLOTS];
+  int                  hs_channel          [    HARD_SLOTS];
   int                  key_wpi             [     FB_PLANES];
   logic        [255:0] key_single          [     FB_PLANES];
   logic        [255:0] key_double          [     FB_PLANES];
@@ -807,8 +810,15 @@ module tb_frame_buf;
         h = int'(bind_report.hard_slot);
         binds_seen++;
         if (hs_state[h] == 1) fail($sformatf("hard slot %0d bound twice", h));
-        if (!job_plane.exists(int'(bind_report.slot)) || job_plane[int'(bind_report.slot)] < 0)
+        if (!job_plane.exists(int'(bind_report.slot)) || job_plane[int'(bind_report.slot)] < 0) begin
           fail($sformatf("binding for job %0d, which has no hard plane", bind_report.slot));
+        end else begin
+          // slots still bound before this binding, never more than the share
+          hs_channel[h] = wp[job_plane[int'(bind_report.slot)]].channel;
+          if (count_bound_of(hs_channel[h]) >= int'(hard_share))
+            fail($sformatf("channel %0d bound slot %0d with %0d bound, share %0d", hs_channel[h], h,
+                           count_bound_of(hs_channel[h]), hard_share));
+        end
         hs_state[h] = 1;
         job_hslot[int'(bind_report.slot)] = h;
       end
@@ -1076,6 +1086,13 @@ module tb_frame_buf;
     return n;
   endfunction
 
+  function automatic int count_bound_of(int channel);
+    int n;
+    n = 0;
+    for (int h = 0; h < HARD_SLOTS; h++) if (hs_state[h] == 1 && hs_channel[h] == channel) n++;
+    return n;
+  endfunction
+
   initial begin
     int start;
     int stuck_channel;
@@ -1084,6 +1101,7 @@ module tb_frame_buf;
     errors = 0;
     stalls = 1'b1;
     hold_hard = 1'b0;
+    hard_share = FB_HARD_COUNT_W'(HARD_SLOTS);
     make_jobs = 1'b0;
     jobs_made = 0;
     jobs_target = 0;
@@ -1176,6 +1194,47 @@ module tb_frame_buf;
     run_jobs(NUM_CHANNELS * 4, 100000);
     $display("slots full: channel %0d held for %0d cycles, then resumed", stuck_channel,
              stall_cycles);
+
+    // a channel at its share waits while slots are free, and another channel still binds
+    begin
+      int share;
+      int other;
+      int random_share;
+      share = HARD_SLOTS / 2 - 1;
+      other = NUM_CHANNELS - 1;
+      hard_share = FB_HARD_COUNT_W'(share);
+      hold_hard = 1'b1;
+      stalls = 1'b0;
+      start = cycle;
+      while (!(count_bound_of(0) == share && w_stuck[0] > 200) && cycle - start < 50000) begin
+        @(negedge clk);
+        make_job(1, 0);
+      end
+      if (count_bound_of(0) != share || w_stuck[0] <= 200 || count_bound() != share)
+        fail($sformatf("share %0d: channel 0 holds %0d of %0d bound slots, waiting %0d cycles",
+                       share, count_bound_of(0), count_bound(), w_stuck[0]));
+      start = cycle;
+      while (!(count_bound_of(other) == share && w_stuck[other] > 200) && cycle - start < 50000)
+      begin
+        @(negedge clk);
+        make_job(1, other);
+      end
+      if (count_bound_of(other) != share || count_bound_of(0) != share)
+        fail($sformatf("share %0d: channel %0d holds %0d slots beside %0d of channel 0", share,
+                       other, count_bound_of(other), count_bound_of(0)));
+      $display("share %0d: channels 0 and %0d each held %0d slots and waited with %0d free", share,
+               other, share, HARD_SLOTS - count_bound());
+
+      // released, then random traffic under a random share
+      hold_hard = 1'b0;
+      stalls = 1'b1;
+      run_jobs(0, 100000);
+      random_share = 1 + random(HARD_SLOTS);
+      hard_share = FB_HARD_COUNT_W'(random_share);
+      run_jobs(NUM_CHANNELS * 10, 200000);
+      hard_share = FB_HARD_COUNT_W'(HARD_SLOTS);
+      $display("share %0d: random traffic drained", random_share);
+    end
 
     // every writer and every read stream at once: recovery writes on all channels while held
     // hard planes are read again on every stream

@@ -58,6 +58,7 @@ module tb_cel_code_table;
   logic [15:0] skip_threshold;
   logic [4:0] t2_wait_limit;
   logic [15:0] ladder;
+  logic [FB_HARD_COUNT_W-1:0] hard_share;
   cel_trk_pkg::cel_trk_cfg_t tracker;
   logic [31:0] llr_table[NUM_CHANNELS][8];
   logic [7:0] retry_table[16];
@@ -134,6 +135,7 @@ module tb_cel_code_table;
       .o_skip_threshold  (skip_threshold),
       .o_t2_wait_limit   (t2_wait_limit),
       .o_ladder          (ladder),
+      .o_hard_share      (hard_share),
       .o_tracker         (tracker),
       .o_llr_table       (llr_table),
       .o_retry_table     (retry_table),

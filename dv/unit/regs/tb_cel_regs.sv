@@ -6,10 +6,12 @@ module tb_cel_regs;
   localparam string TEST_NAME = "unit-regs-small";
   localparam logic [31:0] BUILD_EXPECTED = 32'h1252_4217;
   localparam int unsigned WAIT_MAX = 4;
+  localparam int unsigned SHARE_MAX = 4;
 `else
   localparam string TEST_NAME = "unit-regs-large";
   localparam logic [31:0] BUILD_EXPECTED = 32'h3481_5448;
   localparam int unsigned WAIT_MAX = 16;
+  localparam int unsigned SHARE_MAX = 16;
 `endif
 
   typedef enum int {
@@ -66,6 +68,7 @@ module tb_cel_regs;
   logic [15:0] skip_threshold;
   logic [4:0] t2_wait_limit;
   logic [15:0] ladder;
+  logic [FB_HARD_COUNT_W-1:0] hard_share;
   cel_trk_pkg::cel_trk_cfg_t tracker;
   logic [31:0] llr_table[NUM_CHANNELS][8];
   logic [7:0] retry_table[16];
@@ -136,6 +139,7 @@ module tb_cel_regs;
       .o_skip_threshold  (skip_threshold),
       .o_t2_wait_limit   (t2_wait_limit),
       .o_ladder          (ladder),
+      .o_hard_share      (hard_share),
       .o_tracker         (tracker),
       .o_llr_table       (llr_table),
       .o_retry_table     (retry_table),
@@ -310,6 +314,7 @@ module tb_cel_regs;
     add("TRACKER_STEP0", 16'h220, RW, 1, 32'h0100_0080, 32'hFFFF_FFFF);
     add("TRACKER_STEP1", 16'h224, RW, 1, 32'h0400_0200, 32'hFFFF_FFFF);
     add("TRACKER_STEP2", 16'h228, RW, 1, 32'h1000_0800, 32'hFFFF_FFFF);
+    add("HARD_SHARE", 16'h22C, RW, 1, SHARE_MAX, 32'h1F);
     for (int i = 0; i < NUM_CHANNELS * 8; i++) begin
       add($sformatf("LLR_TABLE[%0d]", i), 16'h400 + 16'(4 * i), RW, 0, 0, 32'hFFFF_FFFF);
       add($sformatf("RL_OFFSET[%0d]", i), 16'h600 + 16'(4 * i), RW, 1, 0, 32'hFF);
@@ -328,6 +333,7 @@ module tb_cel_regs;
       "T1_ITER_CAP": v[7:0] = 8'($urandom_range(1, 255));
       "T2_CTRL": v[9:8] = 2'($urandom_range(1, 3));
       "SKIP_THRESHOLD": v[20:16] = 5'($urandom_range(1, WAIT_MAX));
+      "HARD_SHARE": v[4:0] = 5'($urandom_range(1, SHARE_MAX));
       "LADDER": begin
         v[5:4]   = 2'($urandom_range(1, 2));
         v[11:8]  = 4'($urandom_range(1, RECOVERY_SLOTS));
@@ -364,6 +370,7 @@ module tb_cel_regs;
           "t1 k %0d beta %0d alpha %0d after reset, expected 4 0 5", t1_k, t1_beta, t1_alpha));
     check(skip_threshold == 16'h0 && t2_wait_limit == 5'd2, $sformatf(
           "skip threshold %h wait limit %0d after reset", skip_threshold, t2_wait_limit));
+    check(32'(hard_share) == SHARE_MAX, $sformatf("hard-read share %0d after reset", hard_share));
   endtask
 
   task automatic test_access_types();
@@ -421,7 +428,7 @@ module tb_cel_regs;
         16'h154,
         16'h160,
         16'h1FC,
-        16'h22C,
+        16'h230,
         16'h300,
         16'h3FC,
         16'h400 + 16'(32 * NUM_CHANNELS),
@@ -468,6 +475,7 @@ module tb_cel_regs;
     wr(16'h218, 32'h0124 | ((RECOVERY_SLOTS + 1) << 12), 1'b1);
     rd_check(16'h218, ladder_reset());
     test_wait_limit();
+    test_hard_share();
 
     // ring indices against the ring size
     wr(16'h108, 32'h3, 1'b0);
@@ -525,6 +533,25 @@ module tb_cel_regs;
     check(32'(t2_wait_limit) == WAIT_MAX, "wait limit at the slot count");
     wr(16'h214, 32'h0000_FFFF, 1'b1);
     rd_check(16'h214, 32'(WAIT_MAX) << 16);
+  endtask
+
+  // every value of the hard-read share, refused ones leave the field alone
+  task automatic test_hard_share();
+    logic [31:0] expected = 32'(SHARE_MAX);
+    rd_check(16'h22C, expected);
+    for (int v = 0; v < 32; v++) begin
+      bit bad = (v == 0) || (v > int'(SHARE_MAX));
+      logic [31:0] value = 32'h5A5A_5A40 | 32'(v);
+      wr(16'h22C, value, bad);
+      if (!bad) begin
+        expected = 32'(v);
+      end
+      rd_check(16'h22C, expected);
+      check(32'(hard_share) == expected, $sformatf("hard-read share %0d after writing %h",
+                                                   hard_share, value));
+    end
+    wr(16'h22C, 32'(SHARE_MAX), 1'b0);
+    check(32'(hard_share) == SHARE_MAX, "hard-read share back at the slot count");
   endtask
 
   // a size that would leave the firmware index or the block's index outside the ring
