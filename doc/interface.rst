@@ -323,7 +323,8 @@ W1C clear and a new event meet on one ``IRQ_STATUS`` bit in the same cycle, the 
      - RW
      - 8
      - [7:0] host descriptors fetched in a row while GC work waits before one GC descriptor is
-       taken; with 0 the rings alternate, GC first
+       taken; with 0 the rings alternate, GC first. Also the share of tier-1 passes between host
+       and GC first reads, see `Read jobs`_
    * - 0x038
      - ``CHAN_CREDITS``
      - RW
@@ -771,6 +772,13 @@ low, for a slot of that channel to be freed even while other slots are free. Wit
 a channel may take every slot. A lower share keeps the first reads of one channel, such as those
 of a weak die that wait long for a decoder, from holding the slots that the reads of the other
 channels need, at the cost of the rate one channel reaches alone.
+
+First reads of host jobs are decoded ahead of those of GC jobs. While GC first reads wait for
+tier 1, a GC first read is taken once the tier-1 results of host first reads since the last GC
+first read was taken add up to at least max(``GC_GUARD``, 1) times the passes of the last GC first
+read decoded. This shares the engines' passes about ``GC_GUARD`` to 1 between host and GC first
+reads, whether a GC frame converges at once or runs to ``T1_ITER_CAP``. When no host first read
+waits, a GC first read is taken at once. Frames of later rungs are decoded ahead of both.
 
 Read requests carry a request id that is a per-channel sequence number, incremented for every
 request and cleared only by the block reset. The channel port matches each plane with its

@@ -2784,9 +2784,16 @@ Otherwise the hard-read slot goes to the precheck, and its verdict decides:
 A frame goes to an engine that holds fewer than two frames (one decoding, one loading), an idle
 engine first. The sequencer requests the engine's load stream from the frame buffer with
 ``free_at_end``, so the slot is freed when the load ends, and presents the frame's context on the
-engine's load port for the length of the frame. Host frames are dispatched before GC frames, and
-while GC frames wait, at most max(``GC_GUARD``, 1) host frames are dispatched in a row before one
-GC frame. Retry frames are dispatched ahead of both.
+engine's load port for the length of the frame. Retry frames are dispatched ahead of host and GC
+frames, and host frames share the engines with GC frames by passes as the interface chapter
+states. ``cel_seq_events`` sums the passes of the tier-1 results of host frames without a recovery
+slot, and keeps the passes of the last such result of a GC frame. Stopped results take no part.
+The GC frame at the head of its queue is dispatched when no host frame waits, or when the sum is
+at least max(``GC_GUARD``, 1) times the kept passes. The sum is cleared by every GC dispatch and
+in every cycle in which no GC frame waits, and the kept passes are 1 after reset. A result is
+registered behind the second stage, so a dispatch sees the results whose events reached the second
+stage three or more cycles before its own, and a result too late for a GC dispatch counts toward
+the next sum.
 
 A converged result sends the engine's unload to the output checker. The decisions of every other
 result are unloaded too and drained by ``cel_seq_check_mux``, which serves frames in the order in
@@ -3046,8 +3053,11 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
        enough that a release of the first job arriving late would reach the second, and the third
        reading behind the released entry of the second
    * - priority
-     - host and GC frames queued while the engines are held, then the dispatch order against the
-       guard rule
+     - host and GC frames queued while the engines are held, in rounds (eight in the small build,
+       four in the large), with random passes, or 12 to 16 for GC frames and 1 to 4 for host
+       frames in every second round, then the dispatch order against the pass rule with the
+       registered results; at least two GC turns taken with host frames waiting, and a host run
+       longer than the guard
    * - random
      - 400 random jobs on a ladder of two retries, 12% of them dropped at a random point, offsets
        moving every few cycles
@@ -3070,25 +3080,25 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
      - results
      - outcome
    * - ``test-seq-large``, seed 5
-     - 721 jobs, 97 aborted, 16 dispatches ordered
-     - pass; 12 withdrawn requests, 14 dropped reads ended by their report, 131 reads of a
-       rung taken again, 49 soft reads, 20 relaxed decodes, 40 skipped reads taken again,
-       5 tier-2 stops, 8 soft-data dumps of which 4 refused; the table and pending-read fault cases as given
+     - 793 jobs, 106 aborted, 64 dispatches ordered
+     - pass; 13 withdrawn requests, 14 dropped reads ended by their report, 134 reads of a
+       rung taken again, 42 soft reads, 15 relaxed decodes, 37 skipped reads taken again,
+       7 tier-2 stops, 8 soft-data dumps of which 3 refused; the table and pending-read fault cases as given
    * - ``test-seq-large``, seed 11
-     - 724 jobs, 112 aborted, 16 dispatches ordered
-     - pass; 11 withdrawn requests, 10 dropped reads ended by their report, 77 reads of a
-       rung taken again, 54 soft reads, 24 relaxed decodes, 54 skipped reads taken again,
-       5 tier-2 stops, 11 soft-data dumps of which 5 refused; the table and pending-read fault cases as given
+     - 796 jobs, 115 aborted, 64 dispatches ordered
+     - pass; 14 withdrawn requests, 15 dropped reads ended by their report, 135 reads of a
+       rung taken again, 40 soft reads, 14 relaxed decodes, 47 skipped reads taken again,
+       5 tier-2 stops, 6 soft-data dumps of which 1 refused; the table and pending-read fault cases as given
    * - ``test-seq-small``, seed 5
-     - 638 jobs, 96 aborted, 4 dispatches ordered
-     - pass; 6 withdrawn requests, 24 dropped reads ended by their report, 134 reads of a
-       rung taken again, 65 soft reads, 29 relaxed decodes, 7 skipped reads taken again,
-       6 tier-2 stops, 16 soft-data dumps of which 5 refused; the table fault cases as given
+     - 658 jobs, 101 aborted, 32 dispatches ordered
+     - pass; 9 withdrawn requests, 27 dropped reads ended by their report, 144 reads of a
+       rung taken again, 70 soft reads, 29 relaxed decodes, 6 skipped reads taken again,
+       6 tier-2 stops, 11 soft-data dumps of which 2 refused; the table fault cases as given
    * - ``test-seq-small``, seed 11
-     - 638 jobs, 101 aborted, 4 dispatches ordered
-     - pass; 7 withdrawn requests, 34 dropped reads ended by their report, 105 reads of a
-       rung taken again, 65 soft reads, 31 relaxed decodes, 6 skipped reads taken again,
-       9 tier-2 stops, 12 soft-data dumps of which 5 refused; the table fault cases as given
+     - 656 jobs, 107 aborted, 32 dispatches ordered
+     - pass; 10 withdrawn requests, 27 dropped reads ended by their report, 138 reads of a
+       rung taken again, 80 soft reads, 36 relaxed decodes, 6 skipped reads taken again,
+       9 tier-2 stops, 16 soft-data dumps of which 9 refused; the table fault cases as given
 
 Read-level tracker
 ------------------

@@ -164,9 +164,16 @@ module cel_seq_events
   cel_seq_frame_ref_t                                    gc_head;
   logic               [ DECODE_COUNT_W-1:0]              host_count;
   logic               [ DECODE_COUNT_W-1:0]              gc_count;
-  logic               [                7:0]              host_run_r;
-  logic               [                7:0]              host_run_nxt;
-  logic               [                7:0]              host_run_max;
+  logic               [                7:0]              guard;
+  logic                                                  decoded_host_r;
+  logic                                                  decoded_gc_r;
+  logic               [                7:0]              decoded_passes_r;
+  logic               [               15:0]              host_passes_r;
+  logic               [               15:0]              host_passes_nxt;
+  logic               [               16:0]              host_passes_sum;
+  logic               [                7:0]              gc_passes_r;
+  logic               [                7:0]              gc_passes_nxt;
+  logic               [               15:0]              gc_quota_r;
   logic                                                  gc_turn;
   cel_seq_frame_ref_t                                    dispatch_head;
   logic                                                  dispatch_ok;
@@ -367,9 +374,11 @@ module cel_seq_events
   assign host_push = i_decode_push && !i_decode_retry && !i_decode_gc;
   assign gc_push = i_decode_push && !i_decode_retry && i_decode_gc;
 
-  // host first, at most max(GC_GUARD, 1) host decodes in a row while gc waits
-  assign host_run_max = (i_gc_guard == '0) ? 8'd1 : i_gc_guard;
-  assign gc_turn = gc_valid && (!host_valid || (host_run_r >= host_run_max));
+  // Host first. While gc waits, host first reads are dispatched until their results since the
+  // last gc dispatch add up to max(GC_GUARD, 1) times the passes of the last gc first read, so
+  // the engines' passes are shared by the guard and not by frame counts.
+  assign guard = (i_gc_guard == '0) ? 8'd1 : i_gc_guard;
+  assign gc_turn = gc_valid && (!host_valid || (host_passes_r >= gc_quota_r));
   assign dispatch_head = retry_valid ? retry_head : (gc_turn ? gc_head : host_head);
 
   // an idle engine first, then one that can load while it decodes
@@ -392,13 +401,12 @@ module cel_seq_events
   assign dispatch_ok = (retry_valid || host_valid || gc_valid) &&
       (engine_any || i_dropped[dispatch_head.slot]);
 
+  // passes of first reads, registered behind the step
   always_comb begin
-    host_run_nxt = host_run_r;
-    if (host_pop) begin
-      host_run_nxt = !gc_valid ? 8'd0 : ((host_run_r == 8'hff) ? host_run_r : host_run_r + 1'b1);
-    end else if (gc_pop || !gc_valid) begin
-      host_run_nxt = '0;
-    end
+    host_passes_sum = 17'((gc_pop || !gc_valid) ? 16'd0 : host_passes_r) +
+        17'(decoded_host_r ? decoded_passes_r : 8'd0);
+    host_passes_nxt = host_passes_sum[16] ? 16'hffff : host_passes_sum[15:0];
+    gc_passes_nxt = decoded_gc_r ? decoded_passes_r : gc_passes_r;
   end
 
   // one event a cycle, by fixed priority; a binding report goes before any plane report
@@ -572,13 +580,31 @@ module cel_seq_events
     if (!i_rst_n) begin
       sent_count_r  <= '0;
       taken_count_r <= '0;
-      host_run_r    <= '0;
       event_kind_r  <= EV_NONE;
     end else begin
       sent_count_r  <= sent_count_nxt;
       taken_count_r <= taken_count_nxt;
-      host_run_r    <= host_run_nxt;
       event_kind_r  <= event_nxt.kind;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decoded_host_r   <= 1'b0;
+      decoded_gc_r     <= 1'b0;
+      decoded_passes_r <= '0;
+      host_passes_r    <= '0;
+      gc_passes_r      <= 8'd1;
+      gc_quota_r       <= '0;
+    end else begin
+      decoded_host_r <= (event_r.kind == EV_DECODED) && i_active[event_r.slot] &&
+          !event_r.stopped && !i_decode_retry && !i_decode_gc;
+      decoded_gc_r <= (event_r.kind == EV_DECODED) && i_active[event_r.slot] &&
+          !event_r.stopped && !i_decode_retry && i_decode_gc;
+      decoded_passes_r <= event_r.passes;
+      host_passes_r <= host_passes_nxt;
+      gc_passes_r <= gc_passes_nxt;
+      gc_quota_r <= 16'(guard) * 16'(gc_passes_nxt);
     end
   end
 

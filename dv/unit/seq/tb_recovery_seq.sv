@@ -1056,6 +1056,18 @@ module tb_recovery_seq;
   en_frame_t en_q          [NT1] [$];
   int        dispatch_order[  $];
   bit        dispatch_retry[  $];
+  longint    dispatch_cycle[  $];
+
+  // tier-1 results of first reads at the sequencer's event stage, for the engine share
+  typedef struct {
+    longint cycle;
+    bit     gc;
+    int     passes;
+  } first_result_t;
+
+  first_result_t first_results[$];
+  bit            engine_retry [int];
+  longint        event_cycle = 0;
 
   typedef struct {
     int pid;
@@ -2485,6 +2497,8 @@ module tb_recovery_seq;
       count_withdraw += dut.step_req_withdraw;
       count_stop += $countones(stop);
     end
+    event_cycle++;
+    if (!rst_n) first_results.delete();
     if (rst_n && dut.step_dispatch) begin
       dispatch_order.push_back(pid_of(
                                slot_job[dut.event_r.slot],
@@ -2492,6 +2506,15 @@ module tb_recovery_seq;
                                j_requests[slot_job[dut.event_r.slot]][dut.event_r.frame] - 1
                                ));
       dispatch_retry.push_back(dut.step_t1_req.buffer.recovery);
+      dispatch_cycle.push_back(event_cycle);
+      engine_retry[2 * slot_job[dut.event_r.slot] + dut.event_r.frame] =
+          dut.step_t1_req.buffer.recovery;
+    end
+    if (rst_n && dut.event_r.kind == cel_seq_pkg::EV_DECODED && slot_job[dut.event_r.slot] >= 0 &&
+        !dut.event_r.stopped &&
+        !engine_retry[2 * slot_job[dut.event_r.slot] + dut.event_r.frame]) begin
+      first_results.push_back('{event_cycle, j_gc[slot_job[dut.event_r.slot]],
+                                int'(dut.event_r.passes)});
     end
   end
 
@@ -2938,80 +2961,120 @@ module tb_recovery_seq;
     xfer_max = 30;
     force_slot = -1;
 
-    // host over gc with the guard: fill the decode queues while the engines are held
+    // Host over gc with the guard in passes: fill the decode queues while the engines are held,
+    // in rounds, since the small build queues few frames at once. Odd rounds give the gc frames
+    // many passes and the host frames few, as beside a weak die. A result counts for the
+    // dispatches whose event comes three or more cycles after its own, and the host sum restarts
+    // with the results from two cycles before a gc dispatch's event.
     begin
-      int fill;
-      int host_jobs;
-      int gc_jobs;
-      int expect_order[$];
-      int host_left;
-      int gc_left;
-      int run;
+      int gc_turns;
+      int long_runs;
+      int checked;
       int guard;
-      int first_test_job;
-      fill = ENGINE_FRAMES_TB();
-      host_jobs = (HARD_SLOTS / FR) * 5 / 8;
-      gc_jobs = HARD_SLOTS / FR - host_jobs;
+      gc_turns = 0;
+      long_runs = 0;
+      checked = 0;
       gc_guard = 8'(1 + FR % 2 * 2);
-      guard = gc_guard;
-      engines_paused = 1;
-      dispatch_order.delete();
-      for (int n = 0; n < fill; n++) begin
-        j = new_job();
-        set_all(j, 0, PC_DECODE, 0, 0, 1, OC_SUCCESS);
-        j_gc[j] = 0;
-        submit(j);
-      end
-      first_test_job = num_jobs;
-      // wait until the engines hold every filler frame
-      while (dispatch_order.size() < fill * FR) @(posedge clk);
-      repeat (50) @(posedge clk);
-      host_seen.delete();
-      gc_seen.delete();
-      for (int n = 0; n < host_jobs + gc_jobs; n++) begin
-        j = new_job();
-        set_all(j, 0, PC_DECODE, 0, 0, 1, OC_SUCCESS);
-        j_gc[j] = (n % 2 == 1) && (n / 2 < gc_jobs) || (n >= 2 * host_jobs);
-        j_channel[j] = 0;
-        submit(j);
-      end
-      // every test frame waits for an engine before the engines resume
-      while (32'(dut.u_events.host_count) + 32'(dut.u_events.gc_count) <
-             (host_jobs + gc_jobs) * FR) begin
-        @(posedge clk);
-      end
-      repeat (20) @(posedge clk);
-      engines_paused = 0;
-      wait_done("priority", 40000);
-      // expected order from the guard rule, over the test frames
-      while (dispatch_order.size() > 0 && pid_job(
-          dispatch_order[0]
-      ) < first_test_job) begin
-        void'(dispatch_order.pop_front());
-      end
-      host_left = 0;
-      gc_left   = 0;
-      for (int n = 0; n < dispatch_order.size(); n++) begin
-        if (j_gc[pid_job(dispatch_order[n])]) gc_left++;
-        else host_left++;
-      end
-      run = 0;
-      for (int n = 0; n < dispatch_order.size(); n++) begin
-        bit want_gc;
-        want_gc = (gc_left > 0) && (host_left == 0 || run >= ((guard == 0) ? 1 : guard));
-        if (j_gc[pid_job(dispatch_order[n])] != want_gc) begin
-          fail($sformatf("dispatch %0d went to %s", n, want_gc ? "host" : "gc"));
+      guard = (gc_guard == 0) ? 1 : int'(gc_guard);
+      for (int round = 0; round < ((HARD_SLOTS / FR > 4) ? 4 : 8); round++) begin
+        int fill;
+        int host_jobs;
+        int gc_jobs;
+        int host_left;
+        int gc_left;
+        int run;
+        int first_test_job;
+        longint round_start;
+        fill = ENGINE_FRAMES_TB();
+        host_jobs = (HARD_SLOTS / FR) * 5 / 8;
+        gc_jobs = HARD_SLOTS / FR - host_jobs;
+        engines_paused = 1;
+        dispatch_order.delete();
+        dispatch_cycle.delete();
+        for (int n = 0; n < fill; n++) begin
+          j = new_job();
+          set_all(j, 0, PC_DECODE, 0, 0, 1, OC_SUCCESS);
+          j_gc[j] = 0;
+          submit(j);
         end
-        if (want_gc) begin
-          gc_left--;
-          run = 0;
-        end else begin
-          host_left--;
-          run = (gc_left > 0) ? run + 1 : 0;
+        first_test_job = num_jobs;
+        // wait until the engines hold every filler frame
+        while (dispatch_order.size() < fill * FR) @(posedge clk);
+        repeat (50) @(posedge clk);
+        host_seen.delete();
+        gc_seen.delete();
+        for (int n = 0; n < host_jobs + gc_jobs; n++) begin
+          j = new_job();
+          set_all(j, 0, PC_DECODE, 0, 0, 1, OC_SUCCESS);
+          j_gc[j] = (n % 2 == 1) && (n / 2 < gc_jobs) || (n >= 2 * host_jobs);
+          j_channel[j] = 0;
+          if (round % 2 == 1) begin
+            for (int f = 0; f < 2; f++) begin
+              att[j][f][0].passes = j_gc[j] ? range(12, 16) : range(1, 4);
+            end
+          end
+          submit(j);
+        end
+        // every test frame waits for an engine before the engines resume
+        while (32'(dut.u_events.host_count) + 32'(dut.u_events.gc_count) <
+               (host_jobs + gc_jobs) * FR) begin
+          @(posedge clk);
+        end
+        repeat (20) @(posedge clk);
+        round_start = event_cycle;
+        engines_paused = 0;
+        wait_done("priority", 40000);
+        while (dispatch_order.size() > 0 && pid_job(
+            dispatch_order[0]
+        ) < first_test_job) begin
+          void'(dispatch_order.pop_front());
+          void'(dispatch_cycle.pop_front());
+        end
+        if (dispatch_order.size() != (host_jobs + gc_jobs) * FR) fail("priority: dispatch count");
+        host_left = 0;
+        gc_left   = 0;
+        for (int n = 0; n < dispatch_order.size(); n++) begin
+          if (j_gc[pid_job(dispatch_order[n])]) gc_left++;
+          else host_left++;
+        end
+        run = 0;
+        for (int n = 0; n < dispatch_order.size(); n++) begin
+          bit want_gc;
+          int host_sum;
+          int last_gc;
+          longint d;
+          d = dispatch_cycle[n];
+          host_sum = 0;
+          last_gc = 1;
+          foreach (first_results[i]) begin
+            if (first_results[i].cycle + 3 > d) continue;
+            if (first_results[i].gc) last_gc = first_results[i].passes;
+            else if (first_results[i].cycle + 2 >= round_start) host_sum += first_results[i].passes;
+          end
+          want_gc = (gc_left > 0) && (host_left == 0 || host_sum >= guard * last_gc);
+          if (j_gc[pid_job(dispatch_order[n])] != want_gc) begin
+            fail($sformatf("round %0d dispatch %0d went to %s: host passes %0d, last gc passes %0d",
+                           round, n, want_gc ? "host" : "gc", host_sum, last_gc));
+          end
+          if (want_gc) begin
+            gc_left--;
+            if (host_left > 0) gc_turns++;
+            if (run > guard) long_runs++;
+            run = 0;
+            round_start = d;
+          end else begin
+            host_left--;
+            run++;
+          end
+          checked++;
         end
       end
-      $display("priority: %0d dispatches checked, guard %0d", dispatch_order.size(), guard);
-      if (dispatch_order.size() != (host_jobs + gc_jobs) * FR) fail("priority: dispatch count");
+      // the passes, not the frame count, must have decided some turns
+      if (gc_turns < 2 || long_runs == 0)
+        fail($sformatf("priority: %0d gc turns with host frames waiting, %0d host runs past the guard",
+                       gc_turns, long_runs));
+      $display("priority: %0d dispatches checked, guard %0d, %0d gc turns, %0d longer host runs",
+               checked, guard, gc_turns, long_runs);
     end
 
     // flipped words of the sequencer's tables and pending reads
