@@ -45,7 +45,9 @@ in the design, and the test or run that covers it. A row without one says none.
      - Jobs waiting for recovery kept their slots, so a weak die filled every slot and stopped
        first reads on all channels.
      - high
-     - Separate recovery slots; a waiting job holds only its ladder state.
+     - Separate recovery slots; a waiting job holds only its ladder state. A per-channel share of
+       the hard-read slots (``HARD_SHARE``), and host and GC first reads sharing the tier-1
+       passes by ``GC_GUARD`` rather than by frame count.
      - ``tb-read-weak-die`` and ``tb-small-read-weak-die`` (GC reads of one drifted die, whose
        channel may take every recovery slot, are seen holding all of them at once with a queue
        behind them, while host reads on the other channels complete within twice their latency

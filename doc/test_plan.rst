@@ -225,12 +225,14 @@ Top-level tests
        from the GC ring at 210 mV of retention loss with R = 4, all queued at once, while host
        reads of 24 pages on the other channels run beside them. ``LADDER`` allows every recovery
        slot (8, 2 in the small build) to the weak die's channel, so every slot is taken and the
-       rest wait in the recovery queue. A frame holds its slot at least from the acceptance of its
-       second read request to the end of its last plane, and the most frames held at once that
-       way must equal the slot count. At such a moment some frame must be waiting in the queue,
-       seen as a frame whose rung-0 plane ended more than 20,000 cycles earlier (longer than its
-       rung-0 decode) and whose retry is requested later. At least half of the weak-die reads
-       must end past rung 0.
+       rest wait in the recovery queue. ``GC_GUARD`` is 2, and ``HARD_SHARE`` is set to
+       ``HARD_SLOTS`` / ``NUM_CHANNELS`` (4, 2 in the small build), the value firmware uses
+       beside a weak die, so every channel keeps its own hard-read slots. A frame holds its slot
+       at least from the acceptance of its second read request to the end of its last plane, and
+       the most frames held at once that way must equal the slot count. At such a moment some
+       frame must be waiting in the queue, seen as a frame whose rung-0 plane ended more than
+       20,000 cycles earlier (longer than its rung-0 decode) and whose retry is requested later.
+       At least half of the weak-die reads must end past rung 0.
        Every host read must complete within twice the longest latency of the same reads run alone
        just before, plus 2,000 cycles.
    * - ``tb-read-ladder-abort``

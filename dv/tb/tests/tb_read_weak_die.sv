@@ -80,6 +80,9 @@ task automatic test_read_weak_die();
   u_apb.write_ok(REG_LADDER, 32'((RECOVERY_SLOTS << 12) | (RECOVERY_SLOTS << 8) | LADDER_SOFT2 | 4));
   u_apb.write_ok(REG_GC_GUARD, 2);
 
+  // each channel keeps its own part of the hard-read slots, as firmware sets it beside a weak die
+  u_apb.write_ok(REG_HARD_SHARE, HARD_SLOTS / NUM_CHANNELS);
+
   // weak die on channel 0, healthy pages on the other channels
   for (int i = 0; i < weak_count; i++) begin
     cel_tb_job job = new_write(RING_GC, 0, 0, weak_die, 0);
