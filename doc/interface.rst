@@ -766,12 +766,12 @@ further skipped read frees its hard-read slot at once, and the job is queued for
 and reads the page again there, so healthy reads never wait behind tier 2.
 
 A rung-0 read holds a hard-read slot from the first beat of its plane until the plane has been
-read for the last time, or is no longer needed. A channel holds at most
-``HARD_SHARE`` hard-read slots at once. A plane of a channel at its share waits, with ``TREADY``
-low, for a slot of that channel to be freed even while other slots are free. With the reset value
-a channel may take every slot. A lower share keeps the first reads of one channel, such as those
-of a weak die that wait long for a decoder, from holding the slots that the reads of the other
-channels need, at the cost of the rate one channel reaches alone.
+read for the last time, or is no longer needed. A channel holds at most ``HARD_SHARE`` hard-read
+slots at once. A plane of a channel at its share waits for a slot of that channel to be freed,
+even while other slots are free, and holds back the channel's read stream meanwhile. With the
+reset value a channel may take every slot. A lower share keeps the first reads of one channel,
+such as those of a weak die that wait long for a decoder, from holding the slots that the reads of
+the other channels need, at the cost of the rate one channel reaches alone.
 
 First reads of host jobs are decoded ahead of those of GC jobs. While GC first reads wait for
 tier 1, a GC first read is taken once the tier-1 results of host first reads since the last GC
