@@ -280,6 +280,10 @@ and error.
      - out
      - 5
      - ``SKIP_THRESHOLD[20:16]``, 1 to ``HARD_SLOTS``
+   * - ``o_hard_share``
+     - out
+     - ``FB_HARD_COUNT_W``
+     - ``HARD_SHARE``, 1 to ``HARD_SLOTS``
    * - ``o_llr_table``, ``o_retry_table``
      - out
      - [ch][die] 32, [16] 8
@@ -310,8 +314,8 @@ The following rules are not spelled out in the interface chapter:
 - An address with ``i_paddr[1:0]`` non-zero is refused with ``o_pslverr``.
 - A field with a stated range refuses a write outside it with ``o_pslverr``, as the ring sizes do:
   ``CHAN_CREDITS`` 0, ``T1_CTRL.k`` 0 or above 4, ``T1_ITER_CAP`` 0, ``T2_CTRL.m`` 0, a
-  ``LADDER`` soft-read count of 0 or 3, and a ``LADDER`` recovery count or per-channel share of 0
-  or above the recovery slot count.
+  ``LADDER`` soft-read count of 0 or 3, a ``LADDER`` recovery count or per-channel share of 0
+  or above the recovery slot count, and a ``HARD_SHARE`` of 0 or above the hard-read slot count.
 - ``T2_CTRL`` resets to 0x0000_4114 (limit 20, m = 1, n = 4). ``LADDER`` resets to 0x0000_2424
   in the large build and 0x0000_2224 in the small build, so that every field starts inside its
   range.
@@ -1608,7 +1612,8 @@ same cycle.
    * - ``cel_fb_wr_port``
      - one per channel: binding, word count, check bits, plane reports
    * - ``cel_fb_slots``
-     - free map of the hard-read slots, one binding per cycle, binding report
+     - free map of the hard-read slots, slots held per channel, one binding per cycle, binding
+       report
    * - ``cel_fb_rd_lane``
      - one plane stream: address sequence, credits, four-word output queue
    * - ``cel_fb_soft``
@@ -1627,6 +1632,10 @@ same cycle.
      - dir
      - type or width
      - description
+   * - ``i_hard_share``
+     - in
+     - ``FB_HARD_COUNT_W``
+     - ``HARD_SHARE``, the hard-read slots one channel may hold
    * - ``i_wr_valid``, ``o_wr_ready``, ``i_wr``, ``i_wr_target``
      - in, out, in, in
      - ``cel_plane_word_t``, ``cel_fb_target_t``, per channel
@@ -1704,6 +1713,13 @@ rung-0 read, and its plane (index 0) is bound to a hard-read slot when its first
 channels in turn, to the lowest free slot, and only while the binding report register is empty or
 being read. A slot freed in cycle t can be bound in cycle t + 1.
 
+``cel_fb_slots`` keeps the channel of every bound slot and a count of the slots bound per
+channel. A channel whose count is not below ``i_hard_share`` takes no part in the turn, so its
+plane waits even while other slots are free. The count rises with the binding and falls in the
+cycle in which a slot of the channel is freed, so that slot counts against the share until then.
+Lowering the share while a channel holds more slots frees none of them, and the channel binds again
+once its count has fallen below the new share.
+
 A word is taken in the cycle in which its bank grants the write, so ``o_wr_ready`` is the grant.
 After the word with ``last``, the port takes no word of that channel until the plane's report
 arrives, and it takes no word in a cycle in which a report is presented. The report ends the
@@ -1771,8 +1787,8 @@ own, and waits at most R − 1 cycles (12 in the large build, 7 in the small one
 words is thus written or read within n·R cycles even when every requester meets it on every bank,
 as long as its consumer takes the words. Streams on different planes fall into different banks
 after their first conflict, so the waits seen in the unit test stay well below the bound. A
-channel waits for a hard-read slot only while every slot is bound, and slots are freed by units
-that never wait on a channel.
+channel waits for a hard-read slot only while every slot is bound or it holds its share, and slots
+are freed by units that never wait on a channel.
 
 .. list-table:: Requests that meet in the frame buffer
    :header-rows: 1
@@ -1802,7 +1818,10 @@ Tests
    * - ``unit-fb-large``, ``unit-fb-small``
      - four writers (two in the small build) and every read stream at once with random stalls
        and random initial state; data read back against the data written; binding with every
-       slot bound (ready held low 214 and 209 cycles, then resumed); a plane cut by a channel
+       slot bound (ready held low 214 and 209 cycles, then resumed); a share of
+       ``HARD_SLOTS`` / 2 − 1, where the first channel holds exactly its share and waits with
+       slots free while the last channel binds its own share, then random traffic under a random
+       share, with no binding of a channel that already holds its share; a plane cut by a channel
        reset; single errors in data and check bits corrected and counted per stream, double
        errors flagged, against faults placed in the RAM model by the bank mapping above, on
        every plane of a recovery slot; soft columns against a model of the table lookup, also
@@ -2765,9 +2784,16 @@ Otherwise the hard-read slot goes to the precheck, and its verdict decides:
 A frame goes to an engine that holds fewer than two frames (one decoding, one loading), an idle
 engine first. The sequencer requests the engine's load stream from the frame buffer with
 ``free_at_end``, so the slot is freed when the load ends, and presents the frame's context on the
-engine's load port for the length of the frame. Host frames are dispatched before GC frames, and
-while GC frames wait, at most max(``GC_GUARD``, 1) host frames are dispatched in a row before one
-GC frame. Retry frames are dispatched ahead of both.
+engine's load port for the length of the frame. Retry frames are dispatched ahead of host and GC
+frames, and host frames share the engines with GC frames by passes as the interface chapter
+states. ``cel_seq_events`` sums the passes of the tier-1 results of host frames without a recovery
+slot, and keeps the passes of the last such result of a GC frame. Stopped results take no part.
+The GC frame at the head of its queue is dispatched when no host frame waits, or when the sum is
+at least max(``GC_GUARD``, 1) times the kept passes. The sum is cleared by every GC dispatch and
+in every cycle in which no GC frame waits, and the kept passes are 1 after reset. A result is
+registered behind the second stage, so a dispatch sees the results whose events reached the second
+stage three or more cycles before its own, and a result too late for a GC dispatch counts toward
+the next sum.
 
 A converged result sends the engine's unload to the output checker. The decisions of every other
 result are unloaded too and drained by ``cel_seq_check_mux``, which serves frames in the order in
@@ -3027,8 +3053,11 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
        enough that a release of the first job arriving late would reach the second, and the third
        reading behind the released entry of the second
    * - priority
-     - host and GC frames queued while the engines are held, then the dispatch order against the
-       guard rule
+     - host and GC frames queued while the engines are held, in rounds (eight in the small build,
+       four in the large), with random passes, or 12 to 16 for GC frames and 1 to 4 for host
+       frames in every second round, then the dispatch order against the pass rule with the
+       registered results; at least two GC turns taken with host frames waiting, and a host run
+       longer than the guard
    * - random
      - 400 random jobs on a ladder of two retries, 12% of them dropped at a random point, offsets
        moving every few cycles
@@ -3051,25 +3080,25 @@ the random initial state and with the stimulus of seed 5 and of seed 11.
      - results
      - outcome
    * - ``test-seq-large``, seed 5
-     - 721 jobs, 97 aborted, 16 dispatches ordered
-     - pass; 12 withdrawn requests, 14 dropped reads ended by their report, 131 reads of a
-       rung taken again, 49 soft reads, 20 relaxed decodes, 40 skipped reads taken again,
-       5 tier-2 stops, 8 soft-data dumps of which 4 refused; the table and pending-read fault cases as given
+     - 793 jobs, 106 aborted, 64 dispatches ordered
+     - pass; 13 withdrawn requests, 14 dropped reads ended by their report, 134 reads of a
+       rung taken again, 42 soft reads, 15 relaxed decodes, 37 skipped reads taken again,
+       7 tier-2 stops, 8 soft-data dumps of which 3 refused; the table and pending-read fault cases as given
    * - ``test-seq-large``, seed 11
-     - 724 jobs, 112 aborted, 16 dispatches ordered
-     - pass; 11 withdrawn requests, 10 dropped reads ended by their report, 77 reads of a
-       rung taken again, 54 soft reads, 24 relaxed decodes, 54 skipped reads taken again,
-       5 tier-2 stops, 11 soft-data dumps of which 5 refused; the table and pending-read fault cases as given
+     - 796 jobs, 115 aborted, 64 dispatches ordered
+     - pass; 14 withdrawn requests, 15 dropped reads ended by their report, 135 reads of a
+       rung taken again, 40 soft reads, 14 relaxed decodes, 47 skipped reads taken again,
+       5 tier-2 stops, 6 soft-data dumps of which 1 refused; the table and pending-read fault cases as given
    * - ``test-seq-small``, seed 5
-     - 638 jobs, 96 aborted, 4 dispatches ordered
-     - pass; 6 withdrawn requests, 24 dropped reads ended by their report, 134 reads of a
-       rung taken again, 65 soft reads, 29 relaxed decodes, 7 skipped reads taken again,
-       6 tier-2 stops, 16 soft-data dumps of which 5 refused; the table fault cases as given
+     - 658 jobs, 101 aborted, 32 dispatches ordered
+     - pass; 9 withdrawn requests, 27 dropped reads ended by their report, 144 reads of a
+       rung taken again, 70 soft reads, 29 relaxed decodes, 6 skipped reads taken again,
+       6 tier-2 stops, 11 soft-data dumps of which 2 refused; the table fault cases as given
    * - ``test-seq-small``, seed 11
-     - 638 jobs, 101 aborted, 4 dispatches ordered
-     - pass; 7 withdrawn requests, 34 dropped reads ended by their report, 105 reads of a
-       rung taken again, 65 soft reads, 31 relaxed decodes, 6 skipped reads taken again,
-       9 tier-2 stops, 12 soft-data dumps of which 5 refused; the table fault cases as given
+     - 656 jobs, 107 aborted, 32 dispatches ordered
+     - pass; 10 withdrawn requests, 27 dropped reads ended by their report, 138 reads of a
+       rung taken again, 80 soft reads, 36 relaxed decodes, 6 skipped reads taken again,
+       9 tier-2 stops, 16 soft-data dumps of which 9 refused; the table fault cases as given
 
 Read-level tracker
 ------------------
