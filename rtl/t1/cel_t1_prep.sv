@@ -29,6 +29,7 @@ module cel_t1_prep
     output logic                    o_start_re,
     output logic [START_ADDR_W-1:0] o_start_addr,
     input  logic [      WIDX_W-1:0] i_start_data,
+    input  logic                    i_start_error,
 
     output logic                               o_done,
     output logic                               o_fresh,
@@ -153,8 +154,9 @@ module cel_t1_prep
       base_r     <= WORD_ADDR_W'(code_r) * WORD_ADDR_W'(CODE_WORDS);
       mix_base_r <= seed_r ^ page_r ^ die_mix;
     end
+    // an uncorrectable start gives the whole information part, which the failed decode reads
     if (state_r == ST_GAP) begin
-      info_words_r <= i_start_data;
+      info_words_r <= i_start_error ? code_info_r : i_start_data;
     end
     if (state_r == ST_SIZES) begin
       length_r <= info_words_r + code_parity_r;

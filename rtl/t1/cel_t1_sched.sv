@@ -40,6 +40,7 @@ module cel_t1_sched
     output logic                   o_word_re,
     output logic [WORD_ADDR_W-1:0] o_word_addr,
     input  logic [CODE_WORD_W-1:0] i_word,
+    input  logic                   i_word_error,
 
     // issued word, stage 0
     output logic                         o_valid0,
@@ -213,14 +214,15 @@ module cel_t1_sched
     last_in_pass_r <= (fetch_index_r == length_r - 1'b1);
   end
 
-  // slots of shortened columns and empty slots stay idle
+  // Slots of shortened columns and empty slots stay idle. An uncorrectable word is issued with
+  // every slot idle, because its columns may repeat a bank, and the engine fails the decode.
   assign fetched = word_t'(i_word);
 
   always_comb begin
     for (int unsigned j = 0; j < SLOTS; j++) begin
       logic             filled;
       logic [COL_W-1:0] col;
-      filled       = fetched[j][ENTRY_W-1];
+      filled       = fetched[j][ENTRY_W-1] && !i_word_error;
       col          = fetched[j][SHIFT_W+:COL_W];
       live_nxt[j]  = filled && (col < pc_r || col >= kb_r);
       row_nxt[j]   = fetched[j][SHIFT_W+COL_W+:ROW_W];
