@@ -12,7 +12,7 @@ TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_ram_fault_pkg.sv dv/tb/cel_tb_apb
 	dv/tb/cel_tb_axi_mem.sv dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_ram_fault_1rw.sv \
 	dv/tb/cel_tb_ram_fault_1r1w.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_top.sv \
 	dv/tb/cel_tb_ram_fault.cpp
-TB_INCLUDES := $(wildcard dv/tb/tests/*.sv)
+TB_INCLUDES := $(wildcard dv/tb/tests/*.sv) dv/tb/cel_tb_ram_fault_body.svh
 TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
 TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race abort reset \
 	enc-throughput irq gc-guard fatal
