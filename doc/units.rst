@@ -1534,7 +1534,9 @@ The following rules hold at the ports.
   its code bad, from the cycle after the read until the next ``BC_COMMIT`` of that code. The
   frame whose decode read the word, and every frame of the code that starts decoding while the
   copy is bad, reports ``converged`` = 0. A frame whose setup read an uncorrectable reach entry
-  fails in the same way.
+  fails in the same way. The fields of an uncorrectable word cannot be trusted, so the word is
+  issued with all eight slots idle, and an uncorrectable reach entry is replaced by the code's
+  number of information words, which keeps the pass length of the failed decode within the code.
 
 - A frame is loaded in the order payload columns 0 to K_p − 1, then parity columns kb to nb − 1,
   and its code must have been acknowledged before its first beat. Lanes of column K_p − 1 past the
@@ -2918,9 +2920,10 @@ detail 0. A corrected or uncorrectable word of the context, state or hold table 
 the event, memory 44, 45 or 46, the job's highest frame rung, and the page from the context word
 (frame 0) unless that word is bad. Only the first uncorrectable word of a job is logged, so a bad
 context word that is read at every later event of the job is logged once. Reads for an event
-without a job are not logged. A pending-read event has no job slot and gives memory 48 plus the
-channel of the queue. It is logged at the issue of a corrected entry and at the discard of an
-uncorrectable one.
+without a job are not logged, and neither is the read for the event that takes a new job, which
+writes the slot's context and state words and depends on none of the words read. A pending-read
+event has no job slot and gives memory 48 plus the channel of the queue. It is logged at the
+issue of a corrected entry and at the discard of an uncorrectable one.
 
 The pending reads of a channel are a ``cel_fifo_ecc`` of ``JOB_SLOTS`` slot numbers, which is held
 in a ``cel_sram_secded_1r1w`` in the large build and in the FIFO's own flops in the small one. An

@@ -7,10 +7,15 @@ localparam int ECC_MEM_ENC_CODE = 16;
 localparam int ECC_MEM_PRECHECK_CODE = 17;
 localparam int ECC_MEM_CHECKER_CODE = 18;
 localparam int ECC_MEM_T2_CODE = 19;
+localparam int ECC_MEM_T2_EDGE_FIFO = 20;
+localparam int ECC_MEM_T2_REPLAY = 21;
 localparam int ECC_MEM_T1_CODE = 24;
 localparam int ECC_MEM_T1_EDGE = 32;
-localparam int ECC_MEM_T1_CHANNEL = 40;
-localparam int ECC_MEM_T1_DECISION = 48;
+localparam int ECC_MEM_T1_FRAME = 40;
+localparam int ECC_MEM_SEQ_CONTEXT = 44;
+localparam int ECC_MEM_SEQ_STATE = 45;
+localparam int ECC_MEM_SEQ_HOLD = 46;
+localparam int ECC_MEM_SEQ_PENDING = 48;
 localparam int ECC_MEM_ENC_BUFFER = 56;
 localparam int ECC_MEM_JOBS = 57;
 localparam int ECC_MEM_STAMPS = 58;
@@ -23,6 +28,7 @@ localparam int ECC_READS = 0;
 localparam int ECC_WRITES = 1;
 localparam int ECC_MIXED = 2;
 localparam int ECC_LADDER = 3;
+localparam int ECC_QUEUED = 4;
 
 localparam int ECC_ROUNDS = 6;
 
@@ -30,6 +36,7 @@ localparam int ECC_ROUNDS = 6;
 localparam int ECC_ON_READ = 0;
 localparam int ECC_AFTER_PASS0 = 1;
 localparam int ECC_IN_FLIGHT = 2;
+localparam int ECC_LIVE_SLOT = 3;
 localparam int ECC_FLIGHT_DELAY = 1500;
 
 typedef struct {
@@ -44,6 +51,7 @@ typedef struct {
   int double_status;
   bit may_miscorrect;
   int placement;
+  string index_prefix;
 } ecc_class_t;
 
 cel_tb_job ecc_sources[2][$];
@@ -63,6 +71,21 @@ function automatic void ecc_find(string part, ref int rams[$]);
   rams.delete();
   for (int i = 0; i < cel_tb_ram_fault_pkg::ram_count(); i++)
     if (ecc_has(cel_tb_ram_fault_pkg::ram_name(i), part)) rams.push_back(i);
+endfunction
+
+// a random RAM of the hook's registry whose name contains a part
+function automatic bit ecc_pick_ram(string label, string part, output int ram, output string name);
+  int rams[$];
+  ecc_find(part, rams);
+  ram = -1;
+  name = "";
+  if (rams.size() == 0) begin
+    tb_error($sformatf("%s: no RAM named *%s* in the fault hook's registry", label, part));
+    return 0;
+  end
+  ram = rams[rng.below(rams.size())];
+  name = cel_tb_ram_fault_pkg::ram_name(ram);
+  return 1;
 endfunction
 
 // number after a prefix in a RAM name, 0 without the prefix
@@ -178,6 +201,25 @@ task automatic ecc_arm(int placement, int ram, int word, int bit_a, int bit_b, o
         end
       join_none
     end
+    // a word of a job that is past its start and whose next event has not been read yet
+    ECC_LIVE_SLOT: begin
+      fault = cel_tb_ram_fault_pkg::ram_fault_count();
+      fork
+        begin
+          int live[$];
+          do begin
+            @(negedge clk);
+            live.delete();
+            for (int s = 0; s < JOB_SLOTS; s++)
+              if (u_dut.u_recovery_seq.active[s] && s != int'(u_dut.u_recovery_seq.event_r.slot) &&
+                  !(u_dut.u_recovery_seq.read_slot && s == int'(u_dut.u_recovery_seq.read_addr)))
+                live.push_back(s);
+          end while (live.size() == 0);
+          void'(cel_tb_ram_fault_pkg::ram_flip_on_read(name, live[rng.below(live.size())], bit_a,
+                                                       bit_b));
+        end
+      join_none
+    end
     ECC_IN_FLIGHT: begin
       for (int w = 0; w < cel_tb_ram_fault_pkg::ram_depth(ram); w++)
         if (!cel_tb_ram_fault_pkg::ram_flip_at(name, w, bit_a, bit_b,
@@ -223,11 +265,11 @@ task automatic ecc_log_scan(int kind, int low, int span, int alt, output int cou
   end
 endtask
 
-// disables, rewrites and enables a code, which broadcasts it to every copy again. The in-use
-// count can lag the last completion seen in the ring, and the entries are written only once it
-// is zero.
-task automatic ecc_reload(int id, bit must_enable, output logic [31:0] ctrl);
+// Disables a code and waits until its entries may be written. The in-use count can lag the last
+// completion seen in the ring, and a write before it is zero is refused with PSLVERR.
+task automatic ecc_disable(int id);
   int polls = 0;
+  logic [31:0] ctrl;
   u_apb.write_ok(code_ctrl_reg(id), 0);
   do begin
     wait_cycles(16);
@@ -235,13 +277,29 @@ task automatic ecc_reload(int id, bit must_enable, output logic [31:0] ctrl);
     polls++;
   end while ((ctrl[24:16] != 0 || ctrl[1]) && polls < 1000);
   if (ctrl[24:16] != 0 || ctrl[1])
-    tb_error($sformatf("code %0d still in use or loading before its reload, CODE_CTRL %08x", id,
-                       ctrl));
+    tb_error($sformatf("code %0d still in use or loading after it was disabled, CODE_CTRL %08x",
+                       id, ctrl));
+endtask
+
+// disables, rewrites and enables a code, which broadcasts it to every copy again
+task automatic ecc_reload(int id, bit must_enable, output logic [31:0] ctrl);
+  ecc_disable(id);
   fw_write_code(id, slot_code[id]);
   u_apb.write_ok(code_ctrl_reg(id), 1);
   fw_wait_code(id, ctrl);
   if (must_enable && !ctrl[0])
     tb_error($sformatf("code %0d not enabled after its reload, CODE_CTRL %08x", id, ctrl));
+endtask
+
+// a read of a written page, queued in its ring for the next doorbell
+task automatic ecc_place_read(int ring, cel_tb_job source, int allowed, bit may_miscorrect,
+                              bit check_counts = 1);
+  cel_tb_job job = new_read(ring, source);
+  job.allowed = allowed;
+  job.may_miscorrect = may_miscorrect;
+  job.check_counts = check_counts;
+  ecc_jobs.push_back(job);
+  fw_place(job);
 endtask
 
 // Reads of written pages on a code. The scoreboard checks the corrected counts of a rung-0
@@ -252,16 +310,11 @@ task automatic ecc_submit_reads(int code, int count, int allowed, bit may_miscor
   for (int i = 0; i < count; i++) begin
     int pick;
     cel_tb_job source;
-    cel_tb_job job;
     if (unread.size() == 0) foreach (ecc_sources[code][n]) unread.push_back(n);
     pick = rng.below(unread.size());
     source = ecc_sources[code][unread[pick]];
     unread.delete(pick);
-    job = new_read(rng.chance(25) ? RING_GC : RING_HOST, source);
-    job.allowed = allowed;
-    job.may_miscorrect = may_miscorrect;
-    ecc_jobs.push_back(job);
-    fw_place(job);
+    ecc_place_read(rng.chance(25) ? RING_GC : RING_HOST, source, allowed, may_miscorrect);
   end
 endtask
 
@@ -281,7 +334,7 @@ task automatic ecc_doorbells();
 endtask
 
 // one round of work that reads the memory of a class, on both codes
-task automatic ecc_round(int work, int allowed, bit may_miscorrect = 0);
+task automatic ecc_round(int work, int allowed, bit may_miscorrect = 0, int channel = 0);
   real drift = 0.0;
   case (work)
     ECC_READS: begin
@@ -298,23 +351,28 @@ task automatic ecc_round(int work, int allowed, bit may_miscorrect = 0);
       ecc_submit_reads(1, NUM_CHANNELS, allowed, may_miscorrect);
       ecc_submit_writes(0, NUM_CHANNELS, allowed);
     end
+    // With one credit the channel port holds one read, so the others wait in the channel's
+    // pending queue, and all but its two output registers are held in RAM.
+    ECC_QUEUED: begin
+      u_apb.write_ok(REG_CHAN_CREDITS, 1);
+      for (int code = 0; code < 2; code++)
+        foreach (ecc_sources[code][n])
+          if (ecc_sources[code][n].channel == channel)
+            ecc_place_read(rng.chance(25) ? RING_GC : RING_HOST, ecc_sources[code][n], allowed,
+                           may_miscorrect);
+    end
     ECC_LADDER: begin
-      cel_tb_job job;
       drift = flash[ecc_ladder.channel].retention[ecc_ladder.die];
       ladder_settings(ecc_ladder.retries, ecc_ladder.t2_ctrl, ecc_ladder.retry_offsets);
       flash[ecc_ladder.channel].retention[ecc_ladder.die] = real'(ecc_ladder.drift);
-      job = new_read(RING_HOST, ecc_ladder_source);
-      job.allowed = allowed;
-      job.may_miscorrect = may_miscorrect;
-      job.check_counts = 0;
-      ecc_jobs.push_back(job);
-      fw_place(job);
+      ecc_place_read(RING_HOST, ecc_ladder_source, allowed, may_miscorrect, 0);
     end
     default: ;
   endcase
   ecc_doorbells();
   fw_drain(400_000);
   if (work == ECC_LADDER) flash[ecc_ladder.channel].retention[ecc_ladder.die] = drift;
+  if (work == ECC_QUEUED) u_apb.write_ok(REG_CHAN_CREDITS, 32);
 endtask
 
 // jobs from first on that completed with a status
@@ -324,14 +382,24 @@ function automatic int ecc_count(int first, int status);
   return count;
 endfunction
 
+// rounds of work until a queued fault is placed
+task automatic ecc_until_placed(string label, string name, int fault, int work, int allowed,
+                                bit may_miscorrect = 0, int channel = 0, output bit placed);
+  for (int r = 0; r < ECC_ROUNDS && !(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0); r++)
+    ecc_round(work, allowed, may_miscorrect, channel);
+  placed = cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0;
+  if (!placed)
+    tb_error($sformatf("%s: fault in %s never placed in %0d rounds", label, name, ECC_ROUNDS));
+endtask
+
 // One memory class: a fault placed on the next read of a random RAM of the class, and rounds of
 // work until it is placed. A single flip in a SECDED memory must be corrected (every job OK with
 // exact data, written codewords checked after the run, a corrected event and IRQ_STATUS bit 5).
 // Two flips, or any parity error, must be reported as uncorrectable (bit 6 and an event) and end
 // as the units chapter gives it, never as an OK job with wrong data.
 task automatic ecc_class_case(ecc_class_t c, int flips);
-  int rams[$];
   int bad_codes[$];
+  bit placed;
   int ram;
   int bit_a;
   int bit_b;
@@ -347,17 +415,10 @@ task automatic ecc_class_case(ecc_class_t c, int flips);
   string name;
   cel_tb_job after[$];
 
-  ecc_find(c.part, rams);
-  if (rams.size() == 0) begin
-    tb_error($sformatf("%s: no RAM named *%s* in the fault hook's registry", c.label, c.part));
-    return;
-  end
-  ram = rams[rng.below(rams.size())];
-  name = cel_tb_ram_fault_pkg::ram_name(ram);
+  if (!ecc_pick_ram(c.label, c.part, ram, name)) return;
   if (!ecc_pick_bits(ram, c.parity, flips, bit_a, bit_b)) return;
   memory = c.memory;
-  if (memory >= ECC_MEM_T1_CODE && memory < ECC_MEM_ENC_BUFFER)
-    memory += ecc_index(name, "g_t1[");
+  if (c.index_prefix != "") memory += ecc_index(name, c.index_prefix);
 
   expected = c.work == ECC_LADDER ? ladder_expected_status(ecc_ladder) : ST_OK;
   allowed = mask_of(expected);
@@ -369,12 +430,9 @@ task automatic ecc_class_case(ecc_class_t c, int flips);
   first_job = ecc_jobs.size();
   ecc_arm(c.placement, ram, -1, bit_a, bit_b, fault);
   if (fault < 0) return;
-  for (int r = 0; r < ECC_ROUNDS && !(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0); r++)
-    ecc_round(c.work, allowed, detected && c.may_miscorrect);
-  if (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0)) begin
-    tb_error($sformatf("%s: fault in %s never placed in %0d rounds", c.label, name, ECC_ROUNDS));
-    return;
-  end
+  ecc_until_placed(c.label, name, fault, c.work, allowed, detected && c.may_miscorrect,
+                   ecc_index(name, c.index_prefix), placed);
+  if (!placed) return;
 
   // a bad code copy fails every later job on its code and no job on the other code
   if (c.code_copy && detected) begin
@@ -450,6 +508,7 @@ task automatic ecc_code_table_case(int flips);
   end
   ram = rams[0];
   if (!ecc_pick_bits(ram, 0, flips, bit_a, bit_b)) return;
+  ecc_disable(id);
   fw_write_code(id, slot_code[id]);
   u_apb.write_ok(REG_CODE_ECC + 16'(32 * id), 0);
   u_apb.write_ok(REG_IRQ_STATUS, 32'h3FF);
@@ -486,8 +545,8 @@ endtask
 
 // A double flip in a tier-1 edge word in the middle of the pass of a decode, not at its start.
 task automatic ecc_edge_mid_decode();
-  int rams[$];
   int ram;
+  bit placed;
   int bit_a;
   int bit_b;
   int fault;
@@ -497,24 +556,15 @@ task automatic ecc_edge_mid_decode();
   int engine;
   logic [31:0] irq_status;
   string name;
-  ecc_find("u_t1_engine.u_edges.", rams);
-  if (rams.size() == 0) begin
-    tb_error("mid-decode: no tier-1 edge RAM in the fault hook's registry");
-    return;
-  end
-  ram = rams[rng.below(rams.size())];
-  name = cel_tb_ram_fault_pkg::ram_name(ram);
+  if (!ecc_pick_ram("mid-decode", "u_t1_engine.u_edges.", ram, name)) return;
   engine = ecc_index(name, "g_t1[");
   if (!ecc_pick_bits(ram, 1, 2, bit_a, bit_b)) return;
   ecc_log_clear();
   ecc_arm(ECC_AFTER_PASS0, ram, cel_tb_ram_fault_pkg::ram_depth(ram) / 2, bit_a, bit_b, fault);
   if (fault < 0) return;
-  for (int r = 0; r < ECC_ROUNDS && !(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0); r++)
-    ecc_round(ECC_READS, mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE));
-  if (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(fault) >= 0)) begin
-    tb_error($sformatf("mid-decode: fault in %s never placed", name));
-    return;
-  end
+  ecc_until_placed("mid-decode", name, fault, ECC_READS, mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE),
+                   0, 0, placed);
+  if (!placed) return;
   wait_cycles(300);
   u_apb.read_ok(REG_IRQ_STATUS, irq_status);
   ecc_log_scan(LOG_ECC_UNCORRECTABLE, ECC_MEM_T1_EDGE + engine, 1, -1, events, bad_codes);
@@ -524,6 +574,66 @@ task automatic ecc_edge_mid_decode();
                        ECC_MEM_T1_EDGE + engine));
   $display("ram-ecc: mid-decode double flip in %s word %0d: %0d jobs, %0d UNCORRECTABLE, %0d events",
            name, cel_tb_ram_fault_pkg::ram_depth(ram) / 2, ecc_jobs.size() - first_job,
+           ecc_count(first_job, ST_UNCORRECTABLE), events);
+endtask
+
+// A double flip in word 0 of a code in one tier-1 engine's copy, placed on the first read of that
+// word after the engine has begun a frame, which is at the start of a later pass or decode. The
+// engine must mark the copy bad and fail the decode, and no assertion may fire on the way.
+// A single flip in the column starts, which every frame reads at its setup, marks that start.
+task automatic ecc_code_word_mid_decode();
+  int starts[$];
+  bit placed;
+  int ram;
+  int engine;
+  int bit_a;
+  int bit_b;
+  int bit_m;
+  int marker;
+  int fault;
+  int events;
+  int bad_codes[$];
+  int first_job = ecc_jobs.size();
+  int word = ecc_codes[0] * NB_MAX;
+  logic [31:0] irq_status;
+  logic [31:0] ctrl;
+  string name;
+  if (!ecc_pick_ram("mid-decode code word", "u_t1_engine.u_code.u_words", ram, name)) return;
+  engine = ecc_index(name, "g_t1[");
+  for (int i = 0; i + 8 <= name.len(); i++)
+    if (name.substr(i, i + 7) == ".u_words") ecc_find({name.substr(0, i - 1), ".u_starts"}, starts);
+  if (starts.size() != 1) begin
+    tb_error($sformatf("mid-decode code word: %0d start memories beside %s", starts.size(), name));
+    return;
+  end
+  if (!ecc_pick_bits(ram, 0, 2, bit_a, bit_b)) return;
+  bit_m = rng.range(0, cel_tb_ram_fault_pkg::ram_width(starts[0]) - 1);
+  ecc_log_clear();
+  if (!cel_tb_ram_fault_pkg::ram_flip_on_read(cel_tb_ram_fault_pkg::ram_name(starts[0]), -1, bit_m,
+                                               -1))
+    return;
+  marker = ecc_last_fault();
+  fault = marker + 1;
+  fork
+    begin
+      while (!(cel_tb_ram_fault_pkg::ram_fault_placed_at(marker) >= 0)) @(posedge clk);
+      repeat (16) @(posedge clk);
+      void'(cel_tb_ram_fault_pkg::ram_flip_on_read(name, word, bit_a, bit_b));
+    end
+  join_none
+  ecc_until_placed("mid-decode code word", name, fault, ECC_READS,
+                   mask_of(ST_OK) | mask_of(ST_UNCORRECTABLE), 0, 0, placed);
+  if (!placed) return;
+  wait_cycles(300);
+  u_apb.read_ok(REG_IRQ_STATUS, irq_status);
+  ecc_log_scan(LOG_ECC_UNCORRECTABLE, ECC_MEM_T1_CODE + engine, 1, -1, events, bad_codes);
+  if (!irq_status[6] || events == 0 || bad_codes.size() == 0 || bad_codes[0] != ecc_codes[0])
+    tb_error($sformatf("mid-decode code word: word %0d of %s, IRQ_STATUS %08x, %0d events for memory %0d, %0d copies marked bad",
+                       word, name, irq_status, events, ECC_MEM_T1_CODE + engine,
+                       bad_codes.size()));
+  for (int code = 0; code < 2; code++) ecc_reload(ecc_codes[code], 1, ctrl);
+  $display("ram-ecc: mid-decode double flip in %s word %0d (bits %0d %0d): %0d jobs, %0d UNCORRECTABLE, %0d events",
+           name, word, bit_a, bit_b, ecc_jobs.size() - first_job,
            ecc_count(first_job, ST_UNCORRECTABLE), events);
 endtask
 
@@ -558,8 +668,10 @@ endtask
 function automatic ecc_class_t ecc_class(string label, string part, bit parity, int memory,
                                          int memory_span, int work, bit code_copy = 0,
                                          int double_status = -1, int memory_alt = -1,
-                                         bit may_miscorrect = 0, int placement = ECC_ON_READ);
+                                         bit may_miscorrect = 0, int placement = ECC_ON_READ,
+                                         string index_prefix = "");
   ecc_class_t c;
+  c.index_prefix = index_prefix;
   c.may_miscorrect = may_miscorrect;
   c.placement = placement;
   c.memory_alt = memory_alt;
@@ -579,10 +691,10 @@ function automatic void ecc_classes(ref ecc_class_t classes[$]);
   classes.push_back(ecc_class("frame buffer", "u_frame_buf.g_bank", 0, 0, FB_STREAMS, ECC_READS));
   // the high edge words of a bank are used only by codes of more than 88 packed cycles
   classes.push_back(ecc_class("tier-1 edge memory", "u_t1_engine.u_edges.", 1, ECC_MEM_T1_EDGE, 1,
-                              ECC_READS, 0, -1, -1, 0, ECC_AFTER_PASS0));
+                              ECC_READS, 0, -1, -1, 0, ECC_AFTER_PASS0, "g_t1["));
   // an error read by the unload passes the decode as converged and fails the checker's re-check
   classes.push_back(ecc_class("tier-1 channel and decision memory", "u_t1_engine.u_mem", 1,
-                              ECC_MEM_T1_CHANNEL, 1, ECC_READS, 0, -1, ECC_MEM_T1_DECISION, 1));
+                              ECC_MEM_T1_FRAME, 1, ECC_READS, 0, -1, -1, 1, ECC_ON_READ, "g_t1["));
   classes.push_back(ecc_class("encoder code copy", "u_encoder.u_colmem", 0, ECC_MEM_ENC_CODE, 1,
                               ECC_WRITES, 1, ST_ECC_ERROR));
   classes.push_back(ecc_class("precheck code copy", "u_precheck.u_code", 0, ECC_MEM_PRECHECK_CODE,
@@ -590,7 +702,7 @@ function automatic void ecc_classes(ref ecc_class_t classes[$]);
   classes.push_back(ecc_class("checker code copy", "u_out_check.u_syndrome.u_colmem", 0,
                               ECC_MEM_CHECKER_CODE, 1, ECC_READS, 1));
   classes.push_back(ecc_class("tier-1 code copy", "u_t1_engine.u_code.u_words", 0, ECC_MEM_T1_CODE,
-                              1, ECC_READS, 1));
+                              1, ECC_READS, 1, -1, -1, 0, ECC_ON_READ, "g_t1["));
   classes.push_back(ecc_class("tier-2 code copy", "u_t2_engine.u_code_copy.g_code[0]", 0,
                               ECC_MEM_T2_CODE, 1, ECC_LADDER));
   classes.push_back(ecc_class("encoder output buffer", "u_encoder.g_chan", 0, ECC_MEM_ENC_BUFFER, 1,
@@ -599,22 +711,50 @@ function automatic void ecc_classes(ref ecc_class_t classes[$]);
                               1, ECC_MIXED, 0, ST_ECC_ERROR));
   classes.push_back(ecc_class("job time stamps", "u_job_mgr.u_table.u_stamps", 0, ECC_MEM_STAMPS, 1,
                               ECC_MIXED, 0, ST_ECC_ERROR, -1, 0, ECC_IN_FLIGHT));
-  classes.push_back(ecc_class("sequencer context table", "u_recovery_seq.u_ctx_ram", 0, ECC_MEM_ANY,
-                              1, ECC_READS, 0, ST_ECC_ERROR));
+  classes.push_back(ecc_class("sequencer context table", "u_recovery_seq.u_ctx_ram", 0,
+                              ECC_MEM_SEQ_CONTEXT, 1, ECC_READS, 0, ST_ECC_ERROR, -1, 0,
+                              ECC_LIVE_SLOT));
   classes.push_back(ecc_class("sequencer state table", "u_recovery_seq.u_state_ram", 0,
-                              ECC_MEM_ANY, 1, ECC_READS, 0, ST_ECC_ERROR));
+                              ECC_MEM_SEQ_STATE, 1, ECC_READS, 0, ST_ECC_ERROR, -1, 0,
+                              ECC_LIVE_SLOT));
+  classes.push_back(ecc_class("sequencer hold table", "u_recovery_seq.u_hold_ram", 0,
+                              ECC_MEM_SEQ_HOLD, 1, ECC_READS, 0, ST_ECC_ERROR, -1, 0,
+                              ECC_LIVE_SLOT));
   // the pending reads of each channel are held in RAM in the large build only
   if (NUM_CHANNELS > 2)
-    classes.push_back(ecc_class("sequencer pending-read FIFO", "u_recovery_seq.u_events", 0,
-                                ECC_MEM_ANY, 1, ECC_READS, 0, ST_ECC_ERROR));
+    classes.push_back(ecc_class("sequencer pending-read FIFO", "u_pending.u_fifo", 0,
+                                ECC_MEM_SEQ_PENDING, 1, ECC_QUEUED, 0, ST_ECC_ERROR, -1, 0,
+                                ECC_ON_READ, "g_channel["));
   classes.push_back(ecc_class("tier-2 APP memory", "u_app.g_part", 0, ECC_MEM_T2_APP, 1,
                               ECC_LADDER));
   classes.push_back(ecc_class("tier-2 message memory", "u_store.g_part", 0, ECC_MEM_T2_MESSAGE, 1,
                               ECC_LADDER));
   classes.push_back(ecc_class("tier-2 hard-decision memory", "u_hard.g_part", 0, ECC_MEM_T2_HARD, 1,
                               ECC_LADDER));
-  classes.push_back(ecc_class("tier-2 edge FIFO", "u_t2_engine.u_fifo", 0, ECC_MEM_ANY, 1,
+  classes.push_back(ecc_class("tier-2 edge FIFO", "u_t2_engine.u_fifo", 0, ECC_MEM_T2_EDGE_FIFO, 1,
                               ECC_LADDER));
+  // the replay queue is a RAM only where its depth and width exceed the FIFO's flop limit
+  begin
+    int rams[$];
+    ecc_find("u_t2_engine.u_sched.u_replay", rams);
+    if (rams.size() != 0)
+      classes.push_back(ecc_class("tier-2 replay queue", "u_t2_engine.u_sched.u_replay", 0,
+                                  ECC_MEM_T2_REPLAY, 1, ECC_LADDER));
+    else
+      $display("ram-ecc: the tier-2 replay queue is held in flops, which the RAM hook cannot reach");
+  end
+endfunction
+
+// cases whose label contains one of the comma-separated parts of +ECC_CLASS, all without it
+function automatic bit ecc_selected(string label, string only);
+  int start = 0;
+  if (only == "") return 1;
+  for (int i = 0; i <= only.len(); i++)
+    if (i == only.len() || only[i] == ",") begin
+      if (i > start && ecc_has(label, only.substr(start, i - 1))) return 1;
+      start = i + 1;
+    end
+  return 0;
 endfunction
 
 task automatic test_ram_ecc();
@@ -624,15 +764,16 @@ task automatic test_ram_ecc();
   ecc_classes(classes);
   if (!$value$plusargs("ECC_CLASS=%s", only)) only = "";
   foreach (classes[i]) begin
-    if (only != "" && !ecc_has(classes[i].label, only)) continue;
+    if (!ecc_selected(classes[i].label, only)) continue;
     ecc_class_case(classes[i], 1);
     ecc_class_case(classes[i], 2);
   end
-  if (only == "" || ecc_has("code table entries", only)) begin
+  if (ecc_selected("code table entries", only)) begin
     ecc_code_table_case(1);
     ecc_code_table_case(2);
   end
-  if (only == "" || ecc_has("mid-decode", only)) ecc_edge_mid_decode();
+  if (ecc_selected("mid-decode edge", only)) ecc_edge_mid_decode();
+  if (ecc_selected("mid-decode code word", only)) ecc_code_word_mid_decode();
 endtask
 
 // earliest cycle at which a fault of the hook was placed, -1 before the first
