@@ -270,7 +270,9 @@ Top-level tests
        hard read and success of the run through ``rl_tracker.py`` and compares the die's
        predicted offset with every rung-0 request. The two frames of a small-build sector may
        report in either order, so every order the ladder allows is tried and the states are
-       narrowed by the next request.
+       narrowed by the next request. An adopted retry offset is checked by the rung-0 request
+       that follows it, so the check also fails when no adoption came before a later read of its
+       die. The bench prints the counted reads within one step by level and page type.
    * - ``tb-rl-tracker-ladder``
      - design review finding 10: two pages on one die at 520 mV of retention loss climb the whole
        ladder with R = 4 and the tracker enabled. During the first, ``RL_OFFSET`` is written once
@@ -400,12 +402,16 @@ fault it is written for:
        sensitivity check are those of the full run.
    * - ``rl-tracker``
      - 20 pages per die and retention level instead of 48 (``TB_TRK_SHORT_READS``), so 128 reads
-       count instead of 1,024
-     - every die of every level still starts at offset 0 with 16 uncounted reads to converge, and
-       the counted reads are held to the same 95% share. With the enable bit of ``TRACKER`` clear
-       every offset stays at 0, at least three steps from the best level of every page at 180
-       and 240 mV (best offsets −8 to −4 on seed 1), so at most the 64 counted reads at 60 and
-       120 mV can be within one step, half of the 128
+       count instead of 1,024. The small build reads die 0 of each level only
+       (``TB_TRK_SMALL_SHORT_DIES``, plusarg ``+TRK_DIES``), 80 reads of which 16 count.
+     - every die read still starts at offset 0 with 16 uncounted reads to converge, and the
+       counted reads are held to the same 95% share, which in the small build leaves no read
+       more than one step from the best. With the enable bit of ``TRACKER`` clear every offset
+       stays at 0, at least three steps from the best level of every page at 180 and 240 mV
+       (best offsets −8 to −4 on seed 1), so at most the counted reads at 60 and 120 mV can be
+       within one step, half of them. In the small build the first reads at 180 and 240 mV
+       still succeed at a retry rung, and five adopted offsets are checked by the read after
+       them on seed 1.
    * - ``gc-guard``
      - host and GC rings of 8 and 16 entries instead of 16 and 32
      - each phase still fills both rings, wraps them and ends on a GC descriptor, and

@@ -7,7 +7,9 @@ python3 dv/model/trk_check.py --pages P --nand N --job J --trk T
 Reads of one die run one job at a time, so the die's offset at each rung-0 request follows from
 the events of the jobs before it. A small-build sector has two frames whose decode and success
 events may fall in either order, so every order that the interface allows is tried and the set
-of tracker states is narrowed by the offset that the next job was seen to read at.
+of tracker states is narrowed by the offset that the next job was seen to read at. A retry
+offset is checked through the rung-0 read after it, so a run in which no adoption came before a
+later read fails.
 """
 import argparse
 import copy
@@ -150,9 +152,11 @@ def state_key(tracker):
 
 def replay(channel, die, items, frames, registers, channels):
     """items: ("write", cycle, value) or ("job", job, reads, tracker-log row), in time order.
-    Returns the number of rung-0 offsets checked and the mismatches."""
+    Returns the number of rung-0 offsets checked, the retry offsets adopted before a checked
+    rung-0 read, and the mismatches."""
     states = [rl_tracker.Tracker(channels)]
     checked = 0
+    adopted = 0
     mismatches = []
     for item in items:
         if item[0] == "write":
@@ -178,6 +182,7 @@ def replay(channel, die, items, frames, registers, channels):
                               f"{base}, the model predicts {predicted}")
             kept = [copy.deepcopy(states[0])]
             kept[0].offset[channel][die] = base
+        adopted = min(t.adopted for t in kept)
 
         lists = job_events(job, reads, frames, retries_at(registers, job.cycle))
         successes = [e for events in lists for kind, e in events if kind == "success"]
@@ -201,7 +206,7 @@ def replay(channel, die, items, frames, registers, channels):
                         candidate.step(cfg, success=dict(clean, epoch=epoch))
                 following.setdefault(state_key(candidate), candidate)
         states = list(following.values())
-    return checked, mismatches
+    return checked, adopted, mismatches
 
 
 def check(pages_path, nand_path, job_path, trk_path):
@@ -239,14 +244,16 @@ def check(pages_path, nand_path, job_path, trk_path):
                 items.setdefault(key, []).append((cycle, "write", cycle, value))
 
     checked = 0
+    adopted = 0
     mismatches = []
     for (channel, die), entries in sorted(items.items()):
         entries.sort(key=lambda entry: entry[0])
-        die_checked, die_mismatches = replay(channel, die, [entry[1:] for entry in entries],
-                                             frames, registers, channels)
+        die_checked, die_adopted, die_mismatches = replay(
+            channel, die, [entry[1:] for entry in entries], frames, registers, channels)
         checked += die_checked
+        adopted += die_adopted
         mismatches += die_mismatches
-    return checked, mismatches, len(items)
+    return checked, adopted, mismatches, len(items)
 
 
 def self_test(folder):
@@ -307,7 +314,7 @@ def self_test(folder):
     paths = {name: folder / f"self.{name}" for name in ("pages", "nand", "job", "trk")}
     for name, lines in (("pages", pages), ("nand", nand), ("job", job_log), ("trk", trk)):
         paths[name].write_text("\n".join(lines) + "\n")
-    checked, mismatches, _ = check(*(str(paths[n]) for n in ("pages", "nand", "job", "trk")))
+    checked, _, mismatches, _ = check(*(str(paths[n]) for n in ("pages", "nand", "job", "trk")))
     moved = sorted({int(t.split()[14]) for t in trk})
     errors = []
     if mismatches or checked != reads_count:
@@ -323,7 +330,7 @@ def self_test(folder):
     trk[victim] = " ".join(trk_words)
     paths["nand"].write_text("\n".join(nand) + "\n")
     paths["trk"].write_text("\n".join(trk) + "\n")
-    checked, mismatches, _ = check(*(str(paths[n]) for n in ("pages", "nand", "job", "trk")))
+    checked, _, mismatches, _ = check(*(str(paths[n]) for n in ("pages", "nand", "job", "trk")))
     if len(mismatches) != 1:
         errors.append(f"a moved rung-0 offset gave {len(mismatches)} mismatches")
     for error in errors:
@@ -346,7 +353,7 @@ def main():
     if not all((args.pages, args.nand, args.job, args.trk)):
         parser.error("--pages, --nand, --job and --trk are required")
     try:
-        checked, mismatches, dies = check(args.pages, args.nand, args.job, args.trk)
+        checked, adopted, mismatches, dies = check(args.pages, args.nand, args.job, args.trk)
     except (CheckError, read_model.LogError, OSError) as error:
         print(f"FAIL: trk-check: {error}")
         return 1
@@ -356,7 +363,13 @@ def main():
         print(f"FAIL: trk-check: {len(mismatches)} of {checked} rung-0 offsets differ from the "
               f"tracker model over {dies} dies")
         return 1
-    print(f"PASS: trk-check: {checked} rung-0 offsets of {dies} dies as the tracker model predicts")
+    # a run in which no adopted offset reached a later rung-0 read has not checked adoption
+    if adopted == 0:
+        print(f"FAIL: trk-check: {checked} rung-0 offsets as the model predicts, but no retry "
+              f"offset was adopted before a later read")
+        return 1
+    print(f"PASS: trk-check: {checked} rung-0 offsets of {dies} dies as the tracker model predicts, "
+          f"with {adopted} adopted retry offsets before a later read")
     return 0
 
 

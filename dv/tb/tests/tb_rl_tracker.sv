@@ -181,6 +181,8 @@ task automatic test_rl_tracker();
   int counted[TRK_LEVELS];
   int near_best[TRK_LEVELS];
   int type_counted[3] = '{0, 0, 0};
+  int level_type_counted[TRK_LEVELS][3];
+  int level_type_within[TRK_LEVELS][3];
   int all_counted = 0;
   int all_within = 0;
   real share;
@@ -190,11 +192,20 @@ task automatic test_rl_tracker();
   int past_rung0 = 0;
   int uncorrectable = 0;
   int within_so_far = 0;
+  int dies = DIES_PER_CHANNEL;
   reads_watched = 1;
 
   foreach (counted[g]) begin
     counted[g] = 0;
     near_best[g] = 0;
+    foreach (level_type_counted[g][t]) begin
+      level_type_counted[g][t] = 0;
+      level_type_within[g][t] = 0;
+    end
+  end
+  if ($value$plusargs("TRK_DIES=%d", dies) && (dies < 1 || dies > DIES_PER_CHANNEL)) begin
+    tb_error($sformatf("+TRK_DIES=%0d outside 1 to %0d", dies, DIES_PER_CHANNEL));
+    return;
   end
   if (!$value$plusargs("PAGES=%s", pages_path)) begin
     tb_error("no +PAGES file of tracker pages");
@@ -213,9 +224,9 @@ task automatic test_rl_tracker();
   trk_load_pages(pages_path);
   u_apb.write_ok(REG_TRACKER, tracker_word);
 
-  // the short run reads the first +SECTORS pages of every die
+  // the short run reads the first +SECTORS pages of the first +TRK_DIES dies of each channel
   for (int g = 0; g < TRK_LEVELS; g++)
-    for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
+    for (int d = 0; d < dies; d++) begin
       if (trk_sectors[g][d].size() < reads_per_die)
         tb_error($sformatf("%s holds %0d pages of group %0d die %0d, fewer than %0d", pages_path,
                            trk_sectors[g][d].size(), g, d, reads_per_die));
@@ -230,7 +241,7 @@ task automatic test_rl_tracker();
     cel_tb_trk_read open[TRK_LEVELS][DIES_PER_CHANNEL];
     int left = 0;
     for (int g = pass * NUM_CHANNELS; g < (pass + 1) * NUM_CHANNELS && g < TRK_LEVELS; g++)
-      for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
+      for (int d = 0; d < dies; d++) begin
         flash[g % NUM_CHANNELS].retention[d] = trk_retention(g);
         u_apb.write_ok(rl_offset_reg(g % NUM_CHANNELS, d), 0);
         next[g][d] = 0;
@@ -242,7 +253,7 @@ task automatic test_rl_tracker();
     while (left > 0) begin
       bit placed = 0;
       for (int g = pass * NUM_CHANNELS; g < (pass + 1) * NUM_CHANNELS && g < TRK_LEVELS; g++)
-        for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
+        for (int d = 0; d < dies; d++) begin
           cel_tb_trk_read read = open[g][d];
           if (read != null && read.job.completions != 0) begin
             int distance = 999;
@@ -255,8 +266,10 @@ task automatic test_rl_tracker();
             if (read.index >= TRK_WARMUP) begin
               counted[g]++;
               type_counted[read.page_type]++;
+              level_type_counted[g][read.page_type]++;
               if (distance <= 1) begin
                 near_best[g]++;
+                level_type_within[g][read.page_type]++;
                 within_so_far++;
               end
             end
@@ -294,6 +307,9 @@ task automatic test_rl_tracker();
   for (int g = 0; g < TRK_LEVELS; g++) begin
     $display("tracker run: %0.0f mV, %0d of %0d counted reads within one step", trk_retention(g),
              near_best[g], counted[g]);
+    foreach (level_type_counted[g][t])
+      $display("tracker run: %0.0f mV, page type %0d, %0d of %0d counted reads within one step",
+               trk_retention(g), t, level_type_within[g][t], level_type_counted[g][t]);
     all_counted += counted[g];
     all_within += near_best[g];
   end
