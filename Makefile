@@ -92,12 +92,9 @@ RUN_TESTS = $(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt \
   --log-dir $(BUILD)/logs/$(1) --limit 2400 \
   $(foreach t,$(TB_TRK_SHORT_TARGETS),--limit-of $(t)=$(TB_TRK_SHORT_LIMIT)) \
   --durations dv/test_durations.txt
-# the short tracker runs reach their wall-clock limit before their last read, so they run in
-# make test-all only
-TB_CI_SKIP := $(TB_TRK_SHORT_TARGETS)
 CI_TARGETS := $(MODEL_TESTS) $(filter-out $(T1_UNIT_TESTS),$(UNIT_TESTS))
 SMALL_BENCH := --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNIT_TESTS)) \
-  $(filter-out $(TB_CI_SKIP),$(TB_SMALL_TESTS))
+  $(TB_SMALL_TESTS)
 LARGE_BENCH := --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
   $(TB_LARGE_TESTS)
 
@@ -109,8 +106,7 @@ test-large:
 	$(call RUN_TESTS,test-large) $(LARGE_BENCH)
 
 test-all:
-	$(call RUN_TESTS,test-all) --targets $(CI_TARGETS) $(LARGE_BENCH) \
-	  $(filter-out $(TB_CI_SKIP),$(SMALL_BENCH)) $(filter tb-small-%,$(TB_CI_SKIP))
+	$(call RUN_TESTS,test-all) --targets $(CI_TARGETS) $(LARGE_BENCH) $(SMALL_BENCH)
 
 # deliberate test bugs, applied to copies
 mutants:
