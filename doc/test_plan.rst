@@ -165,17 +165,27 @@ Top-level tests
    * - ``tb-read-codes``
      - reads alternating between two codes back to back on every channel, then a rewrite of a
        third code while reads on the first are in flight, then reads of pages on the new code.
-       Last, the same pages at 65 mV of retention loss are read twice with every read queued at
-       once, first all on code 0 and then alternating on every channel between code 0 and code 3,
-       which holds the same code, so the decode work is the same. Both groups must give the same
-       status, passes and corrections page by page, and the second group's span from first to
-       last completion may exceed the first's by at most n·E/(8·``NUM_T1``) cycles, for n decoded
-       sectors and E = 440 circulants. A reader that reloaded its copy of a code on a switch would
-       stall E cycles (the broadcast rate), and with at least every other decoded frame following
-       the other code on its engine the second group would take n·E/(2·``NUM_T1``) cycles more
-       when the engines set the pace, four times the bound. The test also fails when the tier-1
-       budget of the first group's decodes ((passes + 1)·N + D + G cycles per decoded sector)
-       plus such a stall stays within the bound, since the groups could then not show it.
+       Last, the same pages are read twice with every read queued at once, first all on code 4
+       and then alternating on every channel between code 4 and code 5, which both hold
+       ``code_w5``, so the decode work is the same. The dies read without noise, and frame 0 of
+       every page carries one planted error per 500 transmitted bits. Frame 1 of a small-build
+       page reads clean and goes to the checker without a decode, so a completion gives the
+       passes of the one decode of its sector. Both groups must give the same status, passes and
+       corrections page by page, and the second group's span from first to last completion may
+       exceed the first's by at most n·E/(8·``NUM_T1``) cycles, for n decoded sectors and
+       E = 688 circulants. A reader that reloaded its copy of a code on a switch would stall E
+       cycles (the broadcast rate), and with at least every other decoded frame following the
+       other code on its engine the second group would take n·E/(2·``NUM_T1``) cycles more when
+       the engines set the pace, four times the bound. The test also fails when the first group's
+       engine work plus such a stall, shared over the engines, stays within the bound, since the
+       groups could then not show it. Each decode counts at its least length p·N + D + 1 + G for
+       p passes, with N from the packing of the page's payload columns, and the work an engine
+       can have done before the first completion (the cycles from the doorbell to it, less the
+       sensing time and the transfer of one plane) is left out. The weight-5 code is used
+       because a pass takes about 136 cycles, where a 9-row code's decode at a raw bit error
+       rate near 1e-3 is no longer than the transfer of its plane, and the large build's four
+       channels then set the pace. ``+CODES_PAGES``, ``+CODES_ERROR_RATE`` and ``+CODES_TIMED``
+       set the pages per channel (16), the bits per planted error and the code file.
    * - ``tb-read-buserr``
      - reads of clean pages on every channel and both rings, four in five with SLVERR or DECERR on
        one write beat of their data (first, middle or last beat) or metadata (last beat), shuffled
