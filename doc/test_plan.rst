@@ -184,8 +184,10 @@ Top-level tests
        sensing time and the transfer of one plane) is left out. The weight-5 code is used
        because a pass takes about 136 cycles, where a 9-row code's decode at a raw bit error
        rate near 1e-3 is no longer than the transfer of its plane, and the large build's four
-       channels then set the pace. ``+CODES_PAGES``, ``+CODES_ERROR_RATE`` and ``+CODES_TIMED``
-       set the pages per channel (16), the bits per planted error and the code file.
+       channels then set the pace. The large build reads 24 pages per channel and the small
+       one 16, so that every engine decodes at least 24 frames, because the margin of the
+       sensitivity check grows with them. ``+CODES_PAGES``, ``+CODES_ERROR_RATE`` and
+       ``+CODES_TIMED`` set the pages per channel, the bits per planted error and the code file.
    * - ``tb-read-buserr``
      - reads of clean pages on every channel and both rings, four in five with SLVERR or DECERR on
        one write beat of their data (first, middle or last beat) or metadata (last beat), shuffled
@@ -406,7 +408,7 @@ fault it is written for:
    * - ``read-codes``
      - 16 pages instead of 12 per channel before the timed groups
      - the codes still alternate on every channel, and code 0 still has reads in flight during
-       the rewrite. The timed groups keep 16 pages per channel, so the switch-cost bound and its
+       the rewrite. The timed groups keep their pages, so the switch-cost bound and its
        sensitivity check are those of the full run.
    * - ``rl-tracker``
      - 20 pages per die and retention level instead of 48 (``TB_TRK_SHORT_READS``), so 128 reads

@@ -104,7 +104,8 @@ endfunction
 
 task automatic test_read_codes();
   int code_ids[$];
-  int per_channel = 16;
+  // the large build shares the timed frames over four engines, so it reads more of them
+  int per_channel = NUM_T1 == 1 ? 16 : 24;
   int error_rate = 500;
   int sense_cycles = 300;
   string timed_code = "code_w5.txt";
