@@ -137,7 +137,6 @@ task automatic test_read_codes();
   fw_load_code(0, code_file("code_mb9.txt"));
   fw_load_code(1, code_file("code_mb16.txt"));
   fw_load_code(2, code_file("code_mb8.txt"));
-  fw_load_code(3, code_file("code_mb9.txt"));
   fw_read_tables();
 
   // page i goes to channel i mod NUM_CHANNELS, so the codes alternate on every channel
