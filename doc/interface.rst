@@ -1074,6 +1074,8 @@ and tier 0.
      - tier-2 APP, message and hard-decision memories
    * - 16, 17, 18, 19
      - code copy of the encoder, the precheck, the output checker and tier 2
+   * - 20, 21
+     - tier-2 edge FIFO and replay queue
    * - 24 + e
      - code copy of tier-1 engine e
    * - 32 + e, 40 + e
@@ -1091,10 +1093,12 @@ The tier of an event is 0 when nothing was decoded, 1 or 2 for the tier that dec
 owns the memory. A frame-buffer event has the tier of the stream's reader (1 for a tier-1 engine,
 2 for the soft stream, 0 for the precheck and the output checker). The rung is the rung of the job
 when the event happened. Events of the sequencer carry the channel, die, page (with ``frame``) and
-rung of their frame, a tier-2 memory event those of the frame that tier 2 holds, and a
-frame-buffer event those of the frame whose plane the word belongs to. An event of the encoder's
-code copy, kind 12 included, carries the write job that read the word, and one of the precheck's
-code copy the frame that it checked.
+rung of their frame, a tier-2 memory event (memories 13 to 15, 20 and 21) those of the frame that
+tier 2 holds, and a frame-buffer event those of the frame whose plane the word belongs to. An event
+of a code copy (kinds 3, 4 and 12) carries the job that read the word: the write job for the
+encoder's copy, the frame checked for the copies of the precheck and the output checker, the frame
+set up or decoded by the engine for a tier-1 engine's copy, and the frame that tier 2 holds for
+tier 2's copy.
 
 ``IRQ_STATUS`` bit 5 is set in every cycle in which a source reports a corrected ECC event, and
 bit 6 in every cycle in which a source reports an uncorrectable one, including events that the log

@@ -238,13 +238,15 @@ double error, or any row-list read of a code whose copy is bad, gives a pair wit
 and the frame ends with ``ecc_fail`` by the rule above, with ℓ the layer of the pair. The first
 such double error marks the code bad in ``o_copy_bad`` from the next cycle, and only a
 ``BC_COMMIT`` of the code clears it, so every later frame on the code fails at its first layer.
-``o_copy_corrected`` and ``o_copy_failed`` pulse, registered, for each row-list read with a
-corrected or an uncorrectable word.
+``o_copy_corrected`` and ``o_copy_failed`` pulse, registered, for a row-list read with a corrected
+word and for the read that marks a code bad. Reads of a code that is already bad give neither.
 
 A pair read back from the replay queue with a double error is not issued to pass 2, because its
 flags and columns cannot be trusted. The frame ends with ``ecc_fail`` when the pair reaches the
 head of the queue and pass 2 would take it, as a stop request ends it, and nothing more is
-written. Single errors of the edge FIFO and the replay queue are corrected without a report.
+written. ``o_queue_corrected`` and ``o_queue_failed`` report the edge FIFO in bit 0, for every
+read with a corrected or an uncorrectable word, and the replay queue in bit 1, for every pair with
+a corrected or an uncorrectable word as it leaves the queue, in a run or in the drain.
 
 Ports
 -----
@@ -295,11 +297,16 @@ Ports
      - 3, 3
      - registered SECDED reports of the reads of the APP, message and hard-decision memories,
        in bits 0, 1 and 2, a double error taking precedence over a single one
+   * - ``o_queue_corrected``, ``o_queue_failed``
+     - out
+     - 2, 2
+     - registered SECDED reports of the edge FIFO in bit 0 and of the replay queue in bit 1, a
+       double error taking precedence over a single one
    * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
      - out
      - 1, 1, ``NUM_CODES``
-     - registered pulses of a corrected or an uncorrectable row-list read, and the bad codes of
-       the copy, bit c for code c
+     - registered pulses of a corrected row-list read and of the read that marks a code bad, and
+       the bad codes of the copy, bit c for code c
    * - ``o_busy``
      - out
      - 1

@@ -156,8 +156,8 @@ Each sets the memory of the interface chapter's memory table and leaves detail 0
      - kind 3 or 4 of its code copy (memory 16) with the write job's slot, and of its output
        buffers (memory 56), from two sources
    * - precheck, output checker
-     - kind 3 or 4 of their code copies, memories 17 and 18, the precheck's with the frame it
-       checks
+     - kind 3 or 4 of their code copies, memories 17 and 18, each with the frame that read the
+       word
    * - code table
      - kind 3 or 4 of its entries, memory 12, with the code of the entry as the detail
    * - job manager tables
@@ -167,10 +167,12 @@ Each sets the memory of the interface chapter's memory table and leaves detail 0
      - kind 6, 7, 8 or 9 with the job's slot and rung, marked as the end of its job
    * - tier-1 engine e
      - kind 4 with tier 1 for a parity error of its edge memory (memory 32 + e) and of its frame
-       memory (memory 40 + e), and kind 3 or 4 of its code copy (memory 24 + e), from three
-       sources per engine
+       memory (memory 40 + e), and kind 3 or 4 with tier 1 of its code copy (memory 24 + e) with
+       the frame that read the word, from three sources per engine
    * - tier-2 engine
      - kind 3 or 4 with tier 2 for a row-list word of its code copy (memory 19)
+   * - tier-2 engine, edge FIFO and replay queue
+     - kind 3 or 4 with tier 2 (memories 20 and 21), from two sources
 
 The job manager raises an end for every completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or
 ``ECC_ERROR`` whose status it decides: every such write job, every job the scanner completes, and
@@ -183,12 +185,16 @@ manager answers the log's tag lookup from its tag flops by slot, combinationally
 The bad codes of the copies of the encoder, the precheck, the checker, tier 2 and each tier-1
 engine go to the log's ``i_copy_bad`` inputs.
 
-The encoder gives the job slot of its copy's events and the precheck the frame-buffer slot of the
-frame it checks, which ``cel_log_buffers`` turns into the job slot, frame and rung, so the kind-3,
-kind-4 and kind-12 events of these two copies name their job. The checker's, tier 2's and the tier-1
-engines' copies name none. The copies of the encoder, the precheck and the checker report an
-uncorrectable word only when the word makes a code bad, so a damaged code gives one kind-4 and one
-kind-12 event until it is broadcast again, however often it is read.
+The kind-3, kind-4 and kind-12 events of every code copy name the job of the frame that read
+the word. The encoder gives the job slot of its write job. The precheck gives the frame-buffer
+slot of the frame it checks, which ``cel_log_buffers`` turns into the job slot, frame and rung.
+The checker gives the slot, frame and rung of the frame in flight whose column read the word, and
+each tier-1 engine those of the frame being set up (a reach-table read) or decoded (a code-word
+read). Tier 2's events, like those of its other memories, carry the frame that tier 2 holds,
+which ``cel_top`` takes from the sequencer's tier-2 memory events. A copy reports an uncorrectable
+word only when the word makes a code bad, and no read of a bad code after it, so a damaged code
+gives one kind-4 and one kind-12 event until it is broadcast again, however often it is read. The
+tier-1 and tier-2 copies and the checker's also leave out corrected reads of a bad code.
 
 ``cel_log_buffers`` keeps, for every hard-read and recovery slot of the frame buffer, the job
 slot, frame and rung of the last plane report of that slot, which the sequencer gives as
@@ -1252,8 +1258,9 @@ given in the interface chapter.
      - the decode ends with ``ecc_fail`` as the tier-2 chapter gives it, and the ladder goes on
    * - tier-2 edge FIFO and replay queue
      - SECDED
-     - corrected
-     - the decode ends with ``ecc_fail`` as the tier-2 chapter gives it, and the ladder goes on
+     - corrected, event logged
+     - the decode ends with ``ecc_fail`` as the tier-2 chapter gives it, the ladder goes on, event
+       logged
    * - sequencer context, state and hold tables
      - SECDED
      - corrected, event logged
@@ -1515,7 +1522,13 @@ bits, read in stage 3, along with it.
    * - ``o_copy_corrected``, ``o_copy_failed``
      - out
      - 1, 1
-     - registered pulses, a corrected or an uncorrectable word of the code copy or reach table
+     - registered pulses, a corrected word of the code copy or reach table, or the word that
+       makes a code bad; reads of a bad code give neither
+   * - ``o_copy_slot``, ``o_copy_frame``, ``o_copy_rung``
+     - out
+     - ``SLOT_W``, 1, 8
+     - job slot, frame and rung (``attempt``) of the frame whose setup or decode made the read,
+       with the pulses
    * - ``o_copy_bad``
      - out
      - ``NUM_CODES``
@@ -2050,8 +2063,13 @@ A dump issues exactly one write request:
    * - ``o_copy_corrected``, ``o_copy_failed``, ``o_copy_bad``
      - out
      - 1, 1, ``NUM_CODES``
-     - registered pulses, a corrected word of the code copy or the word that makes a code bad
-       (``o_rd_failed``); the copy's ``o_bad``
+     - registered pulses, a corrected word of a code that is not bad or the word that makes a
+       code bad (``o_rd_failed``); the copy's ``o_bad``
+   * - ``o_copy_slot``, ``o_copy_frame``, ``o_copy_rung``
+     - out
+     - ``SLOT_W``, 1, 8
+     - job slot, frame and rung (``attempt``) of the frame in flight whose column read the word,
+       with the pulses
 
 .. list-table:: cel_oc_job_t
    :header-rows: 1

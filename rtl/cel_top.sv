@@ -93,7 +93,7 @@ module cel_top
 
   // error log sources: the sequencer with the tier-2 memories and its own, each frame-buffer
   // reader, the encoder, the job manager's tables and job ends, each tier-1 engine, the tier-2
-  // code copy
+  // code copy, edge FIFO and replay queue
   localparam int unsigned LOG_SRC_SEQ = 0;
   localparam int unsigned T2_MEMORIES = cel_seq_pkg::T2_MEMORIES;
   localparam int unsigned SEQ_MEMORIES = cel_seq_pkg::SEQ_MEMORIES;
@@ -110,7 +110,8 @@ module cel_top
   localparam int unsigned LOG_SRC_T1 = LOG_SRC_JOB_END + 1;
   localparam int unsigned LOG_T1_EVENTS = 3;
   localparam int unsigned LOG_SRC_T2_COPY = LOG_SRC_T1 + LOG_T1_EVENTS * NUM_T1;
-  localparam int unsigned LOG_SOURCES = LOG_SRC_T2_COPY + 1;
+  localparam int unsigned LOG_SRC_T2_QUEUE = LOG_SRC_T2_COPY + 1;
+  localparam int unsigned LOG_SOURCES = LOG_SRC_T2_QUEUE + 2;
 
   // register file
   logic                                                       ct_valid;
@@ -274,6 +275,9 @@ module cel_top
   logic                                                       oc_copy_corrected;
   logic                                                       oc_copy_failed;
   logic             [          NUM_CODES-1:0]                 oc_copy_bad;
+  logic             [             SLOT_W-1:0]                 oc_copy_slot;
+  logic                                                       oc_copy_frame;
+  logic             [                    7:0]                 oc_copy_rung;
   logic                                                       code_ecc_corrected;
   logic                                                       code_ecc_failed;
   logic             [             CODE_W-1:0]                 code_ecc_code;
@@ -287,9 +291,14 @@ module cel_top
   logic             [             NUM_T1-1:0]                 t1_copy_corrected;
   logic             [             NUM_T1-1:0]                 t1_copy_failed;
   logic             [             NUM_T1-1:0][ NUM_CODES-1:0] t1_copy_bad;
+  logic             [             NUM_T1-1:0][    SLOT_W-1:0] t1_copy_slot;
+  logic             [             NUM_T1-1:0]                 t1_copy_frame;
+  logic             [             NUM_T1-1:0][           7:0] t1_copy_rung;
   logic                                                       t2_copy_corrected;
   logic                                                       t2_copy_failed;
   logic             [          NUM_CODES-1:0]                 t2_copy_bad;
+  logic             [                    1:0]                 t2_queue_corrected;
+  logic             [                    1:0]                 t2_queue_failed;
   logic                                                       job_end_valid;
   logic             [             SLOT_W-1:0]                 job_end_slot;
   cel_status_e                                                job_end_status;
@@ -389,6 +398,9 @@ module cel_top
   logic             [                   15:0]                 tag;
   logic             [          NUM_CODES-1:0]                 copy_bad       [LOG_COPIES];
   cel_log_event_t                                             copy_job       [LOG_COPIES];
+  cel_log_event_t                                             t2_frame;
+  cel_log_event_t                                             oc_copy_job;
+  cel_log_event_t                                             t1_copy_job    [NUM_T1];
 
   // external handshakes, checked for stability
   logic             [AXI_ID_W+AXI_ADDR_W+7:0]                 aw_payload;
@@ -889,6 +901,9 @@ module cel_top
         .o_copy_corrected(t1_copy_corrected[engine]),
         .o_copy_failed   (t1_copy_failed[engine]),
         .o_copy_bad      (t1_copy_bad[engine]),
+        .o_copy_slot     (t1_copy_slot[engine]),
+        .o_copy_frame    (t1_copy_frame[engine]),
+        .o_copy_rung     (t1_copy_rung[engine]),
         // the sequencer keeps its own count of the frames in each engine, and the checker
         // counts the columns of a frame itself, so these outputs have no reader
         /* verilator lint_off PINCONNECTEMPTY */
@@ -924,6 +939,8 @@ module cel_top
       .o_unload_ecc_fail(t2_unload_ecc_fail),
       .o_ecc_corrected  (t2_ecc_corrected),
       .o_ecc_failed     (t2_ecc_failed),
+      .o_queue_corrected(t2_queue_corrected),
+      .o_queue_failed   (t2_queue_failed),
       .o_copy_corrected (t2_copy_corrected),
       .o_copy_failed    (t2_copy_failed),
       .o_copy_bad       (t2_copy_bad),
@@ -965,7 +982,10 @@ module cel_top
       .i_wr_resp_decerr(wr_resp_decerr[WR_DATA]),
       .o_copy_corrected(oc_copy_corrected),
       .o_copy_failed   (oc_copy_failed),
-      .o_copy_bad      (oc_copy_bad)
+      .o_copy_bad      (oc_copy_bad),
+      .o_copy_slot     (oc_copy_slot),
+      .o_copy_frame    (oc_copy_frame),
+      .o_copy_rung     (oc_copy_rung)
   );
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_chan
@@ -1061,6 +1081,30 @@ module cel_top
       .o_rl_epoch     (rl_epoch)
   );
 
+  // Frames that read a code copy or a tier-2 memory. The sequencer's tier-2 memory events carry
+  // the frame that tier 2 holds in every cycle, and the other tier-2 events take it from there.
+  always_comb begin
+    t2_frame = seq_log_event[1];
+    t2_frame.entry.kind = LOG_NONE;
+    t2_frame.entry.memory = '0;
+    t2_frame.entry.tier = LOG_TIER_2;
+
+    oc_copy_job = '0;
+    oc_copy_job.slot_valid = 1'b1;
+    oc_copy_job.slot = oc_copy_slot;
+    oc_copy_job.entry.page.frame = oc_copy_frame;
+    oc_copy_job.entry.rung = oc_copy_rung;
+
+    for (int e = 0; e < NUM_T1; e++) begin
+      t1_copy_job[e] = '0;
+      t1_copy_job[e].slot_valid = 1'b1;
+      t1_copy_job[e].slot = t1_copy_slot[e];
+      t1_copy_job[e].entry.page.frame = t1_copy_frame[e];
+      t1_copy_job[e].entry.rung = t1_copy_rung[e];
+      t1_copy_job[e].entry.tier = LOG_TIER_1;
+    end
+  end
+
   // log sources; the log fills in channel, die and tag of an event that gives its job slot
   always_comb begin
     log_valid = '0;
@@ -1111,6 +1155,7 @@ module cel_top
     log_event[LOG_SRC_PC_COPY].entry.memory = LOG_MEM_COPY_PRECHECK;
 
     log_valid[LOG_SRC_OC_COPY] = oc_copy_corrected || oc_copy_failed;
+    log_event[LOG_SRC_OC_COPY] = oc_copy_job;
     log_event[LOG_SRC_OC_COPY].entry.kind = oc_copy_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
     log_event[LOG_SRC_OC_COPY].entry.memory = LOG_MEM_COPY_CHECKER;
 
@@ -1158,16 +1203,25 @@ module cel_top
       log_event[LOG_SRC_T1+NUM_T1+e].entry.memory = LOG_MEM_T1_FRAME + LOG_MEMORY_W'(e);
 
       log_valid[LOG_SRC_T1+2*NUM_T1+e] = t1_copy_corrected[e] || t1_copy_failed[e];
+      log_event[LOG_SRC_T1+2*NUM_T1+e] = t1_copy_job[e];
       log_event[LOG_SRC_T1+2*NUM_T1+e].entry.kind = t1_copy_failed[e] ? LOG_ECC_FAILED
                                                                        : LOG_ECC_CORRECTED;
       log_event[LOG_SRC_T1+2*NUM_T1+e].entry.memory = LOG_MEM_COPY_T1 + LOG_MEMORY_W'(e);
     end
 
-    // tier-2 code copy
+    // tier-2 code copy, edge FIFO and replay queue, with the frame that tier 2 holds
     log_valid[LOG_SRC_T2_COPY] = t2_copy_corrected || t2_copy_failed;
+    log_event[LOG_SRC_T2_COPY] = t2_frame;
     log_event[LOG_SRC_T2_COPY].entry.kind = t2_copy_failed ? LOG_ECC_FAILED : LOG_ECC_CORRECTED;
-    log_event[LOG_SRC_T2_COPY].entry.tier = LOG_TIER_2;
     log_event[LOG_SRC_T2_COPY].entry.memory = LOG_MEM_COPY_T2;
+
+    for (int q = 0; q < 2; q++) begin
+      log_valid[LOG_SRC_T2_QUEUE+q] = t2_queue_corrected[q] || t2_queue_failed[q];
+      log_event[LOG_SRC_T2_QUEUE+q] = t2_frame;
+      log_event[LOG_SRC_T2_QUEUE+q].entry.kind = t2_queue_failed[q] ? LOG_ECC_FAILED
+                                                                    : LOG_ECC_CORRECTED;
+      log_event[LOG_SRC_T2_QUEUE+q].entry.memory = LOG_MEM_T2_EDGE_FIFO + LOG_MEMORY_W'(q);
+    end
   end
 
   // ECC causes of every source, before the merge can drop an event
@@ -1195,8 +1249,8 @@ module cel_top
       .o_lookup_rung  (pc_copy_rung)
   );
 
-  // bad codes of each reader's copy, and the job of its events where the reader names it, the
-  // encoder by job slot and the precheck by frame-buffer slot
+  // bad codes of each reader's copy, and the job of its events: the encoder names it by job
+  // slot, the precheck by frame-buffer slot, and the other readers by the frame they hold
   always_comb begin
     copy_bad[LOG_COPY_ENCODER] = enc_copy_bad;
     copy_bad[LOG_COPY_PRECHECK] = pc_copy_bad;
@@ -1214,6 +1268,11 @@ module cel_top
     copy_job[LOG_COPY_PRECHECK].slot = pc_copy_slot;
     copy_job[LOG_COPY_PRECHECK].entry.page.frame = pc_copy_frame;
     copy_job[LOG_COPY_PRECHECK].entry.rung = pc_copy_rung;
+    copy_job[LOG_COPY_CHECKER] = oc_copy_job;
+    copy_job[LOG_COPY_T2] = t2_frame;
+    for (int e = 0; e < NUM_T1; e++) begin
+      copy_job[LOG_COPY_T1+e] = t1_copy_job[e];
+    end
   end
 
   cel_err_log #(

@@ -61,6 +61,8 @@ package cel_log_pkg;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_PRECHECK = 6'd17;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_CHECKER = 6'd18;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_T2 = 6'd19;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T2_EDGE_FIFO = 6'd20;
+  localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T2_REPLAY = 6'd21;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_COPY_T1 = 6'd24;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_EDGE = 6'd32;
   localparam logic [LOG_MEMORY_W-1:0] LOG_MEM_T1_FRAME = 6'd40;

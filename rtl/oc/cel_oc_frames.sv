@@ -34,7 +34,11 @@ module cel_oc_frames
     input  logic             [         SLOT_W-1:0] i_drop_slot,
     output logic                                   o_result_valid,
     input  logic                                   i_result_ready,
-    output cel_oc_result_t                         o_result
+    output cel_oc_result_t                         o_result,
+    input  logic             [     OC_FRAME_W-1:0] i_lookup_frame,
+    output logic             [         SLOT_W-1:0] o_lookup_slot,
+    output logic                                   o_lookup_page_frame,
+    output logic             [                7:0] o_lookup_rung
 );
 
   // status of each frame in flight
@@ -264,6 +268,11 @@ module cel_oc_frames
   assign o_req_open     = valid_r & ~req_done_r;
   assign o_dropped      = dropped_r;
   assign o_wr_ctx       = wr_ctx_r;
+
+  // job of one frame in flight, for the code-copy events
+  assign o_lookup_slot       = slot_r[i_lookup_frame];
+  assign o_lookup_page_frame = wr_ctx_r[i_lookup_frame].frame;
+  assign o_lookup_rung       = attempt_r[i_lookup_frame];
   assign o_result_valid = i_rst_n && result_valid_r;
   assign o_result       = result_r;
 

@@ -32,7 +32,10 @@ module cel_out_check
     input  logic                              i_wr_resp_decerr,
     output logic                              o_copy_corrected,
     output logic                              o_copy_failed,
-    output logic             [ NUM_CODES-1:0] o_copy_bad
+    output logic             [ NUM_CODES-1:0] o_copy_bad,
+    output logic             [    SLOT_W-1:0] o_copy_slot,
+    output logic                              o_copy_frame,
+    output logic             [           7:0] o_copy_rung
 );
 
   cel_code_dims_t [      NUM_CODES-1:0] dims;
@@ -64,6 +67,7 @@ module cel_out_check
   logic           [     OC_FRAME_W-1:0] syndrome_frame;
   logic                                 syndrome_zero;
   logic                                 syndrome_ecc;
+  logic           [     OC_FRAME_W-1:0] copy_frame;
 
   // write side
   logic           [      OC_FRAMES-1:0] req_open;
@@ -157,6 +161,7 @@ module cel_out_check
       .o_syndrome_ecc  (syndrome_ecc),
       .o_copy_corrected(o_copy_corrected),
       .o_copy_failed   (o_copy_failed),
+      .o_copy_frame    (copy_frame),
       .o_copy_bad      (o_copy_bad)
   );
 
@@ -211,7 +216,11 @@ module cel_out_check
       .i_drop_slot     (i_drop_slot),
       .o_result_valid  (o_result_valid),
       .i_result_ready  (i_result_ready),
-      .o_result        (o_result)
+      .o_result        (o_result),
+      .i_lookup_frame     (copy_frame),
+      .o_lookup_slot      (o_copy_slot),
+      .o_lookup_page_frame(o_copy_frame),
+      .o_lookup_rung      (o_copy_rung)
   );
 
   assign beat_valid = payload_beat_valid || dump_beat_valid;

@@ -32,6 +32,8 @@ module cel_t1_code_copy
     output logic                    o_start_error,
 
     output logic                 o_corrected,
+    output logic                 o_failed,
+    output logic                 o_report_start,
     output logic [NUM_CODES-1:0] o_bad,
 
     output cel_code_dims_t [NUM_CODES-1:0]             o_dims,
@@ -121,6 +123,10 @@ module cel_t1_code_copy
   // read checks
   logic           [      CODE_W-1:0]                                           word_code_r;
   logic           [      CODE_W-1:0]                                           start_code_r;
+  logic                                                                        word_reported;
+  logic                                                                        start_reported;
+  logic                                                                        word_failed;
+  logic                                                                        start_failed;
   logic                                                                        word_corrected;
   logic                                                                        start_corrected;
   logic           [   NUM_CODES-1:0]                                           bad_r;
@@ -464,8 +470,17 @@ module cel_t1_code_copy
     end
   end
 
-  assign o_corrected = word_corrected || start_corrected;
-  assign o_bad       = bad_r;
+  // Only the read that marks a code bad is reported as uncorrectable, and no read of a bad code
+  // after it. When a word read and a start read are reported together, the failed one names the
+  // frame, and the start read when both failed or neither did.
+  assign word_reported = (word_corrected || o_word_error) && !bad_r[word_code_r];
+  assign start_reported = (start_corrected || o_start_error) && !bad_r[start_code_r];
+  assign word_failed = o_word_error && !bad_r[word_code_r];
+  assign start_failed = o_start_error && !bad_r[start_code_r];
+  assign o_failed = word_failed || start_failed;
+  assign o_corrected = (word_reported || start_reported) && !o_failed;
+  assign o_report_start = start_failed || (start_reported && !word_failed);
+  assign o_bad = bad_r;
 
   a_column_weight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

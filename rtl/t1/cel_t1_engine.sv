@@ -42,7 +42,12 @@ module cel_t1_engine
     output logic                 o_frame_error,
     output logic                 o_copy_corrected,
     output logic                 o_copy_failed,
-    output logic [NUM_CODES-1:0] o_copy_bad
+    output logic [NUM_CODES-1:0] o_copy_bad,
+
+    // frame of the reported code-copy read
+    output logic [SLOT_W-1:0] o_copy_slot,
+    output logic              o_copy_frame,
+    output logic [       7:0] o_copy_rung
 );
 
   localparam int unsigned SLOTS = 8;
@@ -212,6 +217,12 @@ module cel_t1_engine
   logic           [       BANKS-1:0][          Z-1:0]            dec_wdata;
   logic           [       BANKS-1:0][          Z-1:0]            dec_whard;
 
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              frame;
+    logic [7:0]        rung;
+  } copy_job_t;
+
   // memory checks: a frame whose decode, scan or code-copy read hit a bad word does not converge
   localparam int unsigned BUFFERS = 2;
   cel_t1_result_t                 ctrl_result;
@@ -233,7 +244,14 @@ module cel_t1_engine
   logic                           code_word_error;
   logic                           code_start_error;
   logic                           code_corrected;
+  logic                           code_reported_failed;
+  logic                           code_report_start;
   logic           [NUM_CODES-1:0] code_bad;
+  copy_job_t                      prep_copy_job;
+  copy_job_t                      run_job_r;
+  copy_job_t                      start_job_r;
+  copy_job_t                      copy_job;
+  copy_job_t                      copy_job_r;
   logic                           code_failed;
 
   always_comb begin
@@ -267,6 +285,8 @@ module cel_t1_engine
       .o_start       (start_data),
       .o_start_error (code_start_error),
       .o_corrected   (code_corrected),
+      .o_failed      (code_reported_failed),
+      .o_report_start(code_report_start),
       .o_bad         (code_bad),
       .o_dims        (dims),
       .o_info_words  (code_info_words),
@@ -659,6 +679,23 @@ module cel_t1_engine
     end
   end
 
+  // frame of each code-copy read, for the copy's log events
+  assign prep_copy_job.slot  = prep_job.slot;
+  assign prep_copy_job.frame = prep_job.page.frame;
+  assign prep_copy_job.rung  = prep_job.attempt;
+
+  always_ff @(posedge i_clk) begin
+    if (go) begin
+      run_job_r <= prep_copy_job;
+    end
+    if (start_re) begin
+      start_job_r <= prep_copy_job;
+    end
+    copy_job_r <= copy_job;
+  end
+
+  assign copy_job = code_report_start ? start_job_r : run_job_r;
+
   // A decode of a code whose copy is bad fails as soon as it starts, so nothing decoded against
   // a damaged copy converges until the code is broadcast again.
   assign code_failed = code_bad[run_code_r] || code_start_error;
@@ -693,7 +730,7 @@ module cel_t1_engine
       edge_error_r     <= edge_error3;
       frame_error_r    <= mem_error;
       copy_corrected_r <= code_corrected;
-      copy_failed_r    <= code_word_error || code_start_error;
+      copy_failed_r    <= code_reported_failed;
     end
   end
 
@@ -710,6 +747,9 @@ module cel_t1_engine
   assign o_copy_corrected = copy_corrected_r;
   assign o_copy_failed    = copy_failed_r;
   assign o_copy_bad       = code_bad;
+  assign o_copy_slot      = copy_job_r.slot;
+  assign o_copy_frame     = copy_job_r.frame;
+  assign o_copy_rung      = copy_job_r.rung;
 
   a_result_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -290,7 +290,8 @@ module cel_t2_code_copy
   assign word_failed = |list_failed;
 
   // A code stays bad from its first uncorrectable word until its next commit, so every later
-  // frame on it fails, even one that never reads the damaged word.
+  // frame on it fails, even one that never reads the damaged word. Only the read that marks the
+  // code bad is reported, and no read of a bad code after it.
   always_comb begin
     bad_nxt = bad_r;
     if (is_commit) begin
@@ -308,8 +309,8 @@ module cel_t2_code_copy
       failed_r    <= 1'b0;
     end else begin
       bad_r       <= bad_nxt;
-      corrected_r <= (|list_corrected) && !word_failed;
-      failed_r    <= word_failed;
+      corrected_r <= (|list_corrected) && !word_failed && !bad_r[data_code_r];
+      failed_r    <= word_failed && !bad_r[data_code_r];
     end
   end
 

@@ -12,6 +12,7 @@ module cel_t2_edge_fifo
 
     input  logic                           i_pop_next,
     output logic [SLOTS-1:0][Z*EDGE_W-1:0] o_data,
+    output logic [SLOTS-1:0]               o_single,
     output logic [SLOTS-1:0]               o_double
 );
 
@@ -22,7 +23,6 @@ module cel_t2_edge_fifo
   logic [FIFO_ADDR_W-1:0] read_ptr_r;
   logic [    COUNT_W-1:0] count_r;
   logic [      SLOTS-1:0] unused_valid;
-  logic [      SLOTS-1:0] unused_single;
 
   // pointers move with the requests, a cycle ahead of the ram ports
   always_ff @(posedge i_clk) begin
@@ -57,7 +57,7 @@ module cel_t2_edge_fifo
         .i_raddr_next(read_ptr_r),
         .o_valid     (unused_valid[s]),
         .o_rdata     (o_data[s]),
-        .o_single    (unused_single[s]),
+        .o_single    (o_single[s]),
         .o_double    (o_double[s])
     );
   end

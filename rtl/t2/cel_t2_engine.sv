@@ -37,6 +37,10 @@ module cel_t2_engine
     output logic [2:0] o_ecc_corrected,
     output logic [2:0] o_ecc_failed,
 
+    // edge FIFO and replay queue
+    output logic [1:0] o_queue_corrected,
+    output logic [1:0] o_queue_failed,
+
     // code copy
     output logic                 o_copy_corrected,
     output logic                 o_copy_failed,
@@ -148,6 +152,9 @@ module cel_t2_engine
   logic                                                               pop_next;
   logic           [      SLOTS-1:0][    Z*EDGE_W-1:0]                 edge_data;
   logic           [      SLOTS-1:0]                                   edge_double;
+  logic           [      SLOTS-1:0]                                   edge_single;
+  logic                                                               replay_corrected;
+  logic                                                               replay_failed;
   logic           [      SLOTS-1:0]                                   app_single;
   logic           [      SLOTS-1:0]                                   store_single;
   logic           [      SLOTS-1:0][             2:0]                 unused_valid;
@@ -277,7 +284,9 @@ module cel_t2_engine
       .o_stopped        (stopped),
       .o_ecc_fail       (ecc_fail),
       .o_iterations     (iterations),
-      .o_busy           (sched_busy)
+      .o_busy           (sched_busy),
+      .o_replay_corrected(replay_corrected),
+      .o_replay_failed   (replay_failed)
   );
 
   cel_t2_pass1 u_pass1 (
@@ -346,6 +355,7 @@ module cel_t2_engine
       .i_push_data(push_data),
       .i_pop_next (pop_next),
       .o_data     (edge_data),
+      .o_single   (edge_single),
       .o_double   (edge_double)
   );
 
@@ -460,8 +470,10 @@ module cel_t2_engine
   // secded reports of every read, a double error taking precedence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ecc_corrected <= '0;
-      o_ecc_failed    <= '0;
+      o_ecc_corrected   <= '0;
+      o_ecc_failed      <= '0;
+      o_queue_corrected <= '0;
+      o_queue_failed    <= '0;
     end else begin
       o_ecc_failed <= {|hard_double, |store_double, |app_double};
       o_ecc_corrected <= {
@@ -469,6 +481,8 @@ module cel_t2_engine
         (|store_single) && !(|store_double),
         (|app_single) && !(|app_double)
       };
+      o_queue_failed <= {replay_failed, |edge_double};
+      o_queue_corrected <= {replay_corrected, (|edge_single) && !(|edge_double)};
     end
   end
 

@@ -52,7 +52,10 @@ module cel_t2_sched
     output logic              o_stopped,
     output logic              o_ecc_fail,
     output logic [ITER_W-1:0] o_iterations,
-    output logic              o_busy
+    output logic              o_busy,
+
+    output logic o_replay_corrected,
+    output logic o_replay_failed
 );
 
   localparam int unsigned PAIR_BITS = $bits(cel_t2_pair_t);
@@ -116,6 +119,8 @@ module cel_t2_sched
   logic                                                unused_replay;
   logic                                                replay_bad;
   logic                                                replay_pop;
+  logic                                                replay_corrected_r;
+  logic                                                replay_failed_r;
 
   // issue
   logic         [          NB_MAX-1:0]                 pending_r;
@@ -398,8 +403,22 @@ module cel_t2_sched
       .o_count        (replay_count)
   );
 
-  // single errors are corrected in the queue, and its fill is not needed
-  assign unused_replay = ^{replay_corrected, replay_count};
+  assign unused_replay = ^replay_count;
+
+  // Each pair leaves the queue exactly once, in a run or in the drain, so its flags are reported
+  // as it is popped and not while it waits at the head.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_corrected_r <= 1'b0;
+      replay_failed_r    <= 1'b0;
+    end else begin
+      replay_corrected_r <= replay_pop && replay_corrected;
+      replay_failed_r    <= replay_pop && replay_error;
+    end
+  end
+
+  assign o_replay_corrected = replay_corrected_r;
+  assign o_replay_failed    = replay_failed_r;
 
   // Pass 2 starts a layer once its last pair is in the queue. The last pair of the next layer
   // may be issued in the cycle in which pass 2 takes the last pair of the open layer. A pair
