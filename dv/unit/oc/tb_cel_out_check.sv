@@ -197,6 +197,17 @@ module tb_cel_out_check;
   int n_code_fault = 0;
   int n_corrected = 0;
 
+  // job fields of the words accepted in the last cycles
+  localparam int COPY_JOB_WINDOW = 8;
+  typedef struct {
+    longint cycle;
+    int slot;
+    bit frame;
+    logic [7:0] rung;
+  } accepted_job_t;
+  accepted_job_t accepted_jobs[$];
+  int copy_job_checks = 0;
+
   // faults placed in the checker's code copy through the bench only
   localparam int COPY_W = $bits(cel_col_word_t) + 16;
 
@@ -574,6 +585,8 @@ module tb_cel_out_check;
         end
         f.accepted++;
         f.t_last_word = cycle;
+        accepted_jobs.push_back('{cycle, f.slot, f.page[31], f.attempt});
+        if (accepted_jobs.size() > COPY_JOB_WINDOW) void'(accepted_jobs.pop_front());
         word_index++;
         if (f.drop_at > 0 && f.accepted == f.drop_at) schedule_drop(f.slot, 1);
         if (f.drop_at > f.words.size() && f.accepted == f.words.size()) begin
@@ -1075,8 +1088,24 @@ module tb_cel_out_check;
     end
   endtask
 
+  // A code-copy event names the frame of a word accepted shortly before it, which reads the
+  // column it belongs to.
   always @(posedge clk) begin
     if (rst_n && u_dut.o_copy_corrected) n_corrected++;
+    if (rst_n && (u_dut.o_copy_corrected || u_dut.o_copy_failed)) begin
+      bit found = 0;
+      foreach (accepted_jobs[i])
+        if (accepted_jobs[i].cycle + COPY_JOB_WINDOW >= cycle &&
+            accepted_jobs[i].slot == int'(u_dut.o_copy_slot) &&
+            accepted_jobs[i].frame == u_dut.o_copy_frame &&
+            accepted_jobs[i].rung == u_dut.o_copy_rung)
+          found = 1;
+      copy_job_checks++;
+      if (!found)
+        fail($sformatf("code-copy event names slot %0d frame %0d rung %0d, no word of that frame was accepted in the last %0d cycles",
+                       u_dut.o_copy_slot, u_dut.o_copy_frame, u_dut.o_copy_rung,
+                       COPY_JOB_WINDOW));
+    end
   end
 
   function automatic int copy_addr(int code, int col);
@@ -1136,6 +1165,7 @@ module tb_cel_out_check;
     rerun_clean("single_flip", -1);
     $display("single flips: %0d corrected code words", n_corrected);
     if (n_corrected == 0) fail("no corrected code word");
+    $display("code-copy events checked against the frame that read the word: %0d", copy_job_checks);
 
     // Two flipped bits in a parity column fail every frame of the code, also once the word is
     // repaired, until the code is broadcast again. The broadcast first clears the single flips.

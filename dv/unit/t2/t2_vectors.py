@@ -344,7 +344,8 @@ def build(b):
 
     # Row-list faults in every word of every list RAM, until the word is written again. A single
     # error is corrected. A double error fails the frame that reads it and marks the code bad, and
-    # a frame on another code then reads its own damaged words. A broadcast repairs both codes.
+    # a frame on another code then reads its own damaged words. Only the read that marks a code
+    # bad is reported. A broadcast repairs both codes.
     b.check_bad(0, 0, 0)
     b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_LIST_SINGLE, fault_at=100, isolated=True))
     b.add(Spec(3, noise=1.3, isolated=True))
@@ -353,6 +354,9 @@ def build(b):
     b.check_bad(1 << 2, -1, 1)
     b.add(Spec(1, noise=1.3, isolated=True, bad_code=True))
     b.check_bad((1 << 2) | (1 << 1), 0, 1)
+    # a later frame on a bad code reads its damaged words again, and nothing is reported
+    b.add(Spec(2, noise=1.3, isolated=True, bad_code=True))
+    b.check_bad((1 << 2) | (1 << 1), 0, 0)
     for slot in sorted(b.slot_table):
         b.bcast(slot, b.slot_table[slot])
     b.check_bad(0, 0, 0)

@@ -72,6 +72,7 @@ module tb_t2_engine;
     int unloaded;
     logic [Z-1:0] got[$];
     longint load_done;
+    int queue_at_load[4];
     longint result_at;
     bit forgotten;
     bit done;
@@ -111,6 +112,8 @@ module tb_t2_engine;
   logic                        copy_corrected;
   logic                        copy_failed;
   logic           [NUM_CODES-1:0] copy_bad;
+  logic           [       1:0] queue_corrected;
+  logic           [       1:0] queue_failed;
   logic                        busy;
 
   cel_t2_engine dut (
@@ -141,6 +144,8 @@ module tb_t2_engine;
       .o_copy_corrected (copy_corrected),
       .o_copy_failed    (copy_failed),
       .o_copy_bad       (copy_bad),
+      .o_queue_corrected(queue_corrected),
+      .o_queue_failed   (queue_failed),
       .o_busy           (busy)
   );
 
@@ -168,6 +173,8 @@ module tb_t2_engine;
   int       miscorrections = 0;
   int       copy_corrected_seen = 0;
   int       copy_failed_seen = 0;
+  int       queue_seen[4] = '{0, 0, 0, 0};
+  int       queue_checked = 0;
   int       bad_checks = 0;
   int       planted_miscorrections = 0;
   int       unload_stall_now = 0;
@@ -464,6 +471,7 @@ module tb_t2_engine;
       end
     end
     f.load_done = cycle;
+    f.queue_at_load = queue_seen;
     @(negedge clk);
     load_valid = 1'b0;
     load_word.last = 1'b0;
@@ -491,8 +499,41 @@ module tb_t2_engine;
     copy_failed_seen = 0;
   endtask
 
+  // Edge FIFO and replay queue reports of one frame, counted from the end of its load, when its
+  // decode starts, to its result: [0] and [1] corrected and uncorrectable FIFO reads, [2] and [3]
+  // those of the replay queue. A frame with a fault in one of them reports it there and nothing
+  // in the other, and every other frame reports nothing.
+  function automatic void check_queues(t2_frame f);
+    int seen[4];
+    int want[4] = '{0, 0, 0, 0};
+    string names[4] = '{"corrected edge-FIFO", "uncorrectable edge-FIFO", "corrected replay",
+                        "uncorrectable replay"};
+    if (f.reset_at >= 0) return;
+    foreach (seen[i]) seen[i] = queue_seen[i] - f.queue_at_load[i];
+    case (f.fault)
+      FAULT_FIFO_SINGLE: want[0] = 1;
+      FAULT_FIFO_DOUBLE: want[1] = f.exp_ecc ? 1 : -1;
+      FAULT_REPLAY_SINGLE: want[2] = 1;
+      FAULT_REPLAY_DOUBLE: want[3] = f.exp_ecc ? 1 : -1;
+      default: ;
+    endcase
+    if (f.fault == FAULT_FIFO_DOUBLE) want[0] = -1;
+    if (f.fault == FAULT_REPLAY_DOUBLE) want[2] = -1;
+    foreach (seen[i])
+      if ((want[i] == 1 && seen[i] == 0) || (want[i] == 0 && seen[i] != 0))
+        fail($sformatf("frame %0d: %0d %s reports, expected %s", f.tag, seen[i], names[i],
+                       want[i] == 1 ? "some" : "none"), f.tag);
+    if (f.fault >= FAULT_FIFO_SINGLE && f.fault != FAULT_LIST_SINGLE &&
+        f.fault != FAULT_LIST_DOUBLE)
+      queue_checked++;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
+      queue_seen[0] += int'(queue_corrected[0]);
+      queue_seen[1] += int'(queue_failed[0]);
+      queue_seen[2] += int'(queue_corrected[1]);
+      queue_seen[3] += int'(queue_failed[1]);
       if (copy_corrected && copy_failed) fail("code copy: corrected and uncorrectable in one cycle");
       copy_corrected_seen += int'(copy_corrected);
       copy_failed_seen += int'(copy_failed);
@@ -655,6 +696,7 @@ module tb_t2_engine;
           );
         stops_seen += result.stopped;
         ecc_seen += result.ecc_fail;
+        check_queues(f);
         if (result.converged != f.exp_converged || result.stopped != f.exp_stopped
             || result.ecc_fail != f.exp_ecc || result.load_ecc_fail != f.exp_load_ecc
             || int'(result.corrected_0to1) != f.exp_0to1
@@ -765,6 +807,8 @@ module tb_t2_engine;
     if (tb_t2_fault_pkg::placed == 0) fail("no fault reached a message memory");
     if (planted_miscorrections == 0) fail("no frame converges to a wrong codeword");
     if (bad_checks == 0) fail("the bad codes of the copy were never checked");
+    if (queue_checked != 4) fail($sformatf("%0d frames with an edge-FIFO or replay fault, expected 4",
+                                           queue_checked));
     foreach (bypass_reads[k])
       if (bypass_reads[k] == 0) fail($sformatf("no pass-1 read took bypass source %0d", k + 1));
     if (set_aside_moves == 0) fail("no pass-1 pair was set aside");
