@@ -291,7 +291,12 @@ Top-level tests
        the ``BUS_ERROR`` result), a refused data write, a write job's refused payload read, a
        host timeout and an abort of a read job, the abort and the timeout of two write jobs held
        behind a codeword that the channel does not take, and two flipped bits in the encoder's
-       code copy (kinds 4 and 12, memory 16). After each scenario ``IRQ_STATUS`` bits 5, 6 and 7
+       code copy (kinds 4 and 12, memory 16). Flipped bits in the other memories carry the job of
+       the frame that read them: one in the checker's code copy (kind 3 for each frame of the
+       sector, memory 18), one each in the tier-2 edge FIFO and replay queue on a skipped read
+       (memories 20 and 21), and two in the code copy of tier-1 engine 0 on a page at 520 mV
+       with R = 0 (kinds 4 and 12 once, memory 24, although both frames of a small-build sector
+       read the word, then ``UNCORRECTABLE``). After each scenario ``IRQ_STATUS`` bits 5, 6 and 7
        must be set exactly when an entry of kind 3, 4 or 1 is expected. Last, 37 write jobs with
        a refused payload read, one at a time with nothing popped: the log keeps the first 32
        entries in order, ``LOG_DROPPED`` counts 5, ``IRQ_STATUS`` bits 8 and 9 and ``o_irq``

@@ -2309,7 +2309,7 @@ each read result on its way from the sequencer to the job manager. Its types are
      - in
      - ``cel_log_event_t`` [``LOG_COPIES``]
      - job of the word that makes a code of the copy bad, in the cycle its bit rises (slot, tier,
-       rung and frame), where the copy names it
+       rung and frame)
    * - ``o_irq_events``
      - out
      - 2

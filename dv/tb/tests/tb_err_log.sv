@@ -31,6 +31,10 @@ localparam int LOG_COPY_BAD = 12;
 localparam int MEMORY_PRECHECK = 0;
 localparam int MEMORY_CHECKER = 1;
 localparam int MEMORY_COPY_ENCODER = 16;
+localparam int MEMORY_COPY_CHECKER = 18;
+localparam int MEMORY_T2_EDGE_FIFO = 20;
+localparam int MEMORY_T2_REPLAY = 21;
+localparam int MEMORY_COPY_T1 = 24;
 localparam int DETAIL_READ_ERROR = 1;
 localparam int DETAIL_WRONG_LENGTH = 2;
 localparam int DETAIL_WRITE_JOB = 1;
@@ -155,6 +159,29 @@ task automatic log_read_alone(cel_tb_job job);
   fw_drain(600_000);
 endtask
 
+// the RAM of the fault hook whose name contains a part, the first one in the registry
+function automatic string log_ram(string part);
+  for (int i = 0; i < cel_tb_ram_fault_pkg::ram_count(); i++) begin
+    string name = cel_tb_ram_fault_pkg::ram_name(i);
+    for (int k = 0; k + part.len() <= name.len(); k++)
+      if (name.substr(k, k + part.len() - 1) == part) return name;
+  end
+  tb_error($sformatf("no RAM named *%s* in the fault hook's registry", part));
+  return "";
+endfunction
+
+// flips one or two bits of the next word read from a RAM; false when the hook refuses
+function automatic bit log_flip(string part, int bits);
+  string name = log_ram(part);
+  if (name == "") return 0;
+  return cel_tb_ram_fault_pkg::ram_flip_on_read(name, -1, 0, bits == 2 ? 1 : -1);
+endfunction
+
+task automatic log_faults_done(string scenario);
+  if (cel_tb_ram_fault_pkg::ram_faults_open() != 0)
+    tb_error($sformatf("%s: a placed fault was never read", scenario));
+endtask
+
 // every kind of the interface chapter, each scenario alone on the block
 task automatic test_err_log();
   int retry_table[8] = '{-2, -4, -6, -8, 2, 4, -10, 6};
@@ -183,7 +210,7 @@ task automatic test_err_log();
 
   // pages: clean ones on a noiseless die, drifted ones, a twin codeword and one short page
   flash[1].noiseless[clean_die] = 1;
-  for (int i = 0; i < 12; i++) begin
+  for (int i = 0; i < 14; i++) begin
     job = new_write(RING_HOST, 0, 1, i < 8 ? clean_die : drift_die, 0);
     written.push_back(job);
     fw_place(job);
@@ -376,6 +403,58 @@ task automatic test_err_log();
   if (cel_tb_ram_fault_pkg::ram_faults_open() != 0)
     tb_error("the fault in the encoder's code copy was never read");
   log_check("bad code copy");
+  fw_load_code(0, code_file("code_mb9.txt"));
+
+  // Code-copy and tier-2 memory events carry the job of the frame that read the word. One flipped
+  // bit in the checker's copy is corrected on every read of the word, once for each frame of the
+  // sector, until the code is broadcast again.
+  job = new_read(RING_HOST, written[0]);
+  if (!log_flip("u_out_check.u_syndrome.u_colmem", 1)) tb_error("no fault hook on the checker's code copy");
+  for (int f = 0; f < FRAMES_PER_SECTOR; f++)
+    log_expect(LOG_ECC_CORRECTED, 0, 0, job, 0, f, MEMORY_COPY_CHECKER);
+  log_read_alone(job);
+  log_faults_done("checker code copy");
+  log_check("checker code copy");
+  fw_load_code(0, code_file("code_mb9.txt"));
+
+  // the first tier-2 decode is of frame 0, which a skip sends there on rung 0; one flipped bit in
+  // the edge FIFO and one in the replay queue
+  flash[1].retention[drift_die] = 60.0;
+  u_apb.write_ok(REG_SKIP_THRESHOLD, 32'h0002_0001);
+  job = new_read(RING_HOST, written[12]);
+  if (!log_flip("u_t2_engine.u_fifo.", 1)) tb_error("no fault hook on the tier-2 edge FIFO");
+  if (!log_flip("u_t2_engine.u_sched.u_replay.", 1)) tb_error("no fault hook on the replay queue");
+  for (int f = 0; f < FRAMES_PER_SECTOR; f++) log_expect(LOG_SKIP, 0, 0, job, 0, f);
+  log_expect(LOG_ECC_CORRECTED, 0, 2, job, 0, 0, MEMORY_T2_EDGE_FIFO);
+  log_expect(LOG_ECC_CORRECTED, 0, 2, job, 0, 0, MEMORY_T2_REPLAY);
+  log_read_alone(job);
+  if (job.status != ST_OK || job.cpl_rung != 0)
+    tb_error($sformatf("%s ended %s at rung %0d after corrected tier-2 words", job.describe(),
+                       status_name(job.status), job.cpl_rung));
+  log_faults_done("tier-2 edge FIFO and replay queue");
+  log_check("tier-2 edge FIFO and replay queue");
+
+  u_apb.write_ok(REG_SKIP_THRESHOLD, 32'h0002_0000);
+
+  // Two flipped bits in the copy of tier-1 engine 0 on a page at 520 mV with R = 0, which tier 1
+  // cannot decode on rung 0 anyway, so the outcome stays that of the read model. Engine 0 decodes
+  // frame 0 first, and only the read that marks the code bad is logged, although in the small
+  // build frame 1 reads the damaged word again on the same engine.
+  flash[1].retention[drift_die] = 520.0;
+  u_apb.write_ok(REG_LADDER, 32'(ladder_word(0)));
+  job = new_read(RING_HOST, written[13]);
+  job.allowed = mask_of(ST_UNCORRECTABLE);
+  job.check_counts = 0;
+  if (!log_flip("g_t1[0].u_t1_engine.u_code.u_words", 2))
+    tb_error("no fault hook on the code copy of tier-1 engine 0");
+  log_expect(LOG_ECC_UNCORRECTABLE, 0, 1, job, 0, 0, MEMORY_COPY_T1);
+  log_expect(LOG_COPY_BAD, 0, 1, job, 0, 0, MEMORY_COPY_T1);
+  log_expect(LOG_UNCORRECTABLE, 0, 2, job, 2);
+  log_read_alone(job);
+  log_faults_done("tier-1 code copy");
+  log_check("bad tier-1 code copy");
+  u_apb.write_ok(REG_LADDER, 32'(ladder_word(retries)));
+  flash[1].retention[drift_die] = 0.0;
   fw_load_code(0, code_file("code_mb9.txt"));
 
   // overflow: write jobs with refused payload reads, one at a time, with nothing popped
