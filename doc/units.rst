@@ -193,8 +193,8 @@ each tier-1 engine those of the frame being set up (a reach-table read) or decod
 read). Tier 2's events, like those of its other memories, carry the frame that tier 2 holds,
 which ``cel_top`` takes from the sequencer's tier-2 memory events. A copy reports an uncorrectable
 word only when the word makes a code bad, and no read of a bad code after it, so a damaged code
-gives one kind-4 and one kind-12 event until it is broadcast again, however often it is read. The
-tier-1 and tier-2 copies and the checker's also leave out corrected reads of a bad code.
+gives one kind-4 and one kind-12 event until it is broadcast again, however often it is read.
+Corrected reads of a bad code are not reported either.
 
 ``cel_log_buffers`` keeps, for every hard-read and recovery slot of the frame buffer, the job
 slot, frame and rung of the last plane report of that slot, which the sequencer gives as

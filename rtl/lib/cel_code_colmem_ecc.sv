@@ -48,6 +48,7 @@ module cel_code_colmem_ecc
   logic           [RD_LATENCY-1:0] rd_valid_r;
   logic           [    CODE_W-1:0] rd_code_r        [RD_LATENCY];
   logic           [ NUM_CODES-1:0] bad_r;
+  logic                            rd_corrected;
   logic           [ NUM_CODES-1:0] bad_nxt;
   logic                            rd_uncorrectable;
 
@@ -169,7 +170,7 @@ module cel_code_colmem_ecc
       .i_re           (i_rd_valid),
       .i_raddr        (ram_raddr),
       .o_rdata        (ram_rdata),
-      .o_corrected    (o_rd_corrected),
+      .o_corrected    (rd_corrected),
       .o_uncorrectable(rd_uncorrectable)
   );
 
@@ -214,6 +215,7 @@ module cel_code_colmem_ecc
   assign o_rd_error = rd_uncorrectable ||
       (rd_valid_r[RD_LATENCY-1] && bad_r[rd_code_r[RD_LATENCY-1]]);
   assign o_rd_failed = rd_uncorrectable && !bad_r[rd_code_r[RD_LATENCY-1]];
+  assign o_rd_corrected = rd_corrected && !bad_r[rd_code_r[RD_LATENCY-1]];
   assign o_bad = bad_r;
 
   assign o_bcast_ack = ack_r;

@@ -109,10 +109,11 @@ module tb_code_colmem
   end
 
   // A flagged read needs no data check. The code stays bad from its first uncorrectable word,
-  // which alone is reported as failed, and a corrected word is reported also on a bad code.
+  // which alone is reported as failed, and no corrected word of a bad code is reported.
   task automatic check_word(int which, int code, int col);
     cel_col_word_t w;
     bit expect_error;
+    bit expect_corrected;
     w = rd_word[which];
     expect_error = double_word[code][col] || model_bad[which][code];
     if (rd_failed[which] !== (double_word[code][col] && !model_bad[which][code])) begin
@@ -121,8 +122,8 @@ module tb_code_colmem
                  rd_failed[which], model_bad[which][code]);
       errors++;
     end
-    if (rd_error[which] !== expect_error ||
-        rd_corrected[which] !== (single_word[code][col] && !double_word[code][col])) begin
+    expect_corrected = single_word[code][col] && !double_word[code][col] && !model_bad[which][code];
+    if (rd_error[which] !== expect_error || rd_corrected[which] !== expect_corrected) begin
       if (errors < 5)
         $display(
             "colmem latency %0d: code %0d col %0d error %b corrected %b, expected %b %b",
@@ -132,7 +133,7 @@ module tb_code_colmem
             rd_error[which],
             rd_corrected[which],
             expect_error,
-            single_word[code][col] && !double_word[code][col]
+            expect_corrected
         );
       errors++;
     end
