@@ -82,6 +82,10 @@ Unit tests
      - error log
      - simultaneous events, overflow and drop count, interrupt causes, a clear in the cycle of a
        count, the refresh-hint rule, every histogram and count against the bench's record
+   * - ``unit-log-buffers``, ``unit-log-buffers-small``
+     - the log's frame-buffer owner table
+     - the job slot, frame and rung that every plane report leaves for its frame-buffer slot, and
+       the lookup of each event's slot, against a reference of the owner table
    * - ``test-t1``
      - tier-1 engine
      - every pass against the bit-exact model, every k and β, shortened lanes, early stop,
@@ -448,6 +452,11 @@ fault it is written for:
 ``tb-read-dead`` keeps its full length, because its cycles are spent waiting for the dead
 channel's timeouts and not on its pages. No row of ``dv/mutants/mutants.tsv`` names a top-level
 test.
+
+A mutant row that survives its test is either waived in ``dv/mutants/waivers.txt`` or listed in
+``dv/mutants/equivalent.txt`` with the make target of its equivalence proof, run on the module
+that holds its line (``make mutant-proofs``). The proofs of rows 49, 65 and 76 take seconds and
+run with the unit tests; the proof of row 31 runs outside ``make test``.
 
 The unit tests of the two engines (``test-t1-large``, ``test-t1-small``, ``test-t2-large`` and
 ``test-t2-small``) also run at full length. Their vector generators write a fixed set of frames

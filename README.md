@@ -92,21 +92,25 @@ make ci
 
 It runs `lint` (Verilator `-Wall` and slang on both builds and on the tier-2 file list), `elab`
 (Yosys: no latch, loop, undriven or multiply driven net; the tier-1 engine is elaborated once on
-its own and `cel_top` with its engines as black boxes), `test` (every model, unit and top-level
-test of both builds, each with a 40-minute wall-clock limit (25 minutes for the short tracker runs, which have not been seen to end), longest first from
-`dv/test_durations.txt`) and `mutants` (every row of `dv/mutants/mutants.tsv` on a copy of the
+its own and `cel_top` with its engines as black boxes), `test` (every model test, every unit
+test of both builds except `test-t1-large`, and the small build's top-level bench with its tests,
+each with a 40-minute wall-clock limit, longest first from `dv/test_durations.txt`) and `mutants` (every row of `dv/mutants/mutants.tsv` on a copy of the
 tree, rows on the longest tests first; a row whose test is listed in `dv/known_failures.txt` is reported as not run, because a test that fails unmutated cannot kill it). Tools: Verilator 5, slang, Yosys with `read_slang`,
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
 util-linux (apt) and NumPy and galois (pip); it fails when Verilator, slang or Yosys is missing.
 
-Each top-level bench is built once per run, before its own tests and while the model and unit
-tests run, and the two benches build side by side, each under a lock of its own folder. The register cases through `cel_top` run on it as `tb-regs` and `tb-small-regs`. Every
+The large build's top-level bench, its tests and `test-t1-large` (which takes the engine's
+objects from the compile cache that this bench fills) run in `make test-large`, outside `make ci`,
+because that bench alone takes about an hour to build on two cores; `make test-all` runs both
+selections. Each top-level bench is built once per run, before its own tests and while the model
+and unit tests run, and the two benches of `make test-all` build side by side, each under a lock
+of its own folder. The register cases through `cel_top` run on it as `tb-regs` and `tb-small-regs`. Every
 mutant row builds only the unit bench its test names, through the compile cache that `test` has
 filled, so it compiles only the C++ files that its changed line alters. `dv/run_tests.py` writes
 the wall time of every target of a run to `durations.txt` in its log folder, and
 `dv/test_durations.txt` is a copy of that file from a `.ci/run`.
 
-Seven of the longest top-level tests run in `make test` with fewer pages on seed `TB_SEED` (1). Their
+Seven of the longest top-level tests run in `make test` and `make test-large` with fewer pages on seed `TB_SEED` (1). Their
 full-length runs have their own targets and are kept out of `make ci` for their run time. The
 section Short runs of `doc/test_plan.rst` gives each short run and what it still finds.
 
@@ -120,7 +124,8 @@ section Short runs of `doc/test_plan.rst` gives each short run and what it still
 | `tb-gc-guard` | `tb-gc-guard-full` |
 | `tb-rl-tracker`, `tb-small-rl-tracker` | `tb-rl-tracker-full`, `tb-small-rl-tracker-full` |
 
-Other targets kept out of `make ci` because of their run time: `make t2-target`,
+Other targets kept out of `make ci` because of their run time: `make test-large`,
+`make test-all`, `make mutant-proof-31`, `make t2-target`,
 `make tb-read-throughput`, `make synth`, `make -C syn synth-top`, `synth-t1` and `synth-t2`.
 
 Unit benches whose run is short against their C++ compile (`unit-lib-*`, `unit-job-*`,
@@ -158,9 +163,9 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
-| read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | no figure, the run stops at the bench's 3,000,000-cycle limit (known issue). Up to there, 523 of 523 counted reads within one step (256 at 60 mV, 256 at 120 mV, 11 at 180 mV) over 936 reads | `make tb-small-rl-tracker-full` |
-| corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.03e-3, four channels | 8.9 GB/s | 11.27 GB/s (297 sectors in 45,885 cycles; the read model gives 11.32 GB/s) | `make tb-read-throughput` |
-| span of 64 decoded reads alternating between two code slots against the same reads on one slot | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 880 cycles more) | 10,889 against 10,905 cycles | `make tb-read-codes` |
+| read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,582,435 cycles, with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked); run on the RTL of the previous release, before the dispatch and ECC changes of this one, which leave the tracker itself unchanged | `make tb-small-rl-tracker-full` |
+| corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.02e-3, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,838 cycles, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,963 cycles); run on the RTL of the previous release | `make tb-read-throughput` |
+| span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,348 against 22,348 cycles; a reader with a reload stall would need at least 26,202 | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran, including 417 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed and 192 jobs of `tb-small-ram-ecc-sweep` with 35 single and 23 double faults | `make test` |
 | deliberate test bugs caught | every row of the mutant table | 65 of the 71 rows killed and rows 31, 49 and 65 waived (`dv/mutants/waivers.txt`, known issues) in a whole `make mutants` run on this release's final RTL (8 cores, 674 s). Rows 32 to 34 did not match their lines in that run because the lines had moved; after the table was corrected they were run again alone, and all three were killed. Row 21 left the table because its line is gone | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
@@ -174,13 +179,15 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The tracker's 95% target has no top-level figure (`tb-rl-tracker` and `tb-small-rl-tracker` are listed in `dv/known_failures.txt`) | every tracker run reaches the bench's limit of 3,000,000 cycles before its last read. The small-build full run stopped after 936 of 1,536 reads (45 minutes on a shared machine), with all 523 counted reads so far within one step, and `trk_check.py` found every rung-0 offset of those reads as the tracker model predicts. The short run of 640 reads stopped after 571 (also 45 minutes, far over its 10-minute aim), with 90 of 91 counted reads within one step. Reads at 60 and 120 mV take about 2,200 cycles each, because the one tier-1 engine of the small build decodes both frames of 16 dies' reads in turn. Until a die's offset has moved, reads at 180 and 240 mV exhaust the four retries, go on to the soft and relaxed rungs and some end `UNCORRECTABLE`, about 9,000 cycles per read. The large-build short run had done 448 reads at cycle 567,993 when its 40-minute limit ended it; the large bench simulates about 240 cycles per second here. The model gives 98.8% (`make rl-tracker-drift`) |
+| The large build has no top-level tracker figure (`tb-rl-tracker` is listed in `dv/known_failures.txt`) | the small build's full run meets the target (97.9%, results table). The large bench simulates about 270 to 310 cycles per second here, and its one tier-2 engine sets the pace, finishing a soft-rung read about every 7,000 cycles. `tb-rl-tracker-full` is projected at 2.6 to 3.0 million cycles (2.5 to 3 hours) and the short run at about 1.1 million (about an hour), so the short run reaches its 25-minute limit in `make test-large` |
 | `tb-ram-ecc` and `tb-small-ram-ecc` fail (listed) | on seed 1 one and two flipped bits in the sequencer's context and state tables raise no ECC event, leave `IRQ_STATUS` bits 5 and 6 low and end no job `ECC_ERROR`, although the sequencer's unit bench shows both outcomes for flips in the flop model of each table. The hook places the flip on the next read of the RAM, and the sequencer reports a table error only on an event of an active job, so the flip may land on a read that is discarded; this has not been analysed. The pending-read FIFO flips of the large build are never placed in six rounds, because the queues never held an entry in RAM. The tier-2 edge FIFO gives no event (next rows). In the small build every code-table write after the edge-FIFO case is refused with `PSLVERR`, so the code-table double-flip case fails; the cause is not analysed. Every other class passes in both builds. In a run on a tree before the tier-1 edge-read change, two flipped bits in word 0 of a tier-1 engine's code copy stopped the run on the assertion `a_column_banks` of `cel_t1_vn`; that draw has not come again and the case has not been analysed |
-| `tb-small-read-weak-die` fails (listed) | 12 of the 24 host reads on channel 1 miss the bound beside the weak die (up to 79,867 cycles against 39,002, seed 1). The dispatch order is the specified one, but the weak die's rung-0 GC frames, each failing at the 16-pass limit of the one engine (about 1,250 cycles), hold all four hard-read slots while they wait for it. Slots are bound to the channels in turn, so each host plane waits about 1,250 cycles for a slot (about 30 alone) and host and GC first reads reach the engine one for one (48 host and 44 GC rung-0 decodes while the host reads ran). Even with a slot always free for channel 1, the GC guard of 2 gives one failing GC decode per two host frames, about 42,000 to 45,000 cycles for the 24 host reads |
-| Three mutant rows are waived, where the requirements allow two | row 31 (tier 2, equivalent, no tool proof: eqy and `equiv_simple` did not finish), row 49 (the rung-count generate loop run one step past the array, which writes nothing) and row 65 (the skip hold of a frame that is dropped, which no later event reads); the reasons are in `dv/mutants/waivers.txt`. No test kills rows 49 and 65 and no proof was run |
-| Some error-log events lack a field or a source | the code-copy events of the output checker, tier 2 and the tier-1 engines (kinds 3, 4 and 12 for memories 18, 19 and 24 + e) name no job, so their channel, die, tag, page and rung are 0 |
-| The error log reads a job's page and tag when the event leaves its merge | channel and die are taken from the job's record as an event enters the merge, but the page and the tag are read as it leaves, after at most about two cycles per merge source (about 80 in the large build); a completion posted and its slot given to a new job within that time would give the event the new job's page and tag. Taking them at entry needs a read port per source on the page table and on the job manager's tags. No test provokes it |
-| `tb-small-read-codes` fails its own sensitivity check (listed in `dv/known_failures.txt`) | a small-build completion gives only the larger pass count of its two frames, so the test cannot show that a reload stall would exceed its bound; both groups decode alike in 32,636 cycles. At 57 mV instead of 65 mV the large-build check could not show it either (margin about 4%), and it assumes frames reach the engines near read order |
+| Mutant row 65 is waived | it sets `skip_held` of a frame that a drop ends at its tier-2 dispatch. `make mutant-proof-65` proves with SAT on `cel_seq_step` that the step agrees outside that field, and that `cel_recovery_seq` only stores the field and returns it to the step was checked by reading, not by a tool. Rows 31, 49 and 76 are proved equivalent (`make mutant-proofs`, `dv/mutants/equivalent.txt`); `make mutant-proof-31` takes about 8 and 3 minutes and is not part of `make ci` |
+| The error log reads a job's page and tag when the event leaves its merge | channel and die are taken as an event enters the merge, but the page and the tag are read as it leaves, after at most about two cycles per merge source (about 80 in the large build); a completion posted and its slot given to a new job within that time would give the event the new job's page and tag. The page table is a single-port RAM and the tag lives only in the job manager's flops, which change when a new job is allocated, unseen by the log; taking both at entry needs the tag handed on with each job and carried by the sources with the page, or a tag port per source (about 35 16-bit 256:1 multiplexers). No test provokes it |
+| The switch-cost check of `tb-read-codes` assumes the order in which frames reach the engines | a reload stall is counted after every other decoded frame, as when frames reach the engines near read order; the top level does not show which engine took a frame, so in the large build this is not checked. On seed 1 the check's margin is 1,790 cycles in the short run, 1,582 in the full run and 3,283 in the small build |
+| `tb-small-read-weak-die` passes with about 10% margin | seed 1: host reads take up to 35,817 cycles beside the weak die against a bound of 39,946, with `HARD_SHARE` = 2 as the test sets it; other seeds were not run |
+| `HARD_SHARE` and the pass-counted GC guard have no synthesis figure | the per-channel slot counts in `cel_fb_slots` and the registered 8×8 product in `cel_seq_events` were added after the synthesis runs in `doc/synthesis.rst`; their timing was reasoned from registered inputs, not measured |
+| `tb-err-log` places no double flip in tier 2's code copy | the read model does not model a bad code copy, which changes reads and iteration counts; tier 2's single report is checked by `test-t2-small` and `test-t2-large` and seen in `tb-small-ram-ecc` |
+| In the small build every upper page read at 240 mV ends `UNCORRECTABLE` after the relaxed rung | 142 of 142 in `tb-small-rl-tracker-full`, and 13 of 128 at 180 mV, although 84 of the 95 counted upper pages at 240 mV were read within one step of the best level; the raw error rate at that drift is the likely cause, and it was not traced further |
 | `tb-read-abort` checks aborted and timed-out reads against 4,000 cycles of its own | the bound is tighter than the one the interface chapter gives for reads on any rung (9,911 cycles, 6,012 in the small build), which `tb-read-ladder-abort` checks, so a read of `tb-read-abort` killed in a later rung can fail it within the chapter's bound |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
 | The channel port's early release of drop entries has no mutant row, and neither do the tier-2 bypass, edge FIFO and message bank assignment and the shared CRC-32C | rows are added only by a new draw of `make mutants-draw` |
@@ -189,17 +196,15 @@ Each figure was measured by the make target named beside it, in simulation unles
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
 | 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
 | The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` did not finish in two attempts: the first was stopped after 50 minutes in the Yosys synth pass on a loaded machine, and the second was cut off after more than 2 hours 20 minutes, still in ABC on the pass-1 unit; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
-| The tier-2 edge FIFO and replay queue report no error-log event | their single errors are corrected without a report and a double error only fails the decode; the interface chapter's memory table gives them no memory number, so they are not in the log and do not set `IRQ_STATUS` bits 5 and 6 |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
-| `tb-read-throughput` has not run with the bound tier-1 check network, and the rate and the code-switch span in the results table were measured with the unbound one (55-cycle passes on the 9-row code, 69 now) | `tb-read-all` passes with the bound network. `tb-read-codes` and `tb-read-codes-full` now fail their own sensitivity check (listed in `dv/known_failures.txt`): on seed 1 the full run's 64 timed reads span 14,834 cycles on one code and alternating alike, within the bound of 15,714, but a reader with a reload stall would only reach 10,921 cycles on the engines, so the channel, not the decode, sets the span and the test cannot show a stall. Verilator writes 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the large bench; the flat bench of the unbound network was not verilated again for a comparison |
+| The code-switch span of `tb-read-codes` before this release was measured with the unbound tier-1 check network | the results table now gives the span of the weight-5 code groups with the bound network. Verilator writes 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the large bench; the flat bench of the unbound network was not verilated again for a comparison |
 | The tier-1 check network's size is known only for the bound network (118,991 and 237,775 Yosys generic cells in the small and large builds, `make -C syn cells-t1-checks`) | the same count of the unbound network (every source to every row, recorded at 320,223 generic cells in the small build before the binding) was still in ABC 95 minutes after its start on the loaded machine and was not finished, and there is no mapped-instance count of the network because no whole engine synthesis has finished |
 | The tier-1 edge memory holds 176 words per slot, twice the 704 × 2,560 bits per engine of one word per circulant (2,624 `fakeregfile_128x64` in the large build where 1,312 would do) | it is addressed by packed cycle, and a code can take up to 160 cycles; numbering the entries within their slot still needs at least 147 words for some legal codes, and storing one word per circulant (88 per bank) needs a crossbar from eight banks to eight slots on the read and write data, which is not built. The tier-1 chapter compares the three layouts |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
-| The two RAM fault hooks of the bench (`cel_tb_ram_fault_1rw.sv` and `cel_tb_ram_fault_1r1w.sv`) repeat 76 lines | they differ only in their ports; a shared include was not written |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
 | `.ci/run` does not finish within 60 minutes on two cores, and CI is far above the ten-minute aim of the requirements | after two attempts the best 2-core figure is a run stopped at 6,890 s in its test stage (Running), against the 60-minute goal, and a 4-core run of this release took 6,978 s to the end of its test stage. The slowest stages are the two top-level bench builds (3,442 s and 1,855 s on two cores, 1,882 s and 2,222 s on four, most of it the C++ of the tier-1 engine block, 102 MB, and of the rest of the large bench with tier 2, 114 MB), the two short tracker runs, which end only at their wall-clock limit, and the ladder, error-log and RAM ECC simulations, in which the four tier-1 engines of Z = 256 take most of the time (`tb-read-ladder-abort` 1,535 s and `tb-ram-ecc` 1,831 s on a loaded 8-core machine). The hierarchical engine block, the word-wide parity of the tier-1 memories, the short runs and benches built side by side are in; cutting the engine evaluation further was not done. No 2-core run of this release was measured |
-| `tb-read-dead` runs at full length in CI | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
+| `tb-read-dead` runs at full length in `make test-large` | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
