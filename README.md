@@ -108,7 +108,7 @@ of its own folder. The register cases through `cel_top` run on it as `tb-regs` a
 mutant row builds only the unit bench its test names, through the compile cache that `test` has
 filled, so it compiles only the C++ files that its changed line alters. `dv/run_tests.py` writes
 the wall time of every target of a run to `durations.txt` in its log folder, and
-`dv/test_durations.txt` is a copy of that file from a `.ci/run`.
+`dv/test_durations.txt` holds that file from a two-core `.ci/run`, with the targets it did not run taken from earlier runs.
 
 Seven of the longest top-level tests run in `make test` and `make test-large` with fewer pages on seed `TB_SEED` (1). Their
 full-length runs have their own targets and are kept out of `make ci` for their run time. The
@@ -143,6 +143,7 @@ Measured times of `.ci/run`:
 
 | run | lint | elab | test | mutants | total |
 | --- | --- | --- | --- | --- | --- |
+| 2 cores (`taskset -c 6,7`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release with `make test` as it stands, before the merges of the slot share, the RAM ECC, error-log, tracker and code-switch test changes, so without the small build's short tracker run). Other builds ran on cores 0 to 5, kept off cores 6 and 7 | 195 s | 233 s | 2,490 s, of which 1,765 s building the small bench beside the model and unit tests; 78 targets, the 3 failures listed | 1,504 s, 84 rows, none survived unproved | 4,424 s |
 | 4 cores (`taskset -c 0-3`, `JOBS=4`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before the fixes of the error log, the sequencer's and tier 2's ECC, the tier-1 edge reads and the RAM tests). Other builds ran on the remaining four cores | 203 s | 222 s | 6,553 s, ended by the failure of `tb-read-codes` (now listed); `tb-build` took 1,882 s and `tb-small-build` 2,222 s one after the other, `tb-rl-tracker` reached its 2,400 s limit, and the other 108 targets took 16,727 s between them | not reached | 6,978 s |
 | 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before its last merges: the tier-1 binding, the ladder, the tracker and log wiring and SECDED everywhere were in, the later fixes, the per-memory log wiring and the RAM ECC tests were not). Other builds ran on the remaining six cores, kept off cores 0 and 1 | 226 s | 413 s | stopped after about 6,250 s with 40 of its 103 targets done. `tb-build` took 3,442 s and `tb-small-build` 1,855 s beside the unit tests, and `tb-read-ladder` 1,090 s | not reached | over 6,890 s |
 | 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, clean clone of the previous release before its last commits, which change comments, the two wall-clock limits and the README, nothing else running) | 149 s | 191 s | not finished: stopped after 4,331 s with 18 of 90 targets done. `tb-build` took 2,641 s and `tb-small-build` 1,219 s beside the unit tests, and `test-t1-large` passed the 20-minute limit of that run (now 40 minutes) | not reached | over 4,671 s |
@@ -205,6 +206,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
-| `.ci/run` does not finish within 60 minutes on two cores, and CI is far above the ten-minute aim of the requirements | after two attempts the best 2-core figure is a run stopped at 6,890 s in its test stage (Running), against the 60-minute goal, and a 4-core run of this release took 6,978 s to the end of its test stage. The slowest stages are the two top-level bench builds (3,442 s and 1,855 s on two cores, 1,882 s and 2,222 s on four, most of it the C++ of the tier-1 engine block, 102 MB, and of the rest of the large bench with tier 2, 114 MB), the two short tracker runs, which end only at their wall-clock limit, and the ladder, error-log and RAM ECC simulations, in which the four tier-1 engines of Z = 256 take most of the time (`tb-read-ladder-abort` 1,535 s and `tb-ram-ecc` 1,831 s on a loaded 8-core machine). The hierarchical engine block, the word-wide parity of the tier-1 memories, the short runs and benches built side by side are in; cutting the engine evaluation further was not done. No 2-core run of this release was measured |
+| `.ci/run` takes 74 minutes on two cores, against the 60-minute goal, and CI is far above the ten-minute aim of the requirements | the best 2-core figure is 4,424 s (Running), measured on this release before its last merges, which add the small build's short tracker run (about 200 s of CPU alone); no 2-core run of the final tree was measured. Of that run's 137 CPU minutes, the small bench's build takes about 27 (one C++ compile of 144 MB, most of it the tier-1 engine block and tier 2), the small top-level tests about 25, the unit tests about 25 and the 85 mutant rows about 50, each row verilating its unit bench again. `make test` leaves out the large build's top-level bench, which takes about an hour to build on two cores, and `test-t1-large`; they run in `make test-large`, which has not been run whole on this release (known issue below) |
 | `tb-read-dead` runs at full length in `make test-large` | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
