@@ -143,7 +143,7 @@ Measured times of `.ci/run`:
 
 | run | lint | elab | test | mutants | total |
 | --- | --- | --- | --- | --- | --- |
-| 2 cores (`taskset -c 6,7`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release with `make test` as it stands, before the merges of the slot share, the RAM ECC, error-log, tracker and code-switch test changes, so without the small build's short tracker run). Other builds ran on cores 0 to 5, kept off cores 6 and 7 | 195 s | 233 s | 2,490 s, of which 1,765 s building the small bench beside the model and unit tests; 78 targets, the 3 failures listed | 1,504 s, 84 rows, none survived unproved | 4,424 s |
+| 2 cores (`taskset -c 6,7`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release with `make test` as it stands, before the merges of the slot share, the RAM ECC, error-log, tracker and code-switch test changes, so without the small build's short tracker run). Other builds ran on cores 0 to 5, kept off cores 6 and 7 | 195 s | 233 s | 2,490 s, of which 1,765 s building the small bench beside the model and unit tests; 78 targets, the 3 failures listed | 1,504 s, 84 rows, each killed, proved equivalent or waived | 4,424 s |
 | 4 cores (`taskset -c 0-3`, `JOBS=4`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before the fixes of the error log, the sequencer's and tier 2's ECC, the tier-1 edge reads and the RAM tests). Other builds ran on the remaining four cores | 203 s | 222 s | 6,553 s, ended by the failure of `tb-read-codes` (now listed); `tb-build` took 1,882 s and `tb-small-build` 2,222 s one after the other, `tb-rl-tracker` reached its 2,400 s limit, and the other 108 targets took 16,727 s between them | not reached | 6,978 s |
 | 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before its last merges: the tier-1 binding, the ladder, the tracker and log wiring and SECDED everywhere were in, the later fixes, the per-memory log wiring and the RAM ECC tests were not). Other builds ran on the remaining six cores, kept off cores 0 and 1 | 226 s | 413 s | stopped after about 6,250 s with 40 of its 103 targets done. `tb-build` took 3,442 s and `tb-small-build` 1,855 s beside the unit tests, and `tb-read-ladder` 1,090 s | not reached | over 6,890 s |
 | 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, clean clone of the previous release before its last commits, which change comments, the two wall-clock limits and the README, nothing else running) | 149 s | 191 s | not finished: stopped after 4,331 s with 18 of 90 targets done. `tb-build` took 2,641 s and `tb-small-build` 1,219 s beside the unit tests, and `test-t1-large` passed the 20-minute limit of that run (now 40 minutes) | not reached | over 4,671 s |
