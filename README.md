@@ -181,7 +181,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | item | reason |
 | --- | --- |
 | The large build has no top-level tracker figure (`tb-rl-tracker` is listed in `dv/known_failures.txt`) | the small build's full run meets the target (97.9%, results table). The large bench simulates about 270 to 310 cycles per second here, and its one tier-2 engine sets the pace, finishing a soft-rung read about every 7,000 cycles. `tb-rl-tracker-full` is projected at 2.6 to 3.0 million cycles (2.5 to 3 hours) and the short run at about 1.1 million (about an hour), so the short run reaches its 25-minute limit in `make test-large` |
-| `tb-ram-ecc` and `tb-small-ram-ecc` fail (listed) | on seed 1 one and two flipped bits in the sequencer's context and state tables raise no ECC event, leave `IRQ_STATUS` bits 5 and 6 low and end no job `ECC_ERROR`, although the sequencer's unit bench shows both outcomes for flips in the flop model of each table. The hook places the flip on the next read of the RAM, and the sequencer reports a table error only on an event of an active job, so the flip may land on a read that is discarded; this has not been analysed. The pending-read FIFO flips of the large build are never placed in six rounds, because the queues never held an entry in RAM. The tier-2 edge FIFO gives no event (next rows). In the small build every code-table write after the edge-FIFO case is refused with `PSLVERR`, so the code-table double-flip case fails; the cause is not analysed. Every other class passes in both builds. In a run on a tree before the tier-1 edge-read change, two flipped bits in word 0 of a tier-1 engine's code copy stopped the run on the assertion `a_column_banks` of `cel_t1_vn`; that draw has not come again and the case has not been analysed |
 | Mutant row 65 is waived | it sets `skip_held` of a frame that a drop ends at its tier-2 dispatch. `make mutant-proof-65` proves with SAT on `cel_seq_step` that the step agrees outside that field, and that `cel_recovery_seq` only stores the field and returns it to the step was checked by reading, not by a tool. Rows 31, 49 and 76 are proved equivalent (`make mutant-proofs`, `dv/mutants/equivalent.txt`); `make mutant-proof-31` takes about 8 and 3 minutes and is not part of `make ci` |
 | The error log reads a job's page and tag when the event leaves its merge | channel and die are taken as an event enters the merge, but the page and the tag are read as it leaves, after at most about two cycles per merge source (about 80 in the large build); a completion posted and its slot given to a new job within that time would give the event the new job's page and tag. The page table is a single-port RAM and the tag lives only in the job manager's flops, which change when a new job is allocated, unseen by the log; taking both at entry needs the tag handed on with each job and carried by the sources with the page, or a tag port per source (about 35 16-bit 256:1 multiplexers). No test provokes it |
 | The switch-cost check of `tb-read-codes` assumes the order in which frames reach the engines | a reload stall is counted after every other decoded frame, as when frames reach the engines near read order; the top level does not show which engine took a frame, so in the large build this is not checked. On seed 1 the check's margin is 1,790 cycles in the short run, 1,582 in the full run and 3,283 in the small build |
