@@ -167,7 +167,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,582,435 cycles, with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked); run on the RTL of the previous release, before the dispatch and ECC changes of this one, which leave the tracker itself unchanged | `make tb-small-rl-tracker-full` |
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.02e-3, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,838 cycles, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,963 cycles); run on the RTL of the previous release | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,348 against 22,348 cycles; a reader with a reload stall would need at least 26,202 | `make tb-read-codes` |
-| silent corruptions | zero | zero in every test that ran. On this release's final RTL: 192 jobs of `tb-small-ram-ecc-sweep` with 29 single and 33 double faults placed (191 `OK`, one `ECC_ERROR`), in a `.ci/run` on six cores. On the previous release: 417 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults | `make test`, `make test-large` |
+| silent corruptions | zero | zero in every test that ran. On this release's final RTL: 192 jobs of `tb-small-ram-ecc-sweep` with 29 single and 33 double faults placed (191 `OK`, one `ECC_ERROR`), in a `.ci/run` on six cores, and 384 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed (383 `OK`, one `ECC_ERROR`) in `make test-large` | `make test`, `make test-large` |
 | deliberate test bugs caught | every row of the mutant table | 65 of the 71 rows killed and rows 31, 49 and 65 waived (`dv/mutants/waivers.txt`, known issues) in a whole `make mutants` run on this release's final RTL (8 cores, 674 s). Rows 32 to 34 did not match their lines in that run because the lines had moved; after the table was corrected they were run again alone, and all three were killed. Row 21 left the table because its line is gone | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
