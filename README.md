@@ -59,7 +59,8 @@ correct or flagged.
   4-bit LLRs written to `soft_addr` when every rung has failed. A syndrome-weight skip sends a
   first read to tier 2. Frames past rung 0 hold one of 8 (large) or 2 (small) recovery slots,
   granted in order within the `LADDER` in-flight limit and per-channel share. Retry and tier-2
-  work is decoded ahead of first reads, and host ahead of GC under the GC guard.
+  work is decoded ahead of first reads, and host ahead of GC under the GC guard, counted in
+  tier-1 passes. `HARD_SHARE` caps the hard-read slots that one channel may hold.
 - Tier-2 engine in `cel_top`: layered normalized min-sum, two circulants per cycle, relaxed mode
   with β = 2^−m and sign-symmetric rounding, one copy of every memory with an edge FIFO from
   pass 1 to pass 2, an APP bypass for columns shared by consecutive layers, SECDED on its APP,
