@@ -144,6 +144,7 @@ Measured times of `.ci/run`:
 
 | run | lint | elab | test | mutants | total |
 | --- | --- | --- | --- | --- | --- |
+| 6 cores (`taskset -c 0-5`, `JOBS=6`, `CI=true`, empty HOME, cold compile cache, clean clone of this release's final RTL). Its mutants stage was stopped because 13 rows did not match their moved lines; after the table was corrected the stage ran again in the same clone at `JOBS=8`, beside `make test-large` | 133 s | 141 s | 1,373 s, of which 993 s building the small bench; every target passed | 1,176 s (the rerun) | not measured as one run |
 | 2 cores (`taskset -c 6,7`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release with `make test` as it stands, before the merges of the slot share, the RAM ECC, error-log, tracker and code-switch test changes, so without the small build's short tracker run). Other builds ran on cores 0 to 5, kept off cores 6 and 7 | 195 s | 233 s | 2,490 s, of which 1,765 s building the small bench beside the model and unit tests; 78 targets, the 3 failures listed | 1,504 s, 84 rows, each killed, proved equivalent or waived | 4,424 s |
 | 4 cores (`taskset -c 0-3`, `JOBS=4`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before the fixes of the error log, the sequencer's and tier 2's ECC, the tier-1 edge reads and the RAM tests). Other builds ran on the remaining four cores | 203 s | 222 s | 6,553 s, ended by the failure of `tb-read-codes` (now listed); `tb-build` took 1,882 s and `tb-small-build` 2,222 s one after the other, `tb-rl-tracker` reached its 2,400 s limit, and the other 108 targets took 16,727 s between them | not reached | 6,978 s |
 | 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before its last merges: the tier-1 binding, the ladder, the tracker and log wiring and SECDED everywhere were in, the later fixes, the per-memory log wiring and the RAM ECC tests were not). Other builds ran on the remaining six cores, kept off cores 0 and 1 | 226 s | 413 s | stopped after about 6,250 s with 40 of its 103 targets done. `tb-build` took 3,442 s and `tb-small-build` 1,855 s beside the unit tests, and `tb-read-ladder` 1,090 s | not reached | over 6,890 s |
@@ -169,7 +170,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.02e-3, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,838 cycles, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,963 cycles); run on the RTL of the previous release | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,348 against 22,348 cycles; a reader with a reload stall would need at least 26,202 | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran. On this release's final RTL: 192 jobs of `tb-small-ram-ecc-sweep` with 29 single and 33 double faults placed (191 `OK`, one `ECC_ERROR`), in a `.ci/run` on six cores, and 384 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed (383 `OK`, one `ECC_ERROR`) in `make test-large` | `make test`, `make test-large` |
-| deliberate test bugs caught | every row of the mutant table | 65 of the 71 rows killed and rows 31, 49 and 65 waived (`dv/mutants/waivers.txt`, known issues) in a whole `make mutants` run on this release's final RTL (8 cores, 674 s). Rows 32 to 34 did not match their lines in that run because the lines had moved; after the table was corrected they were run again alone, and all three were killed. Row 21 left the table because its line is gone | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | 79 of the 83 rows killed, rows 31, 49 and 76 proved equivalent (`dv/mutants/equivalent.txt`) and row 65 waived (`dv/mutants/waivers.txt`, known issues), in a whole `make mutants` run on this release's final RTL (8 cores, beside `make test-large`, 1,176 s). Rows 13, 21 and 24 left the table because their lines are gone | `make mutants` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
