@@ -207,6 +207,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
 | The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
-| `.ci/run` takes 74 minutes on two cores, against the 60-minute goal, and CI is far above the ten-minute aim of the requirements | the best 2-core figure is 4,424 s (Running), measured on this release before its last merges, which add the small build's short tracker run (about 200 s of CPU alone); no 2-core run of the final tree was measured. Of that run's 137 CPU minutes, the small bench's build takes about 27 (one C++ compile of 144 MB, most of it the tier-1 engine block and tier 2), the small top-level tests about 25, the unit tests about 25 and the 85 mutant rows about 50, each row verilating its unit bench again. `make test` leaves out the large build's top-level bench, which takes about an hour to build on two cores, and `test-t1-large`; they run in `make test-large`, which has not been run whole on this release (known issue below) |
+| `.ci/run` takes 74 minutes on two cores, against the 60-minute goal, and CI is far above the ten-minute aim of the requirements | the best 2-core figure is 4,424 s (Running), measured on this release before its last merges, which add the small build's short tracker run (about 200 s of CPU alone); no 2-core run of the final tree was measured. Of that run's 137 CPU minutes, the small bench's build takes about 27 (one C++ compile of 144 MB, most of it the tier-1 engine block and tier 2), the small top-level tests about 25, the unit tests about 25 and the 85 mutant rows about 50, each row verilating its unit bench again. `make test` leaves out the large build's top-level bench, which takes about an hour to build on two cores, and `test-t1-large`; they run in `make test-large`, outside CI. `make test-large` ran whole on this release's final RTL, with the large bench built beforehand, in 25 minutes at `JOBS=6` beside the mutant run: 33 targets passed and `tb-rl-tracker` reached its limit (listed) |
 | `tb-read-dead` runs at full length in `make test-large` | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
