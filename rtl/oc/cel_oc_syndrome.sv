@@ -37,7 +37,6 @@ module cel_oc_syndrome
   logic                                       col_corrected;
   logic                                       frame_error;
   logic                                       frame_error_r;
-  logic          [             CODE_W-1:0]        read_code_r    [OC_COLMEM_LATENCY];
 
   // stage 2: column with its shortened lanes cleared
   logic                                       masked_valid_r;
@@ -173,18 +172,12 @@ module cel_oc_syndrome
       o_copy_corrected <= 1'b0;
       o_copy_failed    <= 1'b0;
     end else begin
-      o_copy_corrected <= col_corrected && !o_copy_bad[read_code_r[OC_COLMEM_LATENCY-1]];
+      o_copy_corrected <= col_corrected;
       o_copy_failed    <= col_failed;
     end
   end
 
-  // A corrected read of a code that is already bad is not reported, as the copy reports no
-  // uncorrectable read of it either.
   always_ff @(posedge i_clk) begin
-    read_code_r[0] <= i_col_rd_code;
-    for (int unsigned s = 1; s < OC_COLMEM_LATENCY; s++) begin
-      read_code_r[s] <= read_code_r[s-1];
-    end
     o_copy_frame <= masked_frame_r;
   end
 
