@@ -24,12 +24,24 @@ all: lint elab test
 UNIT_TESTS :=
 TB_TESTS :=
 MODEL_TESTS :=
+# proof fragments append their targets to PROVE_TARGETS (under five minutes together, in make ci)
+# and to PROVE_LONG_TARGETS (outside make ci)
+PROVE_TARGETS :=
+PROVE_LONG_TARGETS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/tb/tb.mk
 -include dv/model/model.mk
 -include dv/mutants/mutants.mk
+-include $(sort $(wildcard dv/formal/*.mk))
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
+
+# formal proofs: an undecided proof fails
+.PHONY: formal formal-all
+formal: $(PROVE_TARGETS)
+	@test -n "$(strip $(PROVE_TARGETS))" || { echo "FAIL: formal: no proof target"; exit 1; }
+
+formal-all: $(PROVE_TARGETS) $(PROVE_LONG_TARGETS)
 
 # lint
 LINT_BUILDS := large small
