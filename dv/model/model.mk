@@ -24,3 +24,8 @@ MODEL_TESTS += model-ladder-cases
 .PHONY: model-ladder-cases
 model-ladder-cases:
 	$(PYTHON) dv/model/gen_ladder_cases.py --check
+
+# soft-rung trace of the tracker run's drifted upper pages, kept out of make test
+.PHONY: soft-trace
+soft-trace:
+	$(PYTHON) dv/model/soft_trace.py
