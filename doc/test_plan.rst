@@ -780,3 +780,124 @@ the file again and fails on a difference.
      - 0x4114
      - ``OK`` at rung 15, with ``RETRY_TABLE`` 2, 4, 6, 8, 10, 12, 14, 16, 3, 5, 7, 9, 11, 13, −7,
        0
+
+Soft rung on drifted upper pages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make soft-trace`` runs ``dv/model/soft_trace.py``, which takes the upper pages of the tracker
+run at 180 and 240 mV (``trk_pages.py``, bench seed 1, the first 48 upper-page sectors of each
+level) through the soft and relaxed rungs on the models, in both builds. It is kept out of
+``make test``. The bench's NAND model and ``tlc_channel.py`` share the cell model term for term:
+state means and widths, read levels and their steps, the retention shift with its spread, the
+hash of the wordline key (frame bit included), the filler pages of a wordline, and the soft
+planes at offset − δ and offset + δ. The target fails when the exact index probabilities of the
+channel model differ from the read indices of its frames by more than six standard deviations.
+
+Each sector is swept for the offset with the fewest raw errors over its frames, and its frames
+are read from a rung-0 base one step below that offset, at it and one step above it. Rungs 1 to
+4 read at the base plus −2, −4, −6 and −8, and the soft read (δ = 4) is taken at the rung with
+the lowest syndrome weight. It is decoded by sum-product (100 iterations) from the exact LLRs of
+the channel model and from the bench's ``LLR_TABLE`` (6, −6, 2, −2, 2, −2, 2, −6) taken as
+LLRs, and by the tier-2 model under ``T2_CTRL`` = 0x4114 with three tables: the bench's, a
+tracked table built by ``tlc_channel.llr_table`` for the die's retention from the offsets
+where the soft rung reads (the base and two steps below it, all page types pooled), and a table
+built at the offset of the read itself.
+
+.. list-table:: Upper pages at the best offset (``make soft-trace``)
+   :header-rows: 1
+
+   * - retention
+     - best offset
+     - raw BER, small and large build
+     - information of the hard and soft read
+     - with an offset per level
+     - of the cell voltage
+   * - 180 mV
+     - −6
+     - 7.11e-3, 7.04e-3
+     - 0.943, 0.969
+     - 0.977, 0.986
+     - 0.991
+   * - 240 mV
+     - −8
+     - 1.57e-2, 1.57e-2
+     - 0.890, 0.937
+     - 0.954, 0.973
+     - 0.980
+
+Information is given in bits per cell, and the code rate of a frame is 0.934 in both builds. The
+offsets per level are those of the upper page's four levels that split their drifted states
+with the fewest errors (0, −6, −8 and −10 steps at 240 mV).
+
+.. list-table:: Frames decoded from the soft read (``make soft-trace``)
+   :header-rows: 1
+
+   * - build, retention, base
+     - sum-product, exact LLRs
+     - sum-product, bench table
+     - tier 2, bench table
+     - tier 2, tracked table
+     - tier 2, table of the read
+     - sectors lost, bench table
+   * - small, 180 mV, best − 1
+     - 96
+     - 48
+     - 31
+     - 96
+     - 96
+     - 41 of 48
+   * - small, 180 mV, best
+     - 96
+     - 94
+     - 94
+     - 93
+     - 96
+     - 2 of 48
+   * - small, 180 mV, best + 1
+     - 96
+     - 94
+     - 94
+     - 96
+     - 96
+     - 2 of 48
+   * - large, 180 mV, best − 1
+     - 48
+     - 21
+     - 7
+     - 48
+     - 48
+     - 41 of 48
+   * - large, 180 mV, best and best + 1
+     - 48
+     - 48
+     - 48
+     - 48
+     - 48
+     - 0 of 48
+   * - both, 240 mV, every base
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 48 of 48
+
+Each base reads 96 small-build and 48 large-build frames. Tier-2 counts are those of the normal
+rung followed by the relaxed rung, and the relaxed rung decodes no frame that the normal rung
+leaves.
+
+At 240 mV the soft read is beyond the code. Its information at the best common offset is
+0.937 bit per cell against the code rate of 0.934, and sum-product with exact LLRs decodes none
+of the frames of either build from any base. The cell voltages still carry 0.980 bit per cell.
+The information is lost in the read, which applies one offset to the four levels of the page
+while retention moves state s by s/7 of the drift, so the four levels would need 0, −6, −8 and
+−10 steps.
+
+At 180 mV sum-product with exact LLRs decodes every frame. The loss is in the bench's
+``LLR_TABLE``, which assumes a soft window centred on each crossing. A soft read one step below
+the best level sees an exact LLR of −0.65 for index 4 (plane 0 reads 0 and plane 2 reads 1),
+where the table gives +2, and 3.6 and −5.7 for indices 2 and 5, where it gives 2 and −2.
+Sum-product on the same table decodes about as few frames as tier 2, and tier 2 with a table
+built for the read decodes every frame, so tier-2 scaling and saturation lose nothing here.
+The frames of a small-build sector fail alike (30 and 35 of 48), and the large build loses the
+same sectors, so the frame split plays no part.

@@ -232,10 +232,10 @@ def run_point(code, build, drift, count):
     pooled = {o: tlc_channel.pooled_table(channel.die, 0, o, 2) for o in range(-24, 8)}
     tracked = {o: tracked_table(channel.die, o) for o in range(-24, 8)}
     per_level = level_best_offsets(channel.die, drift)
-    info = dict(hard=mutual_information(channel.die.index_probabilities(0, UPPER, median_best, 0)),
-                soft=mutual_information(channel.die.index_probabilities(0, UPPER, median_best, 2)),
-                level_hard=mutual_information(level_probabilities(channel.die, drift, per_level, 0)),
-                level_soft=mutual_information(level_probabilities(channel.die, drift, per_level, 2)),
+    common = [channel.die.index_probabilities(0, UPPER, median_best, c) for c in (0, 2)]
+    own = [level_probabilities(channel.die, drift, per_level, c) for c in (0, 2)]
+    info = dict(hard=mutual_information(common[0]), soft=mutual_information(common[1]),
+                level_hard=mutual_information(own[0]), level_soft=mutual_information(own[1]),
                 unquantized=unquantized_information(channel.die, drift),
                 per_level=[per_level[k] for k in range(1, tlc_channel.LEVELS)
                            if tlc_channel.gray_bit(k, UPPER) != tlc_channel.gray_bit(k - 1, UPPER)])
@@ -263,7 +263,7 @@ def run_point(code, build, drift, count):
             normal = decoded(t2_model.decode(schedule, llr, limit, False, m, norm), words)
             relaxed = decoded(t2_model.decode(schedule, llr, limit, True, m, norm), words)
             ok[f"t2 {name}"] = normal
-            ok[f"t2 {name} relaxed"] = relaxed
+            ok[f"t2 relaxed {name}"] = relaxed
             ok[f"ladder {name}"] = normal | relaxed
         sectors_lost = {name: len(set(sector_of[~ok[f"ladder {name}"]].tolist()))
                         for name in TABLES}
@@ -296,13 +296,14 @@ def report(point):
     print(f"  with an offset of its own for each upper-page level ({p['info']['per_level']}): "
           f"hard read {p['info']['level_hard']:.4f}, soft read {p['info']['level_soft']:.4f}; "
           f"unquantized voltage {p['info']['unquantized']:.4f}")
-    names = ["spa exact", "spa bench"] + [f"t2 {t}{m}" for t in TABLES for m in ("", " relaxed")]
-    print(f"  {'base':>4} {'soft':>7} {'hard BER':>8} " + " ".join(f"{n:>10}" for n in names) +
-          "  sectors lost " + "/".join(TABLES))
+    names = ["spa exact", "spa bench"] + [f"{kind} {t}" for t in TABLES
+                                          for kind in ("t2", "t2 relaxed", "ladder")]
+    print(f"  {'base':>4} {'soft':>7} {'hard BER':>8} " + " ".join(names) + "  sectors lost " +
+          "/".join(TABLES))
     for row in p["rows"]:
         spread = sorted(set(row["offsets"]))
         label = f"{spread[0]}..{spread[-1]}" if len(spread) > 1 else f"{spread[0]}"
-        counts = " ".join(f"{int(np.count_nonzero(row['ok'][n])):>10}" for n in names)
+        counts = " ".join(f"{int(np.count_nonzero(row['ok'][n])):>{len(n)}}" for n in names)
         lost = "/".join(str(row["sectors_lost"][t]) for t in TABLES)
         frames = (f", bench table frames lost by frame {row['lost_by_frame']}"
                   if len(row["lost_by_frame"]) > 1 else "")
@@ -315,6 +316,7 @@ def main():
     parser.add_argument("--drifts", default="180,240")
     parser.add_argument("--builds", default="small,large")
     args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
     start = time.time()
     code = codec.Code(codec.CASES / ladder_cases.CODE)
     print(f"soft rung of the tracker run's upper pages, bench seed {BENCH_SEED}, R = {RETRIES} "
