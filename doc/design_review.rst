@@ -47,9 +47,10 @@ the result of those runs on the final RTL.
      - high
      - Hard-read slots are bound on the first beat and freed by the engine load; 256 job slots and
        per-channel credits cover the sensing time.
-     - ``unit-fb-large``, ``unit-fb-small`` (binding on the first word, ready held low while every
-       slot is bound, then resumed) and ``tb-read-throughput`` (400 reads at a 50 µs sensing
-       time against 8.9 GB/s).
+     - ``unit-fb-large``, ``unit-fb-small`` (a slot is bound only for a plane that is being
+       written, never twice and never past the share, and ready is held low while every slot is
+       bound, then resumed) and ``tb-read-throughput`` (400 reads at a 50 µs sensing time against
+       8.9 GB/s).
      -
    * - 4
      - Jobs waiting for recovery kept their slots, so a weak die filled every slot and stopped
