@@ -93,8 +93,8 @@ module cel_seq_step_hold_proof
   always_comb begin
     state_gate = i_state;
     for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
-      if (i_state.frame[f].state == FS_DONE) begin
-        state_gate.frame[f].skip_held = i_done_skip_held[f];
+      if (i_state.frame[f].hold.state == FS_DONE) begin
+        state_gate.frame[f].hold.skip_held = i_done_skip_held[f];
       end
     end
   end
@@ -246,9 +246,9 @@ module cel_seq_step_hold_proof
     gold_masked = gold;
     gate_masked = gate;
     for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
-      if (gold.state.frame[f].state == FS_DONE) begin
-        gold_masked.state.frame[f].skip_held = 1'b0;
-        gate_masked.state.frame[f].skip_held = 1'b0;
+      if (gold.state.frame[f].hold.state == FS_DONE) begin
+        gold_masked.state.frame[f].hold.skip_held = 1'b0;
+        gate_masked.state.frame[f].hold.skip_held = 1'b0;
       end
     end
   end

@@ -469,15 +469,7 @@ module cel_recovery_seq
     hold_wdata.retries   = step_state.retries;
     hold_wdata.first_out = step_state.first_out;
     for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
-      hold_wdata.frame[f].state = step_state.frame[f].state;
-      hold_wdata.frame[f].rung = step_state.frame[f].rung;
-      hold_wdata.frame[f].bound = step_state.frame[f].bound;
-      hold_wdata.frame[f].hard_slot = step_state.frame[f].hard_slot;
-      hold_wdata.frame[f].engine = step_state.frame[f].engine;
-      hold_wdata.frame[f].recovery_valid = step_state.frame[f].recovery_valid;
-      hold_wdata.frame[f].recovery_slot = step_state.frame[f].recovery_slot;
-      hold_wdata.frame[f].planes_left = step_state.frame[f].planes_left;
-      hold_wdata.frame[f].skip_held = step_state.frame[f].skip_held;
+      hold_wdata.frame[f] = step_state.frame[f].hold;
     end
   end
 
@@ -510,15 +502,7 @@ module cel_recovery_seq
       state_in.retries   = hold_rdata.retries;
       state_in.first_out = hold_rdata.first_out;
       for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
-        state_in.frame[f].state = hold_rdata.frame[f].state;
-        state_in.frame[f].rung = hold_rdata.frame[f].rung;
-        state_in.frame[f].bound = hold_rdata.frame[f].bound;
-        state_in.frame[f].hard_slot = hold_rdata.frame[f].hard_slot;
-        state_in.frame[f].engine = hold_rdata.frame[f].engine;
-        state_in.frame[f].recovery_valid = hold_rdata.frame[f].recovery_valid;
-        state_in.frame[f].recovery_slot = hold_rdata.frame[f].recovery_slot;
-        state_in.frame[f].planes_left = hold_rdata.frame[f].planes_left;
-        state_in.frame[f].skip_held = hold_rdata.frame[f].skip_held;
+        state_in.frame[f].hold = hold_rdata.frame[f];
       end
     end
     ctx = ctx_rdata;
@@ -909,8 +893,8 @@ module cel_recovery_seq
   always_comb begin
     mem_rung = '0;
     for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
-      if (state_in.frame[f].rung > mem_rung) begin
-        mem_rung = state_in.frame[f].rung;
+      if (state_in.frame[f].hold.rung > mem_rung) begin
+        mem_rung = state_in.frame[f].hold.rung;
       end
     end
   end
@@ -1002,11 +986,12 @@ module cel_recovery_seq
     if (counted) begin
       for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
         if (event_r.kind != EV_JOB) begin
-          state_count_nxt[state_in.frame[f].state] = state_count_nxt[state_in.frame[f].state] - 1'b1;
+          state_count_nxt[state_in.frame[f].hold.state] =
+              state_count_nxt[state_in.frame[f].hold.state] - 1'b1;
         end
         if (!step_complete) begin
-          state_count_nxt[step_state.frame[f].state] =
-              state_count_nxt[step_state.frame[f].state] + 1'b1;
+          state_count_nxt[step_state.frame[f].hold.state] =
+              state_count_nxt[step_state.frame[f].hold.state] + 1'b1;
         end
       end
     end
@@ -1102,7 +1087,7 @@ module cel_recovery_seq
   for (genvar f = 0; f < FRAMES_PER_SECTOR; f++) begin : g_rung_bound
     a_rung_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        step_state_write |-> 32'(step_state.frame[f].rung) <= 32'(step_state.retries) + 2);
+        step_state_write |-> 32'(step_state.frame[f].hold.rung) <= 32'(step_state.retries) + 2);
   end
 
   a_t1_passes_cap :

@@ -46,9 +46,9 @@ module cel_seq_fields
   always_comb begin
     page = i_ctx.page;
     page.frame = (FRAMES > 1) ? i_index : 1'b0;
-    frame_buffer.recovery = i_entry.recovery_valid;
-    frame_buffer.index = i_entry.recovery_valid ? FB_SLOT_W'(i_entry.recovery_slot) :
-        FB_SLOT_W'(i_entry.hard_slot);
+    frame_buffer.recovery = i_entry.hold.recovery_valid;
+    frame_buffer.index = i_entry.hold.recovery_valid ? FB_SLOT_W'(i_entry.hold.recovery_slot) :
+        FB_SLOT_W'(i_entry.hold.hard_slot);
     o_plane_req.buffer = frame_buffer;
     o_plane_req.plane = '0;
     o_plane_req.payload_bits = payload_bits;
@@ -69,12 +69,13 @@ module cel_seq_fields
     o_req.mb = i_dims.mb;
 
     // offset of the rung: base, base plus its retry entry, or the best hard rung for the soft read
-    if (i_recovery && (i_entry.rung != '0)) begin
-      if (i_entry.rung == soft_rung) begin
+    if (i_recovery && (i_entry.hold.rung != '0)) begin
+      if (i_entry.hold.rung == soft_rung) begin
         o_req.offset = i_entry.best_valid ? i_entry.best_offset : i_state.base;
         o_req.soft_count = i_state.soft_count;
       end else begin
-        o_req.offset = seq_offset_add(i_state.base, i_retry_table[4'(i_entry.rung-RUNG_W'(1))]);
+        o_req.offset =
+            seq_offset_add(i_state.base, i_retry_table[4'(i_entry.hold.rung-RUNG_W'(1))]);
       end
     end
 
@@ -90,7 +91,7 @@ module cel_seq_fields
     o_t1_job.code = i_ctx.code;
     o_t1_job.die = i_ctx.die;
     o_t1_job.page = page;
-    o_t1_job.attempt = 8'(i_entry.rung);
+    o_t1_job.attempt = 8'(i_entry.hold.rung);
     o_t1_job.payload_bits = payload_bits;
 
     o_t2_req.buffer = frame_buffer;
@@ -105,10 +106,10 @@ module cel_seq_fields
     o_t2_job.slot = i_slot;
     o_t2_job.code = i_ctx.code;
     o_t2_job.payload_bits = payload_bits;
-    o_t2_job.relaxed = (i_entry.rung == relaxed_rung);
+    o_t2_job.relaxed = (i_entry.hold.rung == relaxed_rung);
 
     o_grant_job.slot = i_slot;
-    o_grant_job.attempt = 8'(i_entry.rung);
+    o_grant_job.attempt = 8'(i_entry.hold.rung);
     o_grant_job.converged = 1'b1;
     o_grant_job.code = i_ctx.code;
     o_grant_job.die = i_ctx.die;

@@ -69,36 +69,6 @@ package cel_seq_pkg;
     OUT_BUS_ERROR     = 3'd4
   } cel_seq_outcome_e;
 
-  // ladder state of one frame
-  typedef struct packed {
-    cel_seq_fstate_e               state;
-    cel_seq_outcome_e              outcome;
-    logic [RUNG_W-1:0]             rung;
-    logic [ECC_COUNT_W-1:0]        ecc_count;
-    logic                          bound;
-    logic [FB_HARD_SLOT_W-1:0]     hard_slot;
-    logic [ENGINE_W-1:0]           engine;
-    logic                          best_valid;
-    logic [PC_WEIGHT_W-1:0]        best_weight;
-    logic [OFFSET_W-1:0]           best_offset;
-    logic [OFFSET_W-1:0]           offset;
-    logic                          recovery_valid;
-    logic [FB_RECOVERY_SLOT_W-1:0] recovery_slot;
-    logic [PLANE_W-1:0]            planes_left;
-    logic                          read_failed;
-    logic                          soft_valid;
-    logic                          skip_held;
-    logic                          tier2;
-    cel_log_tier_e                 tier;
-    logic                          miscorrection;
-    logic                          dump;
-    logic [7:0]                    passes;
-    logic [15:0]                   corrected_0to1;
-    logic [15:0]                   corrected_1to0;
-  } cel_seq_frame_t;
-
-  typedef cel_seq_frame_t [FRAMES_PER_SECTOR-1:0] cel_seq_frames_t;
-
   // what a frame holds and where it waits, kept twice so that a job can be ended from either copy
   typedef struct packed {
     cel_seq_fstate_e               state;
@@ -111,6 +81,28 @@ package cel_seq_pkg;
     logic [PLANE_W-1:0]            planes_left;
     logic                          skip_held;
   } cel_seq_frame_hold_t;
+
+  // ladder state of one frame
+  typedef struct packed {
+    cel_seq_frame_hold_t    hold;
+    cel_seq_outcome_e       outcome;
+    logic [ECC_COUNT_W-1:0] ecc_count;
+    logic                   best_valid;
+    logic [PC_WEIGHT_W-1:0] best_weight;
+    logic [OFFSET_W-1:0]    best_offset;
+    logic [OFFSET_W-1:0]    offset;
+    logic                   read_failed;
+    logic                   soft_valid;
+    logic                   tier2;
+    cel_log_tier_e          tier;
+    logic                   miscorrection;
+    logic                   dump;
+    logic [7:0]             passes;
+    logic [15:0]            corrected_0to1;
+    logic [15:0]            corrected_1to0;
+  } cel_seq_frame_t;
+
+  typedef cel_seq_frame_t [FRAMES_PER_SECTOR-1:0] cel_seq_frames_t;
 
   typedef cel_seq_frame_hold_t [FRAMES_PER_SECTOR-1:0] cel_seq_frame_holds_t;
 

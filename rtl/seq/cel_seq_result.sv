@@ -36,12 +36,12 @@ module cel_seq_result
     tier = LOG_TIER_NONE;
     last_rung = '0;
     for (int unsigned i = 0; i < FRAMES; i++) begin
-      done_mask[i] = (i_state.frame[i].state == FS_DONE);
+      done_mask[i] = (i_state.frame[i].hold.state == FS_DONE);
       if (i_state.frame[i].outcome > worst) begin
         worst = i_state.frame[i].outcome;
       end
-      if (i_state.frame[i].rung > last_rung) begin
-        last_rung = i_state.frame[i].rung;
+      if (i_state.frame[i].hold.rung > last_rung) begin
+        last_rung = i_state.frame[i].hold.rung;
       end
       any_miscorrection = any_miscorrection || i_state.frame[i].miscorrection;
       soft_refused = soft_refused ||

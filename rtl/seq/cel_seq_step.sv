@@ -161,16 +161,17 @@ module cel_seq_step
   // frame of the event
   always_comb begin
     for (int unsigned i = 0; i < FRAMES; i++) begin
-      read_mask[i] = (i_state.frame[i].state == FS_READ);
-      hard_read_mask[i] = read_mask[i] && !i_state.frame[i].recovery_valid;
-      unbound_mask[i] = hard_read_mask[i] && !i_state.frame[i].bound;
-      recovery_read_mask[i] = read_mask[i] && i_state.frame[i].recovery_valid &&
-          (i_state.frame[i].recovery_slot == i_event.recovery_slot);
-      queued_mask[i] = (i_state.frame[i].state == FS_QUEUED) && !i_state.frame[i].recovery_valid;
-      precheck_mask[i] = (i_state.frame[i].state == FS_PRECHECK) &&
-          (i_state.frame[i].recovery_valid == i_event.recovery) &&
-          (i_event.recovery ? (i_state.frame[i].recovery_slot == i_event.recovery_slot) :
-           (i_state.frame[i].hard_slot == i_event.buffer));
+      read_mask[i] = (i_state.frame[i].hold.state == FS_READ);
+      hard_read_mask[i] = read_mask[i] && !i_state.frame[i].hold.recovery_valid;
+      unbound_mask[i] = hard_read_mask[i] && !i_state.frame[i].hold.bound;
+      recovery_read_mask[i] = read_mask[i] && i_state.frame[i].hold.recovery_valid &&
+          (i_state.frame[i].hold.recovery_slot == i_event.recovery_slot);
+      queued_mask[i] = (i_state.frame[i].hold.state == FS_QUEUED) &&
+          !i_state.frame[i].hold.recovery_valid;
+      precheck_mask[i] = (i_state.frame[i].hold.state == FS_PRECHECK) &&
+          (i_state.frame[i].hold.recovery_valid == i_event.recovery) &&
+          (i_event.recovery ? (i_state.frame[i].hold.recovery_slot == i_event.recovery_slot) :
+           (i_state.frame[i].hold.hard_slot == i_event.buffer));
     end
 
     index = 1'b0;
@@ -202,8 +203,8 @@ module cel_seq_step
       EV_ISSUE: begin
         if (i_event.recovery) begin
           index = i_event.frame;
-          found = (frame_of(i_state.frame, index).state == FS_QUEUED) &&
-              frame_of(i_state.frame, index).recovery_valid;
+          found = (frame_of(i_state.frame, index).hold.state == FS_QUEUED) &&
+              frame_of(i_state.frame, index).hold.recovery_valid;
         end else begin
           index = !queued_mask[0];
           found = |queued_mask;
@@ -211,27 +212,27 @@ module cel_seq_step
       end
       EV_DISPATCH: begin
         index = i_event.frame;
-        found = (frame_of(i_state.frame, index).state == FS_DECODE_WAIT);
+        found = (frame_of(i_state.frame, index).hold.state == FS_DECODE_WAIT);
       end
       EV_DECODED: begin
         index = i_event.frame;
-        found = (frame_of(i_state.frame, index).state == FS_DECODE);
+        found = (frame_of(i_state.frame, index).hold.state == FS_DECODE);
       end
       EV_CHECKED: begin
         index = i_event.frame;
-        found = (frame_of(i_state.frame, index).state == FS_CHECK);
+        found = (frame_of(i_state.frame, index).hold.state == FS_CHECK);
       end
       EV_GRANT: begin
         index = i_event.frame;
-        found = (frame_of(i_state.frame, index).state == FS_SLOT_WAIT);
+        found = (frame_of(i_state.frame, index).hold.state == FS_SLOT_WAIT);
       end
       EV_T2_DISPATCH: begin
         index = i_event.frame;
-        found = (frame_of(i_state.frame, index).state == FS_T2_WAIT);
+        found = (frame_of(i_state.frame, index).hold.state == FS_T2_WAIT);
       end
       EV_T2_DECODED: begin
         index = i_event.frame;
-        found = (frame_of(i_state.frame, index).state == FS_T2);
+        found = (frame_of(i_state.frame, index).hold.state == FS_T2);
       end
       default: begin
         index = 1'b0;
@@ -243,15 +244,15 @@ module cel_seq_step
     end
   end
 
-  assign last_plane   = (entry.planes_left <= PLANE_W'(1));
+  assign last_plane   = (entry.hold.planes_left <= PLANE_W'(1));
   assign plane_failed = entry.read_failed || (i_event.plane_status != PLANE_OK);
 
   always_comb begin
     state = i_state;
     current = entry;
-    other_queued = (FRAMES > 1) && (frame_of(i_state.frame, !index).state == FS_QUEUED) &&
-        !frame_of(i_state.frame, !index).recovery_valid;
-    other_read = (FRAMES > 1) && (frame_of(i_state.frame, !index).state == FS_READ);
+    other_queued = (FRAMES > 1) && (frame_of(i_state.frame, !index).hold.state == FS_QUEUED) &&
+        !frame_of(i_state.frame, !index).hold.recovery_valid;
+    other_read = (FRAMES > 1) && (frame_of(i_state.frame, !index).hold.state == FS_READ);
     fail = 1'b0;
     fail_ecc = 1'b0;
 
@@ -267,7 +268,7 @@ module cel_seq_step
     o_check_req_push = 1'b0;
     o_grant_push = 1'b0;
     o_decode_push = 1'b0;
-    o_decode_retry = entry.recovery_valid;
+    o_decode_retry = entry.hold.recovery_valid;
     o_t2_wait_push = 1'b0;
     o_recovery_issue_push = 1'b0;
     o_slot_wait_push = 1'b0;
@@ -316,7 +317,7 @@ module cel_seq_step
         state.soft_count = ladder_soft;
         for (int unsigned i = 0; i < FRAMES; i++) begin
           state.frame[i] = '0;
-          state.frame[i].state = FS_QUEUED;
+          state.frame[i].hold.state = FS_QUEUED;
           state.frame[i].outcome = OUT_OK;
         end
         current = state.frame[0];
@@ -330,26 +331,26 @@ module cel_seq_step
         end else if (i_dropped && !i_event.recovery) begin
           for (int unsigned i = 0; i < FRAMES; i++) begin
             if (queued_mask[i]) begin
-              state.frame[i].state = FS_DONE;
+              state.frame[i].hold.state = FS_DONE;
             end
           end
           current = state.frame[(FRAMES>1)?index : 1'b0];
         end else if (i_dropped) begin
-          o_unexpected  = !found;
-          current.state = FS_DONE;
+          o_unexpected = !found;
+          current.hold.state = FS_DONE;
         end else begin
           o_req_write = 1'b1;
           o_pending_pop = !i_event.recovery && !other_queued;
-          o_req_target.recovery = entry.recovery_valid;
-          o_req_target.slot = entry.recovery_slot;
+          o_req_target.recovery = entry.hold.recovery_valid;
+          o_req_target.slot = entry.hold.recovery_slot;
           state.base = i_state.base_valid ? i_state.base : i_rl_offset;
           state.epoch = i_state.base_valid ? i_state.epoch : i_rl_epoch;
           state.base_valid = 1'b1;
           state.first_out = other_read ? !index : index;
-          current.state = FS_READ;
-          current.bound = 1'b0;
+          current.hold.state = FS_READ;
+          current.hold.bound = 1'b0;
           current.offset = o_req.offset;
-          current.planes_left = PLANE_W'(o_req.soft_count) + PLANE_W'(1);
+          current.hold.planes_left = PLANE_W'(o_req.soft_count) + PLANE_W'(1);
           current.read_failed = 1'b0;
           current.soft_valid = 1'b0;
           current.tier2 = 1'b0;
@@ -361,8 +362,8 @@ module cel_seq_step
 
       EV_BIND: begin
         if (i_active && found && !i_dropped) begin
-          current.bound = 1'b1;
-          current.hard_slot = i_event.buffer;
+          current.hold.bound = 1'b1;
+          current.hold.hard_slot = i_event.buffer;
         end
       end
 
@@ -372,30 +373,30 @@ module cel_seq_step
           if (!i_active || !found) begin
             o_unexpected = 1'b1;
           end else if (!last_plane) begin
-            current.planes_left = entry.planes_left - PLANE_W'(1);
+            current.hold.planes_left = entry.hold.planes_left - PLANE_W'(1);
             current.read_failed = plane_failed;
           end else if (i_dropped) begin
-            current.state = FS_DONE;
+            current.hold.state = FS_DONE;
           end else if (plane_failed) begin
             fail = 1'b1;
-          end else if (entry.rung == soft_rung) begin
+          end else if (entry.hold.rung == soft_rung) begin
             current.soft_valid = 1'b1;
-            current.state = FS_T2_WAIT;
+            current.hold.state = FS_T2_WAIT;
             o_t2_wait_push = 1'b1;
           end else begin
             o_pc_push = 1'b1;
-            current.state = FS_PRECHECK;
+            current.hold.state = FS_PRECHECK;
           end
         end else if (!i_active || !found) begin
           o_free_push = i_event.plane_held;
         end else if (i_dropped) begin
-          o_free_push   = i_event.plane_held;
-          current.state = FS_DONE;
+          o_free_push = i_event.plane_held;
+          current.hold.state = FS_DONE;
         end else if ((i_event.plane_status == PLANE_OK) && i_event.plane_held) begin
-          o_unexpected = !current.bound || (current.hard_slot != i_event.buffer);
+          o_unexpected = !current.hold.bound || (current.hold.hard_slot != i_event.buffer);
           o_pc_push = 1'b1;
-          current.hard_slot = i_event.buffer;
-          current.state = FS_PRECHECK;
+          current.hold.hard_slot = i_event.buffer;
+          current.hold.state = FS_PRECHECK;
         end else begin
           // a failed plane has already given its slot back
           o_unexpected = i_event.plane_held;
@@ -407,7 +408,7 @@ module cel_seq_step
       // drop entry of the channel port retired
       EV_RELEASE: begin
         if (i_active && found && i_dropped) begin
-          current.state = FS_DONE;
+          current.hold.state = FS_DONE;
         end else begin
           o_unexpected = 1'b1;
         end
@@ -425,8 +426,8 @@ module cel_seq_step
             current.best_offset = current.offset;
           end
           if (i_dropped) begin
-            o_free_push   = !i_event.recovery;
-            current.state = FS_DONE;
+            o_free_push = !i_event.recovery;
+            current.hold.state = FS_DONE;
           end else if (i_event.pc_ecc) begin
             o_free_push = !i_event.recovery;
             fail = 1'b1;
@@ -434,25 +435,25 @@ module cel_seq_step
           end else if (i_event.verdict == PC_ERASED) begin
             o_free_push = !i_event.recovery;
             current.outcome = OUT_ERASED;
-            current.state = FS_DONE;
+            current.hold.state = FS_DONE;
           end else if (i_event.verdict == PC_BYPASS) begin
             o_check_req_push = 1'b1;
             o_grant_push = 1'b1;
-            current.state = FS_CHECK;
+            current.hold.state = FS_CHECK;
           end else if (i_event.verdict == PC_DECODE) begin
             o_decode_push = 1'b1;
-            current.state = FS_DECODE_WAIT;
+            current.hold.state = FS_DECODE_WAIT;
           end else if (i_event.recovery || (i_skip_held < wait_limit)) begin
             o_t2_wait_push = 1'b1;
             o_skip_hold = !i_event.recovery;
-            current.skip_held = !i_event.recovery;
-            current.state = FS_T2_WAIT;
+            current.hold.skip_held = !i_event.recovery;
+            current.hold.state = FS_T2_WAIT;
           end else begin
             // past the wait limit the hard-read slot is given back and the rung is read again
             // in a recovery slot
             o_free_push = 1'b1;
             o_slot_wait_push = 1'b1;
-            current.state = FS_SLOT_WAIT;
+            current.hold.state = FS_SLOT_WAIT;
           end
         end
       end
@@ -462,17 +463,17 @@ module cel_seq_step
         if (!i_active || !found) begin
           o_unexpected = 1'b1;
         end else if (i_dropped) begin
-          o_free_push   = !entry.recovery_valid;
-          o_free_slot   = entry.hard_slot;
-          current.state = FS_DONE;
+          o_free_push = !entry.hold.recovery_valid;
+          o_free_slot = entry.hold.hard_slot;
+          current.hold.state = FS_DONE;
         end else if (!i_event.reserved) begin
           o_unexpected = 1'b1;
         end else begin
           o_dispatch_cancel = 1'b0;
           o_dispatch = 1'b1;
           current.tier = LOG_TIER_1;
-          current.engine = i_event.engine;
-          current.state = FS_DECODE;
+          current.hold.engine = i_event.engine;
+          current.hold.state = FS_DECODE;
         end
       end
 
@@ -484,10 +485,10 @@ module cel_seq_step
         if (!i_active || !found) begin
           o_unexpected = 1'b1;
         end else begin
-          o_unexpected   = (current.engine != i_event.engine);
+          o_unexpected   = (current.hold.engine != i_event.engine);
           current.passes = i_event.passes;
           if (i_dropped) begin
-            current.state = FS_DONE;
+            current.hold.state = FS_DONE;
           end else if (i_event.load_ecc) begin
             fail = 1'b1;
             fail_ecc = 1'b1;
@@ -498,7 +499,7 @@ module cel_seq_step
             o_grant.forward = 1'b1;
             current.corrected_0to1 = i_event.corrected_0to1;
             current.corrected_1to0 = i_event.corrected_1to0;
-            current.state = FS_CHECK;
+            current.hold.state = FS_CHECK;
           end else begin
             fail = 1'b1;
           end
@@ -510,15 +511,15 @@ module cel_seq_step
         if (!i_active || !found) begin
           o_unexpected = 1'b1;
         end else begin
-          current.recovery_valid = i_event.reserved;
-          current.recovery_slot  = i_event.recovery_slot;
+          current.hold.recovery_valid = i_event.reserved;
+          current.hold.recovery_slot  = i_event.recovery_slot;
           if (i_dropped) begin
-            current.state = FS_DONE;
+            current.hold.state = FS_DONE;
           end else if (!i_event.reserved) begin
             o_unexpected = 1'b1;
           end else begin
             o_recovery_issue_push = 1'b1;
-            current.state = FS_QUEUED;
+            current.hold.state = FS_QUEUED;
           end
         end
       end
@@ -526,15 +527,15 @@ module cel_seq_step
       // tier 2 loads the frame from the soft stream
       EV_T2_DISPATCH: begin
         o_t2_cancel   = i_event.reserved;
-        o_skip_unhold = entry.skip_held;
+        o_skip_unhold = entry.hold.skip_held;
         if (!i_active || !found) begin
           o_unexpected  = 1'b1;
           o_skip_unhold = 1'b0;
         end else if (i_dropped) begin
-          o_free_push = entry.skip_held;
-          o_free_slot = entry.hard_slot;
-          current.skip_held = 1'b0;
-          current.state = FS_DONE;
+          o_free_push = entry.hold.skip_held;
+          o_free_slot = entry.hold.hard_slot;
+          current.hold.skip_held = 1'b0;
+          current.hold.state = FS_DONE;
         end else if (!i_event.reserved) begin
           o_unexpected = 1'b1;
         end else if (entry.dump) begin
@@ -544,14 +545,14 @@ module cel_seq_step
           o_t2_dump = 1'b1;
           o_grant_push = 1'b1;
           o_grant.dump = 1'b1;
-          current.state = FS_CHECK;
+          current.hold.state = FS_CHECK;
         end else begin
           o_t2_cancel = 1'b0;
           o_t2_dispatch = 1'b1;
-          current.skip_held = 1'b0;
+          current.hold.skip_held = 1'b0;
           current.tier2 = 1'b1;
           current.tier = LOG_TIER_2;
-          current.state = FS_T2;
+          current.hold.state = FS_T2;
         end
       end
 
@@ -566,7 +567,7 @@ module cel_seq_step
         end else begin
           current.passes = i_event.passes;
           if (i_dropped) begin
-            current.state = FS_DONE;
+            current.hold.state = FS_DONE;
           end else if (i_event.load_ecc) begin
             fail = 1'b1;
             fail_ecc = 1'b1;
@@ -577,7 +578,7 @@ module cel_seq_step
             o_grant.forward = 1'b1;
             current.corrected_0to1 = i_event.corrected_0to1;
             current.corrected_1to0 = i_event.corrected_1to0;
-            current.state = FS_CHECK;
+            current.hold.state = FS_CHECK;
           end else begin
             fail = 1'b1;
           end
@@ -589,20 +590,20 @@ module cel_seq_step
         if (!i_active || !found) begin
           o_unexpected = 1'b1;
         end else if (i_dropped || i_event.oc_dropped) begin
-          o_unexpected  = !i_dropped;
-          current.state = FS_DONE;
+          o_unexpected = !i_dropped;
+          current.hold.state = FS_DONE;
         end else if (entry.dump) begin
           // an uncorrectable word of the soft data is written as read and changes nothing here
           current.outcome = i_event.oc_bus_error ? OUT_BUS_ERROR : OUT_UNCORRECTABLE;
-          current.state   = FS_DONE;
+          current.hold.state = FS_DONE;
         end else begin
           current.miscorrection = current.miscorrection || i_event.oc_miscorrection;
           if (i_event.oc_bus_error) begin
             current.outcome = OUT_BUS_ERROR;
-            current.state   = FS_DONE;
+            current.hold.state = FS_DONE;
           end else if (i_event.oc_success) begin
             current.outcome = OUT_OK;
-            current.state   = FS_DONE;
+            current.hold.state = FS_DONE;
           end else begin
             fail = 1'b1;
             fail_ecc = i_event.oc_ecc && !current.tier2;
@@ -614,17 +615,17 @@ module cel_seq_step
       EV_DROP: begin
         if (i_active) begin
           for (int unsigned i = 0; i < FRAMES; i++) begin
-            case (i_state.frame[i].state)
+            case (i_state.frame[i].hold.state)
               FS_READ: begin
                 if (i_out_valid && (i_out_slot == i_event.slot) &&
                     ((FRAMES == 1) || (i_out_frame == 1'(i))) && !i_out_taken) begin
                   o_req_withdraw = 1'b1;
-                  state.frame[i].state = FS_DONE;
+                  state.frame[i].hold.state = FS_DONE;
                 end else begin
                   o_chan_drop = 1'b1;
                 end
               end
-              FS_DECODE: o_t1_stop[i_state.frame[i].engine] = 1'b1;
+              FS_DECODE: o_t1_stop[i_state.frame[i].hold.engine] = 1'b1;
               FS_T2:     o_t2_stop = 1'b1;
               FS_CHECK:  o_oc_drop = 1'b1;
               default: begin
@@ -645,37 +646,37 @@ module cel_seq_step
       current.passes = fail_ecc ? 8'd0 : current.passes;
       current.corrected_0to1 = '0;
       current.corrected_1to0 = '0;
-      if (fail_ecc && (current.rung != relaxed_rung) && (current.ecc_count == '0)) begin
+      if (fail_ecc && (current.hold.rung != relaxed_rung) && (current.ecc_count == '0)) begin
         current.ecc_count = current.ecc_count + 1'b1;
-        current.bound = 1'b0;
-        current.state = FS_QUEUED;
-        o_pending_push = !current.recovery_valid && !other_queued;
-        o_recovery_issue_push = current.recovery_valid;
-      end else if (fail_ecc && (current.rung != relaxed_rung)) begin
+        current.hold.bound = 1'b0;
+        current.hold.state = FS_QUEUED;
+        o_pending_push = !current.hold.recovery_valid && !other_queued;
+        o_recovery_issue_push = current.hold.recovery_valid;
+      end else if (fail_ecc && (current.hold.rung != relaxed_rung)) begin
         current.outcome = OUT_ECC_ERROR;
-        current.state   = FS_DONE;
-      end else if (current.rung < soft_rung) begin
-        current.rung = current.rung + RUNG_W'(1);
+        current.hold.state = FS_DONE;
+      end else if (current.hold.rung < soft_rung) begin
+        current.hold.rung = current.hold.rung + RUNG_W'(1);
         current.ecc_count = '0;
-        current.bound = 1'b0;
-        current.state = current.recovery_valid ? FS_QUEUED : FS_SLOT_WAIT;
-        o_recovery_issue_push = current.recovery_valid;
-        o_slot_wait_push = !current.recovery_valid;
-      end else if ((current.rung == soft_rung) && current.soft_valid) begin
-        current.rung = relaxed_rung;
+        current.hold.bound = 1'b0;
+        current.hold.state = current.hold.recovery_valid ? FS_QUEUED : FS_SLOT_WAIT;
+        o_recovery_issue_push = current.hold.recovery_valid;
+        o_slot_wait_push = !current.hold.recovery_valid;
+      end else if ((current.hold.rung == soft_rung) && current.soft_valid) begin
+        current.hold.rung = relaxed_rung;
         current.ecc_count = '0;
-        current.state = FS_T2_WAIT;
+        current.hold.state = FS_T2_WAIT;
         o_t2_wait_push = 1'b1;
       end else if (current.soft_valid) begin
-        current.rung = relaxed_rung;
+        current.hold.rung = relaxed_rung;
         current.outcome = OUT_UNCORRECTABLE;
         current.dump = 1'b1;
-        current.state = FS_T2_WAIT;
+        current.hold.state = FS_T2_WAIT;
         o_t2_wait_push = 1'b1;
       end else begin
-        current.rung = relaxed_rung;
+        current.hold.rung = relaxed_rung;
         current.outcome = OUT_UNCORRECTABLE;
-        current.state = FS_DONE;
+        current.hold.state = FS_DONE;
       end
     end
 
@@ -687,7 +688,7 @@ module cel_seq_step
 
   // tracker events: each hard read with its verdict or failure, and each success of a hard rung
   always_comb begin
-    o_trk_read_valid = i_active && found && !i_dropped && (entry.rung != soft_rung) &&
+    o_trk_read_valid = i_active && found && !i_dropped && (entry.hold.rung != soft_rung) &&
         ((i_event.kind == EV_VERDICT) || ((i_event.kind == EV_PLANE) && fail));
     o_trk_read.channel = i_ctx.channel;
     o_trk_read.die = i_ctx.die;
@@ -700,13 +701,13 @@ module cel_seq_step
     o_trk_read.failed = (i_event.kind == EV_PLANE) || i_event.pc_ecc;
 
     o_trk_success_valid = i_active && found && !i_dropped && (i_event.kind == EV_CHECKED) &&
-        !entry.dump && (entry.rung < soft_rung) && !i_event.oc_dropped && !i_event.oc_bus_error &&
-        i_event.oc_success;
+        !entry.dump && (entry.hold.rung < soft_rung) && !i_event.oc_dropped &&
+        !i_event.oc_bus_error && i_event.oc_success;
     o_trk_success.channel = i_ctx.channel;
     o_trk_success.die = i_ctx.die;
     o_trk_success.page_type = i_ctx.page.page_type;
     o_trk_success.offset = entry.offset;
-    o_trk_success.retry = (entry.rung != '0) && (entry.rung < soft_rung);
+    o_trk_success.retry = (entry.hold.rung != '0) && (entry.hold.rung < soft_rung);
     o_trk_success.epoch = i_state.epoch;
     o_trk_success.corrected_0to1 = entry.corrected_0to1;
     o_trk_success.corrected_1to0 = entry.corrected_1to0;
@@ -719,7 +720,7 @@ module cel_seq_step
     o_log_event.slot = i_event.slot;
     o_log_event.entry.page = i_ctx.page;
     o_log_event.entry.page.frame = (FRAMES > 1) ? index : 1'b0;
-    o_log_event.entry.rung = 8'(entry.rung);
+    o_log_event.entry.rung = 8'(entry.hold.rung);
     o_log_event.entry.tier = entry.tier;
     o_log_valid = 1'b0;
     if ((i_event.kind == EV_PLANE) &&
@@ -755,11 +756,12 @@ module cel_seq_step
     o_recovery_free = 1'b0;
     o_recovery_free_slot = '0;
     for (int unsigned i = 0; i < FRAMES; i++) begin
-      slot_end[i] = i_active && (i_event.kind != EV_JOB) && (o_state.frame[i].state == FS_DONE) &&
-          (i_state.frame[i].state != FS_DONE) && o_state.frame[i].recovery_valid;
+      slot_end[i] = i_active && (i_event.kind != EV_JOB) &&
+          (o_state.frame[i].hold.state == FS_DONE) && (i_state.frame[i].hold.state != FS_DONE) &&
+          o_state.frame[i].hold.recovery_valid;
       if (slot_end[i]) begin
         o_recovery_free = 1'b1;
-        o_recovery_free_slot = o_state.frame[i].recovery_slot;
+        o_recovery_free_slot = o_state.frame[i].hold.recovery_slot;
       end
     end
   end

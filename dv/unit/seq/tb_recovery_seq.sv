@@ -2522,7 +2522,7 @@ module tb_recovery_seq;
     if (rst_n && dut.event_r.kind != 0 && dut.step_unexpected) begin
       $display("%0d: unexpected event %0d slot %0d frame %0d job %0d states %0d %0d", cycle,
                dut.event_r.kind, dut.event_r.slot, dut.event_r.frame, slot_job[dut.event_r.slot],
-               dut.state_in.frame[0].state, dut.state_in.frame[FR-1].state);
+               dut.state_in.frame[0].hold.state, dut.state_in.frame[FR-1].hold.state);
     end
     if (trace_job >= 0 && j_accepted[trace_job] && dut.event_r.kind != 0 &&
         dut.event_r.slot == j_slot[trace_job]) begin
