@@ -5,6 +5,8 @@ FB_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1rw.sv rtl/li
   rtl/fb/cel_fb_rr_arb.sv rtl/fb/cel_fb_addr.sv rtl/fb/cel_fb_wr_port.sv \
   rtl/fb/cel_fb_slots.sv rtl/fb/cel_fb_bank.sv rtl/fb/cel_fb_rd_lane.sv rtl/fb/cel_fb_soft.sv \
   rtl/fb/cel_frame_buf.sv
+# properties of the hard-read slot allocator, shared with its proof
+FB_PROPS := dv/formal/cel_fb_slots_props.sv dv/formal/cel_fb_slots_bind.sv
 FB_DEFINE_large :=
 FB_DEFINE_small := -DCEL_SMALL
 FB_SEED ?= 12345
@@ -18,7 +20,7 @@ unit-fb-large unit-fb-small: unit-fb-%:
 	@mkdir -p $(BUILD)/unit-fb-$*
 	$(VERILATOR) $(VFLAGS_SIM) -DCEL_SRAM_BEHAVIOURAL $(FB_DEFINE_$*) \
 	  -Mdir $(BUILD)/unit-fb-$* --top-module tb_frame_buf -o tb $(FB_RTL) \
-	  dv/unit/fb/tb_frame_buf.sv \
+	  $(FB_PROPS) dv/unit/fb/tb_frame_buf.sv \
 	  > $(BUILD)/unit-fb-$*/build.log 2>&1 || (tail -20 $(BUILD)/unit-fb-$*/build.log; exit 1)
 	$(BUILD)/unit-fb-$*/tb +seed=$(FB_SEED) +verilator+seed+7 +verilator+rand+reset+2
 

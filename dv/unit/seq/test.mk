@@ -8,6 +8,8 @@ SEQ_RTL := rtl/cel_pkg.sv rtl/t2/cel_t2_pkg.sv rtl/oc/cel_oc_pkg.sv rtl/lib/cel_
   rtl/seq/cel_seq_step.sv \
   rtl/seq/cel_seq_recovery.sv rtl/seq/cel_seq_t2_port.sv \
   rtl/seq/cel_seq_engine_port.sv rtl/seq/cel_seq_check_mux.sv rtl/seq/cel_recovery_seq.sv
+# properties of the recovery slot allocator, shared with its proof
+SEQ_PROPS := dv/formal/cel_seq_recovery_props.sv dv/formal/cel_seq_recovery_bind.sv
 # the RAMs are built as flops, where the bench flips bits of the stored words
 SEQ_DEFINE_large := -DCEL_SRAM_BEHAVIOURAL
 SEQ_DEFINE_small := -DCEL_SMALL -DCEL_SRAM_BEHAVIOURAL
@@ -17,10 +19,10 @@ SEQ_SEED_2 ?= 11
 UNIT_TESTS += test-seq-large test-seq-small
 
 .PHONY: test-seq-large test-seq-small
-test-seq-large test-seq-small: test-seq-%: $(SEQ_RTL) dv/unit/seq/tb_recovery_seq.sv
+test-seq-large test-seq-small: test-seq-%: $(SEQ_RTL) $(SEQ_PROPS) dv/unit/seq/tb_recovery_seq.sv
 	@mkdir -p $(BUILD)/seq/$*
 	$(VERILATOR) $(VFLAGS_SIM) $(SEQ_DEFINE_$*) --top-module tb_recovery_seq \
-	  -Mdir $(BUILD)/seq/$*/obj -o tb $(SEQ_RTL) dv/unit/seq/tb_recovery_seq.sv \
+	  -Mdir $(BUILD)/seq/$*/obj -o tb $(SEQ_RTL) $(SEQ_PROPS) dv/unit/seq/tb_recovery_seq.sv \
 	  > $(BUILD)/seq/$*/build.log 2>&1 || (tail -20 $(BUILD)/seq/$*/build.log; exit 1)
 	$(BUILD)/seq/$*/obj/tb +verilator+seed+$(SEQ_SEED) +verilator+rand+reset+2
 	$(BUILD)/seq/$*/obj/tb +verilator+seed+$(SEQ_SEED_2) +seed=$(SEQ_SEED_2) +verilator+rand+reset+2
