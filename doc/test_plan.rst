@@ -394,6 +394,85 @@ and ``test-t1-large``, which takes the engine's objects from the compile cache t
 bench fills. ``make test-all`` runs both selections in one pass. Every selection reads the same
 known-failure list and the same durations table.
 
+Formal proofs
+-------------
+
+Each proven unit has a checker module in ``dv/formal`` (``cel_<unit>_props.sv``), bound into the
+unit by ``cel_<unit>_bind.sv``. The checker keeps a reference of the unit's owners (who holds each
+slot, how many requests were issued and retired, which jobs completed since their allocation) and
+states every property as a clocked ``assert property`` of one expression. The unit benches
+compile the checker and its bind file, so Verilator checks the same properties in every cycle of
+those benches. The inputs that the unit's neighbours drive are bound by ``assume property`` in a
+proof and are checked by ``assert property`` in the bench, so each assumption of a proof is also
+tested against the real neighbour.
+
+Every proof reads its unit at the small build's sizes (``CEL_SMALL``): 4 hard-read slots,
+2 recovery slots, 2 channels and 32 job slots, with the 64-entry outstanding FIFO of the channel
+port. Reset is asserted in the first cycle and may be asserted again at any later cycle. The
+unit's own assertions use implications that Yosys does not read, so a proof reads the unit with
+its assertions ignored and the checker left empty, and then reads the checker with its
+assertions. A target passes only when SymbiYosys ends with ``PASS``. Any other verdict, a time-out
+(600 s) or a missing tool fails it. ``make formal`` runs the targets below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit, bench
+     - property
+     - method and depth
+     - run time
+   * - ``prove-seq-recovery``
+     - ``cel_seq_recovery``, ``test-seq-*``
+     - A recovery slot is never granted while a frame holds it. The busy map equals the held
+       slots, the used count equals their number, and each channel's count equals the slots
+       charged to it.
+     - k-induction, depth 6, Yices
+     - 5 s
+   * - ``prove-fb-slots``
+     - ``cel_fb_slots``, ``unit-fb-*``
+     - At most one channel is granted a binding in a cycle, and a bound slot is never bound
+       again. The free map is the complement of the bound slots, the owner table names the
+       channel of every bound slot, and each channel's held count equals the slots that are not
+       free and that the owner table gives it.
+     - k-induction, depth 6, Yices
+     - 4 s
+   * - ``prove-chan-credits``
+     - ``cel_chan_req``, ``unit-chan-port-*``
+     - The outstanding count equals the requests issued minus the requests retired and stays
+       below 64. Together with a request that waits to issue, it never exceeds 63, nor
+       ``i_credits`` while the credits are unchanged since the port was last idle.
+     - k-induction, depth 8, Yices
+     - 11 s
+   * - ``prove-job-done``
+     - ``cel_job_table``, ``unit-job-*``
+     - A slot completes at most once between two allocations, and the done bit equals that
+       record. Lemmas tie the held, issued and busy bits to the jobs that the dispatch queues
+       and the units hold.
+     - k-induction, depth 2, Bitwuzla
+     - 20 s
+
+.. list-table:: Assumptions of the proofs, asserted in the benches
+   :header-rows: 1
+
+   * - target
+     - the neighbour
+   * - ``prove-seq-recovery``
+     - The sequencer takes only a granted head, pushes only while the wait queue has room, and
+       frees only a slot that one of its frames holds, with the channel that it was charged to.
+   * - ``prove-fb-slots``
+     - The lanes free only bound slots.
+   * - ``prove-chan-credits``
+     - The reader retires only an outstanding request. The lower bound of the count rests on
+       this.
+   * - ``prove-job-done``
+     - The dispatch queues hand out or discard only jobs that they hold, never a completed one,
+       each unit reports only a job that it was handed, and a completion is posted only once
+       after it entered the completion queue.
+
+A lower ``CHAN_CREDITS`` applies to new requests at once, while the requests taken before it stay
+outstanding, so the credit limit is checked only once the port has been idle since the change.
+
 Short runs
 ----------
 
