@@ -780,3 +780,56 @@ the file again and fails on a difference.
      - 0x4114
      - ``OK`` at rung 15, with ``RETRY_TABLE`` 2, 4, 6, 8, 10, 12, 14, 16, 3, 5, 7, 9, 11, 13, −7,
        0
+
+Formal proofs
+-------------
+
+Each proof is a make target that runs SymbiYosys on a harness in ``dv/formal`` and prints
+``PASS: <target>`` only when the engine proves every assertion. A counterexample, a time-out, a
+crash or a missing tool prints ``FAIL``. ``make formal`` runs the proofs of ``PROVE_TARGETS``,
+and ``make formal-all`` adds those of ``PROVE_LONG_TARGETS``.
+
+The data word, the state and the flip positions are free inputs of each harness, so one call of
+the engine covers every value. A flip position past the stored word places no flip, which lets
+the same call cover zero, one and two flips. The harnesses hold no assumption. The SECDED words
+are proved at every width that the two builds instantiate, and ``prove-lib-widths`` elaborates
+both builds with slang and fails when the design uses a width that has no proof. The CRC-32C
+reference runs the bit-serial update (polynomial 0x82F63B78, reflected) over each unit vector of
+state and data while the harness is elaborated, and the proof compares the sum of the selected
+columns with the word update, because the unrolled serial loop gives an XOR miter that the SAT
+engines do not close. Run times were measured on a loaded machine shared with other runs.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+
+   * - target
+     - property
+     - method and depth
+     - run time
+   * - ``prove-lib-secded``
+     - ``cel_secded_enc`` into ``cel_secded_dec`` over all 72 code bits: a clean word passes
+       unflagged, every single flip is corrected and flagged single, every double flip is
+       flagged double, and no flip leaves the word wrong or unflagged
+     - ``abc pdr``, unbounded
+     - 10 s
+   * - ``prove-lib-secded-word-<width>``, width 8, 15, 17, 20, 30, 42, 65, 75, 77, 125 and 128
+     - ``cel_secded_word`` over data and check bits: a clean word passes, every single flip is
+       corrected, a double flip in one group is uncorrectable, one in two groups is corrected,
+       and no flip gives a wrong word without the uncorrectable flag or goes unflagged
+     - ``abc pdr``, unbounded
+     - 3 to 45 s each
+   * - ``prove-lib-secded-word-<width>``, width 168, 218, 239, 240, 244, 248 and 256
+     - as above, in ``PROVE_LONG_TARGETS``
+     - ``abc pdr``, unbounded
+     - about a minute each
+   * - ``prove-lib-crc32c-<width>``, width 128 and 256
+     - ``cel_crc32c``: the beat is masked to its byte count, starts from all ones on
+       ``i_init``, and its word update equals the bit-serial update for every state and data
+       word
+     - ``abc pdr``, unbounded
+     - 2 and 4 s
+   * - ``prove-lib-widths``
+     - every width of ``cel_secded_word`` and ``cel_crc32c`` in the large and the small build has
+       its proof
+     - slang elaboration
+     - 5 s
