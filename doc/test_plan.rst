@@ -797,7 +797,15 @@ both builds with slang and fails when the design uses a width that has no proof.
 reference runs the bit-serial update (polynomial 0x82F63B78, reflected) over each unit vector of
 state and data while the harness is elaborated, and the proof compares the sum of the selected
 columns with the word update, because the unrolled serial loop gives an XOR miter that the SAT
-engines do not close. Run times were measured on a loaded machine shared with other runs.
+engines do not close.
+
+The parity and FIFO proofs read a model of ``cel_sram_1r1w`` from ``dv/formal`` in place of the
+RAM wrapper, and each write through it can flip up to two bits at free positions. The parity
+model returns the word written in the same cycle, which keeps the check combinational for the
+engine, so the read latency of the RAM is left to ``unit-lib-sram_parity``. The FIFO model holds
+four words that start at zero, and the FIFO is reset in the first cycle and compared with a
+reference queue that records the flips placed in each word. Run times were measured on a loaded
+machine shared with other runs.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -821,13 +829,24 @@ engines do not close. Run times were measured on a loaded machine shared with ot
    * - ``prove-lib-secded-word-<width>``, width 168, 218, 239, 240, 244, 248 and 256
      - as above, in ``PROVE_LONG_TARGETS``
      - ``abc pdr``, unbounded
-     - about a minute each
+     - 2.5 to 6 min each
    * - ``prove-lib-crc32c-<width>``, width 128 and 256
      - ``cel_crc32c``: the beat is masked to its byte count, starts from all ones on
        ``i_init``, and its word update equals the bit-serial update for every state and data
        word
      - ``abc pdr``, unbounded
      - 2 and 4 s
+   * - ``prove-lib-parity-256``
+     - ``cel_sram_parity_1r1w`` with 64-bit groups: a read is flagged exactly when some parity
+       group holds an odd number of flips, so every single flip is flagged
+     - ``abc pdr``, unbounded, in ``PROVE_LONG_TARGETS``
+     - 102 s
+   * - ``prove-lib-fifo-ecc-8``
+     - ``cel_fifo_ecc`` held in its RAM, depth 4: the head is valid exactly when the reference
+       queue holds a word, the count agrees, and the head gives its word with no flag, its word
+       corrected after one flip, or the uncorrectable flag after two
+     - ``smtbmc yices``, bounded, depth 8 from reset, in ``PROVE_LONG_TARGETS``
+     - 96 s
    * - ``prove-lib-widths``
      - every width of ``cel_secded_word`` and ``cel_crc32c`` in the large and the small build has
        its proof

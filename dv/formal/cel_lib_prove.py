@@ -127,7 +127,7 @@ def widths(args):
         print("FAIL: %s: without a proof: %s" % (args.name, ", ".join(missing)))
         return 1
     print("PASS: %s: %s" % (args.name, "; ".join(
-        "%s %s" % (u, " ".join(sorted(seen[u], key=lambda v: [int(x) for x in v.split(",")])))
+        "%s %s" % (u, " ".join(sorted(seen[u], key=int)))
         for u in sorted(expected))))
     return 0
 
