@@ -795,9 +795,9 @@ the same call cover zero, one and two flips. The harnesses hold no assumption. T
 are proved at every width that the two builds instantiate, and ``prove-lib-widths`` elaborates
 both builds with slang and fails when the design uses a width that has no proof. The CRC-32C
 reference runs the bit-serial update (polynomial 0x82F63B78, reflected) over each unit vector of
-state and data while the harness is elaborated, and the proof compares the sum of the selected
-columns with the word update, because the unrolled serial loop gives an XOR miter that the SAT
-engines do not close.
+state and data while the harness is elaborated, which gives the rows of its matrix, and the
+proof compares that matrix applied to the beat with the word update. The serial loop unrolled
+on free inputs gives an XOR miter that the SAT engines do not close.
 
 The parity and FIFO proofs read a model of ``cel_sram_1r1w`` from ``dv/formal`` in place of the
 RAM wrapper, and each write through it can flip up to two bits at free positions. The parity
@@ -831,9 +831,9 @@ machine shared with other runs.
      - ``abc pdr``, unbounded
      - 2.5 to 6 min each
    * - ``prove-lib-crc32c-<width>``, width 128 and 256
-     - ``cel_crc32c``: the beat is masked to its byte count, starts from all ones on
-       ``i_init``, and its word update equals the bit-serial update for every state and data
-       word
+     - ``cel_crc32c`` running sum: the beat is masked to its byte count and starts from all
+       ones on ``i_init``, and the word update equals the bit-serial update of the beat, short
+       beats padded with zero bytes, for every state and data word
      - ``abc pdr``, unbounded
      - 2 and 4 s
    * - ``prove-lib-parity-256``
