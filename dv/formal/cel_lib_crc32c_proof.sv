@@ -22,7 +22,7 @@ module cel_lib_crc32c_proof #(
 
   // The serial update is linear in state and data, so it is run once on each unit vector while
   // the harness is elaborated, giving the rows of its matrix. Expanding the serial loop on free
-  // inputs instead gives an XOR miter that SAT does not close in hours.
+  // inputs instead gives an XOR miter that SAT does not close within the time-out.
   function automatic rows_t serial_rows();
     rows_t rows;
     for (int unsigned v = 0; v < VEC_W; v++) begin

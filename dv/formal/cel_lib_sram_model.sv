@@ -1,9 +1,9 @@
 // Stands in for the RAM wrapper of the same name in the parity proof, which reads this file
 // instead of rtl/lib/cel_sram_1r1w.sv. It returns the word being written, in the same cycle, with
 // up to two bits flipped at positions left free to the proof. This keeps the parity logic of the
-// wrapper combinational for the engine, because a stored copy would need an XOR invariant that
-// PDR cannot learn and a bounded run that SAT does not finish. The one-cycle read latency of the
-// real RAM is left to the unit bench.
+// wrapper combinational for the engine, because a stored copy needs an XOR invariant that PDR
+// does not learn, and a bounded run over it does not finish within the time-out. The read latency
+// of the real RAM is left to the unit bench.
 module cel_sram_1r1w #(
     parameter  int unsigned WIDTH      = 32,
     parameter  int unsigned DEPTH      = 64,
