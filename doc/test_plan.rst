@@ -825,7 +825,7 @@ machine shared with other runs.
        corrected, a double flip in one group is uncorrectable, one in two groups is corrected,
        and no flip gives a wrong word without the uncorrectable flag or goes unflagged
      - ``abc pdr``, unbounded
-     - 3 to 45 s each
+     - 3 to 52 s each
    * - ``prove-lib-secded-word-<width>``, width 168, 218, 239, 240, 244, 248 and 256
      - as above, in ``PROVE_LONG_TARGETS``
      - ``abc pdr``, unbounded
