@@ -829,7 +829,7 @@ machine shared with other runs.
    * - ``prove-lib-secded-word-<width>``, width 168, 218, 239, 240, 244, 248 and 256
      - as above, in ``PROVE_LONG_TARGETS``
      - ``abc pdr``, unbounded
-     - 2.5 to 6 min each
+     - 1 to 6 min each
    * - ``prove-lib-crc32c-<width>``, width 128 and 256
      - ``cel_crc32c`` running sum: the beat is masked to its byte count and starts from all
        ones on ``i_init``, and the word update equals the bit-serial update of the beat, short
