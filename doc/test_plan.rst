@@ -473,6 +473,78 @@ assertions. A target passes only when SymbiYosys ends with ``PASS``. Any other v
 A lower ``CHAN_CREDITS`` applies to new requests at once, while the requests taken before it stay
 outstanding, so the credit limit is checked only once the port has been idle since the change.
 
+Library proofs
+~~~~~~~~~~~~~~
+
+Each proof is a make target that runs SymbiYosys on a harness in ``dv/formal`` and prints
+``PASS: <target>`` only when the engine proves every assertion. A counterexample, a time-out, a
+crash or a missing tool prints ``FAIL``. ``make formal`` runs the proofs of ``PROVE_TARGETS``,
+and ``make formal-all`` adds those of ``PROVE_LONG_TARGETS``.
+
+The data word, the state and the flip positions are free inputs of each harness, so one call of
+the engine covers every value. A flip position past the stored word places no flip, which lets
+the same call cover zero, one and two flips. The harnesses hold no assumption. The SECDED words
+are proved at every width that the two builds instantiate, and ``prove-lib-widths`` elaborates
+both builds with slang and fails when the design uses a width that has no proof. The CRC-32C
+reference runs the bit-serial update (polynomial 0x82F63B78, reflected) over each unit vector of
+state and data while the harness is elaborated, which gives the rows of its matrix, and the
+proof compares that matrix applied to the beat with the word update. The serial loop unrolled
+on free inputs gives an XOR miter that the SAT engines do not close.
+
+The parity and FIFO proofs read a model of ``cel_sram_1r1w`` from ``dv/formal`` in place of the
+RAM wrapper, and each write through it can flip up to two bits at free positions. The parity
+model returns the word written in the same cycle, which keeps the check combinational for the
+engine, so the read latency of the RAM is left to ``unit-lib-sram_parity``. The FIFO model holds
+four words that start at zero, and the FIFO is reset in the first cycle and compared with a
+reference queue that records the flips placed in each word. Run times were measured on a loaded
+machine shared with other runs.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+
+   * - target
+     - property
+     - method and depth
+     - run time
+   * - ``prove-lib-secded``
+     - ``cel_secded_enc`` into ``cel_secded_dec`` over all 72 code bits: a clean word passes
+       unflagged, every single flip is corrected and flagged single, every double flip is
+       flagged double, and no flip leaves the word wrong or unflagged
+     - ``abc pdr``, unbounded
+     - 10 s
+   * - ``prove-lib-secded-word-<width>``, width 8, 15, 17, 20, 30, 42, 65, 75, 77, 125 and 128
+     - ``cel_secded_word`` over data and check bits: a clean word passes, every single flip is
+       corrected, a double flip in one group is uncorrectable, one in two groups is corrected,
+       and no flip gives a wrong word without the uncorrectable flag or goes unflagged
+     - ``abc pdr``, unbounded
+     - 3 to 52 s each
+   * - ``prove-lib-secded-word-<width>``, width 168, 218, 239, 240, 244, 248 and 256
+     - as above, in ``PROVE_LONG_TARGETS``
+     - ``abc pdr``, unbounded
+     - 1 to 6 min each
+   * - ``prove-lib-crc32c-<width>``, width 128 and 256
+     - ``cel_crc32c`` running sum: the beat is masked to its byte count and starts from all
+       ones on ``i_init``, and the word update equals the bit-serial update of the beat, short
+       beats padded with zero bytes, for every state and data word
+     - ``abc pdr``, unbounded
+     - 2 and 4 s
+   * - ``prove-lib-parity-256``
+     - ``cel_sram_parity_1r1w`` with 64-bit groups: a read is flagged exactly when some parity
+       group holds an odd number of flips, so every single flip is flagged
+     - ``abc pdr``, unbounded, in ``PROVE_LONG_TARGETS``
+     - 102 s
+   * - ``prove-lib-fifo-ecc-8``
+     - ``cel_fifo_ecc`` held in its RAM, depth 4: the head is valid exactly when the reference
+       queue holds a word, the count agrees, and the head gives its word with no flag, its word
+       corrected after one flip, or the uncorrectable flag after two
+     - ``smtbmc yices``, bounded, depth 8 from reset, in ``PROVE_LONG_TARGETS``
+     - 96 s
+   * - ``prove-lib-widths``
+     - every width of ``cel_secded_word`` and ``cel_crc32c`` in the large and the small build has
+       its proof
+     - slang elaboration
+     - 5 s
+
 Short runs
 ----------
 
