@@ -108,6 +108,7 @@ rtl/oc/cel_oc_writer.sv
 rtl/oc/cel_oc_dump.sv
 rtl/oc/cel_out_check.sv
 rtl/oc/cel_log_merge.sv
+rtl/oc/cel_log_drain.sv
 rtl/oc/cel_log_stats.sv
 rtl/oc/cel_log_buffers.sv
 rtl/oc/cel_err_log.sv

@@ -397,6 +397,11 @@ module cel_top
   logic             [                    1:0]                 ecc_causes;
   logic             [             SLOT_W-1:0]                 tag_slot;
   logic             [                   15:0]                 tag;
+  logic                                                       job_post_valid;
+  logic             [             SLOT_W-1:0]                 job_post_slot;
+  logic                                                       job_alloc_valid;
+  logic             [             SLOT_W-1:0]                 job_alloc_slot;
+  logic             [          JOB_SLOTS-1:0]                 slot_draining;
   logic             [          NUM_CODES-1:0]                 copy_bad       [LOG_COPIES];
   cel_log_event_t                                             copy_job       [LOG_COPIES];
   cel_log_event_t                                             t2_frame;
@@ -568,7 +573,12 @@ module cel_top
       .o_end_status       (job_end_status),
       .o_end_rung         (job_end_rung),
       .i_log_slot         (tag_slot),
-      .o_log_tag          (tag)
+      .o_log_tag          (tag),
+      .o_post_valid       (job_post_valid),
+      .o_post_slot        (job_post_slot),
+      .o_alloc_valid      (job_alloc_valid),
+      .o_alloc_slot       (job_alloc_slot),
+      .i_slot_draining    (slot_draining)
   );
 
   cel_axi_mgr #(
@@ -1307,6 +1317,11 @@ module cel_top
       .i_write_done       (enc_done),
       .o_tag_slot         (tag_slot),
       .i_tag              (tag),
+      .i_post_valid       (job_post_valid),
+      .i_post_slot        (job_post_slot),
+      .i_alloc_valid      (job_alloc_valid),
+      .i_alloc_slot       (job_alloc_slot),
+      .o_slot_draining    (slot_draining),
       .i_result_valid(seq_valid),
       .o_result_ready(seq_ready),
       .i_result      (seq_result),

@@ -59,7 +59,12 @@ module cel_job_mgr
     output cel_status_e                      o_end_status,
     output logic            [           7:0] o_end_rung,
     input  logic            [    SLOT_W-1:0] i_log_slot,
-    output logic            [          15:0] o_log_tag
+    output logic            [          15:0] o_log_tag,
+    output logic                             o_post_valid,
+    output logic            [    SLOT_W-1:0] o_post_slot,
+    output logic                             o_alloc_valid,
+    output logic            [    SLOT_W-1:0] o_alloc_slot,
+    input  logic            [ JOB_SLOTS-1:0] i_slot_draining
 );
 
   // table ecc
@@ -174,6 +179,9 @@ module cel_job_mgr
       .o_inuse_inc_code  (o_inuse_inc_code),
       .o_inuse_dec       (o_inuse_dec),
       .o_inuse_dec_code  (o_inuse_dec_code),
+      .i_slot_draining   (i_slot_draining),
+      .o_alloc_valid     (o_alloc_valid),
+      .o_alloc_slot      (o_alloc_slot),
       .o_push_valid      (push_valid),
       .o_push_read       (push_read),
       .o_push_job        (push_job),
@@ -305,6 +313,11 @@ module cel_job_mgr
   );
 
   assign o_irq_events = {cpl_fatal, gc_fatal, host_fatal, cpl_posted};
+
+  // the posts go to the error log in the cycle that frees the slot, so that the slot is held
+  // without a gap
+  assign o_post_valid = post_valid;
+  assign o_post_slot = post_slot;
 
   a_inuse_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,6 +17,9 @@ module cel_job_table
     output logic           [   CODE_W-1:0] o_inuse_inc_code,
     output logic                           o_inuse_dec,
     output logic           [   CODE_W-1:0] o_inuse_dec_code,
+    input  logic           [JOB_SLOTS-1:0] i_slot_draining,
+    output logic                           o_alloc_valid,
+    output logic           [   SLOT_W-1:0] o_alloc_slot,
     output logic                           o_push_valid,
     output logic                           o_push_read,
     output cel_read_job_t                  o_push_job,
@@ -176,8 +179,9 @@ module cel_job_table
   logic           [     SLOT_W:0]             active_nxt;
   logic                                       unused_desc;
 
-  // free slot search in groups of sixteen, registered
-  assign free_map = ~busy_r & ~held_r;
+  // Free slot search in groups of sixteen, registered. A slot stays out of the search while the
+  // error log drains its events, and the log raises that bit in the cycle its busy bit falls.
+  assign free_map = ~busy_r & ~held_r & ~i_slot_draining;
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
@@ -560,6 +564,10 @@ module cel_job_table
     end
   end
 
+  // allocations, a cycle late, for the error log's record of posted slots
+  assign o_alloc_valid = alloc_d1_r;
+  assign o_alloc_slot = alloc_d1_slot_r;
+
   assign o_inuse_dec = inuse_dec_r;
   assign o_inuse_dec_code = inuse_dec_code_r;
   assign o_killed = killed_r;
@@ -575,6 +583,10 @@ module cel_job_table
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> !busy_r[alloc_slot_r] && !held_r[alloc_slot_r]);
+
+  a_alloc_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> !i_slot_draining[alloc_slot_r]);
 
   a_push_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -36,6 +36,12 @@ module cel_err_log
     output logic [SLOT_W-1:0] o_tag_slot,
     input  logic [      15:0] i_tag,
 
+    input  logic                 i_post_valid,
+    input  logic [   SLOT_W-1:0] i_post_slot,
+    input  logic                 i_alloc_valid,
+    input  logic [   SLOT_W-1:0] i_alloc_slot,
+    output logic [JOB_SLOTS-1:0] o_slot_draining,
+
     input  logic            i_result_valid,
     output logic            o_result_ready,
     input  cel_log_result_t i_result,
@@ -58,6 +64,7 @@ module cel_err_log
   localparam int unsigned DROP_W = $clog2(MERGED + 1);
   localparam int unsigned LOC_W = CHAN_W + DIE_W;
   localparam int unsigned CORRECTED_W = 17;
+  localparam int unsigned HOLD_EPOCH = log_hold_epoch(MERGED);
 
   // registers
   logic           [             15:0] refresh_corrected_r;
@@ -99,6 +106,8 @@ module cel_err_log
   logic           [       MERGED-1:0] ended;
   logic                               read_finished;
   logic                               write_finished;
+  logic           [    JOB_SLOTS-1:0] draining;
+  logic           [    JOB_SLOTS-1:0] posted;
 
   // code copies
   logic           [    NUM_CODES-1:0] copy_bad_r            [LOG_COPIES];
@@ -374,16 +383,19 @@ module cel_err_log
 
   // Channel and die are taken from the record as an event enters the merge, and an ending event
   // empties the record there, so neither the order of the sources nor a job handed on while an
-  // event waits changes them.
+  // event waits changes them. An event of a slot whose completion has been posted and which has
+  // not been allocated again is late, and it is given no tag, so it cannot take the next job's.
   for (genvar m = 0; m < MERGED; m++) begin : g_record
     logic recorded;
+    logic live;
 
     assign recorded = merge_event[m].slot_valid && recorded_r[merge_event[m].slot];
+    assign live = merge_event[m].slot_valid && !posted[merge_event[m].slot];
     assign ended[m] = merge_valid[m] && merge_event[m].slot_valid && merge_event[m].job_end;
 
     always_comb begin
       queued_event[m].entry = merge_event[m].entry;
-      queued_event[m].tag_lookup = merge_event[m].slot_valid;
+      queued_event[m].tag_lookup = live;
       queued_event[m].page_lookup = recorded;
       queued_event[m].slot = merge_event[m].slot;
       if (merge_event[m].slot_valid) begin
@@ -392,12 +404,19 @@ module cel_err_log
         if (!recorded) begin
           queued_event[m].entry.page = '0;
         end
+        if (!live) begin
+          queued_event[m].entry.tag = '0;
+        end
       end
       if (merge_event[m].job_end && recorded && write_r[merge_event[m].slot] &&
           (merge_event[m].entry.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT})) begin
         queued_event[m].entry.detail = LOG_JOB_WRITE;
       end
     end
+
+    // results and job manager ends come before the post that frees their slot
+    a_end_of_live_job :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ended[m] |-> live);
   end
 
   cel_log_merge #(
@@ -412,8 +431,23 @@ module cel_err_log
       .o_dropped(merge_dropped)
   );
 
-  // The tag and the page are still the job's here as long as its slot is not handed to a new
-  // job while the event waits in the merge.
+  // slots held after their post until every event of the job has left the merge
+  cel_log_drain #(
+      .EPOCH(HOLD_EPOCH)
+  ) u_drain (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_post_valid (i_post_valid),
+      .i_post_slot  (i_post_slot),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc_slot (i_alloc_slot),
+      .o_draining   (draining),
+      .o_posted     (posted)
+  );
+
+  assign o_slot_draining = draining;
+
+  // the slot's job has not changed since the event entered the merge
   assign o_tag_slot = merged_event.slot;
 
   always_comb begin
@@ -592,6 +626,14 @@ module cel_err_log
 
   a_page_pending_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && read_taken |-> !write_taken);
+
+  a_read_job_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_taken |-> !draining[i_read_job_slot] && !posted[i_read_job_slot]);
+
+  a_write_job_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_taken |-> !draining[i_write_job_slot] && !posted[i_write_job_slot]);
 
   a_overflow_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,6 +16,13 @@ package cel_log_pkg;
 
   localparam int unsigned LOG_MEMORY_W = 6;
 
+  // Epoch of the slot hold, in cycles, for a merge of the given number of sources. A queued event
+  // leaves the merge within LOG_QUEUE_DEPTH rounds of the round robin, and the lookups that follow
+  // take two more cycles, so the epoch covers both with a few cycles to spare.
+  function automatic int unsigned log_hold_epoch(input int unsigned merged);
+    return LOG_QUEUE_DEPTH * merged + 4;
+  endfunction
+
   typedef enum logic [3:0] {
     LOG_NONE          = 4'd0,
     LOG_MISCORRECTION = 4'd1,

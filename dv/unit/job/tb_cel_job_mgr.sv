@@ -163,6 +163,11 @@ module tb_cel_job_mgr;
   cel_status_e end_status;
   logic [7:0] end_rung;
   logic [15:0] end_tag;
+  logic post_valid;
+  logic [SLOT_W-1:0] post_slot;
+  logic alloc_valid;
+  logic [SLOT_W-1:0] alloc_slot;
+  logic [JOB_SLOTS-1:0] slot_draining = '0;
 
   cel_job_mgr dut (
       .i_clk              (i_clk),
@@ -218,8 +223,46 @@ module tb_cel_job_mgr;
       .o_end_status       (end_status),
       .o_end_rung         (end_rung),
       .i_log_slot         (end_slot),
-      .o_log_tag          (end_tag)
+      .o_log_tag          (end_tag),
+      .o_post_valid       (post_valid),
+      .o_post_slot        (post_slot),
+      .o_alloc_valid      (alloc_valid),
+      .o_alloc_slot       (alloc_slot),
+      .i_slot_draining    (slot_draining)
   );
+
+  // The error log's hold of freed slots, with a fixed length here. Every allocation is checked
+  // against the hold as it stood in the cycle of the acceptance, one cycle before o_alloc_valid.
+  localparam int unsigned DRAIN_CYCLES = 90;
+  int drain_left[JOB_SLOTS];
+  logic [JOB_SLOTS-1:0] draining_before = '0;
+  int drain_posts = 0;
+  int drained_allocs = 0;
+
+  always @(posedge i_clk) begin
+    draining_before <= slot_draining;
+    if (!i_rst_n) begin
+      slot_draining <= '0;
+      foreach (drain_left[s]) drain_left[s] = 0;
+    end else begin
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (drain_left[s] > 0) begin
+          drain_left[s]--;
+          if (drain_left[s] == 0) slot_draining[s] <= 1'b0;
+        end
+      end
+      if (post_valid) begin
+        if (slot_draining[post_slot]) fail($sformatf("slot %0d posted while held", post_slot));
+        drain_left[post_slot] = DRAIN_CYCLES;
+        slot_draining[post_slot] <= 1'b1;
+        drain_posts++;
+      end
+      if (alloc_valid) begin
+        if (draining_before[alloc_slot]) fail($sformatf("slot %0d allocated while held", alloc_slot));
+        drained_allocs++;
+      end
+    end
+  end
 
   cel_axi_mgr #(
       .NUM_RD(1),
@@ -2238,6 +2281,8 @@ module tb_cel_job_mgr;
     $display("jobs %0d, completion writes %0d, drops %0d (%0d late), in-use increments %0d",
              next_tag - 1, cq_writes, unit_drops, late_drops, inuse_incs);
     $display("drops timed against their command: %0d", drops_checked);
+    $display("slot holds %0d, allocations checked against them %0d", drain_posts, drained_allocs);
+    if (drain_posts < 100 || drained_allocs < 100) fail("few slot holds or allocations checked");
     if (drops_checked < 50) fail("few drops timed against their command");
     if (errors == 0) $display("PASS: job_mgr, %0d completions checked for their end events", end_checks);
     else $display("FAIL: job_mgr: %0d errors", errors);

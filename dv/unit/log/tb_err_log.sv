@@ -5,6 +5,7 @@ module tb_err_log;
   localparam int unsigned SOURCES = 4;
   localparam int unsigned COPY_SOURCE = SOURCES + 1;
   localparam int unsigned MERGED = COPY_SOURCE + LOG_COPIES;
+  localparam int unsigned HOLD_EPOCH = log_hold_epoch(MERGED);
 `ifdef CEL_SMALL
   localparam string TEST_NAME = "unit-log-small";
 `else
@@ -35,6 +36,11 @@ module tb_err_log;
   cel_page_t write_job_page = '0;
   logic [SLOT_W-1:0] tag_slot;
   logic [15:0] tag;
+  logic post_valid = 1'b0;
+  logic [SLOT_W-1:0] post_slot = '0;
+  logic alloc_valid = 1'b0;
+  logic [SLOT_W-1:0] alloc_slot = '0;
+  logic [JOB_SLOTS-1:0] slot_draining;
   logic [NUM_CODES-1:0] copy_bad[LOG_COPIES];
   cel_log_event_t copy_job[LOG_COPIES];
 
@@ -55,6 +61,7 @@ module tb_err_log;
   bit written_job[JOB_SLOTS];
   bit recorded[JOB_SLOTS];
   bit [15:0] tags[JOB_SLOTS];
+  bit posted[JOB_SLOTS];
   cel_log_entry_t sent[MERGED][$];
   longint unsigned hist_expected[LOG_TIERS][LOG_BINS];
   longint unsigned rungs_expected[LOG_RUNGS];
@@ -98,6 +105,11 @@ module tb_err_log;
       .i_write_done       ('0),
       .o_tag_slot         (tag_slot),
       .i_tag              (tag),
+      .i_post_valid       (post_valid),
+      .i_post_slot        (post_slot),
+      .i_alloc_valid      (alloc_valid),
+      .i_alloc_slot       (alloc_slot),
+      .o_slot_draining    (slot_draining),
       .i_result_valid(result_valid),
       .o_result_ready(result_ready_out),
       .i_result      (result_in),
@@ -163,9 +175,9 @@ module tb_err_log;
 
   // a read job on one slot and, with write_slot >= 0, a write job on another in the same cycle;
   // a read job held back by a stalled sequencer is recorded only when taken
-  task automatic new_job(int slot, int write_slot = -1, bit stall = 0);
+  task automatic new_job(int slot, int write_slot = -1, bit stall = 0, bit keep_tag = 0);
     @(negedge clk);
-    tags[slot] = 16'($urandom());
+    if (!keep_tag) tags[slot] = 16'($urandom());
     read_job_valid = 1'b1;
     read_job_slot = SLOT_W'(slot);
     read_job_channel = CHAN_W'($urandom_range(0, NUM_CHANNELS - 1));
@@ -218,7 +230,7 @@ module tb_err_log;
   function automatic cel_log_entry_t located(cel_log_entry_t e, int slot, bit job_end);
     logic frame = e.page.frame;
     {e.channel, e.die} = recorded[slot] ? 6'(location[slot]) : 6'd0;
-    e.tag = tags[slot];
+    e.tag = posted[slot] ? 16'd0 : tags[slot];
     e.page = recorded[slot] ? pages[slot] : 32'd0;
     if (recorded[slot]) e.page.frame = frame;
     if (job_end && written_job[slot] && recorded[slot] && e.kind inside {LOG_BUS_ERROR,
@@ -228,14 +240,14 @@ module tb_err_log;
   endfunction
 
   // an event on each source set in the mask, all in one cycle
-  task automatic report(logic [SOURCES-1:0] mask, bit with_slot = 0);
+  task automatic report(logic [SOURCES-1:0] mask, bit with_slot = 0, int slot = -1);
     @(negedge clk);
     for (int s = 0; s < SOURCES; s++) begin
       cel_log_entry_t e = random_entry(s + 1);
       events[s].entry = e;
       events[s].slot_valid = with_slot;
       events[s].job_end = 1'b0;
-      events[s].slot = SLOT_W'($urandom_range(0, JOB_SLOTS / 2 - 1));
+      events[s].slot = SLOT_W'(slot >= 0 ? slot : $urandom_range(0, JOB_SLOTS / 2 - 1));
       if (with_slot) e = located(e, int'(events[s].slot), 0);
       if (mask[s]) sent[s+1].push_back(e);
       ecc_checks++;
@@ -640,6 +652,69 @@ module tb_err_log;
     end
   endtask
 
+  // The job manager's side of a slot's reuse: the completion is posted, which holds the slot,
+  // and the next job takes the slot and its new tag at acceptance, reported to the log a cycle
+  // later. Events raised from the cycle after the post until the next acceptance name no job.
+  task automatic post(int slot);
+    @(negedge clk);
+    post_valid = 1'b1;
+    post_slot = SLOT_W'(slot);
+    posted[slot] = 1'b1;
+    @(negedge clk);
+    post_valid = 1'b0;
+    check(slot_draining[slot], $sformatf("slot %0d not held after its post", slot));
+  endtask
+
+  task automatic allocate(int slot);
+    bit [15:0] old = tags[slot];
+    @(negedge clk);
+    do tags[slot] = 16'($urandom()); while (tags[slot] == old);
+    @(negedge clk);
+    alloc_valid = 1'b1;
+    alloc_slot = SLOT_W'(slot);
+    posted[slot] = 1'b0;
+    @(negedge clk);
+    alloc_valid = 1'b0;
+  endtask
+
+  // A job ends with its events still in the merge, its completion is posted at once, and the next
+  // job is accepted on the slot in the first cycle that the hold allows and handed on. Every
+  // entry is matched against the tag and page of the job that raised it, and the start of each
+  // round moves by one cycle so that the post meets every phase of the hold's epoch.
+  task automatic test_slot_reuse();
+    for (int round = 0; round < 2 * HOLD_EPOCH; round++) begin
+      int slot = JOB_SLOTS / 2 + round % (JOB_SLOTS / 2);
+      int held = 0;
+      repeat (round) @(negedge clk);
+      allocate(slot);
+      repeat (2) @(negedge clk);
+      new_job(slot, -1, 0, 1);
+      report('1, 1, slot);
+      report('1, 1, slot);
+      send_result(slot, ST_UNCORRECTABLE, 0, 0, 4, LOG_TIER_2);
+      post(slot);
+
+      // late events of the ended job, once the merge has room again
+      repeat (MERGED) @(negedge clk);
+      report('1, 1, slot);
+      while (slot_draining[slot] && held < 4 * HOLD_EPOCH) begin
+        @(negedge clk);
+        held++;
+      end
+      check(held + MERGED + 3 > HOLD_EPOCH && held + MERGED + 3 <= 2 * HOLD_EPOCH, $sformatf(
+            "slot %0d held for %0d cycles after its post, epoch %0d", slot, held + MERGED + 3,
+            HOLD_EPOCH));
+
+      // the next job at once, and its own events
+      allocate(slot);
+      repeat (2) @(negedge clk);
+      new_job(slot, -1, 0, 1);
+      report('1, 1, slot);
+      send_result(slot, ST_BUS_ERROR, 0, 0, 1, LOG_TIER_1);
+      drain(4 * SOURCES + 2);
+    end
+  endtask
+
   task automatic test_registers();
     logic [31:0] data;
     reg_wr(LOG_A_STATUS, 0, 1);
@@ -659,6 +734,7 @@ module tb_err_log;
 
   initial begin
     foreach (location[i]) location[i] = 0;
+    foreach (posted[i]) posted[i] = 1'b0;
     foreach (events[s]) events[s] = '0;
     foreach (copy_bad[c]) copy_bad[c] = '0;
     foreach (copy_job[c]) copy_job[c] = '0;
@@ -672,6 +748,7 @@ module tb_err_log;
     test_overflow();
     test_fairness();
     test_clear_race();
+    test_slot_reuse();
     test_results(600);
     drain(-1);
     check_counters();

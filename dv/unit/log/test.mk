@@ -2,7 +2,7 @@
 LOG_RTL := rtl/cel_pkg.sv rtl/lib/cel_macro_pkg.sv rtl/lib/cel_sram_1r1w.sv rtl/lib/cel_fifo.sv rtl/lib/cel_fifo_ecc.sv \
   rtl/lib/cel_hsiao_pkg.sv rtl/lib/cel_secded_enc.sv rtl/lib/cel_secded_dec.sv rtl/lib/cel_secded_word.sv \
   rtl/lib/cel_sram_secded_1r1w.sv \
-  $(wildcard rtl/lib/macro/*.sv) rtl/oc/cel_log_pkg.sv rtl/oc/cel_log_merge.sv \
+  $(wildcard rtl/lib/macro/*.sv) rtl/oc/cel_log_pkg.sv rtl/oc/cel_log_merge.sv rtl/oc/cel_log_drain.sv \
   rtl/oc/cel_log_stats.sv rtl/oc/cel_err_log.sv
 LOG_DEFINE_large :=
 LOG_DEFINE_small := -DCEL_SMALL
