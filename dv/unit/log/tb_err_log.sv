@@ -76,6 +76,10 @@ module tb_err_log;
 
   always #5 clk = ~clk;
 
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle++;
+
   cel_err_log #(
       .SOURCES(SOURCES)
   ) dut (
@@ -679,34 +683,56 @@ module tb_err_log;
 
   // A job ends with its events still in the merge, its completion is posted at once, and the next
   // job is accepted on the slot in the first cycle that the hold allows and handed on. Every
-  // entry is matched against the tag and page of the job that raised it, and the start of each
-  // round moves by one cycle so that the post meets every phase of the hold's epoch.
+  // entry is matched against the tag and page of the job that raised it. Slots are released at the
+  // end of an epoch, so each release gives the epoch's phase, and round r is started so that its
+  // post comes r cycles (modulo the epoch) before the end of an epoch.
   task automatic test_slot_reuse();
+    longint unsigned epoch_end = 0;
+    longint unsigned lead = 0;
     for (int round = 0; round < 2 * HOLD_EPOCH; round++) begin
       int slot = JOB_SLOTS / 2 + round % (JOB_SLOTS / 2);
       int held = 0;
-      repeat (round) @(negedge clk);
+      longint unsigned start;
+      longint unsigned posted_at;
+      @(negedge clk);
+      if (round > 0) begin
+        while ((cycle + lead + longint'(round % HOLD_EPOCH) - epoch_end) % HOLD_EPOCH != 0)
+          @(negedge clk);
+      end
+      start = cycle;
       allocate(slot);
       repeat (2) @(negedge clk);
       new_job(slot, -1, 0, 1);
       report('1, 1, slot);
       report('1, 1, slot);
       send_result(slot, ST_UNCORRECTABLE, 0, 0, 4, LOG_TIER_2);
+      posted_at = cycle + 1;
+      lead = posted_at - start;
       post(slot);
 
-      // late events of the ended job, once the merge has room again
-      repeat (MERGED) @(negedge clk);
-      report('1, 1, slot);
-      while (slot_draining[slot] && held < 4 * HOLD_EPOCH) begin
-        @(negedge clk);
-        held++;
+      // late events of the ended job while the slot is held, and the next job at once
+      fork
+        begin
+          repeat (MERGED) @(negedge clk);
+          report('1, 1, slot);
+        end
+        begin
+          while (slot_draining[slot] && held < 4 * HOLD_EPOCH) begin
+            @(negedge clk);
+            held++;
+          end
+          epoch_end = cycle - 1;
+          allocate(slot);
+        end
+      join
+      check(epoch_end - posted_at >= HOLD_EPOCH && epoch_end - posted_at < 2 * HOLD_EPOCH,
+            $sformatf("slot %0d released %0d cycles after its post, epoch %0d", slot,
+                      epoch_end + 1 - posted_at, HOLD_EPOCH));
+      if (round > 0) begin
+        check((epoch_end - posted_at) % HOLD_EPOCH == longint'(round % HOLD_EPOCH), $sformatf(
+              "post of round %0d %0d cycles before the end of an epoch", round,
+              (epoch_end - posted_at) % HOLD_EPOCH));
       end
-      check(held + MERGED + 3 > HOLD_EPOCH && held + MERGED + 3 <= 2 * HOLD_EPOCH, $sformatf(
-            "slot %0d held for %0d cycles after its post, epoch %0d", slot, held + MERGED + 3,
-            HOLD_EPOCH));
-
-      // the next job at once, and its own events
-      allocate(slot);
       repeat (2) @(negedge clk);
       new_job(slot, -1, 0, 1);
       report('1, 1, slot);
