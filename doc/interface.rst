@@ -1018,6 +1018,20 @@ slot. For the event that ends a job (a sector outcome or a job manager end) the 
 from the record, with ``frame`` 0. A job that ended before it was handed on has no record, and its
 event carries channel, die and page 0.
 
+Every entry names the job that raised its event. The tag, page, channel and die are those of the
+job that held the slot when the event was raised, however long the event waits before it is
+written to the log. To make this hold, a slot whose completion has been posted is not given to a
+new descriptor until every event raised before the post has been written. The slot is held for 99
+to 196 cycles after the post in the large build and for 69 to 136 cycles in the small build. The
+jobs-active count and ``STATUS.idle`` do not count a held slot, so a descriptor can wait for a slot
+while the block reports fewer active jobs than there are slots.
+
+An event that a unit raises for a slot after the slot's completion was posted (for example from an
+engine that is still stopping after an abort) is written with tag, channel, die and page 0 as long
+as the slot has not been given to a new descriptor. Firmware can match such an entry to its job by
+the kind, the memory and the time only. Once the slot has been given to a new descriptor, such an
+event cannot be told apart from the new job's own events and carries the new job's fields.
+
 Each failed job is logged once, by the unit that decides its status. The sequencer logs the read
 jobs that end ``UNCORRECTABLE``, ``BUS_ERROR`` or ``ECC_ERROR`` on a rung, with the rung and tier
 of the result. The job manager logs every write job that ends ``BUS_ERROR``, ``TIMEOUT``,

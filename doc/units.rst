@@ -514,6 +514,18 @@ ring. It is built from five parts:
      - in, out, in
      - 1, 1, ``cel_result_t``
      - read-path results
+   * - ``o_post_valid``, ``o_post_slot``
+     - out
+     - 1, ``SLOT_W``
+     - completion posted, in the cycle that frees its slot
+   * - ``o_alloc_valid``, ``o_alloc_slot``
+     - out
+     - 1, ``SLOT_W``
+     - slot taken by an accepted or refused descriptor, one cycle after the acceptance
+   * - ``i_slot_draining``
+     - in
+     - ``JOB_SLOTS``
+     - slots that the error log holds after their post, kept out of the free-slot search
 
 Descriptor fetch
 ^^^^^^^^^^^^^^^^
@@ -541,7 +553,11 @@ is not 0 and of ``soft_addr`` for reads) give ``BAD_DESCRIPTOR``, a code that is
 ``BAD_CODE``, and a payload of more than kb·Z bits gives ``BAD_DESCRIPTOR``. A ``code_id`` of 8
 or more is a field error. ``flags``, the reserved bytes and ``page.frame`` are not checked.
 
-A checked descriptor takes a free slot, one every other cycle at most. The code enable is sampled
+A checked descriptor takes a free slot, one every other cycle at most. A slot is free when it
+has no job, has left the dispatch queues and is not held by the error log (``i_slot_draining``).
+The log raises its bit in the cycle in which the post clears the slot's busy bit, so the search,
+which is registered, never sees the slot free in between. An assertion checks that no slot is
+allocated while it is held. The code enable is sampled
 again in the acceptance cycle, and ``o_inuse_inc`` is pulsed in that same cycle, so a code that has
 just been disabled turns the job into ``BAD_CODE``. A refused descriptor also takes a slot, which
 only carries its completion and counts in jobs active until it is posted. It is never handed to a
@@ -613,7 +629,8 @@ not full, together with its phase bit, and up to eight entries are written at a 
 written as a one-beat burst to the bus word that holds it, with ``wstrb`` selecting its 16 bytes.
 Entries are retired in ring order on an OKAY response: ``CQ_TAIL`` moves past it, the completion
 posted event is pulsed, the slot is released, and ``o_inuse_dec`` follows one cycle later. A slot
-becomes free again once its completion is posted and its job has left the dispatch queues.
+becomes free again once its completion is posted, its job has left the dispatch queues and the
+error log no longer holds it.
 
 An error response halts the completion ring and pulses its fatal event. Responses to the writes
 that followed are ignored, and once they have all returned and the ring enable has gone from 0 to
@@ -2273,8 +2290,9 @@ Error log
 ``cel_err_log`` (``rtl/oc/cel_err_log.sv``) holds the error log, the corrected-bit histograms, the
 rung counts and the refresh-hint counts of the interface chapter, and sets the refresh hint of
 each read result on its way from the sequencer to the job manager. Its types are in
-``cel_log_pkg``. It is built from ``cel_log_merge``, which takes the events of every source, and
-``cel_log_stats``, which holds the counters.
+``cel_log_pkg``. It is built from ``cel_log_merge``, which takes the events of every source,
+``cel_log_drain``, which holds freed job slots back from allocation, and ``cel_log_stats``, which
+holds the counters.
 
 .. list-table:: cel_err_log ports
    :header-rows: 1
@@ -2309,6 +2327,18 @@ each read result on its way from the sequencer to the job manager. Its types are
      - out, in
      - ``SLOT_W``, 16
      - tag lookup in the job manager, answered in the same cycle
+   * - ``i_post_valid``, ``i_post_slot``
+     - in
+     - 1, ``SLOT_W``
+     - completion posted by the job manager, in the cycle that frees its slot
+   * - ``i_alloc_valid``, ``i_alloc_slot``
+     - in
+     - 1, ``SLOT_W``
+     - slot allocated to a new descriptor, one cycle after the acceptance
+   * - ``o_slot_draining``
+     - out
+     - ``JOB_SLOTS``
+     - slots held after their post, which the job manager must not allocate
    * - ``i_result_valid``, ``o_result_ready``, ``i_result``
      - in, out, in
      - 1, 1, ``cel_log_result_t``
@@ -2344,9 +2374,12 @@ so the detail of kind 6, 7 or 8 becomes 1 for a write job and the record is mark
 the event enters its queue. A slot whose record is empty (a job the job manager ended before
 handing it on, or a second end) gives channel, die and page 0. The source fills in every other
 field. Because the record is read at entry, an event that waits in its queue behind the end of its
-job keeps the job's channel and die. The tag and the page are read at the exit, so they stay the
-job's only while its slot is not handed to a new job, which takes longer than the merge delay in
-any practical system but is not enforced. The kinds, details and memory
+job keeps the job's channel and die. The tag and the page are read at the exit, and they are still
+the job's there because a posted slot is held back from allocation until every event that entered
+the merge before the post has left it (see the slot hold below). An event that enters after its
+slot's completion was posted, and before the slot is allocated again, is late. It is given tag 0
+as well as channel, die and page 0, so it never takes the tag of the slot's next job. The kinds,
+details and memory
 identifiers are the constants of ``cel_log_pkg``, named as in the interface chapter, and
 ``log_ecc_causes`` gives the ``IRQ_STATUS`` ECC causes of one event.
 
@@ -2359,8 +2392,8 @@ The pages (``JOB_SLOTS`` × 32 bits) are in a ``cel_sram_1r1w``, read as an endi
 merge, so the page joins the entry one cycle later, as it is written to the log. The table has one
 write port, so a write job handed on in the same cycle as a read job is written one cycle later.
 The job manager hands on each kind of job at most every other cycle, so one waiting write is
-enough, which an assertion checks. Every event is reported while its job holds its slot, and a
-result or an end is reported before its completion is posted, which frees the slot.
+enough, which an assertion checks. A result or an end is reported before its completion is
+posted, which an assertion checks, so it always carries its tag.
 
 A code copy whose bad codes gain a code gives kind 12 with that code as the detail and the copy's
 memory, from one merge source per copy, with the slot, tier, rung and frame of its ``i_copy_job``. A copy reads one word per cycle, so it marks at most one
@@ -2383,6 +2416,46 @@ reporting on more than two cycles while its queue waits its turn. The log itself
 ``cel_fifo`` of 78-bit entries (2,496 bits, so it is held in flops), written one cycle after the
 merge. When it is full the event is dropped and counted, and the log keeps its oldest entries. Up
 to ``SOURCES`` + ``LOG_COPIES`` + 2 drops are added to ``LOG_DROPPED`` in one cycle.
+
+The merge never stalls, so a waiting head is served within one round of the round robin, that is
+within ``SOURCES`` + ``LOG_COPIES`` + 1 cycles (the merge's source count, ``MERGED``), which an
+assertion checks for every queue. An event therefore leaves the merge at most 2 × ``MERGED``
+cycles after it entered, and its tag and page are read in that cycle.
+
+Slot hold
+^^^^^^^^^
+
+``cel_log_drain`` keeps a slot out of allocation after its completion is posted, for at least the
+merge's worst-case delay, so that no event still in the merge can read the tag or the page of the
+slot's next job. A count of events per slot would need an increment from every source in one
+cycle, so the hold is timed instead. A free-running counter divides time into epochs of
+``log_hold_epoch(MERGED)`` = 2 × ``MERGED`` + 4 cycles. A post sets the slot's draining bit and
+marks it with the current epoch, and at the end of each epoch every slot marked with the previous
+epoch is released. A slot is therefore held for one to two epochs after its post, with no queue,
+no backpressure on the completion writer and no dependence on other slots, so a flush of every
+job cannot stall on it. ``o_slot_draining`` is a flop output, and the job manager masks its
+registered free-slot search with it.
+
+.. list-table:: Slot hold in cel_top
+   :header-rows: 1
+
+   * - build
+     - merge sources
+     - epoch (cycles)
+     - hold after the post (cycles)
+   * - large
+     - 47
+     - 98
+     - 99 to 196
+   * - small
+     - 32
+     - 68
+     - 69 to 136
+
+The same unit keeps a posted bit per slot, set by the post and cleared by ``i_alloc_valid``, which
+is what marks an event as late at the merge entry. The state is three flops per slot. Assertions
+check that a slot is held for at least one epoch, that a post never finds its slot held or posted,
+and that no read or write job is handed on for a held or posted slot.
 
 .. list-table:: Log entry, ``cel_log_entry_t``
    :header-rows: 1
@@ -2460,6 +2533,13 @@ of one of the sources.
        results on neighbouring slots, the dropped ones never logged
    * - ECC causes
      - ``log_ecc_causes`` of every event sent, against the kind
+   * - slot reuse
+     - two rounds per epoch: a job on a slot raises events on every source on two cycles and
+       ends, its completion is posted at once, late events follow while the slot is held, and the
+       next job is accepted in the first cycle the hold allows and handed on; every entry matched
+       with the tag and page of the job that raised it, late events with tag 0. Each round is
+       timed from the previous release so that its post comes a different number of cycles before
+       the end of an epoch, and the hold is checked against one to two epochs
 
 .. list-table:: Last results
    :header-rows: 1
@@ -2468,11 +2548,11 @@ of one of the sources.
      - checks
      - outcome
    * - ``unit-log-large``
-     - 8,732
-     - pass; 798 entries popped and matched
+     - 16,729
+     - pass; 1,860 entries popped and matched
    * - ``unit-log-small``
-     - 8,354
-     - pass; 775 entries popped and matched
+     - 14,776
+     - pass; 1,666 entries popped and matched
 
 Recovery sequencer
 ------------------
