@@ -317,7 +317,7 @@ module cel_job_mgr
   // the posts go to the error log in the cycle that frees the slot, so that the slot is held
   // without a gap
   assign o_post_valid = post_valid;
-  assign o_post_slot = post_slot;
+  assign o_post_slot  = post_slot;
 
   a_inuse_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -40,15 +40,15 @@ module cel_log_drain
   end
 
   // A freed slot is marked with the epoch of its post and released at the end of the next epoch,
-  // so it is held for EPOCH + 1 to 2 * EPOCH cycles. Every slot is released in the same cycle,
-  // which keeps the hold free of any queue that could fill or stall the completion writer.
+  // so it is held for EPOCH + 1 to 2 * EPOCH cycles. All slots due are released together, so the
+  // hold needs no queue that could fill and stall the completion writer.
   always_comb begin
     draining_nxt = draining_r;
     mark_nxt = mark_r;
     posted_nxt = posted_r;
 
     if (tick) begin
-      draining_nxt = draining_r & ~(mark_r ^ {JOB_SLOTS{epoch_r}});
+      draining_nxt = draining_r & (epoch_r ? mark_r : ~mark_r);
     end
 
     if (i_alloc_valid) begin
@@ -91,8 +91,9 @@ module cel_log_drain
 
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_hold
     a_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $rose(draining_r[s]) |-> draining_r[s] [* EPOCH]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        draining_r[s]
+    ) |-> draining_r[s] [* EPOCH]);
   end
 
 endmodule
