@@ -557,7 +557,8 @@ A checked descriptor takes a free slot, one every other cycle at most. A slot is
 has no job, has left the dispatch queues and is not held by the error log (``i_slot_draining``).
 The log raises its bit in the cycle in which the post clears the slot's busy bit, so the search,
 which is registered, never sees the slot free in between. An assertion checks that no slot is
-allocated while it is held. The code enable is sampled
+allocated while it is held, and the unit testbench holds every posted slot for 90 cycles and checks
+each ``o_alloc_valid`` against the hold of the acceptance cycle. The code enable is sampled
 again in the acceptance cycle, and ``o_inuse_inc`` is pulsed in that same cycle, so a code that has
 just been disabled turns the job into ``BAD_CODE``. A refused descriptor also takes a slot, which
 only carries its completion and counts in jobs active until it is posted. It is never handed to a
@@ -638,19 +639,20 @@ that followed are ignored, and once they have all returned and the ring enable h
 own phase. After a ``CQ_HEAD`` write that frees a full ring, the next entry's address is presented
 on ``o_axi_awvalid`` four cycles after the register update.
 
-.. list-table:: Measured job manager rate (unit test, 200 write jobs from the host ring, memory
-   latency 100 to 200 cycles, encoder stand-in always ready)
+.. list-table:: Measured job manager rate (``unit-job-large`` and ``unit-job-small``, 200 write
+   jobs from the host ring, memory latency 100 to 200 cycles, encoder stand-in always ready, every
+   freed slot held for 90 cycles)
    :header-rows: 1
 
    * - build
      - cycles
      - cycles per job
    * - large
-     - 4,745
+     - 4,791
      - 23
    * - small
-     - 4,798
-     - 23
+     - 5,004
+     - 25
 
 AXI manager
 -----------
