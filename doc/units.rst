@@ -2550,7 +2550,7 @@ of one of the sources.
      - checks
      - outcome
    * - ``unit-log-large``
-     - 16,729
+     - 16,681
      - pass; 1,860 entries popped and matched
    * - ``unit-log-small``
      - 14,776
