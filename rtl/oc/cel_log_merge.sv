@@ -64,11 +64,6 @@ module cel_log_merge
 
     a_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) <= LOG_QUEUE_DEPTH);
-
-    // the bound behind the error log's slot hold: a waiting head is served within one round
-    a_head_served :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        queue_valid[s] |-> ##[0:SOURCES-1] queue_pop[s]);
   end
 
   // round robin: the lowest waiting source at or after the pointer, else the lowest of all
@@ -128,5 +123,12 @@ module cel_log_merge
 
   a_grant_when_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_valid != '0) |-> granted);
+
+  // the bound behind the error log's slot hold: a waiting head is served within one round
+  for (genvar s = 0; s < SOURCES; s++) begin : g_served
+    a_head_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_valid[s] |-> ##[0:SOURCES-1] queue_pop[s]);
+  end
 
 endmodule
