@@ -124,4 +124,11 @@ module cel_log_merge
   a_grant_when_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_valid != '0) |-> granted);
 
+  // the bound behind the error log's slot hold: a waiting head is served within one round
+  for (genvar s = 0; s < SOURCES; s++) begin : g_served
+    a_head_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_valid[s] |-> ##[0:SOURCES-1] queue_pop[s]);
+  end
+
 endmodule
