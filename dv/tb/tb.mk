@@ -285,3 +285,17 @@ $(addprefix tb-,$(TB_ECC_TESTS)): tb-%: $(TB_BIN)
 $(addprefix tb-small-,$(TB_ECC_TESTS)): tb-small-%: $(TB_SMALL_BIN)
 	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
 	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log
+
+# error-log attribution with every job slot held, both builds. The corrected flips change no
+# outcome, but the read model is not run, because it knows no RAM fault.
+TB_ATTR_TARGETS := tb-err-attribution tb-small-err-attribution
+TB_TESTS += $(TB_ATTR_TARGETS)
+.PHONY: $(TB_ATTR_TARGETS)
+
+tb-err-attribution: $(TB_BIN)
+	$(call TB_RUN_IN,$(TB_DIR),tb-err-attribution,err-attribution)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-err-attribution.enc.log
+
+tb-small-err-attribution: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-err-attribution,err-attribution)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-err-attribution.enc.log
