@@ -330,6 +330,21 @@ Top-level tests
        scoreboard's count of the completions after the clear, where a completion within 1,000
        cycles of the clear may fall on either side, and a second clear leaves every count at 0.
        Some read must climb past rung 0.
+   * - ``tb-err-attribution``
+     - the job of every log entry while job slots are handed on at once. Write jobs held behind
+       a channel that takes no codeword fill every job slot but 12 (6 in the small build), so a
+       slot freed by a completion can only go to the next read, and at least 16 more
+       descriptors stay queued. 400 reads (300 in the small build) of pages on the other
+       channels, each on another die than the reads placed next to it, end ``BUS_ERROR`` on a
+       refused data write, half of them on noiseless dies that bypass the decoders. One
+       corrected flip in every word of the code copies of the precheck, the checker and each
+       tier-1 engine and in every hard-read plane keeps many log sources reporting while the
+       reads end, and firmware pops the log throughout. Every end entry must carry the tag and
+       page (frame 0) of the read that completed with that status, and every other entry must
+       name a read whose channel, die and page it carries. At least 10 ends must be logged,
+       ``STATUS`` must show every job slot held at some point, and the held writes must then
+       complete ``OK``. A first read alone gives the cycles from its end entry's log write to
+       its completion's response.
    * - ``tb-ram-ecc``
      - one and then two flipped bits, placed by the RAM hook on the next read of a RAM drawn from
        each memory class: frame-buffer banks, tier-1 edge memories, tier-1 channel and decision
@@ -379,7 +394,8 @@ The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-sm
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
-``rl-tracker-ladder``, ``err-log``, ``log-stats``, ``ram-ecc`` and ``ram-ecc-sweep``. The bench
+``rl-tracker-ladder``, ``err-log``, ``log-stats``, ``err-attribution``, ``ram-ecc`` and
+``ram-ecc-sweep``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The

@@ -116,15 +116,18 @@ function automatic bit attr_read_event(log_entry_t entry);
       (entry.memory >= MEMORY_COPY_T1 && entry.memory < MEMORY_COPY_T1 + NUM_T1);
 endfunction
 
-// the read of the bench whose end this entry reports, for the account of a wrong one
-function automatic cel_tb_job attr_raiser(log_entry_t entry, cel_tb_job reads[$], bit used[]);
-  cel_tb_job best = null;
+// The read whose end an entry with a wrong tag reports: the last one before the pop that ended
+// on the entry's channel and die with its kind and rung and whose end is not yet accounted for.
+function automatic int attr_raiser(log_entry_t entry, longint unsigned popped, cel_tb_job reads[$],
+                                   bit used[]);
+  int best = -1;
   foreach (reads[i]) begin
     cel_tb_job job = reads[i];
     if (used[i] || job.completions == 0 || job.channel != entry.channel || job.die != entry.die ||
-        attr_end_kind(job.status) != entry.kind || job.cpl_rung != entry.rung)
+        attr_end_kind(job.status) != entry.kind || job.cpl_rung != entry.rung ||
+        job.cpl_cycle > popped)
       continue;
-    if (best == null || job.cpl_cycle < best.cpl_cycle) best = job;
+    if (best < 0 || job.cpl_cycle > reads[best].cpl_cycle) best = i;
   end
   return best;
 endfunction
@@ -274,24 +277,28 @@ task automatic test_err_attribution();
       int match = -1;
       ends++;
       foreach (reads[i])
-        if (match < 0 && !used[i] && reads[i].tag == entry.tag &&
-            attr_end_kind(reads[i].status) == entry.kind)
+        if (match < 0 && !used[i] && reads[i].tag == entry.tag && reads[i].channel == entry.channel &&
+            reads[i].die == entry.die && attr_end_kind(reads[i].status) == entry.kind)
           match = i;
       if (match >= 0) begin
         cel_tb_job job = reads[match];
         used[match] = 1;
-        if (entry.channel != job.channel || entry.die != job.die || entry.rung != job.cpl_rung ||
-            entry.detail != 0 || entry.memory != 0 || entry.page != job.frame_page(0))
+        if (entry.rung != job.cpl_rung || entry.detail != 0 || entry.memory != 0 ||
+            entry.page != job.frame_page(0))
           problem = $sformatf("the end of %s, expected rung %0d page %08x", job.describe(),
                               job.cpl_rung, job.frame_page(0));
       end else begin
-        cel_tb_job raiser = attr_raiser(entry, reads, used);
-        if (raiser == null)
-          problem = "an end of no read of this test";
-        else
-          problem = $sformatf("raised by %s (expected tag %0d page %08x), the tag names %s",
-                              raiser.describe(), raiser.tag, raiser.frame_page(0),
+        int raiser = attr_raiser(entry, attr_seen_cycle[s], reads, used);
+        if (raiser < 0) begin
+          problem = $sformatf("an end of no read of this test, the tag names %s",
                               named == null ? "no job" : named.describe());
+        end else begin
+          used[raiser] = 1;
+          problem = $sformatf("raised by %s, expected tag %0d page %08x, seen tag %0d page %08x (%s)",
+                              reads[raiser].describe(), reads[raiser].tag,
+                              reads[raiser].frame_page(0), entry.tag, entry.page,
+                              named == null ? "no job" : named.describe());
+        end
       end
     end else if (attr_read_event(entry)) begin
       if (named == null || named.opcode != OP_READ)
