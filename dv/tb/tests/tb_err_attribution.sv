@@ -1,4 +1,4 @@
-// reads on the other channels cycle through the slots that the held write jobs leave free
+// reads on the other channels cycle through the slots that the held jobs leave free
 localparam int ATTR_HELD_CHANNEL = 0;
 localparam int ATTR_FREE_SLOTS = NUM_CHANNELS > 2 ? 12 : 6;
 localparam int ATTR_BACKLOG = 16;
@@ -134,10 +134,14 @@ endfunction
 
 task automatic test_err_attribution();
   cel_tb_job sources[$];
+  cel_tb_job held_sources[$];
   cel_tb_job held[$];
   cel_tb_job reads[$];
   bit used[];
   int reads_count = ATTR_READS;
+  int free_slots = ATTR_FREE_SLOTS;
+  int flood = 1;
+  int hold_reads = 0;
   int placed = 0;
   int flips = 0;
   int ends = 0;
@@ -147,6 +151,9 @@ task automatic test_err_attribution();
   int tables = 0;
   logic [31:0] value;
   void'($value$plusargs("ATTR_READS=%d", reads_count));
+  void'($value$plusargs("ATTR_FREE=%d", free_slots));
+  void'($value$plusargs("ATTR_FLOOD=%d", flood));
+  void'($value$plusargs("ATTR_HOLD_READS=%d", hold_reads));
   max_errors = 400;
 
   start_test(9, 4, 9);
@@ -156,7 +163,7 @@ task automatic test_err_attribution();
   u_apb.write_ok(REG_LADDER, 32'(ladder_word(2)));
 
   // one page on every die of the read channels, dies 0 to 3 noiseless so that their reads bypass
-  // the decoders
+  // the decoders, and noiseless pages on the held channel
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     if (c == ATTR_HELD_CHANNEL) continue;
     for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
@@ -165,6 +172,12 @@ task automatic test_err_attribution();
       sources.push_back(job);
       fw_place(job);
     end
+  end
+  for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
+    cel_tb_job job = new_write(RING_HOST, 0, ATTR_HELD_CHANNEL, d, 0);
+    flash[ATTR_HELD_CHANNEL].noiseless[d] = 1;
+    held_sources.push_back(job);
+    fw_place(job);
   end
   fw_doorbell(RING_HOST);
   fw_drain(400_000);
@@ -191,18 +204,27 @@ task automatic test_err_attribution();
   // Busy merge: one corrected flip in every word of the code copies of the precheck, the checker
   // and each tier-1 engine, read by every frame they check or decode, and one in every hard plane
   // of the read channels.
-  flips += attr_flip_all("u_precheck.u_code", cycle + 4);
-  flips += attr_flip_all("u_out_check.u_syndrome.u_colmem", cycle + 4);
-  flips += attr_flip_all("u_t1_engine.u_code.u_words", cycle + 4);
-  wait_cycles(8);
-  $display("error attribution: %0d code-copy words flipped", flips);
-  for (int c = 0; c < NUM_CHANNELS; c++)
-    if (c != ATTR_HELD_CHANNEL) fb_fault_arm(c, 1, 2 * reads_count);
+  if (flood != 0) begin
+    flips += attr_flip_all("u_precheck.u_code", cycle + 4);
+    flips += attr_flip_all("u_out_check.u_syndrome.u_colmem", cycle + 4);
+    flips += attr_flip_all("u_t1_engine.u_code.u_words", cycle + 4);
+    wait_cycles(8);
+    $display("error attribution: %0d code-copy words flipped", flips);
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      if (c != ATTR_HELD_CHANNEL) fb_fault_arm(c, 1, 2 * reads_count);
+  end
 
-  // write jobs held behind a channel that takes no codeword fill every slot but the free ones
-  cfg.wr_ready_pct[ATTR_HELD_CHANNEL] = 0;
-  for (int i = 0; i < JOB_SLOTS - ATTR_FREE_SLOTS; i++) begin
-    cel_tb_job job = new_write(RING_HOST, 0, ATTR_HELD_CHANNEL, i % DIES_PER_CHANNEL, 0);
+  // Jobs held on one channel fill every slot but the free ones: write jobs behind a channel that
+  // takes no codeword, or reads of a channel that returns no data (+ATTR_HOLD_READS).
+  if (hold_reads != 0) cfg.dead[ATTR_HELD_CHANNEL] = 1;
+  else cfg.wr_ready_pct[ATTR_HELD_CHANNEL] = 0;
+  for (int i = 0; i < JOB_SLOTS - free_slots; i++) begin
+    cel_tb_job job;
+    if (hold_reads != 0) begin
+      job = new_read(RING_HOST, held_sources[i % DIES_PER_CHANNEL]);
+    end else begin
+      job = new_write(RING_HOST, 0, ATTR_HELD_CHANNEL, i % DIES_PER_CHANNEL, 0);
+    end
     held.push_back(job);
     fw_place(job);
     if (i % 32 == 31) fw_doorbell(RING_HOST);
@@ -210,12 +232,12 @@ task automatic test_err_attribution();
   fw_doorbell(RING_HOST);
   for (int polls = 0; polls < 2000; polls++) begin
     u_apb.read_ok(REG_STATUS, value);
-    if (int'(value[24:16]) == JOB_SLOTS - ATTR_FREE_SLOTS) break;
+    if (int'(value[24:16]) == JOB_SLOTS - free_slots) break;
     wait_cycles(64);
   end
-  if (int'(value[24:16]) != JOB_SLOTS - ATTR_FREE_SLOTS)
-    tb_error($sformatf("%0d jobs active with %0d write jobs held, expected %0d", value[24:16],
-                       held.size(), JOB_SLOTS - ATTR_FREE_SLOTS));
+  if (int'(value[24:16]) != JOB_SLOTS - free_slots)
+    tb_error($sformatf("%0d jobs active with %0d jobs held, expected %0d", value[24:16],
+                       held.size(), JOB_SLOTS - free_slots));
 
   // Reads ending BUS_ERROR on a refused data write, each on another die than the reads placed
   // next to it, with enough descriptors queued that a freed slot is taken at once.
@@ -226,7 +248,7 @@ task automatic test_err_attribution();
   while (placed < reads_count) begin
     int open = 0;
     foreach (reads[i]) if (reads[i].completions == 0) open++;
-    while (placed < reads_count && open < ATTR_FREE_SLOTS + ATTR_BACKLOG) begin
+    while (placed < reads_count && open < free_slots + ATTR_BACKLOG) begin
       int lane = placed % ((NUM_CHANNELS - 1) * DIES_PER_CHANNEL);
       int channel = 1 + lane % (NUM_CHANNELS - 1);
       int die = lane % DIES_PER_CHANNEL;
@@ -250,8 +272,9 @@ task automatic test_err_attribution();
   wait_cycles(200);
   attr_pop_all();
 
-  // release the held writes
+  // release the held jobs
   cfg.wr_ready_pct[ATTR_HELD_CHANNEL] = 100;
+  cfg.dead[ATTR_HELD_CHANNEL] = 0;
   fw_drain(1_500_000);
   wait_cycles(1000);
   attr_pop_all();
