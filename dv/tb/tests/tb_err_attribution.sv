@@ -14,6 +14,7 @@ localparam int ATTR_MEMORY_COPY_PRECHECK = 17;
 log_entry_t attr_seen[$];
 longint unsigned attr_seen_cycle[$];
 bit attr_popping = 0;
+bit attr_pop_stopped = 0;
 int attr_active_low = JOB_SLOTS;
 int attr_active_high = 0;
 
@@ -63,18 +64,22 @@ task automatic attr_pop_all();
   end
 endtask
 
-// firmware pops the log as fast as APB allows and samples the jobs held now and then
+// firmware pops the log as fast as APB allows while another process samples the jobs held
 task automatic attr_pop_loop();
-  int polls = 0;
+  while (attr_popping) begin
+    attr_pop_all();
+    wait_cycles(2);
+  end
+  attr_pop_stopped = 1;
+endtask
+
+task automatic attr_sample_loop();
   while (attr_popping) begin
     logic [31:0] status;
-    attr_pop_all();
-    if (polls++ % 4 == 0) begin
-      u_apb.read_ok(REG_STATUS, status);
-      if (int'(status[24:16]) < attr_active_low) attr_active_low = int'(status[24:16]);
-      if (int'(status[24:16]) > attr_active_high) attr_active_high = int'(status[24:16]);
-    end
-    wait_cycles(2);
+    u_apb.read_ok(REG_STATUS, status);
+    if (int'(status[24:16]) < attr_active_low) attr_active_low = int'(status[24:16]);
+    if (int'(status[24:16]) > attr_active_high) attr_active_high = int'(status[24:16]);
+    wait_cycles(500);
   end
 endtask
 
@@ -244,6 +249,7 @@ task automatic test_err_attribution();
   attr_popping = 1;
   fork
     attr_pop_loop();
+    attr_sample_loop();
   join_none
   while (placed < reads_count) begin
     int open = 0;
@@ -269,7 +275,7 @@ task automatic test_err_attribution();
     wait_cycles(64);
   wait_cycles(2000);
   attr_popping = 0;
-  wait_cycles(200);
+  wait (attr_pop_stopped);
   attr_pop_all();
 
   // release the held jobs
