@@ -1,10 +1,13 @@
 // reads on the other channels cycle through the slots that the held jobs leave free
 localparam int ATTR_HELD_CHANNEL = 0;
-localparam int ATTR_FREE_SLOTS = NUM_CHANNELS > 2 ? 12 : 6;
+localparam int ATTR_FREE_SLOTS = NUM_CHANNELS > 2 ? 24 : 10;
 localparam int ATTR_BACKLOG = 16;
 localparam int ATTR_READS = NUM_CHANNELS > 2 ? 400 : 300;
 localparam int ATTR_MIN_ENDS = 10;
 localparam int ATTR_SHOWN = 12;
+
+// cycles between aborts of the read channels, each of which ends a burst of jobs at once
+localparam int ATTR_ABORT_EVERY = 4000;
 
 // memories of the interface chapter that these faults reach, and the code table, whose events
 // name no job
@@ -109,6 +112,7 @@ function automatic int attr_end_kind(int status);
     ST_UNCORRECTABLE: return LOG_UNCORRECTABLE;
     ST_BUS_ERROR: return LOG_BUS_ERROR;
     ST_ECC_ERROR: return LOG_ECC_ERROR;
+    ST_ABORTED: return LOG_ABORTED;
     default: return 0;
   endcase
 endfunction
@@ -121,6 +125,14 @@ function automatic bit attr_read_event(log_entry_t entry);
       (entry.memory >= MEMORY_COPY_T1 && entry.memory < MEMORY_COPY_T1 + NUM_T1);
 endfunction
 
+// An end carries the channel, die and page of its job, or zeros when the job manager ended it
+// before handing it on.
+function automatic bit attr_end_place(log_entry_t entry, cel_tb_job job);
+  if (entry.channel == job.channel && entry.die == job.die && entry.page == job.frame_page(0))
+    return 1;
+  return entry.kind == LOG_ABORTED && entry.channel == 0 && entry.die == 0 && entry.page == 0;
+endfunction
+
 // The read whose end an entry with a wrong tag reports: the last one before the pop that ended
 // on the entry's channel and die with its kind and rung and whose end is not yet accounted for.
 function automatic int attr_raiser(log_entry_t entry, longint unsigned popped, cel_tb_job reads[$],
@@ -128,9 +140,9 @@ function automatic int attr_raiser(log_entry_t entry, longint unsigned popped, c
   int best = -1;
   foreach (reads[i]) begin
     cel_tb_job job = reads[i];
-    if (used[i] || job.completions == 0 || job.channel != entry.channel || job.die != entry.die ||
-        attr_end_kind(job.status) != entry.kind || job.cpl_rung != entry.rung ||
-        job.cpl_cycle > popped)
+    if (used[i] || job.completions == 0 || attr_end_kind(job.status) != entry.kind ||
+        job.cpl_cycle > popped || !attr_end_place(entry, job) ||
+        (entry.kind != LOG_ABORTED && job.cpl_rung != entry.rung))
       continue;
     if (best < 0 || job.cpl_cycle > reads[best].cpl_cycle) best = i;
   end
@@ -147,6 +159,9 @@ task automatic test_err_attribution();
   int free_slots = ATTR_FREE_SLOTS;
   int flood = 1;
   int hold_reads = 0;
+  int abort_every = ATTR_ABORT_EVERY;
+  longint unsigned next_abort;
+  int aborts = 0;
   int placed = 0;
   int flips = 0;
   int ends = 0;
@@ -159,6 +174,7 @@ task automatic test_err_attribution();
   void'($value$plusargs("ATTR_FREE=%d", free_slots));
   void'($value$plusargs("ATTR_FLOOD=%d", flood));
   void'($value$plusargs("ATTR_HOLD_READS=%d", hold_reads));
+  void'($value$plusargs("ATTR_ABORT_EVERY=%d", abort_every));
   max_errors = 400;
 
   start_test(9, 4, 9);
@@ -245,14 +261,22 @@ task automatic test_err_attribution();
                        held.size(), JOB_SLOTS - free_slots));
 
   // Reads ending BUS_ERROR on a refused data write, each on another die than the reads placed
-  // next to it, with enough descriptors queued that a freed slot is taken at once.
+  // next to it, with enough descriptors queued that a freed slot is taken at once. Channel aborts
+  // end every read in flight on the read channels now and then, and the job manager logs their
+  // ends in a burst.
   attr_popping = 1;
   fork
     attr_pop_loop();
     attr_sample_loop();
   join_none
+  next_abort = cycle + 64'(abort_every);
   while (placed < reads_count) begin
     int open = 0;
+    if (abort_every != 0 && cycle >= next_abort) begin
+      u_apb.write_ok(REG_ABORT_CHAN, 32'(((1 << NUM_CHANNELS) - 1) & ~(1 << ATTR_HELD_CHANNEL)));
+      aborts++;
+      next_abort = cycle + 64'(abort_every);
+    end
     foreach (reads[i]) if (reads[i].completions == 0) open++;
     while (placed < reads_count && open < free_slots + ATTR_BACKLOG) begin
       int lane = placed % ((NUM_CHANNELS - 1) * DIES_PER_CHANNEL);
@@ -260,7 +284,7 @@ task automatic test_err_attribution();
       int die = lane % DIES_PER_CHANNEL;
       cel_tb_job source = sources[(channel - 1) * DIES_PER_CHANNEL + die];
       cel_tb_job job = new_read(RING_HOST, source);
-      job.allowed = mask_of(ST_BUS_ERROR) | mask_of(ST_UNCORRECTABLE);
+      job.allowed = mask_of(ST_BUS_ERROR) | mask_of(ST_UNCORRECTABLE) | mask_of(ST_ABORTED);
       job.check_counts = 0;
       mem.add_error(job.data_addr, job.data_addr + 32, 1'b1, RESP_SLVERR);
       reads.push_back(job);
@@ -285,8 +309,9 @@ task automatic test_err_attribution();
   wait_cycles(1000);
   attr_pop_all();
   u_apb.read_ok(REG_LOG_DROPPED, value);
-  $display("error attribution: %0d reads, %0d entries popped, %0d events dropped, jobs active %0d to %0d of %0d",
-           reads.size(), attr_seen.size(), value, attr_active_low, attr_active_high, JOB_SLOTS);
+  $display("error attribution: %0d reads, %0d channel aborts, %0d entries popped, %0d events dropped, jobs active %0d to %0d of %0d",
+           reads.size(), aborts, attr_seen.size(), value, attr_active_low, attr_active_high,
+           JOB_SLOTS);
   if (attr_active_high != JOB_SLOTS)
     tb_error($sformatf("at most %0d of %0d job slots were seen held during the reads",
                        attr_active_high, JOB_SLOTS));
@@ -302,20 +327,19 @@ task automatic test_err_attribution();
       tables++;
       continue;
     end
-    if (entry.kind == attr_end_kind(ST_BUS_ERROR) || entry.kind == attr_end_kind(ST_UNCORRECTABLE)) begin
+    if (entry.kind == LOG_BUS_ERROR || entry.kind == LOG_UNCORRECTABLE || entry.kind == LOG_ABORTED) begin
       int match = -1;
       ends++;
       foreach (reads[i])
-        if (match < 0 && !used[i] && reads[i].tag == entry.tag && reads[i].channel == entry.channel &&
-            reads[i].die == entry.die && attr_end_kind(reads[i].status) == entry.kind)
+        if (match < 0 && !used[i] && reads[i].tag == entry.tag &&
+            attr_end_kind(reads[i].status) == entry.kind && attr_end_place(entry, reads[i]))
           match = i;
       if (match >= 0) begin
         cel_tb_job job = reads[match];
         used[match] = 1;
-        if (entry.rung != job.cpl_rung || entry.detail != 0 || entry.memory != 0 ||
-            entry.page != job.frame_page(0))
-          problem = $sformatf("the end of %s, expected rung %0d page %08x", job.describe(),
-                              job.cpl_rung, job.frame_page(0));
+        if ((entry.kind != LOG_ABORTED && entry.rung != job.cpl_rung) || entry.detail != 0 ||
+            entry.memory != 0)
+          problem = $sformatf("the end of %s, expected rung %0d", job.describe(), job.cpl_rung);
       end else begin
         int raiser = attr_raiser(entry, attr_seen_cycle[s], reads, used);
         if (raiser < 0) begin
