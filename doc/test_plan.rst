@@ -332,19 +332,23 @@ Top-level tests
        Some read must climb past rung 0.
    * - ``tb-err-attribution``
      - the job of every log entry while job slots are handed on at once. Write jobs held behind
-       a channel that takes no codeword fill every job slot but 12 (6 in the small build), so a
+       a channel that takes no codeword fill every job slot but 24 (10 in the small build), so a
        slot freed by a completion can only go to the next read, and at least 16 more
        descriptors stay queued. 400 reads (300 in the small build) of pages on the other
        channels, each on another die than the reads placed next to it, end ``BUS_ERROR`` on a
-       refused data write, half of them on noiseless dies that bypass the decoders. One
+       refused data write, half of them on noiseless dies that bypass the decoders, and every
+       4,000 cycles ``ABORT_CHAN`` ends the reads in flight on those channels at once. One
        corrected flip in every word of the code copies of the precheck, the checker and each
        tier-1 engine and in every hard-read plane keeps many log sources reporting while the
        reads end, and firmware pops the log throughout. Every end entry must carry the tag and
-       page (frame 0) of the read that completed with that status, and every other entry must
-       name a read whose channel, die and page it carries. At least 10 ends must be logged,
-       ``STATUS`` must show every job slot held at some point, and the held writes must then
-       complete ``OK``. A first read alone gives the cycles from its end entry's log write to
-       its completion's response.
+       page (frame 0) of the read that completed with that status (zeros in place of the
+       channel, die and page for an abort of a read not yet handed on), and every other entry
+       must name a read whose channel, die and page it carries. At least 10 ends must be
+       logged, ``STATUS`` must show every job slot held at some point, and the held writes must
+       then complete ``OK``. A first read alone gives the cycles from its end entry's log write
+       to its completion's response. ``+ATTR_READS``, ``+ATTR_FREE``, ``+ATTR_ABORT_EVERY``
+       (0 for none), ``+ATTR_FLOOD`` (0 for no flips) and ``+ATTR_HOLD_READS`` (reads of a
+       channel that returns no data in place of the held writes) change the run.
    * - ``tb-ram-ecc``
      - one and then two flipped bits, placed by the RAM hook on the next read of a RAM drawn from
        each memory class: frame-buffer banks, tier-1 edge memories, tier-1 channel and decision
