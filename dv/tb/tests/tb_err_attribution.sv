@@ -54,6 +54,8 @@ task automatic attr_read_head(output log_entry_t entry, output bit valid);
   entry.memory = int'(head0[29:24]);
 endtask
 
+// The pause after each pop gives APB to the doorbells, aborts and completion-ring updates, which
+// a full log would otherwise hold off for as long as it stays full.
 task automatic attr_pop_all();
   bit valid = 1;
   while (valid) begin
@@ -63,6 +65,7 @@ task automatic attr_pop_all();
       attr_seen.push_back(entry);
       attr_seen_cycle.push_back(cycle);
       u_apb.write_ok(REG_LOG_CTRL, 1);
+      wait_cycles(4);
     end
   end
 endtask
