@@ -283,14 +283,16 @@ Top-level tests
        within one step of an offset with the fewest errors. Every read after the 16th of each die
        must count, the counted reads must hold all three page types, and 95% of them must be
        within one step. At full length (``tb-rl-tracker-full``) at least 1,000 reads must count.
-       The short run may take 8,000,000 cycles and the full run 20,000,000 (``+MAX_CYCLES``),
-       against the bench's 3,000,000 for every other test. ``trk_check.py`` then replays every
+       The large build's short run may take 360,000 cycles, the small build's 8,000,000 and
+       the full runs 20,000,000 (``+MAX_CYCLES``), against the bench's 3,000,000 for every
+       other test. ``trk_check.py`` then replays every
        hard read and success of the run through ``rl_tracker.py`` and compares the die's
        predicted offset with every rung-0 request. The two frames of a small-build sector may
        report in either order, so every order the ladder allows is tried and the states are
        narrowed by the next request. An adopted retry offset is checked by the rung-0 request
        that follows it, so the check also fails when no adoption came before a later read of its
-       die. The bench prints the counted reads within one step by level and page type.
+       die. It runs even when the bench has failed the target. The bench prints the counted reads
+       within one step by level and page type.
    * - ``tb-rl-tracker-ladder``
      - design review finding 10: two pages on one die at 520 mV of retention loss climb the whole
        ladder with R = 4 and the tracker enabled. During the first, ``RL_OFFSET`` is written once
@@ -453,17 +455,17 @@ fault it is written for:
        the rewrite. The timed groups keep their pages, so the switch-cost bound and its
        sensitivity check are those of the full run.
    * - ``rl-tracker``
-     - 20 pages per die and retention level instead of 48 (``TB_TRK_SHORT_READS``), so 128 reads
-       count instead of 1,024. The small build reads die 0 of each level only
-       (``TB_TRK_SMALL_SHORT_DIES``, plusarg ``+TRK_DIES``), 80 reads of which 16 count.
+     - the first 20 pages of die 0 of each retention level instead of 48 pages of all eight
+       dies (``TB_TRK_SHORT_READS``, ``TB_TRK_SHORT_DIES``, plusarg ``+TRK_DIES``), 80 reads of
+       which 16 count instead of 1,024. The large build's run takes 275,636 cycles on seed 1.
      - every die read still starts at offset 0 with 16 uncounted reads to converge, and the
-       counted reads are held to the same 95% share, which in the small build leaves no read
-       more than one step from the best. With the enable bit of ``TRACKER`` clear every offset
+       counted reads are held to the same 95% share, which leaves no read more than one step
+       from the best. With the enable bit of ``TRACKER`` clear every offset
        stays at 0, at least three steps from the best level of every page at 180 and 240 mV
        (best offsets −8 to −4 on seed 1), so at most the counted reads at 60 and 120 mV can be
-       within one step, half of them. In the small build the first reads at 180 and 240 mV
-       still succeed at a retry rung, and five adopted offsets are checked by the read after
-       them on seed 1.
+       within one step, half of them. The first reads at 180 and 240 mV still succeed at a
+       retry rung, and the read after them checks five adopted offsets in the small build and
+       three in the large one on seed 1.
    * - ``gc-guard``
      - host and GC rings of 8 and 16 entries instead of 16 and 32
      - each phase still fills both rings, wraps them and ends on a GC descriptor, and
