@@ -283,14 +283,16 @@ Top-level tests
        within one step of an offset with the fewest errors. Every read after the 16th of each die
        must count, the counted reads must hold all three page types, and 95% of them must be
        within one step. At full length (``tb-rl-tracker-full``) at least 1,000 reads must count.
-       The short run may take 8,000,000 cycles and the full run 20,000,000 (``+MAX_CYCLES``),
-       against the bench's 3,000,000 for every other test. ``trk_check.py`` then replays every
+       The large build's short run may take 360,000 cycles, the small build's 8,000,000 and
+       the full runs 20,000,000 (``+MAX_CYCLES``), against the bench's 3,000,000 for every
+       other test. ``trk_check.py`` then replays every
        hard read and success of the run through ``rl_tracker.py`` and compares the die's
        predicted offset with every rung-0 request. The two frames of a small-build sector may
        report in either order, so every order the ladder allows is tried and the states are
        narrowed by the next request. An adopted retry offset is checked by the rung-0 request
        that follows it, so the check also fails when no adoption came before a later read of its
-       die. The bench prints the counted reads within one step by level and page type.
+       die. It runs even when the bench has failed the target. The bench prints the counted reads
+       within one step by level and page type.
    * - ``tb-rl-tracker-ladder``
      - design review finding 10: two pages on one die at 520 mV of retention loss climb the whole
        ladder with R = 4 and the tracker enabled. During the first, ``RL_OFFSET`` is written once
@@ -330,6 +332,25 @@ Top-level tests
        scoreboard's count of the completions after the clear, where a completion within 1,000
        cycles of the clear may fall on either side, and a second clear leaves every count at 0.
        Some read must climb past rung 0.
+   * - ``tb-err-attribution``
+     - the job of every log entry while job slots are handed on at once. Write jobs held behind
+       a channel that takes no codeword fill every job slot but 24 (10 in the small build), so a
+       slot freed by a completion can only go to the next read, and at least 16 more
+       descriptors stay queued. 400 reads (300 in the small build) of pages on the other
+       channels, each on another die than the reads placed next to it, end ``BUS_ERROR`` on a
+       refused data write, half of them on noiseless dies that bypass the decoders, and every
+       4,000 cycles ``ABORT_CHAN`` ends the reads in flight on those channels at once. One
+       corrected flip in every word of the code copies of the precheck, the checker and each
+       tier-1 engine and in every hard-read plane keeps many log sources reporting while the
+       reads end, and firmware pops the log throughout. Every end entry must carry the tag and
+       page (frame 0) of the read that completed with that status (zeros in place of the
+       channel, die and page for an abort of a read not yet handed on), and every other entry
+       must name a read whose channel, die and page it carries. At least 10 ends must be
+       logged, ``STATUS`` must show every job slot held at some point, and the held writes must
+       then complete ``OK``. A first read alone gives the cycles from its end entry's log write
+       to its completion's response. ``+ATTR_READS``, ``+ATTR_FREE``, ``+ATTR_ABORT_EVERY``
+       (0 for none), ``+ATTR_FLOOD`` (0 for no flips) and ``+ATTR_HOLD_READS`` (reads of a
+       channel that returns no data in place of the held writes) change the run.
    * - ``tb-ram-ecc``
      - one and then two flipped bits, placed by the RAM hook on the next read of a RAM drawn from
        each memory class: frame-buffer banks, tier-1 edge memories, tier-1 channel and decision
@@ -379,7 +400,8 @@ The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-sm
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
-``rl-tracker-ladder``, ``err-log``, ``log-stats``, ``ram-ecc`` and ``ram-ecc-sweep``. The bench
+``rl-tracker-ladder``, ``err-log``, ``log-stats``, ``err-attribution``, ``ram-ecc`` and
+``ram-ecc-sweep``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
@@ -584,17 +606,17 @@ fault it is written for:
        the rewrite. The timed groups keep their pages, so the switch-cost bound and its
        sensitivity check are those of the full run.
    * - ``rl-tracker``
-     - 20 pages per die and retention level instead of 48 (``TB_TRK_SHORT_READS``), so 128 reads
-       count instead of 1,024. The small build reads die 0 of each level only
-       (``TB_TRK_SMALL_SHORT_DIES``, plusarg ``+TRK_DIES``), 80 reads of which 16 count.
+     - the first 20 pages of die 0 of each retention level instead of 48 pages of all eight
+       dies (``TB_TRK_SHORT_READS``, ``TB_TRK_SHORT_DIES``, plusarg ``+TRK_DIES``), 80 reads of
+       which 16 count instead of 1,024. The large build's run takes 275,636 cycles on seed 1.
      - every die read still starts at offset 0 with 16 uncounted reads to converge, and the
-       counted reads are held to the same 95% share, which in the small build leaves no read
-       more than one step from the best. With the enable bit of ``TRACKER`` clear every offset
+       counted reads are held to the same 95% share, which leaves no read more than one step
+       from the best. With the enable bit of ``TRACKER`` clear every offset
        stays at 0, at least three steps from the best level of every page at 180 and 240 mV
        (best offsets −8 to −4 on seed 1), so at most the counted reads at 60 and 120 mV can be
-       within one step, half of them. In the small build the first reads at 180 and 240 mV
-       still succeed at a retry rung, and five adopted offsets are checked by the read after
-       them on seed 1.
+       within one step, half of them. The first reads at 180 and 240 mV still succeed at a
+       retry rung, and the read after them checks five adopted offsets in the small build and
+       three in the large one on seed 1.
    * - ``gc-guard``
      - host and GC rings of 8 and 16 entries instead of 16 and 32
      - each phase still fills both rings, wraps them and ends on a GC descriptor, and
