@@ -241,6 +241,52 @@ module cel_tb_top;
     );
   end
 
+  cel_tb_cov u_cov (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_irq        (irq),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pready     (pready),
+      .i_prdata     (prdata),
+      .i_pslverr    (pslverr),
+      .i_arvalid    (axi_arvalid),
+      .i_arready    (axi_arready),
+      .i_arid       (axi_arid),
+      .i_araddr     (axi_araddr),
+      .i_awvalid    (axi_awvalid),
+      .i_awready    (axi_awready),
+      .i_awid       (axi_awid),
+      .i_awaddr     (axi_awaddr),
+      .i_wvalid     (axi_wvalid),
+      .i_wready     (axi_wready),
+      .i_rvalid     (axi_rvalid),
+      .i_rready     (axi_rready),
+      .i_rid        (axi_rid),
+      .i_rresp      (axi_rresp),
+      .i_rlast      (axi_rlast),
+      .i_bvalid     (axi_bvalid),
+      .i_bready     (axi_bready),
+      .i_bid        (axi_bid),
+      .i_bresp      (axi_bresp),
+      .i_rreq_valid (rreq_valid),
+      .i_rreq_ready (rreq_ready),
+      .i_rreq_id    (rreq_id),
+      .i_rreq_die   (rreq_die),
+      .i_rreq_page  (rreq_page),
+      .i_rreq_offset(rreq_offset),
+      .i_rreq_soft  (rreq_soft),
+      .i_rd_tvalid  (rd_tvalid),
+      .i_rd_tready  (rd_tready),
+      .i_rd_tlast   (rd_tlast),
+      .i_rd_tid     (rd_tid),
+      .i_wr_tvalid  (wr_tvalid),
+      .i_wr_tready  (wr_tready)
+  );
+
   // environment
   string test_name;
   string cases_dir;
@@ -376,6 +422,7 @@ module cel_tb_top;
                    "completion written to slot %0d of a full ring, head %0d", cq_head, cq_released
                    ));
         sb.completion(entry);
+        u_cov.completion(entry);
         if ((cq_head + (1 << cq_log2) - cq_released) % (1 << cq_log2) + 1 > cq_fill_max)
           cq_fill_max = (cq_head + (1 << cq_log2) - cq_released) % (1 << cq_log2) + 1;
         cq_head = (cq_head + 1) % (1 << cq_log2);

@@ -10,7 +10,7 @@ TB_RTL_LIST := rtl/cel_large.f
 TB_SMALL_RTL_LIST := rtl/cel_small.f
 TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_ram_fault_pkg.sv dv/tb/cel_tb_apb.sv \
 	dv/tb/cel_tb_axi_mem.sv dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_ram_fault_1rw.sv \
-	dv/tb/cel_tb_ram_fault_1r1w.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_top.sv \
+	dv/tb/cel_tb_ram_fault_1r1w.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_cov.sv dv/tb/cel_tb_top.sv \
 	dv/tb/cel_tb_ram_fault.cpp
 TB_INCLUDES := $(wildcard dv/tb/tests/*.sv) dv/tb/cel_tb_ram_fault_body.svh
 TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
@@ -61,7 +61,7 @@ $(TB_PROBE_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) dv/tb/cel_tb_hook_probe
 	  || { tail -40 $(TB_PROBE_DIR)/build.log; exit 1; }
 
 tb-hook-probe: $(TB_PROBE_BIN)
-	$(TB_PROBE_BIN) > $(TB_PROBE_DIR)/tb-hook-probe.log 2>&1; status=$$?; \
+	$(TB_PROBE_BIN) $(call TB_COV_FILE,$(TB_PROBE_DIR),tb-hook-probe) > $(TB_PROBE_DIR)/tb-hook-probe.log 2>&1; status=$$?; \
 	  cat $(TB_PROBE_DIR)/tb-hook-probe.log; exit $$status
 
 # register file and code table through the top, no job submitted
@@ -98,6 +98,9 @@ TB_VFLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style --x-assign
 	--x-initial unique --timescale 1ns/1ps -Idv/tb --output-split 5000 --output-split-cfuncs 1000 \
 	--output-groups 0 --hierarchical $(TB_HIER)
 TB_VSOURCES = $(TB_SOURCES) dv/unit/t1/tb_t1_engine.sv
+# the covergroups of the bench and the line and branch points of the RTL, both read by make coverage
+TB_COV_VFLAGS ?= --coverage-user --coverage-line dv/tb/cel_tb_cov.vlt
+TB_VFLAGS += $(TB_COV_VFLAGS)
 TB_CXX_OPT := OPT_FAST=-O1
 
 # Verilator runs the block's verilation and the top's one after the other, then make compiles
@@ -127,16 +130,19 @@ define TB_COMPILE
 		|| { tail -40 $(1)/build.log; exit 1; }
 endef
 
-$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER)
+$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt
 	$(call TB_COMPILE,$(TB_DIR),$(TB_RTL_LIST))
 
-$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER)
+$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt
 	$(call TB_COMPILE,$(TB_SMALL_DIR),$(TB_SMALL_RTL_LIST))
+
+# coverage data of one run: $(1) bench folder, $(2) target name
+TB_COV_FILE = +verilator+coverage+file+$(1)/$(2).cov.dat
 
 # one test run: $(1) bench folder, $(2) target name, $(3) test name, $(4) set for the full length
 TB_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log $(if $(4),,$(TB_SHORT_$(3))) \
+	+JOB_LOG=$(1)/$(2).job.log $(call TB_COV_FILE,$(1),$(2)) $(if $(4),,$(TB_SHORT_$(3))) \
 	> $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # read tests check the codewords they programmed, then every read job against the read-path model
@@ -211,7 +217,7 @@ TB_TRK_WORD = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv/model'); 
 # $(1) bench folder, $(2) target name, $(3) test name, $(4) more plusargs
 TB_TRK_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log +TRK_LOG=$(1)/$(2).trk.log \
+	+JOB_LOG=$(1)/$(2).job.log +TRK_LOG=$(1)/$(2).trk.log $(call TB_COV_FILE,$(1),$(2)) \
 	+TRACKER=$(TB_TRK_WORD) $(4) > $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # make test reads the first TB_TRK_SHORT_READS pages of every die of each level, in the small
