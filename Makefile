@@ -8,7 +8,10 @@ VERILATOR ?= verilator
 # benches whose run is short against their C++ compile set SIM_CXX_OPT to -O0 in their fragment
 SIM_CXX_OPT ?= -O1
 VFLAGS_SIM = --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
-  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 0
+  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 0 \
+  $(SIM_COV_VFLAGS)
+# make coverage-unit sets the line coverage flag
+SIM_COV_VFLAGS ?=
 
 export TMPDIR := /tmp
 
@@ -33,6 +36,7 @@ PROVE_LONG_TARGETS :=
 -include dv/model/model.mk
 -include dv/mutants/mutants.mk
 -include $(sort $(wildcard dv/formal/*.mk))
+-include dv/coverage.mk
 
 ci: lint elab test formal mutants
 
