@@ -834,6 +834,7 @@ module cel_tb_top;
   `include "tests/tb_read_ladder_ecc.sv"
   `include "tests/tb_ram_fault.sv"
   `include "tests/tb_ram_ecc.sv"
+  `include "tests/tb_trk_freeze.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -1115,6 +1116,14 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_ram_ecc_sweep();
+      finish_test();
+    end
+
+  initial
+    if (selected("trk-freeze")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_trk_freeze();
       finish_test();
     end
 

@@ -291,3 +291,17 @@ $(addprefix tb-,$(TB_ECC_TESTS)): tb-%: $(TB_BIN)
 $(addprefix tb-small-,$(TB_ECC_TESTS)): tb-small-%: $(TB_SMALL_BIN)
 	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
 	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log
+
+# the tracker frozen and its offset written by firmware with reads of the die in flight, both
+# builds; the scoreboard checks every read and the test every offset against the interface chapter
+TB_FREEZE_TARGETS := tb-trk-freeze tb-small-trk-freeze
+TB_TESTS += $(TB_FREEZE_TARGETS)
+.PHONY: $(TB_FREEZE_TARGETS)
+
+tb-trk-freeze: $(TB_BIN)
+	$(call TB_TRK_RUN_IN,$(TB_DIR),tb-trk-freeze,trk-freeze)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-trk-freeze.enc.log
+
+tb-small-trk-freeze: $(TB_SMALL_BIN)
+	$(call TB_TRK_RUN_IN,$(TB_SMALL_DIR),tb-small-trk-freeze,trk-freeze)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-trk-freeze.enc.log
