@@ -299,6 +299,13 @@ Top-level tests
        over APB) before its last retry. For both, the hard requests of each frame must be the
        base and then base + ``RETRY_TABLE[i]`` for each retry, each exactly once and in order,
        and the soft request must be at one of them.
+   * - ``tb-trk-freeze``
+     - twelve lower pages on one die at 160 mV of retention loss, read with the tracker enabled.
+       Once the first of six reads has been requested, ``TRACKER.enable`` is cleared, and the
+       die's offset must then stay where it was until every read has completed. The next read is
+       held in flight while firmware writes the die's ``RL_OFFSET``. ``RL_OFFSET`` must read back
+       the written value, the held read must keep the frozen offset as its base, and the five
+       reads submitted after the write must request rung 0 at the written offset.
    * - ``tb-err-log``
      - every kind of the log entry table, each raised alone and matched field by field (kind,
        detail, tier, channel, die, rung, tag, page and memory) with the entries the bench
@@ -379,7 +386,7 @@ The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-sm
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``read-all``, ``read-special``,
 ``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
-``rl-tracker-ladder``, ``err-log``, ``log-stats``, ``ram-ecc`` and ``ram-ecc-sweep``. The bench
+``rl-tracker-ladder``, ``trk-freeze``, ``err-log``, ``log-stats``, ``ram-ecc`` and ``ram-ecc-sweep``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
@@ -780,3 +787,135 @@ the file again and fails on a difference.
      - 0x4114
      - ``OK`` at rung 15, with ``RETRY_TABLE`` 2, 4, 6, 8, 10, 12, 14, 16, 3, 5, 7, 9, 11, 13, −7,
        0
+
+Coverage
+--------
+
+Both top-level benches are built with ``--coverage-user`` and ``--coverage-line``, so the runs of
+``make test`` and ``make test-large`` collect functional and code coverage with no build of their
+own. Each run writes its data next to its log, as ``<target>.cov.dat`` in the bench folder
+(plusarg ``+verilator+coverage+file+``). Line and branch points are counted in the RTL only,
+because ``dv/tb/cel_tb_cov.vlt`` turns them off in the bench files. The unit benches are built
+again with line coverage by ``make coverage-unit`` in ``build/cov-unit``, one target at a time,
+outside ``make test``.
+
+``make coverage`` merges the data files of every run of each bench folder with
+``verilator_coverage`` and writes ``build/coverage/report.txt`` through
+``dv/coverage_report.py``. A run counts when its log is in the folder, so the tests of a build
+must run before its report. ``COV_BENCHES`` selects the folders: ``small`` and ``large`` by
+default, ``unit-large`` and ``unit-small`` for the unit runs. The target fails when a run's data
+file is missing, empty or unparsable, when ``verilator_coverage`` fails, when a bin has no hit and
+no waiver, when the line or the branch coverage of a build is below 90%, and when a waiver has no
+reason or matches nothing.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The covergroups are in ``dv/tb/cel_tb_cov.sv``, a monitor instantiated in the bench. It samples
+what the bench itself sees: completion entries from the ring poller, the APB transfers of the
+firmware model (register writes and the data of every register read), the AXI channels of the
+memory model and the request, read-data and encoded-data streams of the channel models. Nothing
+is taken from inside the block. Verilator ignores ``binsof``, so every cross is plain and a
+cross bin that cannot occur is named in the waiver list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - bins
+     - sampled on
+   * - ``cg_completion``
+     - status × ring, status × opcode
+     - every completion entry
+   * - ``cg_ladder``
+     - rung class × status: rung 0, retries 1 to 4 and 5 to 15, soft rung with one and with two
+       soft reads, relaxed rung, and the dump (rung R + 2 with poison, soft data written)
+     - every read completion, with R and the soft count of the last ``LADDER`` write
+   * - ``cg_read_path``
+     - syndrome-weight skip to tier 2 and read again in a recovery slot (log kind 10, detail 0
+       and 1), erased page, zero-syndrome bypass (``OK`` at rung 0 with zero passes)
+     - log entries read from ``LOG_HEAD0``, read completions
+   * - ``cg_stop``
+     - cause (``ABORT_TAG``, ``ABORT_CHAN``, ``FLUSH``, timeout) × where the job was
+     - ``ABORTED`` and ``TIMEOUT`` completions
+   * - ``cg_stop_log``
+     - log kind 7 and 8 × the rung class in the entry
+     - log entries read from ``LOG_HEAD0``
+   * - ``cg_chan_reset``
+     - channel × requests retired by ``CHAN_RESET`` (none, one, 2 to 7, 8 or more), and a plane of
+       a retired request that arrives after the reset
+     - ``CHAN_RESET`` writes, read-data planes
+   * - ``cg_code_write``
+     - dimension or entry write accepted or refused × jobs in flight (none, on the same code, on
+       other codes only)
+     - code table writes
+   * - ``cg_memory``
+     - every memory number of the build × corrected and uncorrectable (log kinds 3 and 4)
+     - log entries read from ``LOG_HEAD0``
+   * - ``cg_axi_error``
+     - access kind (descriptor, payload, data, metadata, soft data, completion) × SLVERR and
+       DECERR
+     - AXI responses other than OKAY
+   * - ``cg_bus_stall``, ``cg_chan_stall``
+     - AR, AW, W, R and B held off, and read request, read data and encoded data held off on each
+       channel
+     - the first cycle of every stall
+   * - ``cg_tracker``
+     - offset steps of 1 to 7, adoption of a retry offset, a freeze (enable cleared) with reads in
+       flight, an ``RL_OFFSET`` write while a read of the die is in flight
+     - rung-0 read requests, completions at a retry rung, register writes
+   * - ``cg_log_drop``
+     - ``LOG_DROPPED`` reading 1, 2 to 15, 16 or more, and saturated
+     - ``LOG_DROPPED`` reads
+   * - ``cg_irq``
+     - each ``IRQ_STATUS`` cause × ``o_irq`` low and high
+     - ``IRQ_STATUS`` reads, once for each bit set
+
+The bench sees a job only through its descriptor fetch, the requests and planes of its page, its
+AXI accesses, its completion and the error log, so the place of a stopped job is the furthest of
+these that it had reached when the stop was written (at the completion for a timeout):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bin
+     - last seen
+     - where the job can be
+   * - ``queued``
+     - descriptor fetched, no read request
+     - the job manager or the sequencer's queue
+   * - ``reading``
+     - a read request whose planes have not all arrived
+     - waiting for the die or in transfer
+   * - ``first_read``
+     - every plane of the first hard read
+     - precheck, tier 1, waiting for tier 2 after a skip, in tier 2, or in the recovery queue
+   * - ``retry_read``
+     - every plane of a later hard read
+     - tier 1 or tier 2 in a recovery slot
+   * - ``soft_read``
+     - every plane of the soft read
+     - tier 2 on the soft or relaxed rung, or the soft data being written
+   * - ``write_queued``, ``write_payload``
+     - a write job before and after its first payload read
+     - the job manager, the encoder
+
+Tier 1, the wait for tier 2 and the wait for a recovery slot are not told apart after the first
+read, and neither are a frame in tier 2 and one whose soft data is being written. The log entry
+of a stopped job (``cg_stop_log``) adds the rung that the job manager recorded. The tracker's
+steps are the change of a die's offset between the rung-0 requests of two of its jobs with no
+firmware write in between, so two moves between the requests count as one step of their sum.
+
+Report
+~~~~~~
+
+The report has three parts for each build. The bin list gives the hit count of every bin, summed
+over instances, with ``GAP`` on a bin that no run reached and the reason of a waived bin. The
+table gives, for every RTL file, the line and branch points hit and their share. A point counts
+as hit when any instance of the module hits it, and waived points leave the share. The last part
+lists every point not hit and not waived as ``file:line`` with its kind (``block``, ``if``,
+``else``, ``case``). A summary line per build ends the report.
+
+``dv/coverage_waivers.txt`` holds one waiver a line: ``bin`` or ``code``, the builds it applies to
+(``small``, ``large``, ``unit-large``, ``unit-small``, or ``all``), the bin name or ``file:line``
+(a trailing ``*`` matches a prefix), and the reason why the bin or point cannot be reached.

@@ -89,7 +89,7 @@ def rtl_file(fields, root):
     return name if name.startswith("rtl/") else None
 
 
-def report_build(build, points, waivers, root, out):
+def report_build(build, points, waivers, root, out, kinds_seen):
     failures = []
 
     # covergroup bins, summed over instances
@@ -102,8 +102,8 @@ def report_build(build, points, waivers, root, out):
         name = re.sub(r"^u_cov\.", "", name)
         bins[name] = bins.get(name, 0) + count
     out.append(f"== {build}: covergroup bins")
-    if not bins:
-        failures.append(f"{build}: no covergroup bin in the data")
+    if bins:
+        kinds_seen.add("bin")
     hit = 0
     waived = 0
     for name in sorted(bins):
@@ -155,6 +155,8 @@ def report_build(build, points, waivers, root, out):
     out.append(f"== {build}: lines and branches per RTL file")
     if not rows:
         failures.append(f"{build}: no line or branch point of the RTL in the data")
+    else:
+        kinds_seen.add("code")
     out.append(f"{'file':<44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'waived':>6}")
     totals = [0, 0, 0, 0, 0]
     gaps = []
@@ -224,6 +226,7 @@ def main():
     try:
         waivers = read_waivers(args.waivers)
         names = []
+        kinds_seen = set()
         for spec in args.bench:
             name, sep, directory = spec.partition("=")
             if not sep:
@@ -237,12 +240,13 @@ def main():
             out.append(f"== {name}: {len(runs)} runs merged into {merged}")
             out.extend(f"   {os.path.basename(run)}" for run in runs)
             out.append("")
-            build_failures, summary = report_build(name, read_data(merged), waivers, root, out)
+            build_failures, summary = report_build(name, read_data(merged), waivers, root, out,
+                                                  kinds_seen)
             failures.extend(build_failures)
             summaries.append(summary)
         for waiver in waivers:
             reported = "all" in waiver["builds"] or set(waiver["builds"]) <= set(names)
-            if reported and not waiver["used"]:
+            if reported and waiver["kind"] in kinds_seen and not waiver["used"]:
                 failures.append(f"{waiver['where']}: waiver matches nothing: {waiver['point']}")
     except (CoverageError, OSError, UnicodeDecodeError) as error:
         print(f"FAIL: coverage: {error}")
