@@ -50,7 +50,6 @@ module cel_tb_cov
   // register offsets seen by the monitor
   localparam logic [15:0] REG_LADDER = 16'h218;
   localparam logic [15:0] REG_TRACKER = 16'h21C;
-  localparam logic [15:0] REG_RETRY_TABLE = 16'h500;
   localparam logic [15:0] REG_RL_OFFSET = 16'h600;
   localparam logic [15:0] REG_LOG_STATUS = 16'h700;
   localparam logic [15:0] REG_LOG_DROPPED = 16'h704;
@@ -331,8 +330,6 @@ module cel_tb_cov
 
   // what the bench has seen of each job, by tag
   typedef struct {
-    int hard_requests;
-    int soft_requests;
     int open_requests;
     int last_kind;
     longint unsigned last_hard_offset;
@@ -358,7 +355,6 @@ module cel_tb_cov
   bit retired[NUM_CHANNELS][int];
   logic [31:0] ladder_word = 32'h0000_2424;
   logic [31:0] tracker_word = 32'h0F44_0040;
-  int retry_offset[16];
   int last_first_offset[NUM_CHANNELS][DIES_PER_CHANNEL];
   bit first_offset_known[NUM_CHANNELS][DIES_PER_CHANNEL];
   int adopted_offset[NUM_CHANNELS][DIES_PER_CHANNEL];
@@ -366,7 +362,6 @@ module cel_tb_cov
   int last_stop_cause = -1;
 
   initial begin
-    foreach (retry_offset[i]) retry_offset[i] = 0;
     foreach (first_offset_known[c, d]) begin
       first_offset_known[c][d] = 0;
       adoption_pending[c][d] = 0;
@@ -380,8 +375,6 @@ module cel_tb_cov
   function automatic void view_touch(int unsigned tag);
     if (!jobs_seen.exists(tag)) begin
       job_view_t view;
-      view.hard_requests = 0;
-      view.soft_requests = 0;
       view.open_requests = 0;
       view.last_kind = -1;
       view.last_hard_offset = 0;
@@ -518,11 +511,9 @@ module cel_tb_cov
       ladder_word  = FRAMES_PER_SECTOR != 1 ? 32'h0000_2224 : 32'h0000_2424;
       tracker_word = 32'h0F44_0040;
     end else if (i_psel && i_penable && i_pready) begin
-      logic [15:0] addr = 16'(i_paddr);
+      automatic logic [15:0] addr = 16'(i_paddr);
       if (i_pwrite && !i_pslverr) begin
         if (addr == REG_LADDER) ladder_word = i_pwdata;
-        if (addr >= REG_RETRY_TABLE && addr < REG_RETRY_TABLE + 64)
-          retry_offset[(addr-REG_RETRY_TABLE)/4] = int'($signed(i_pwdata[7:0]));
         if (addr == REG_TRACKER) begin
           if (tracker_word[TRACKER_ENABLE] && !i_pwdata[TRACKER_ENABLE] && reads_in_flight())
             tracker_cov.sample(TRACK_FREEZE);
@@ -540,15 +531,15 @@ module cel_tb_cov
             end
       end
       if (i_pwrite && addr >= REG_RL_OFFSET && addr < REG_RL_OFFSET + 16'(32 * NUM_CHANNELS)) begin
-        int channel = int'(addr - REG_RL_OFFSET) / 32;
-        int die = (int'(addr - REG_RL_OFFSET) / 4) % 8;
+        automatic int channel = int'(addr - REG_RL_OFFSET) / 32;
+        automatic int die = (int'(addr - REG_RL_OFFSET) / 4) % 8;
         if (!i_pslverr && die_busy(channel, die)) tracker_cov.sample(TRACK_WRITE);
         first_offset_known[channel][die] = 0;
         adoption_pending[channel][die] = 0;
       end
       if (i_pwrite && (addr >= REG_CODE_ENTRY || (addr >= REG_CODE_DIMS &&
           addr < REG_CODE_DIMS + 16'(32 * NUM_CODES) && addr[4:0] == 5'h0))) begin
-        int code_id = addr >= REG_CODE_ENTRY ? int'(addr - REG_CODE_ENTRY) / 4096 :
+        automatic int code_id = addr >= REG_CODE_ENTRY ? int'(addr - REG_CODE_ENTRY) / 4096 :
             int'(addr - REG_CODE_DIMS) / 32;
         if (code_id < NUM_CODES) code_write_cov.sample(i_pslverr, code_users(code_id));
       end
@@ -557,8 +548,8 @@ module cel_tb_cov
           for (int b = 0; b < 10; b++) if (i_prdata[b]) irq_cov.sample(b, i_irq);
         if (addr == REG_LOG_DROPPED && i_prdata != 0) log_drop_cov.sample(longint'(i_prdata));
         if (addr == REG_LOG_HEAD0 && i_prdata[31]) begin
-          int kind = int'(i_prdata[3:0]);
-          int detail = int'(i_prdata[7:4]);
+          automatic int kind = int'(i_prdata[3:0]);
+          automatic int detail = int'(i_prdata[7:4]);
           if (kind == KIND_CORRECTED || kind == KIND_UNCORRECTABLE)
             memory_cov.sample(int'(i_prdata[29:24]), kind);
           if (kind == KIND_SKIP)
@@ -571,7 +562,7 @@ module cel_tb_cov
   end
 
   // read requests and the planes that answer them; a stall is sampled in its first cycle
-  logic [2:0] chan_stalled[NUM_CHANNELS];
+  logic [2:0] chan_stalled[NUM_CHANNELS] = '{default: '0};
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_chan
     always @(posedge i_clk) begin
@@ -584,10 +575,10 @@ module cel_tb_cov
         end
       end else begin
         if (i_rreq_valid[c] && i_rreq_ready[c]) begin
-          cel_tb_job job = sb.find_read(c, int'(i_rreq_die[c]), i_rreq_page[c]);
-          request_view_t request;
-          int die = int'(i_rreq_die[c]);
-          int offset = int'($signed(i_rreq_offset[c]));
+          automatic cel_tb_job job = sb.find_read(c, int'(i_rreq_die[c]), i_rreq_page[c]);
+          automatic request_view_t request;
+          automatic int die = int'(i_rreq_die[c]);
+          automatic int offset = int'($signed(i_rreq_offset[c]));
           request.tag = -1;
           request.kind = KIND_FIRST;
           request.planes_left = 1 + int'(i_rreq_soft[c]);
@@ -596,13 +587,11 @@ module cel_tb_cov
             request.tag = int'(job.tag);
             if (i_rreq_soft[c] != 0) begin
               request.kind = KIND_SOFT;
-              jobs_seen[job.tag].soft_requests++;
             end else begin
-              longint unsigned key = {31'd0, job.tag, i_rreq_page[c][31]};
+              automatic longint unsigned key = {31'd0, job.tag, i_rreq_page[c][31]};
               if (!hard_seen.exists(key)) hard_seen[key] = 0;
               request.kind = hard_seen[key] == 0 ? KIND_FIRST : KIND_RETRY;
               hard_seen[key]++;
-              jobs_seen[job.tag].hard_requests++;
               jobs_seen[job.tag].last_hard_offset = longint'(offset);
             end
             jobs_seen[job.tag].open_requests++;
@@ -612,7 +601,7 @@ module cel_tb_cov
           // moves of the die's offset between the first reads of its jobs
           if (request.kind == KIND_FIRST && die < DIES_PER_CHANNEL) begin
             if (first_offset_known[c][die] && offset != last_first_offset[c][die]) begin
-              int change = offset - last_first_offset[c][die];
+              automatic int change = offset - last_first_offset[c][die];
               if (adoption_pending[c][die] && offset == adopted_offset[c][die])
                 tracker_cov.sample(TRACK_ADOPTION);
               else if (change >= -7 && change <= 7) tracker_cov.sample(change < 0 ? -change : change);
@@ -626,12 +615,12 @@ module cel_tb_cov
         end
 
         if (i_rd_tvalid[c] && i_rd_tready[c] && i_rd_tlast[c]) begin
-          int id = int'(i_rd_tid[c]);
-          if (retired[c].exists(id)) chan_reset_cov.sample(c, 0, 1);
+          automatic int id = int'(i_rd_tid[c]);
+          if (retired[c].exists(id)) chan_reset_cov.sample(c, -1, 1);
           if (requests_seen[c].exists(id)) begin
             requests_seen[c][id].planes_left--;
             if (requests_seen[c][id].planes_left <= 0) begin
-              int tag = requests_seen[c][id].tag;
+              automatic int tag = requests_seen[c][id].tag;
               if (tag >= 0 && jobs_seen.exists(tag) && jobs_seen[tag].open_requests > 0)
                 jobs_seen[tag].open_requests--;
               requests_seen[c].delete(id);
@@ -639,14 +628,14 @@ module cel_tb_cov
           end
         end
 
-        chan_stalled[c] = {i_wr_tvalid[c] && !i_wr_tready[c], i_rd_tvalid[c] && !i_rd_tready[c],
-                            i_rreq_valid[c] && !i_rreq_ready[c]};
         if (i_rreq_valid[c] && !i_rreq_ready[c] && !chan_stalled[c][STREAM_RREQ])
           chan_stall_cov.sample(STREAM_RREQ, c);
         if (i_rd_tvalid[c] && !i_rd_tready[c] && !chan_stalled[c][STREAM_RDATA])
           chan_stall_cov.sample(STREAM_RDATA, c);
         if (i_wr_tvalid[c] && !i_wr_tready[c] && !chan_stalled[c][STREAM_WDATA])
           chan_stall_cov.sample(STREAM_WDATA, c);
+        chan_stalled[c] = {i_wr_tvalid[c] && !i_wr_tready[c], i_rd_tvalid[c] && !i_rd_tready[c],
+                           i_rreq_valid[c] && !i_rreq_ready[c]};
       end
     end
   end
@@ -668,9 +657,9 @@ module cel_tb_cov
       if (i_arvalid && i_arready) read_addr[int'(i_arid)].push_back(longint'(i_araddr));
       if (i_awvalid && i_awready) write_addr[int'(i_awid)].push_back(longint'(i_awaddr));
       if (i_rvalid && i_rready) begin
-        int id = int'(i_rid);
+        automatic int id = int'(i_rid);
         if (i_rresp != RESP_OKAY && !read_error_seen[id] && read_addr[id].size() != 0) begin
-          int access = access_of(read_addr[id][0], 1'b0);
+          automatic int access = access_of(read_addr[id][0], 1'b0);
           if (access != ACCESS_OTHER) axi_error_cov.sample(access, int'(i_rresp));
           read_error_seen[id] = 1;
         end
@@ -680,11 +669,11 @@ module cel_tb_cov
         end
       end
       if (i_bvalid && i_bready) begin
-        int id = int'(i_bid);
+        automatic int id = int'(i_bid);
         if (write_addr[id].size() != 0) begin
-          longint unsigned addr = write_addr[id].pop_front();
+          automatic longint unsigned addr = write_addr[id].pop_front();
           if (i_bresp != RESP_OKAY) begin
-            int access = access_of(addr, 1'b1);
+            automatic int access = access_of(addr, 1'b1);
             if (access != ACCESS_OTHER) axi_error_cov.sample(access, int'(i_bresp));
           end
         end
