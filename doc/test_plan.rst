@@ -796,9 +796,14 @@ Both top-level benches are built with ``--coverage-user`` and ``--coverage-line`
 ``make test`` and ``make test-large`` collect functional and code coverage with no build of their
 own. Each run writes its data next to its log, as ``<target>.cov.dat`` in the bench folder
 (plusarg ``+verilator+coverage+file+``). Line and branch points are counted in the RTL only,
-because ``dv/tb/cel_tb_cov.vlt`` turns them off in the bench files. The unit benches are built
-again with line coverage by ``make coverage-unit`` in ``build/cov-unit``, one target at a time,
-outside ``make test``.
+because ``dv/tb/cel_tb_cov.vlt`` turns them off in the bench files. The benches have a main of
+their own (``dv/tb/cel_tb_main.cpp``) that writes the data before the final processes run,
+because the final process of the hierarchical tier-1 block deletes the block's model and its
+counters. A run that ends in ``$fatal`` writes no data.
+
+The unit benches are built again with line coverage by ``make coverage-unit`` in
+``build/cov-unit``, one target at a time, outside ``make test``. The tier-1 unit bench is built
+with the generated main and no coverage, so the engine's points come from the top-level benches.
 
 ``make coverage`` merges the data files of every run of each bench folder with
 ``verilator_coverage`` and writes ``build/coverage/report.txt`` through

@@ -15,20 +15,19 @@ coverage:
 
 # The unit benches are built again with line coverage in a folder of their own, one target at a
 # time, because a bench without the file plusarg writes coverage.dat into the working folder. A
-# target that runs its bench twice keeps the data of its last run. The tier-1 bench already
-# carries the top-level bench's options and names its own files.
+# target that runs its bench twice keeps the data of its last run. The tier-1 bench is left out:
+# it is a hierarchical build with the generated main, whose coverage write at exit reads the
+# counters of the block's deleted model, so the engine is measured in the top-level benches.
 COV_UNIT_BUILD := $(BUILD)/cov-unit/build
+COV_UNIT_TESTS := $(filter-out test-t1-%,$(UNIT_TESTS))
 coverage-unit:
 	@mkdir -p $(COV_BENCH_unit-large) $(COV_BENCH_unit-small)
-	@rc=0; for target in $(UNIT_TESTS); do \
+	@rc=0; for target in $(COV_UNIT_TESTS); do \
 	  case $$target in *-small) group=small;; *) group=large;; esac; \
 	  folder=$(BUILD)/cov-unit/$$group; \
-	  rm -f coverage.dat $(COV_UNIT_BUILD)/t1-*/*.cov.dat; \
+	  rm -f coverage.dat; \
 	  echo "coverage-unit: $$target"; \
 	  $(MAKE) --no-print-directory BUILD=$(COV_UNIT_BUILD) SIM_COV_VFLAGS=--coverage-line \
 	    $$target > $$folder/$$target.log 2>&1 || { echo "FAIL: $$target"; rc=1; }; \
-	  if [ -f coverage.dat ]; then mv coverage.dat $$folder/$$target.cov.dat; \
-	  elif ls $(COV_UNIT_BUILD)/t1-*/*.cov.dat > /dev/null 2>&1; then \
-	    verilator_coverage --write $$folder/$$target.cov.dat $(COV_UNIT_BUILD)/t1-*/*.cov.dat \
-	      || rc=1; fi; \
+	  if [ -f coverage.dat ]; then mv coverage.dat $$folder/$$target.cov.dat; fi; \
 	done; exit $$rc

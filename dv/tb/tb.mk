@@ -61,7 +61,7 @@ $(TB_PROBE_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) dv/tb/cel_tb_hook_probe
 	  || { tail -40 $(TB_PROBE_DIR)/build.log; exit 1; }
 
 tb-hook-probe: $(TB_PROBE_BIN)
-	$(TB_PROBE_BIN) $(call TB_COV_FILE,$(TB_PROBE_DIR),tb-hook-probe) > $(TB_PROBE_DIR)/tb-hook-probe.log 2>&1; status=$$?; \
+	$(TB_PROBE_BIN) > $(TB_PROBE_DIR)/tb-hook-probe.log 2>&1; status=$$?; \
 	  cat $(TB_PROBE_DIR)/tb-hook-probe.log; exit $$status
 
 # register file and code table through the top, no job submitted
@@ -94,20 +94,22 @@ TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TB_LOCK ?=
 TB_HIER := dv/tb/cel_tb_hier.vlt
-TB_VFLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style --x-assign unique \
+TB_VFLAGS := --cc --exe --timing --assert -Wno-lint -Wno-style --x-assign unique \
 	--x-initial unique --timescale 1ns/1ps -Idv/tb --output-split 5000 --output-split-cfuncs 1000 \
 	--output-groups 0 --hierarchical $(TB_HIER)
 TB_VSOURCES = $(TB_SOURCES) dv/unit/t1/tb_t1_engine.sv
-# the covergroups of the bench and the line and branch points of the RTL, both read by make coverage
+# The top-level bench collects its covergroups and the line and branch points of the RTL for make
+# coverage. It has a main of its own, which writes the data before the final processes run: the
+# final process of the tier-1 block deletes the block's model, and with it the counters.
 TB_COV_VFLAGS ?= --coverage-user --coverage-line dv/tb/cel_tb_cov.vlt
-TB_VFLAGS += $(TB_COV_VFLAGS)
+TB_TOP_VFLAGS = $(if $(filter cel_tb_top,$(1)),$(TB_COV_VFLAGS) dv/tb/cel_tb_main.cpp,--main)
 TB_CXX_OPT := OPT_FAST=-O1
 
 # Verilator runs the block's verilation and the top's one after the other, then make compiles
 # the block's library and the bench in its own object folder.
 # $(1) object folder, $(2) file list, $(3) top module, $(4) executable, $(5) log
 define TB_VERILATE
-	verilator $(TB_VFLAGS) --top-module $(3) -f $(2) $(TB_VSOURCES) --Mdir $(1) -o $(4) \
+	verilator $(TB_VFLAGS) $(call TB_TOP_VFLAGS,$(3)) --top-module $(3) -f $(2) $(TB_VSOURCES) --Mdir $(1) -o $(4) \
 		> $(5) 2>&1 && \
 	$(MAKE) --no-print-directory -C $(1) -f V$(3)_hier.mk -j $(TB_JOBS) $(TB_CXX_OPT) \
 		hier_build >> $(5) 2>&1
@@ -130,10 +132,12 @@ define TB_COMPILE
 		|| { tail -40 $(1)/build.log; exit 1; }
 endef
 
-$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt
+$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt \
+	dv/tb/cel_tb_main.cpp
 	$(call TB_COMPILE,$(TB_DIR),$(TB_RTL_LIST))
 
-$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt
+$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt \
+	dv/tb/cel_tb_main.cpp
 	$(call TB_COMPILE,$(TB_SMALL_DIR),$(TB_SMALL_RTL_LIST))
 
 # coverage data of one run: $(1) bench folder, $(2) target name

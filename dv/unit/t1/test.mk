@@ -26,8 +26,7 @@ test-t1-large test-t1-small: test-t1-%: $(BUILD)/t1-%/obj/tb
 	  $(PYTHON) dv/unit/t1/t1_vectors.py $(BUILD)/t1-$*/$$suite.txt --suite $$suite \
 	    --z $(T1_Z_$*) || rc=1; \
 	  $(BUILD)/t1-$*/obj/tb +vectors=$(BUILD)/t1-$*/$$suite.txt +suite=$$suite \
-	    +verilator+rand+reset+2 +verilator+seed+$(T1_SEED) \
-	    +verilator+coverage+file+$(BUILD)/t1-$*/$$suite.cov.dat || rc=1; \
+	    +verilator+rand+reset+2 +verilator+seed+$(T1_SEED) || rc=1; \
 	done; exit $$rc
 
 model-t1:
