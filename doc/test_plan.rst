@@ -916,7 +916,9 @@ Report
 ~~~~~~
 
 The report has three parts for each build. The bin list gives the hit count of every bin, summed
-over instances, with ``GAP`` on a bin that no run reached and the reason of a waived bin. The
+over instances, with ``GAP`` on a bin that no run reached and the reason of a waived bin. Verilator
+numbers the bins of an array from 0, so ``retry[0]`` is rung 1 and ``frame_buffer[3]`` is
+memory 3. The
 table gives, for every RTL file, the line and branch points hit and their share. A point counts
 as hit when any instance of the module hits it, and waived points leave the share. The last part
 lists every point not hit and not waived as ``file:line`` with its kind (``block``, ``if``,
@@ -924,4 +926,4 @@ lists every point not hit and not waived as ``file:line`` with its kind (``block
 
 ``dv/coverage_waivers.txt`` holds one waiver a line: ``bin`` or ``code``, the builds it applies to
 (``small``, ``large``, ``unit-large``, ``unit-small``, or ``all``), the bin name or ``file:line``
-(a trailing ``*`` matches a prefix), and the reason why the bin or point cannot be reached.
+(``*`` matches any text), and the reason why the bin or point cannot be reached.

@@ -75,8 +75,8 @@ def waiver_for(waivers, kind, build, name):
         if waiver["kind"] != kind or ("all" not in waiver["builds"] and
                                       build not in waiver["builds"]):
             continue
-        if waiver["point"] == name or (waiver["point"].endswith("*") and
-                                       name.startswith(waiver["point"][:-1])):
+        pattern = ".*".join(re.escape(part) for part in waiver["point"].split("*"))
+        if re.fullmatch(pattern, name):
             waiver["used"] = True
             return waiver
     return None
