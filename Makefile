@@ -97,9 +97,8 @@ elab-top-%: rtl/cel_%.f
 
 # tests: every listed target runs; known failures are reported but do not fail the run
 # make test, which CI runs, takes the models, the unit tests and the small build's top-level
-# bench. The large build's top-level bench and its tier-1 unit bench, which takes the engine's
-# objects from the compile cache that the bench fills, run in make test-large, and make test-all
-# runs both. Each top-level bench is built once while the model and unit tests run, and its own
+# bench. The large build's top-level bench and its tier-1 unit bench run in make test-large, and
+# make test-all runs both. Each top-level bench is built once while the model and unit tests run, and its own
 # tests start after it, the longest targets of the durations table first.
 TB_SMALL_TESTS := $(filter tb-small-%,$(TB_TESTS))
 TB_LARGE_TESTS := $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS))

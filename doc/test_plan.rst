@@ -398,8 +398,7 @@ Test selections
 
 ``make test`` runs every model test, every unit test except ``test-t1-large``, and the
 small-build bench with its tests. ``make test-large`` builds the large bench and runs its tests
-and ``test-t1-large``, which takes the engine's objects from the compile cache that the large
-bench fills. ``make test-all`` runs both selections in one pass. Every selection reads the same
+and ``test-t1-large``. ``make test-all`` runs both selections in one pass. Every selection reads the same
 known-failure list and the same durations table.
 
 Short runs

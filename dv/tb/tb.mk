@@ -89,7 +89,7 @@ TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
 # lint belongs to its own target, so only lint and style warnings are off here
 # The tier-1 engine is a hierarchical block (dv/tb/cel_tb_hier.vlt), so its C++ is generated and
 # compiled once however many engines the build has. The tier-1 unit bench verilates the same
-# sources with the same options, so its engine block is the same C++ and comes from the cache.
+# sources without the coverage options, so its engine block is compiled apart from the bench's.
 # the generated code is compiled at -O1, because -O0 simulated the read path five times slower
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TB_LOCK ?=

@@ -13,8 +13,8 @@ MODEL_TESTS += model-t1
 
 .PHONY: test-t1-large test-t1-small model-t1
 
-# the engine is a hierarchical block verilated with the top-level bench's sources and options,
-# so this bench compiles only its own C++ once the top-level bench has filled the cache
+# the engine is a hierarchical block verilated with the top-level bench's sources and its options
+# other than coverage
 $(BUILD)/t1-%/obj/tb: rtl/cel_%.f $(T1_RTL) $(T1_TB) $(wildcard dv/tb/*.sv dv/tb/*.vlt)
 	@mkdir -p $(BUILD)/t1-$*
 	$(call TB_VERILATE,$(BUILD)/t1-$*/obj,rtl/cel_$*.f,tb_t1_engine,tb,$(BUILD)/t1-$*/build.log) \
