@@ -385,7 +385,7 @@ Small-build bench
 The same bench is also built from ``rtl/cel_small.f`` in its own folder (``tb-small-build``), and
 its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``write-buserr``, ``bad-desc``,
 ``code-rewrite``, ``abort``, ``irq``, ``fatal``, ``read-all``, ``read-special``,
-``read-abort``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
+``read-abort``, ``read-dead``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
 ``rl-tracker-ladder``, ``trk-freeze``, ``err-log``, ``log-stats``, ``ram-ecc`` and ``ram-ecc-sweep``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A

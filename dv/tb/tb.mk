@@ -28,7 +28,8 @@ TB_TARGETS := $(TB_WRITE_TARGETS) $(TB_MODEL_TARGETS) $(TB_READ_TARGETS)
 
 # tests of the small build (two channels, two frames per sector, Z = 128) on the same bench
 TB_SMALL_WRITE_TESTS := write-all reset write-buserr bad-desc code-rewrite abort irq fatal
-TB_SMALL_READ_TESTS := read-all read-special read-abort read-reset read-codes read-buserr read-ecc
+TB_SMALL_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
+	read-ecc
 TB_SMALL_READ_TESTS += $(TB_LADDER_TESTS)
 TB_SMALL_WRITE_TARGETS := $(addprefix tb-small-,$(TB_SMALL_WRITE_TESTS))
 TB_SMALL_READ_TARGETS := $(addprefix tb-small-,$(TB_SMALL_READ_TESTS))
