@@ -8,7 +8,10 @@ VERILATOR ?= verilator
 # benches whose run is short against their C++ compile set SIM_CXX_OPT to -O0 in their fragment
 SIM_CXX_OPT ?= -O1
 VFLAGS_SIM = --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
-  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 0
+  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 0 \
+  $(SIM_COV_VFLAGS)
+# make coverage-unit sets the line coverage flag
+SIM_COV_VFLAGS ?=
 
 export TMPDIR := /tmp
 
@@ -33,6 +36,7 @@ PROVE_LONG_TARGETS :=
 -include dv/model/model.mk
 -include dv/mutants/mutants.mk
 -include $(sort $(wildcard dv/formal/*.mk))
+-include dv/coverage.mk
 
 ci: lint elab test formal mutants
 
@@ -93,9 +97,8 @@ elab-top-%: rtl/cel_%.f
 
 # tests: every listed target runs; known failures are reported but do not fail the run
 # make test, which CI runs, takes the models, the unit tests and the small build's top-level
-# bench. The large build's top-level bench and its tier-1 unit bench, which takes the engine's
-# objects from the compile cache that the bench fills, run in make test-large, and make test-all
-# runs both. Each top-level bench is built once while the model and unit tests run, and its own
+# bench. The large build's top-level bench and its tier-1 unit bench run in make test-large, and
+# make test-all runs both. Each top-level bench is built once while the model and unit tests run, and its own
 # tests start after it, the longest targets of the durations table first.
 TB_SMALL_TESTS := $(filter tb-small-%,$(TB_TESTS))
 TB_LARGE_TESTS := $(filter-out $(TB_SMALL_TESTS),$(TB_TESTS))

@@ -10,7 +10,7 @@ TB_RTL_LIST := rtl/cel_large.f
 TB_SMALL_RTL_LIST := rtl/cel_small.f
 TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_ram_fault_pkg.sv dv/tb/cel_tb_apb.sv \
 	dv/tb/cel_tb_axi_mem.sv dv/tb/cel_tb_chan_seq.sv dv/tb/cel_tb_ram_fault_1rw.sv \
-	dv/tb/cel_tb_ram_fault_1r1w.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_top.sv \
+	dv/tb/cel_tb_ram_fault_1r1w.sv dv/tb/cel_tb_fb_fault.sv dv/tb/cel_tb_t2_fault.sv dv/tb/cel_tb_cov.sv dv/tb/cel_tb_top.sv \
 	dv/tb/cel_tb_ram_fault.cpp
 TB_INCLUDES := $(wildcard dv/tb/tests/*.sv) dv/tb/cel_tb_ram_fault_body.svh
 TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
@@ -27,8 +27,9 @@ TB_READ_TARGETS := $(addprefix tb-,$(TB_READ_TESTS))
 TB_TARGETS := $(TB_WRITE_TARGETS) $(TB_MODEL_TARGETS) $(TB_READ_TARGETS)
 
 # tests of the small build (two channels, two frames per sector, Z = 128) on the same bench
-TB_SMALL_WRITE_TESTS := write-all reset
-TB_SMALL_READ_TESTS := read-all read-special read-abort read-reset read-codes read-buserr read-ecc
+TB_SMALL_WRITE_TESTS := write-all reset write-buserr bad-desc code-rewrite abort irq fatal
+TB_SMALL_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
+	read-ecc
 TB_SMALL_READ_TESTS += $(TB_LADDER_TESTS)
 TB_SMALL_WRITE_TARGETS := $(addprefix tb-small-,$(TB_SMALL_WRITE_TESTS))
 TB_SMALL_READ_TARGETS := $(addprefix tb-small-,$(TB_SMALL_READ_TESTS))
@@ -89,22 +90,30 @@ TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
 # lint belongs to its own target, so only lint and style warnings are off here
 # The tier-1 engine is a hierarchical block (dv/tb/cel_tb_hier.vlt), so its C++ is generated and
 # compiled once however many engines the build has. The tier-1 unit bench verilates the same
-# sources with the same options, so its engine block is the same C++ and comes from the cache.
+# sources without the coverage options, so its engine block is compiled apart from the bench's.
 # the generated code is compiled at -O1, because -O0 simulated the read path five times slower
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TB_LOCK ?=
 TB_HIER := dv/tb/cel_tb_hier.vlt
-TB_VFLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style --x-assign unique \
+TB_VFLAGS := --cc --exe --timing --assert -Wno-lint -Wno-style --x-assign unique \
 	--x-initial unique --timescale 1ns/1ps -Idv/tb --output-split 5000 --output-split-cfuncs 1000 \
 	--output-groups 0 --hierarchical $(TB_HIER)
 TB_VSOURCES = $(TB_SOURCES) dv/unit/t1/tb_t1_engine.sv
+# With TB_COVERAGE set, the top-level bench collects its covergroups and the line and branch
+# points of the RTL for make coverage, so build it in a folder of its own (BUILD). It then has a
+# main of its own, which writes the data before the final processes run: the final process of the
+# tier-1 block deletes the block's model, and with it the counters. make test and make test-large
+# build the bench without coverage.
+TB_COVERAGE ?=
+TB_COV_VFLAGS := --coverage-user --coverage-line dv/tb/cel_tb_cov.vlt
+TB_TOP_VFLAGS = $(if $(and $(TB_COVERAGE),$(filter cel_tb_top,$(1))),$(TB_COV_VFLAGS) dv/tb/cel_tb_main.cpp,--main)
 TB_CXX_OPT := OPT_FAST=-O1
 
 # Verilator runs the block's verilation and the top's one after the other, then make compiles
 # the block's library and the bench in its own object folder.
 # $(1) object folder, $(2) file list, $(3) top module, $(4) executable, $(5) log
 define TB_VERILATE
-	verilator $(TB_VFLAGS) --top-module $(3) -f $(2) $(TB_VSOURCES) --Mdir $(1) -o $(4) \
+	verilator $(TB_VFLAGS) $(call TB_TOP_VFLAGS,$(3)) --top-module $(3) -f $(2) $(TB_VSOURCES) --Mdir $(1) -o $(4) \
 		> $(5) 2>&1 && \
 	$(MAKE) --no-print-directory -C $(1) -f V$(3)_hier.mk -j $(TB_JOBS) $(TB_CXX_OPT) \
 		hier_build >> $(5) 2>&1
@@ -127,16 +136,21 @@ define TB_COMPILE
 		|| { tail -40 $(1)/build.log; exit 1; }
 endef
 
-$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER)
+$(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt \
+	dv/tb/cel_tb_main.cpp
 	$(call TB_COMPILE,$(TB_DIR),$(TB_RTL_LIST))
 
-$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER)
+$(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt \
+	dv/tb/cel_tb_main.cpp
 	$(call TB_COMPILE,$(TB_SMALL_DIR),$(TB_SMALL_RTL_LIST))
+
+# coverage data of one run: $(1) bench folder, $(2) target name
+TB_COV_FILE = +verilator+coverage+file+$(1)/$(2).cov.dat
 
 # one test run: $(1) bench folder, $(2) target name, $(3) test name, $(4) set for the full length
 TB_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log $(if $(4),,$(TB_SHORT_$(3))) \
+	+JOB_LOG=$(1)/$(2).job.log $(call TB_COV_FILE,$(1),$(2)) $(if $(4),,$(TB_SHORT_$(3))) \
 	> $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # read tests check the codewords they programmed, then every read job against the read-path model
@@ -211,7 +225,7 @@ TB_TRK_WORD = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv/model'); 
 # $(1) bench folder, $(2) target name, $(3) test name, $(4) more plusargs
 TB_TRK_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log +TRK_LOG=$(1)/$(2).trk.log \
+	+JOB_LOG=$(1)/$(2).job.log +TRK_LOG=$(1)/$(2).trk.log $(call TB_COV_FILE,$(1),$(2)) \
 	+TRACKER=$(TB_TRK_WORD) $(4) > $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # make test reads the first TB_TRK_SHORT_READS pages of the first TB_TRK_SHORT_DIES dies of each
@@ -305,3 +319,16 @@ tb-err-attribution: $(TB_BIN)
 tb-small-err-attribution: $(TB_SMALL_BIN)
 	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-err-attribution,err-attribution)
 	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-err-attribution.enc.log
+# the tracker frozen and its offset written by firmware with reads of the die in flight, both
+# builds; the scoreboard checks every read and the test every offset against the interface chapter
+TB_FREEZE_TARGETS := tb-trk-freeze tb-small-trk-freeze
+TB_TESTS += $(TB_FREEZE_TARGETS)
+.PHONY: $(TB_FREEZE_TARGETS)
+
+tb-trk-freeze: $(TB_BIN)
+	$(call TB_TRK_RUN_IN,$(TB_DIR),tb-trk-freeze,trk-freeze)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-trk-freeze.enc.log
+
+tb-small-trk-freeze: $(TB_SMALL_BIN)
+	$(call TB_TRK_RUN_IN,$(TB_SMALL_DIR),tb-small-trk-freeze,trk-freeze)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-trk-freeze.enc.log
