@@ -34,6 +34,9 @@ SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|local
 # assertions, lint sinks and elaboration-time parameter checks are not logic
 ASSERTION = re.compile(r"assert property|assume property|cover property|^\s*a_\w+\s*:\s*$")
 NOT_LOGIC = re.compile(r"unused|\$error|\$fatal|g_bad|\|->|\|=>|\$stable|\$past")
+# A generate loop's bound only sets how many copies elaborate, and one copy more indexes past its
+# arrays, which the tools reject or prove unreachable, so those headers are not drawn.
+GENERATE_LOOP = re.compile(r"\bfor\s*\(\s*genvar\b")
 FIELDS = ["id", "file", "line", "old", "new", "test", "kind"]
 
 
@@ -53,7 +56,8 @@ def candidates(files, lines=None):
             if in_assertion:
                 in_assertion = ";" not in body.split("//")[0]
                 continue
-            if SKIP.search(body) or NOT_LOGIC.search(body) or not body.strip():
+            if SKIP.search(body) or NOT_LOGIC.search(body) or GENERATE_LOOP.search(body) \
+                    or not body.strip():
                 continue
             if seen[body.strip()] > 1 or (lines and not lines.search(body)):
                 continue
@@ -113,6 +117,9 @@ def main():
         picked += shuf(data, count - len(picked), "data-" + prefix)
         for path, number, old, new, kind in picked:
             rows.append([str(next_id), path, str(number), old.strip(), new.strip(), test, kind])
+            # a later unit of the same draw may cover this file again
+            taken.add((path, str(number)))
+            taken_text.add((path, old.strip()))
             next_id += 1
     with open(args.table, "w") as out:
         out.write("# deliberate test bugs: each row is applied to a copy of the tree, never to the"
