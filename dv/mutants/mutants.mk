@@ -18,12 +18,22 @@ mutant-proof-76:
 	$(MUTANT_PROVE) 76 --top cel_secded_enc --build small --slang=-Wno-error=index-oob
 
 # Row 65 changes a field that the sequencer stores and no later step reads, so the step's two
-# versions are compared on states that differ in that field wherever it is stale.
+# versions are compared on states that differ in that field wherever it is stale. The sequencer
+# around the step is then cut at its children and flip-flops, and its two copies must pass such
+# states between the step, the state and hold tables and the bypass register, equal elsewhere.
+MUTANT_CUT_65 := --top cel_recovery_seq --method cut \
+  --harness dv/mutants/cel_seq_hold_relation_pkg.sv \
+  --relate u_step.o_state:state u_step.i_state:state bypass_state_r.q:state bypass_state_r.d:state \
+  u_state_ram.o_rdata:state u_state_ram.i_wdata:state u_hold_ram.o_rdata:hold \
+  u_hold_ram.i_wdata:hold
+
 mutant-proof-65:
 	$(MUTANT_PROVE) 65 --top cel_seq_step --build large --method relational \
 	  --harness dv/formal/cel_seq_step_hold_proof.sv
 	$(MUTANT_PROVE) 65 --top cel_seq_step --build small --method relational \
 	  --harness dv/formal/cel_seq_step_hold_proof.sv
+	$(MUTANT_PROVE) 65 --build large $(MUTANT_CUT_65)
+	$(MUTANT_PROVE) 65 --build small $(MUTANT_CUT_65)
 
 # Tier 2's pass 1 is too wide for equiv_simple, so its miter goes to ABC. This takes about 8 and 3
 # minutes for the two builds and stays out of the unit tests.

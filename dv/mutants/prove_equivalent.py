@@ -12,8 +12,19 @@ The relational method is for a combinational module whose mutant differs at its 
 a value that its parent stores and that no later step reads. A harness module instantiates the
 two versions, renamed <top>_gold and <top>_gate, and drives o_equal, which SAT must prove always
 1, and o_identical, which SAT must show can be 0, so that the proof is not vacuous.
+
+The cut method checks the module around such a child, for a value that the child gives out and
+that the module only stores and gives back. Every child instance of the module and every
+flip-flop of its own is cut out, so that their outputs become free inputs and their inputs
+outputs, and the logic left is taken twice. The two copies see the same inputs but on the ports
+named by --relate, where the second copy sees the first one's value with the relation's free
+bits changed; each other output must be equal, and the outputs named by --relate must be related.
+With the child's own relational proof this shows, one cycle at a time, that the two versions of
+the module agree at their outputs. The module's children are taken to keep what they are given,
+and a RAM to return the word last written.
 """
 import argparse
+import json
 import os
 import re
 import subprocess
@@ -58,14 +69,70 @@ def read_script(listing, top, name, options):
             "design -stash %s\n" % (" ".join(options), listing, top, top, top, name, name))
 
 
+def cut_script(listing, top, options, netlist, ports):
+    # children and flip-flops become ports, and nothing that holds state may remain
+    return ("read_slang --ignore-assertions --keep-hierarchy %s -f %s --top %s\n"
+            "hierarchy -check -top %s\nproc\nopt_clean\ncd %s\n"
+            "expose -evert c:* t:$* %%d\nexpose -evert-dff t:$*dff*\ncd\nopt_clean\n"
+            "select -assert-none %s/t:$mem* %s/t:$*dff* %s/t:$*latch* %s/c:* t:$* %%d\n"
+            "rename %s %s_cut\nselect %s_cut\n"
+            "write_verilog -noattr -selected %s\nwrite_json -selected %s\n"
+            % (" ".join(options), listing, top, top, top, top, top, top, top, top, top, top,
+               netlist, ports))
+
+
+def cut_harness(top, ports, relate, package, target):
+    """Two copies of the cut module, with o_equal and o_identical."""
+    module = json.load(open(ports))["modules"]["%s_cut" % top]
+    names = module["ports"]
+    missing = [p for p in relate if p not in names]
+    if missing:
+        raise SystemExit("FAIL: the cut module has no port %s" % ", ".join(missing))
+    decls, gold, gate, equal, same = [], [], [], [], []
+    for index, (name, port) in enumerate(sorted(names.items())):
+        width = len(port["bits"])
+        local = "p%d_%s" % (index, re.sub(r"\W", "_", name))
+        if port["direction"] == "input":
+            decls.append("    input logic [%d:0] %s," % (width - 1, local))
+            gold.append("      .\\%s (%s)" % (name, local))
+            if name in relate:
+                decls.append("    input logic [FRAMES_PER_SECTOR-1:0] %s_free," % local)
+                gate.append("      .\\%s (%s_vary(%s, %s_free))"
+                            % (name, relate[name], local, local))
+            else:
+                gate.append("      .\\%s (%s)" % (name, local))
+        else:
+            decls.append("    output logic [%d:0] %s_gold," % (width - 1, local))
+            decls.append("    output logic [%d:0] %s_gate," % (width - 1, local))
+            gold.append("      .\\%s (%s_gold)" % (name, local))
+            gate.append("      .\\%s (%s_gate)" % (name, local))
+            same.append("(%s_gold == %s_gate)" % (local, local))
+            if name in relate:
+                equal.append("%s_match(%s_gold, %s_gate)" % (relate[name], local, local))
+            else:
+                equal.append(same[-1])
+    text = ("module %s_cut_proof\n  import cel_pkg::*;\n  import %s::*;\n(\n%s\n"
+            "    output logic o_equal,\n    output logic o_identical\n);\n\n"
+            "  %s_cut u_gold (\n%s\n  );\n\n  %s_cut u_gate (\n%s\n  );\n\n"
+            "  assign o_equal = %s;\n  assign o_identical = %s;\n\nendmodule\n"
+            % (top, package, "\n".join(decls), top, ",\n".join(gold), top, ",\n".join(gate),
+               " &&\n      ".join(equal), " &&\n      ".join(same)))
+    open(target, "w").write(text)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
     parser.add_argument("id")
     parser.add_argument("--top", required=True, help="module that holds the row's line")
     parser.add_argument("--build", choices=["large", "small"], required=True)
-    parser.add_argument("--method", choices=["equiv", "sec", "relational"], default="equiv")
-    parser.add_argument("--harness", help="harness module file of the relational method")
+    parser.add_argument("--method", choices=["equiv", "sec", "relational", "cut"],
+                        default="equiv")
+    parser.add_argument("--harness", help="harness module file of the relational method, or the "
+                        "package of the cut method's relations")
+    parser.add_argument("--relate", nargs="+", default=[], metavar="PORT:RELATION",
+                        help="cut method: a port of the cut module and the relation of its two "
+                        "copies, whose <relation>_vary and <relation>_match the package gives")
     parser.add_argument("--seq", type=int, default=2, help="equiv_simple -seq depth")
     parser.add_argument("--root", default="build/proofs")
     parser.add_argument("--slang", action="append", default=[],
@@ -90,7 +157,42 @@ def main():
 
     script = os.path.join(work, "proof.ys")
     aiger = os.path.join(work, "miter.aig")
-    if args.method == "relational":
+    if args.method == "cut":
+        # the row's line lies in a child, so both copies of the module are unmutated
+        if not args.harness or not args.relate:
+            parser.error("the cut method needs --harness and --relate")
+        relate = {}
+        for item in args.relate:
+            port, _, relation = item.rpartition(":")
+            if not port or not relation:
+                parser.error("--relate takes PORT:RELATION, not %s" % item)
+            relate[port] = relation
+        netlist = os.path.join(work, "%s_cut.v" % args.top)
+        ports = os.path.join(work, "%s_cut.json" % args.top)
+        cut = os.path.join(work, "cut.ys")
+        open(cut, "w").write(cut_script(listing, args.top, args.slang, netlist, ports))
+        cut_log = os.path.join(work, "cut.log")
+        if subprocess.call(["yosys", "-q", "-l", cut_log, "-s", cut],
+                           stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT) != 0:
+            print("FAIL: mutant %s: %s could not be cut, see %s"
+                  % (args.id, args.top, os.path.relpath(cut_log)))
+            return 1
+        package = open(args.harness).read()
+        names = re.findall(r"^\s*package\s+(\w+)\s*;", package, re.M)
+        if len(names) != 1:
+            raise SystemExit("FAIL: %s does not declare exactly one package" % args.harness)
+        harness = "%s_cut_proof" % args.top
+        harness_file = os.path.join(work, harness + ".sv")
+        cut_harness(args.top, ports, relate, names[0], harness_file)
+        both = os.path.join(work, "both.f")
+        open(both, "w").writelines(open(listing).readlines() +
+                                   [name + "\n" for name in (args.harness, netlist, harness_file)])
+        text = ("read_slang --ignore-assertions %s -f %s --top %s\n"
+                "hierarchy -check -top %s\nproc\nflatten\nopt\n"
+                "sat -prove o_identical 1 -falsify\n"
+                "sat -prove o_equal 1 -verify\n"
+                % (" ".join(args.slang), both, harness, harness))
+    elif args.method == "relational":
         if not args.harness:
             parser.error("the relational method needs --harness")
         copies = []
@@ -140,7 +242,7 @@ def main():
     log = os.path.join(work, "proof.log")
     rc = subprocess.call(["yosys", "-q", "-l", log, "-s", script],
                          stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-    if args.method == "relational":
+    if args.method in ("relational", "cut"):
         answers = [l.strip() for l in open(log, errors="replace")
                    if l.startswith("SAT proof finished") or l.startswith("ERROR")]
         labels = ["o_identical, which must fail:", "o_equal, which must hold:"]
@@ -170,6 +272,10 @@ def main():
     if args.method == "relational":
         print("PASS: mutant %s (%s, %s build) agrees with the RTL outside the harness's field "
               "(%.0f s)" % (args.id, args.top, args.build, secs))
+    elif args.method == "cut":
+        print("PASS: mutant %s (%s, %s build): outside its children the module stores the "
+              "related ports' values and gives them back, equal elsewhere (%.0f s)"
+              % (args.id, args.top, args.build, secs))
     else:
         print("PASS: mutant %s (%s, %s build) is equivalent by %s (%.0f s)"
               % (args.id, args.top, args.build, args.method, secs))
