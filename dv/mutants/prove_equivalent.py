@@ -13,15 +13,16 @@ a value that its parent stores and that no later step reads. A harness module in
 two versions, renamed <top>_gold and <top>_gate, and drives o_equal, which SAT must prove always
 1, and o_identical, which SAT must show can be 0, so that the proof is not vacuous.
 
-The cut method checks the module around such a child, for a value that the child gives out and
-that the module only stores and gives back. Every child instance of the module and every
-flip-flop of its own is cut out, so that their outputs become free inputs and their inputs
-outputs, and the logic left is taken twice. The two copies see the same inputs but on the ports
-named by --relate, where the second copy sees the first one's value with the relation's free
-bits changed; each other output must be equal, and the outputs named by --relate must be related.
-With the child's own relational proof this shows, one cycle at a time, that the two versions of
-the module agree at their outputs. The module's children are taken to keep what they are given,
-and a RAM to return the word last written.
+The cut method cuts out every child instance of the module and every flip-flop of its own, so
+that their outputs become free inputs and their inputs outputs, for the module as it is and as
+mutated (both as they are when the row's line lies in a child). Without --relate, ABC must prove
+the two cuts equal, so that both versions give the same outputs and next states from any state.
+With --relate the two cuts see the same inputs but on the named ports, where the second sees the
+first one's value with the relation's free bits changed, or any value for the relation free.
+SAT must then prove every other output equal and the named outputs related. With a child's own
+relational proof this shows, one cycle at a time, that a value which the module only stores and
+gives back cannot reach its outputs. Children are taken to keep what they are given, and a RAM
+to return the word last written.
 """
 import argparse
 import json
@@ -69,22 +70,29 @@ def read_script(listing, top, name, options):
             "design -stash %s\n" % (" ".join(options), listing, top, top, top, name, name))
 
 
-def cut_script(listing, top, options, netlist, ports):
+def cut_script(listing, top, name, options, netlist, ports):
     # children and flip-flops become ports, and nothing that holds state may remain
     return ("read_slang --ignore-assertions --keep-hierarchy %s -f %s --top %s\n"
             "hierarchy -check -top %s\nproc\nopt_clean\ncd %s\n"
-            "expose -evert c:* t:$* %%d\nexpose -evert-dff t:$*dff*\ncd\nopt_clean\n"
+            "expose -evert c:* t:$* %%d\nexpose -evert-dff t:$*dff*\nopt_clean\n"
+            # a flip-flop that feeds another bit of its own wire, as in a shift register, is cut
+            # once that wire is split at its drivers
+            "splitnets -driver t:$*dff* %%x:+[Q]\nexpose -evert-dff t:$*dff*\ncd\nopt_clean\n"
             "select -assert-none %s/t:$mem* %s/t:$*dff* %s/t:$*latch* %s/c:* t:$* %%d\n"
-            "rename %s %s_cut\nselect %s_cut\n"
+            "rename %s %s\nselect %s\n"
             "write_verilog -noattr -selected %s\nwrite_json -selected %s\n"
-            % (" ".join(options), listing, top, top, top, top, top, top, top, top, top, top,
+            % (" ".join(options), listing, top, top, top, top, top, top, top, top, name, name,
                netlist, ports))
 
 
 def cut_harness(top, ports, relate, package, target):
-    """Two copies of the cut module, with o_equal and o_identical."""
-    module = json.load(open(ports))["modules"]["%s_cut" % top]
-    names = module["ports"]
+    """The gold and gate cuts side by side, with o_equal and o_identical."""
+    copies = [json.load(open(p))["modules"]["%s_%s_cut" % (top, n)]["ports"]
+              for n, p in zip(("gold", "gate"), ports)]
+    names = copies[0]
+    if {n: (p["direction"], len(p["bits"])) for n, p in names.items()} != \
+            {n: (p["direction"], len(p["bits"])) for n, p in copies[1].items()}:
+        raise SystemExit("FAIL: the two cuts of %s have different ports" % top)
     missing = [p for p in relate if p not in names]
     if missing:
         raise SystemExit("FAIL: the cut module has no port %s" % ", ".join(missing))
@@ -92,13 +100,16 @@ def cut_harness(top, ports, relate, package, target):
     for index, (name, port) in enumerate(sorted(names.items())):
         width = len(port["bits"])
         local = "p%d_%s" % (index, re.sub(r"\W", "_", name))
+        relation = relate.get(name)
         if port["direction"] == "input":
             decls.append("    input logic [%d:0] %s," % (width - 1, local))
             gold.append("      .\\%s (%s)" % (name, local))
-            if name in relate:
-                decls.append("    input logic [FRAMES_PER_SECTOR-1:0] %s_free," % local)
-                gate.append("      .\\%s (%s_vary(%s, %s_free))"
-                            % (name, relate[name], local, local))
+            if relation:
+                decls.append("    input logic [%d:0] %s_free," % (width - 1, local))
+            if relation == "free":
+                gate.append("      .\\%s (%s_free)" % (name, local))
+            elif relation:
+                gate.append("      .\\%s (%s_vary(%s, %s_free))" % (name, relation, local, local))
             else:
                 gate.append("      .\\%s (%s)" % (name, local))
         else:
@@ -107,16 +118,17 @@ def cut_harness(top, ports, relate, package, target):
             gold.append("      .\\%s (%s_gold)" % (name, local))
             gate.append("      .\\%s (%s_gate)" % (name, local))
             same.append("(%s_gold == %s_gate)" % (local, local))
-            if name in relate:
-                equal.append("%s_match(%s_gold, %s_gate)" % (relate[name], local, local))
-            else:
+            if relation and relation != "free":
+                equal.append("%s_match(%s_gold, %s_gate)" % (relation, local, local))
+            elif not relation:
                 equal.append(same[-1])
-    text = ("module %s_cut_proof\n  import cel_pkg::*;\n  import %s::*;\n(\n%s\n"
+    text = ("module %s_cut_proof\n  import cel_pkg::*;\n%s(\n%s\n"
             "    output logic o_equal,\n    output logic o_identical\n);\n\n"
-            "  %s_cut u_gold (\n%s\n  );\n\n  %s_cut u_gate (\n%s\n  );\n\n"
+            "  %s_gold_cut u_gold (\n%s\n  );\n\n  %s_gate_cut u_gate (\n%s\n  );\n\n"
             "  assign o_equal = %s;\n  assign o_identical = %s;\n\nendmodule\n"
-            % (top, package, "\n".join(decls), top, ",\n".join(gold), top, ",\n".join(gate),
-               " &&\n      ".join(equal), " &&\n      ".join(same)))
+            % (top, "  import %s::*;\n" % package if package else "", "\n".join(decls), top,
+               ",\n".join(gold), top, ",\n".join(gate), " &&\n      ".join(equal or ["1'b1"]),
+               " &&\n      ".join(same)))
     open(target, "w").write(text)
 
 
@@ -157,41 +169,66 @@ def main():
 
     script = os.path.join(work, "proof.ys")
     aiger = os.path.join(work, "miter.aig")
+    differ = False
+    relate = {}
     if args.method == "cut":
-        # the row's line lies in a child, so both copies of the module are unmutated
-        if not args.harness or not args.relate:
-            parser.error("the cut method needs --harness and --relate")
-        relate = {}
         for item in args.relate:
             port, _, relation = item.rpartition(":")
             if not port or not relation:
                 parser.error("--relate takes PORT:RELATION, not %s" % item)
             relate[port] = relation
-        netlist = os.path.join(work, "%s_cut.v" % args.top)
-        ports = os.path.join(work, "%s_cut.json" % args.top)
-        cut = os.path.join(work, "cut.ys")
-        open(cut, "w").write(cut_script(listing, args.top, args.slang, netlist, ports))
-        cut_log = os.path.join(work, "cut.log")
-        if subprocess.call(["yosys", "-q", "-l", cut_log, "-s", cut],
-                           stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT) != 0:
-            print("FAIL: mutant %s: %s could not be cut, see %s"
-                  % (args.id, args.top, os.path.relpath(cut_log)))
-            return 1
-        package = open(args.harness).read()
-        names = re.findall(r"^\s*package\s+(\w+)\s*;", package, re.M)
-        if len(names) != 1:
-            raise SystemExit("FAIL: %s does not declare exactly one package" % args.harness)
+        own = re.search(r"^module %s\b" % re.escape(args.top), open(row["file"]).read(), re.M)
+        # with the row's line in a child both cuts are unmutated, and only relations can differ
+        if not own and not relate:
+            parser.error("the row's line is not in %s, so the cut method needs --relate"
+                         % args.top)
+        if any(r != "free" for r in relate.values()) and not args.harness:
+            parser.error("relations other than free need --harness, their package")
+        ports = []
+        for name, listing_copy in (("gold", gold), ("gate", gate)):
+            netlist = os.path.join(work, "%s_%s_cut.v" % (args.top, name))
+            ports.append(os.path.join(work, "%s_%s_cut.json" % (args.top, name)))
+            cut = os.path.join(work, "cut_%s.ys" % name)
+            open(cut, "w").write(cut_script(listing_copy, args.top, "%s_%s_cut" % (args.top, name),
+                                            args.slang, netlist, ports[-1]))
+            cut_log = os.path.join(work, "cut_%s.log" % name)
+            if subprocess.call(["yosys", "-q", "-l", cut_log, "-s", cut],
+                               stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT) != 0:
+                print("FAIL: mutant %s: %s could not be cut, see %s"
+                      % (args.id, args.top, os.path.relpath(cut_log)))
+                return 1
+        if not relate:
+            # two purely combinational netlists: ABC's miter proof sweeps their shared logic
+            text = "".join("read_verilog %s\n" % os.path.join(work, "%s_%s_cut.v" % (args.top, n))
+                           for n in ("gold", "gate"))
+            text += ("miter -equiv -flatten %s_gold_cut %s_gate_cut miter\nhierarchy -top miter\n"
+                     "opt -full\ntechmap\nopt -fast\naigmap\nopt_clean\nwrite_aiger %s\n"
+                     % (args.top, args.top, aiger))
+    if args.method == "cut" and relate:
+        package = None
+        extra = []
+        if args.harness:
+            names = re.findall(r"^\s*package\s+(\w+)\s*;", open(args.harness).read(), re.M)
+            if len(names) != 1:
+                raise SystemExit("FAIL: %s does not declare exactly one package" % args.harness)
+            package = names[0]
+            extra.append(args.harness)
         harness = "%s_cut_proof" % args.top
         harness_file = os.path.join(work, harness + ".sv")
-        cut_harness(args.top, ports, relate, names[0], harness_file)
+        cut_harness(args.top, ports, relate, package, harness_file)
         both = os.path.join(work, "both.f")
+        extra += [os.path.join(work, "%s_%s_cut.v" % (args.top, n)) for n in ("gold", "gate")]
         open(both, "w").writelines(open(listing).readlines() +
-                                   [name + "\n" for name in (args.harness, netlist, harness_file)])
+                                   [name + "\n" for name in extra + [harness_file]])
+        # Where no output is related the two copies must agree exactly, so o_identical is o_equal
+        # and the check that the cuts can differ is left out.
+        directions = json.load(open(ports[0]))["modules"]["%s_gold_cut" % args.top]["ports"]
+        differ = any(directions[p]["direction"] == "output" for p in relate)
         text = ("read_slang --ignore-assertions %s -f %s --top %s\n"
-                "hierarchy -check -top %s\nproc\nflatten\nopt\n"
-                "sat -prove o_identical 1 -falsify\n"
+                "hierarchy -check -top %s\nproc\nflatten\nopt\n%s"
                 "sat -prove o_equal 1 -verify\n"
-                % (" ".join(args.slang), both, harness, harness))
+                % (" ".join(args.slang), both, harness, harness,
+                   "sat -prove o_identical 1 -falsify\n" if differ else ""))
     elif args.method == "relational":
         if not args.harness:
             parser.error("the relational method needs --harness")
@@ -242,17 +279,20 @@ def main():
     log = os.path.join(work, "proof.log")
     rc = subprocess.call(["yosys", "-q", "-l", log, "-s", script],
                          stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-    if args.method in ("relational", "cut"):
+    abc_proof = args.method == "sec" or (args.method == "cut" and not relate)
+    if args.method == "relational" or (args.method == "cut" and relate):
         answers = [l.strip() for l in open(log, errors="replace")
                    if l.startswith("SAT proof finished") or l.startswith("ERROR")]
         labels = ["o_identical, which must fail:", "o_equal, which must hold:"]
+        if args.method == "cut" and not differ:
+            labels = labels[1:]
         status = ["%s %s" % (label, answer) for label, answer in zip(labels, answers)]
     elif args.method == "equiv":
         status = [l.strip() for l in open(log, errors="replace") if "equiv" in l.lower() and
                   ("proven" in l or "unproven" in l.lower() or "Found" in l)]
     else:
         status = []
-        if rc == 0:
+        if rc == 0 and abc_proof:
             abc = subprocess.run(["yosys-abc", "-c", "read_aiger %s; print_stats; strash; dprove"
                                   % aiger], capture_output=True, text=True)
             open(log, "a").write(abc.stdout + abc.stderr)
@@ -272,10 +312,15 @@ def main():
     if args.method == "relational":
         print("PASS: mutant %s (%s, %s build) agrees with the RTL outside the harness's field "
               "(%.0f s)" % (args.id, args.top, args.build, secs))
-    elif args.method == "cut":
-        print("PASS: mutant %s (%s, %s build): outside its children the module stores the "
-              "related ports' values and gives them back, equal elsewhere (%.0f s)"
+    elif args.method == "cut" and differ:
+        print("PASS: mutant %s (%s, %s build): cut at its children and flip-flops, the module "
+              "keeps the relation of the named ports and is equal elsewhere (%.0f s)"
               % (args.id, args.top, args.build, secs))
+    elif args.method == "cut":
+        print("PASS: mutant %s (%s, %s build): cut at its children and flip-flops, both versions "
+              "give equal outputs and next states%s (%.0f s)"
+              % (args.id, args.top, args.build, ", whatever the free ports carry" if relate else "",
+                 secs))
     else:
         print("PASS: mutant %s (%s, %s build) is equivalent by %s (%.0f s)"
               % (args.id, args.top, args.build, args.method, secs))
