@@ -86,6 +86,7 @@ module tb_precheck;
   int                  bad_code;
   int                  code_failed;
   int                  corrected_words;
+  bit                  copy_faults = 1'b0;
   logic [STORED_W-1:0] saved_word;
 
   always #5 clk = ~clk;
@@ -351,6 +352,8 @@ module tb_precheck;
 
   always @(posedge clk) begin
     if (rst_n && dut.o_copy_corrected) corrected_words++;
+    if (rst_n && !copy_faults && (dut.o_copy_corrected || dut.o_copy_failed))
+      fail("code-copy report with no flipped bit in the copy");
   end
 
   // the stored word is 65 data bits, then the check bits of bits 0 to 63 and of bit 64
@@ -447,6 +450,7 @@ module tb_precheck;
     run_frames(10, 20, 1'b1, 100000);
 
     // a single flipped bit in every column of every code changes no result
+    copy_faults = 1'b1;
     corrected_words = 0;
     for (int c = 0; c < num_codes; c++) begin
       for (int col = 0; col < code_nb[c]; col++) begin
