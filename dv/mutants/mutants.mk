@@ -52,9 +52,11 @@ T2_BANK_VALIDS := $(foreach s,0 1,$(foreach m,app store hard,'g_bank[$(s)].u_$(m
 
 mutant-proof-110:
 	$(MUTANT_PROVE) 110 --top cel_t2_pass1 --build large --method cut \
-	  --relate row_valid_r.q:free row_valid_r.d:free o_row_valid:free
+	  --relate row_valid_r.q:free row_valid_r.d:free o_row_valid.q:free \
+	  o_row_valid.d:free o_row_valid:free
 	$(MUTANT_PROVE) 110 --top cel_t2_pass1 --build small --method cut \
-	  --relate row_valid_r.q:free row_valid_r.d:free o_row_valid:free
+	  --relate row_valid_r.q:free row_valid_r.d:free o_row_valid.q:free \
+	  o_row_valid.d:free o_row_valid:free
 	$(MUTANT_PROVE) 110 --top cel_t2_engine --build large --method cut \
 	  --relate u_pass1.o_row_valid:free
 	$(MUTANT_PROVE) 110 --top cel_t2_engine --build small --method cut \

@@ -19,7 +19,8 @@ mutated (both as they are when the row's line lies in a child). Without --relate
 the two cuts equal, so that both versions give the same outputs and next states from any state.
 With --relate the two cuts see the same inputs but on the named ports, where the second sees the
 first one's value with the relation's free bits changed, or any value for the relation free.
-SAT must then prove every other output equal and the named outputs related. With a child's own
+ABC must then prove every other output equal and the named outputs related, and must find that
+the two copies can differ where an output is related. With a child's own
 relational proof this shows, one cycle at a time, that a value which the module only stores and
 gives back cannot reach its outputs. Children are taken to keep what they are given, and a RAM
 to return the word last written.
@@ -85,8 +86,8 @@ def cut_script(listing, top, name, options, netlist, ports):
                netlist, ports))
 
 
-def cut_harness(top, ports, relate, package, target):
-    """The gold and gate cuts side by side, with o_equal and o_identical."""
+def cut_harness(top, ports, relate, package, target, kind):
+    """The gold and gate cuts side by side, with o_bad set on a mismatch or on any difference."""
     copies = [json.load(open(p))["modules"]["%s_%s_cut" % (top, n)]["ports"]
               for n, p in zip(("gold", "gate"), ports)]
     names = copies[0]
@@ -96,7 +97,7 @@ def cut_harness(top, ports, relate, package, target):
     missing = [p for p in relate if p not in names]
     if missing:
         raise SystemExit("FAIL: the cut module has no port %s" % ", ".join(missing))
-    decls, gold, gate, equal, same = [], [], [], [], []
+    decls, wires, gold, gate, equal, same = [], [], [], [], [], []
     for index, (name, port) in enumerate(sorted(names.items())):
         width = len(port["bits"])
         local = "p%d_%s" % (index, re.sub(r"\W", "_", name))
@@ -113,8 +114,8 @@ def cut_harness(top, ports, relate, package, target):
             else:
                 gate.append("      .\\%s (%s)" % (name, local))
         else:
-            decls.append("    output logic [%d:0] %s_gold," % (width - 1, local))
-            decls.append("    output logic [%d:0] %s_gate," % (width - 1, local))
+            wires.append("  logic [%d:0] %s_gold;" % (width - 1, local))
+            wires.append("  logic [%d:0] %s_gate;" % (width - 1, local))
             gold.append("      .\\%s (%s_gold)" % (name, local))
             gate.append("      .\\%s (%s_gate)" % (name, local))
             same.append("(%s_gold == %s_gate)" % (local, local))
@@ -122,13 +123,13 @@ def cut_harness(top, ports, relate, package, target):
                 equal.append("%s_match(%s_gold, %s_gate)" % (relation, local, local))
             elif not relation:
                 equal.append(same[-1])
-    text = ("module %s_cut_proof\n  import cel_pkg::*;\n%s(\n%s\n"
-            "    output logic o_equal,\n    output logic o_identical\n);\n\n"
-            "  %s_gold_cut u_gold (\n%s\n  );\n\n  %s_gate_cut u_gate (\n%s\n  );\n\n"
-            "  assign o_equal = %s;\n  assign o_identical = %s;\n\nendmodule\n"
-            % (top, "  import %s::*;\n" % package if package else "", "\n".join(decls), top,
-               ",\n".join(gold), top, ",\n".join(gate), " &&\n      ".join(equal or ["1'b1"]),
-               " &&\n      ".join(same)))
+    terms = equal if kind == "mismatch" else same
+    text = ("module %s_cut_%s\n  import cel_pkg::*;\n%s(\n%s\n    output logic o_bad\n);\n\n"
+            "%s\n\n  %s_gold_cut u_gold (\n%s\n  );\n\n  %s_gate_cut u_gate (\n%s\n  );\n\n"
+            "  assign o_bad = !(%s);\n\nendmodule\n"
+            % (top, kind, "  import %s::*;\n" % package if package else "", "\n".join(decls),
+               "\n".join(wires), top, ",\n".join(gold), top, ",\n".join(gate),
+               " &&\n      ".join(terms or ["1'b1"])))
     open(target, "w").write(text)
 
 
@@ -213,22 +214,27 @@ def main():
                 raise SystemExit("FAIL: %s does not declare exactly one package" % args.harness)
             package = names[0]
             extra.append(args.harness)
-        harness = "%s_cut_proof" % args.top
-        harness_file = os.path.join(work, harness + ".sv")
-        cut_harness(args.top, ports, relate, package, harness_file)
-        both = os.path.join(work, "both.f")
-        extra += [os.path.join(work, "%s_%s_cut.v" % (args.top, n)) for n in ("gold", "gate")]
-        open(both, "w").writelines(open(listing).readlines() +
-                                   [name + "\n" for name in extra + [harness_file]])
-        # Where no output is related the two copies must agree exactly, so o_identical is o_equal
-        # and the check that the cuts can differ is left out.
         directions = json.load(open(ports[0]))["modules"]["%s_gold_cut" % args.top]["ports"]
         differ = any(directions[p]["direction"] == "output" for p in relate)
-        text = ("read_slang --ignore-assertions %s -f %s --top %s\n"
-                "hierarchy -check -top %s\nproc\nflatten\nopt\n%s"
-                "sat -prove o_equal 1 -verify\n"
-                % (" ".join(args.slang), both, harness, harness,
-                   "sat -prove o_identical 1 -falsify\n" if differ else ""))
+        # Each check goes to ABC as a miter of its own: o_bad of the mismatch harness must never
+        # rise, and where an output is related o_bad of the differ harness must be able to, so
+        # that the relations are not vacuous.
+        extra += [os.path.join(work, "%s_%s_cut.v" % (args.top, n)) for n in ("gold", "gate")]
+        text = ""
+        for kind in ("mismatch", "differ") if differ else ("mismatch",):
+            harness = "%s_cut_%s" % (args.top, kind)
+            harness_file = os.path.join(work, harness + ".sv")
+            cut_harness(args.top, ports, relate, package, harness_file, kind)
+            both = os.path.join(work, "%s.f" % kind)
+            open(both, "w").writelines(open(listing).readlines() +
+                                       [name + "\n" for name in extra + [harness_file]])
+            text += ("design -reset\nread_slang --ignore-assertions %s -f %s --top %s\n"
+                     "hierarchy -check -top %s\nproc\nflatten\nopt -full\ntechmap\nopt -fast\n"
+                     "aigmap\nopt_clean\nwrite_aiger -zinit %s\n"
+                     % (" ".join(args.slang), both, harness, harness,
+                        os.path.join(work, kind + ".aig")))
+    elif args.method == "cut":
+        pass
     elif args.method == "relational":
         if not args.harness:
             parser.error("the relational method needs --harness")
@@ -271,7 +277,7 @@ def main():
                      "equiv_status -assert\n" % args.seq)
         else:
             text += ("miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
-                     "setundef -zero -init\nopt -full\ntechmap\nopt -fast\ndffunmap\n"
+                     "setundef -zero -init\nmemory_map\nopt -full\ntechmap\nopt -fast\ndffunmap\n"
                      "aigmap\nopt_clean\nwrite_aiger %s\n" % aiger)
     open(script, "w").write(text)
 
@@ -280,12 +286,28 @@ def main():
     rc = subprocess.call(["yosys", "-q", "-l", log, "-s", script],
                          stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
     abc_proof = args.method == "sec" or (args.method == "cut" and not relate)
-    if args.method == "relational" or (args.method == "cut" and relate):
+    if args.method == "cut" and relate:
+        status = []
+        # on a network without latches dprove answers as CEC, UNSATISFIABLE when o_bad is 0
+        checks = [("mismatch", ("Networks are equivalent", "UNSATISFIABLE"),
+                   "mismatch, never:")]
+        if differ:
+            checks.append(("differ", ("Networks are NOT EQUIVALENT", "SATISFIABLE"),
+                           "difference, possible:"))
+        for name, wanted, label in checks if rc == 0 else []:
+            abc = subprocess.run(["yosys-abc", "-c", "read_aiger %s; strash; dprove"
+                                  % os.path.join(work, name + ".aig")],
+                                 capture_output=True, text=True)
+            open(log, "a").write(abc.stdout + abc.stderr)
+            answer = [l.strip() for l in abc.stdout.splitlines() if "quivalent" in l or
+                      "QUIVALENT" in l or "UNDECIDED" in l or "SATISFIABLE" in l]
+            status.append("%s %s" % (label, answer[-1] if answer else "no answer"))
+            if abc.returncode != 0 or not any(l.startswith(w) for l in answer for w in wanted):
+                rc = 1
+    elif args.method == "relational":
         answers = [l.strip() for l in open(log, errors="replace")
                    if l.startswith("SAT proof finished") or l.startswith("ERROR")]
         labels = ["o_identical, which must fail:", "o_equal, which must hold:"]
-        if args.method == "cut" and not differ:
-            labels = labels[1:]
         status = ["%s %s" % (label, answer) for label, answer in zip(labels, answers)]
     elif args.method == "equiv":
         status = [l.strip() for l in open(log, errors="replace") if "equiv" in l.lower() and
@@ -297,10 +319,12 @@ def main():
                                   % aiger], capture_output=True, text=True)
             open(log, "a").write(abc.stdout + abc.stderr)
             status = [l.strip() for l in abc.stdout.splitlines() if "quivalent" in l or
-                      "failed" in l or "asserted" in l or "UNDECIDED" in l]
+                      "failed" in l or "asserted" in l or "UNDECIDED" in l or "SATISFIABLE" in l]
             # dprove answers in its text, not in its exit code
-            if abc.returncode != 0 or not any(l.startswith("Networks are equivalent")
-                                              for l in status):
+            # a miter without latches is answered as CEC, UNSATISFIABLE when it never rises
+            proved = ("Networks are equivalent",) if args.method == "sec" else \
+                ("Networks are equivalent", "UNSATISFIABLE")
+            if abc.returncode != 0 or not any(l.startswith(proved) for l in status):
                 rc = 1
     secs = time.time() - start
     for line in status[-4:]:
