@@ -450,19 +450,121 @@ fault it is written for:
        ``GC_GUARD`` 3 still shows its three-host run twice before the host ring empties
 
 ``tb-read-dead`` keeps its full length, because its cycles are spent waiting for the dead
-channel's timeouts and not on its pages. No row of ``dv/mutants/mutants.tsv`` names a top-level
-test.
-
-A mutant row that survives its test is either waived in ``dv/mutants/waivers.txt`` or listed in
-``dv/mutants/equivalent.txt`` with the make target of its equivalence proof, run on the module
-that holds its line (``make mutant-proofs``). The proofs of rows 49, 65 and 76 take seconds and
-run with the unit tests; the proof of row 31 runs outside ``make test``.
+channel's timeouts and not on its pages.
 
 The unit tests of the two engines (``test-t1-large``, ``test-t1-small``, ``test-t2-large`` and
 ``test-t2-small``) also run at full length. Their vector generators write a fixed set of frames
 and take no frame count, and each frame of the tier-1 functional suite is written for one of its
 cases (pass limits, settings, shortened lanes, stop requests, stalls and register writes). ``test-t2-target-short`` is already the short form of ``make t2-target``
 (150 frames on four points instead of 2,000 on six), with the same 0.25 dB limit.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults of the
+RTL, each with the test that must catch it. A row is applied to a copy of the tree and never to
+the product. The table has 194 rows, 115 on control lines and 79 on data lines. Every RTL file
+with flip-flops or arithmetic on signals has at least one row, except ``cel_t1_word_pipe`` and
+the RAM macro models, in which no line takes an operator of the list below. Every row names a
+unit test, so that it builds only its unit bench.
+
+.. list-table:: Columns of the mutant table
+   :header-rows: 1
+
+   * - column
+     - content
+   * - ``id``
+     - row number, never reused after a row has left the table
+   * - ``file``, ``line``
+     - RTL file and line of the fault. A row whose line has moved is found again by its old
+       text, which is unique in its file.
+   * - ``old``, ``new``
+     - text of the line without its indent, as it stands and with the fault
+   * - ``test``
+     - make target that must fail on the faulty copy, the cheapest unit test that reaches the
+       line
+   * - ``kind``
+     - ``control`` for a line of valid, ready, state, count, flag or condition logic, ``data``
+       for any other line
+
+Rows are drawn by ``dv/mutants/draw_mutants.py TABLE --unit PREFIX TEST COUNT [PATTERN]``, with
+one ``--unit`` per unit. It adds COUNT rows on the RTL files whose path starts with PREFIX, picked
+by ``shuf`` from a random source fixed per unit, half of them from control lines where the unit
+has enough. A pattern narrows the unit to the lines that match it, so that a row can be aimed at
+one path of a large file. Each picked line takes the first operator of a fixed list that
+applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` made ``<=``, ``>`` made
+``>=``, ``+`` and ``-`` swapped, a one-bit constant inverted, ``!`` or ``~`` removed, ``&`` made
+``|`` and ``^`` made ``|``. Declarations, assertions, lint sinks, generate loop headers, lines that
+end in ``begin`` and lines whose text occurs twice in their file are never picked. A draw only
+adds rows, and the table is committed before its new rows are run. A row leaves the table only
+when its fault does not build or its line is gone.
+
+``make mutants`` runs every row through ``dv/mutants/run_mutants.py``: ``JOBS`` rows at a time,
+each built with two compile jobs through the compile cache, rows on the longest tests first.
+``--ids`` takes ids and ranges (``--ids 87-109 196``) and ``--root`` the folder of the copies,
+where each row's log stays. A row whose test is listed in ``dv/known_failures.txt`` is reported
+as not run.
+
+.. list-table:: Verdicts of a mutant row
+   :header-rows: 1
+
+   * - verdict
+     - meaning
+   * - ``KILLED``
+     - the test failed at run time, by a ``FAIL`` line, a failed assertion or the bench's cycle
+       watchdog
+   * - ``SURVIVED``
+     - the test passed. The row passes only when it is waived or proved equivalent.
+   * - ``BUILD-ERROR``, ``NO-VERDICT``, ``TIMEOUT``, ``LINE-GONE``
+     - the copy did not build, the test ended without a verdict, the row reached its
+       1,800-second wall-clock limit, or the old text is no longer on the row's line. None of
+       these is a kill.
+
+A surviving row gets a test that kills it, or is proved equivalent and listed in
+``dv/mutants/equivalent.txt`` with the make target of its proof, or is waived in
+``dv/mutants/waivers.txt`` with its reason. At most two rows are waived. The proofs use
+``dv/mutants/prove_equivalent.py`` with one of four methods.
+
+.. list-table:: Equivalence proof methods
+   :header-rows: 1
+
+   * - method
+     - proof
+   * - ``equiv``
+     - Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on both versions of the
+       module that holds the line
+   * - ``sec``
+     - miter of both versions from all flip-flops at zero, proved by ABC's ``dprove``
+   * - ``relational``
+     - a harness takes both versions of a combinational module, and SAT shows that they give
+       equal outputs outside a named field and that the harness can tell them apart
+   * - ``cut``
+     - the module is cut at its child instances and its own flip-flops, which become ports.
+       Without ``--relate`` ABC proves both versions equal, outputs and next states, from any
+       state. With ``--relate PORT:RELATION`` the second copy sees a related value on each
+       named input, or any value for the relation ``free``, and SAT shows the named outputs
+       related and every other output equal
+
+.. list-table:: Mutant proof targets
+   :header-rows: 1
+
+   * - target
+     - rows
+     - runs in
+   * - ``mutant-proof-49``, ``mutant-proof-65``, ``mutant-proof-76``
+     - 49, 65, 76
+     - ``make test``, seconds each
+   * - ``mutant-proof-110``, ``mutant-proof-124``
+     - 110, 124
+     - ``make mutant-proofs``
+   * - ``mutant-proof-31``, ``mutant-proof-111``
+     - 31, 111
+     - ``make mutant-proofs``, several minutes each
+
+Row 65 rests on two proofs. ``cel_seq_step`` is shown by the relational method to give the same
+outputs from two states that differ only in ``skip_held`` of ended frames, and next states that
+again differ only there. ``cel_recovery_seq`` is then cut at its children, and its two copies must
+pass such states only between the step, the state and hold tables and the bypass register.
 
 Fault hooks
 -----------
