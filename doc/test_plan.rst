@@ -554,8 +554,8 @@ A surviving row gets a test that kills it, or is proved equivalent and listed in
    * - ``mutant-proof-49``, ``mutant-proof-65``, ``mutant-proof-76``
      - 49, 65, 76
      - ``make test``, seconds each
-   * - ``mutant-proof-110``, ``mutant-proof-124``
-     - 110, 124
+   * - ``mutant-proof-110``, ``mutant-proof-124``, ``mutant-proof-125``
+     - 110, 124, 125
      - ``make mutant-proofs``
    * - ``mutant-proof-31``, ``mutant-proof-111``
      - 31, 111

@@ -3,7 +3,7 @@ MUTANT_PROVE = $(PYTHON) dv/mutants/prove_equivalent.py --root $(BUILD)/proofs \
   dv/mutants/mutants.tsv
 
 .PHONY: mutant-proofs mutant-proof-31 mutant-proof-49 mutant-proof-65 mutant-proof-76 \
-  mutant-proof-110 mutant-proof-111 mutant-proof-124
+  mutant-proof-110 mutant-proof-111 mutant-proof-124 mutant-proof-125
 
 # these take seconds, so they run with the unit tests
 UNIT_TESTS += mutant-proof-49 mutant-proof-65 mutant-proof-76
@@ -43,9 +43,9 @@ mutant-proof-31:
 	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build small --method sec
 
 mutant-proofs: mutant-proof-31 mutant-proof-49 mutant-proof-65 mutant-proof-76 mutant-proof-110 \
-  mutant-proof-111 mutant-proof-124
+  mutant-proof-111 mutant-proof-124 mutant-proof-125
 
-# Rows 110 and 124 change only a valid output that the tier-2 engine and its edge FIFO leave
+# Rows 110, 124 and 125 change only a valid output that the tier-2 engine and its edge FIFO leave
 # unconnected, so each version is cut at its children and flip-flops and compared with that
 # output free, and the parents are shown to give equal outputs whatever the child drives there.
 T2_BANK_VALIDS := $(foreach s,0 1,$(foreach m,app store hard,'g_bank[$(s)].u_$(m).o_valid:free'))
@@ -62,17 +62,28 @@ mutant-proof-110:
 	$(MUTANT_PROVE) 110 --top cel_t2_engine --build small --method cut \
 	  --relate u_pass1.o_row_valid:free
 
-mutant-proof-124:
+T2_PART_VALIDS := $(foreach p,0 1 2 3,'g_part[$(p)].u_part.o_valid:free')
+T2_FIFO_VALIDS := 'g_slot[0].u_ram.o_valid:free' 'g_slot[1].u_ram.o_valid:free'
+
+# the parents of the tier-2 RAMs, which leave every valid output of their RAMs open
+mutant-t2-valids-%:
+	$(MUTANT_PROVE) $* --top cel_t2_engine --build large --method cut --relate $(T2_BANK_VALIDS)
+	$(MUTANT_PROVE) $* --top cel_t2_engine --build small --method cut --relate $(T2_BANK_VALIDS)
+	$(MUTANT_PROVE) $* --top cel_t2_edge_fifo --build large --method cut --relate $(T2_FIFO_VALIDS)
+	$(MUTANT_PROVE) $* --top cel_t2_edge_fifo --build small --method cut --relate $(T2_FIFO_VALIDS)
+
+mutant-proof-124: mutant-t2-valids-124
 	$(MUTANT_PROVE) 124 --top cel_t2_ecc_ram --build large --method cut --relate o_valid:free
 	$(MUTANT_PROVE) 124 --top cel_t2_ecc_ram --build small --method cut --relate o_valid:free
-	$(MUTANT_PROVE) 124 --top cel_t2_engine --build large --method cut \
-	  --relate $(T2_BANK_VALIDS)
-	$(MUTANT_PROVE) 124 --top cel_t2_engine --build small --method cut \
-	  --relate $(T2_BANK_VALIDS)
-	$(MUTANT_PROVE) 124 --top cel_t2_edge_fifo --build large --method cut \
-	  --relate 'g_slot[0].u_ram.o_valid:free' 'g_slot[1].u_ram.o_valid:free'
-	$(MUTANT_PROVE) 124 --top cel_t2_edge_fifo --build small --method cut \
-	  --relate 'g_slot[0].u_ram.o_valid:free' 'g_slot[1].u_ram.o_valid:free'
+
+# row 125 reaches the same valid output through the parts of the RAM
+mutant-proof-125: mutant-t2-valids-125
+	$(MUTANT_PROVE) 125 --top cel_t2_ram_part --build large --method cut --relate o_valid:free
+	$(MUTANT_PROVE) 125 --top cel_t2_ram_part --build small --method cut --relate o_valid:free
+	$(MUTANT_PROVE) 125 --top cel_t2_ecc_ram --build large --method cut \
+	  --relate $(T2_PART_VALIDS) o_valid:free
+	$(MUTANT_PROVE) 125 --top cel_t2_ecc_ram --build small --method cut \
+	  --relate $(T2_PART_VALIDS) o_valid:free
 
 # Row 111 picks the same value on a tie of the two magnitudes. Pass 1 cut at its flip-flops is
 # compared whole by ABC, which takes about 1.5 and 4 CPU minutes for the two builds.
