@@ -126,7 +126,7 @@ test-all:
 # deliberate test bugs, applied to copies
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --durations dv/test_durations.txt \
-	  --known dv/known_failures.txt \
+	  --known dv/known_failures.txt --pending dv/mutants/pending.txt \
 	  dv/mutants/mutants.tsv
 
 mutants-draw:

@@ -9,8 +9,8 @@ package cel_seq_hold_relation_pkg;
   function automatic cel_seq_state_t state_vary(cel_seq_state_t value,
                                                 logic [FRAMES_PER_SECTOR-1:0] free);
     for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin
-      if (value.frame[f].state == FS_DONE) begin
-        value.frame[f].skip_held = free[f];
+      if (value.frame[f].hold.state == FS_DONE) begin
+        value.frame[f].hold.skip_held = free[f];
       end
     end
     return value;

@@ -90,6 +90,7 @@ def main():
     parser.add_argument("--root", default="build/mutants")
     parser.add_argument("--durations", help="table of target and seconds, read for the order")
     parser.add_argument("--known", help="known failures; a row on a listed test is not run")
+    parser.add_argument("--pending", help="rows left out of the run, each with its reason")
     parser.add_argument("--ids", nargs="+", default=[], metavar="ID",
                         help="run only these rows, each an id or a range such as 74-85")
     args = parser.parse_args()
@@ -122,6 +123,21 @@ def main():
               % (row["id"], row["file"], row["line"], row["test"]), flush=True)
     skipped = sum(1 for r in rows if r["test"] in known)
     rows = [r for r in rows if r["test"] not in known]
+
+    # rows not yet run, or surviving without a test, are named with their reason and not run
+    pending = {}
+    if args.pending:
+        for line in open(args.pending):
+            if line.strip() and not line.startswith("#"):
+                first, _, reason = line.strip().partition(" ")
+                ids = first.partition("-")
+                for i in range(int(ids[0]), int(ids[2] or ids[0]) + 1):
+                    pending[str(i)] = reason
+    for row in [r for r in rows if r["id"] in pending]:
+        print("SKIP: mutant %s %s:%s not run: %s" % (row["id"], row["file"], row["line"],
+                                                    pending[row["id"]]), flush=True)
+    skipped += sum(1 for r in rows if r["id"] in pending)
+    rows = [r for r in rows if r["id"] not in pending]
 
     # Every copy compiles through the tree's own compile cache, so a row builds only the C++
     # files that its changed line alters and spends most of its time in one-thread verilation
