@@ -1,64 +1,121 @@
 SHELL := /bin/bash
 BUILD ?= build
 NUM_CORES ?= 4
+SYN_JOBS ?= 3
 T1_UNIT ?= cel_t1_engine
 T1_BUILD ?= small
+T2_UNIT ?= cel_t2_engine
 T2_BUILD ?= large
+TOP_BUILD ?= large
+BUILDS := small large
 
-# submodules of cel_t1_engine, for a run unit by unit
-T1_UNITS := cel_t1_code_copy cel_t1_frame_ctrl cel_t1_prep cel_t1_sched cel_t1_word_pipe \
-  cel_t1_lfsr_bank cel_t1_checks cel_t1_front cel_t1_edge_mem cel_t1_vn cel_t1_back \
-  cel_t1_frame_mem cel_t1_count cel_t1_unload
+include units.mk
 
 ROOT := $(abspath $(CURDIR)/..)
 WORK := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/syn
-ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/$(1) \
-  SYN_DESIGN=$(1) T1_UNIT=$(T1_UNIT) T1_BUILD=$(T1_BUILD) T2_BUILD=$(T2_BUILD) NUM_CORES=$(NUM_CORES)
-
-# the top is synthesized with the tier-1 engine as a black box, and its timing links the engine's
-# own large-build netlist under every instance
-ENGINE_NETLIST := $(WORK)/t1/results/asap7/cel_t1_engine_large/base/1_2_yosys.v
-TOP_NETLIST := $(WORK)/top/results/asap7/cel_top_large/base/1_2_yosys.v
-TOP_ENGINES := $(foreach engine,0 1 2 3,g_t1[$(engine)].u_t1_engine)
+RTL := $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.f')
+SETUP := $(RTL) config.mk units.mk constraint.sdc sta.tcl blackbox_cost.tcl
 
 export TMPDIR := /tmp
 
-.PHONY: synth synth-top top-netlist synth-engine synth-t1 synth-t1-units synth-t2 flops-t2 check-flow \
-  cells-t1-checks
+# flow call, folders and make variables of one run: $(1) is t1, t2 or top, $(2) the unit and $(3)
+# the build
+ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/$(1) \
+  SYN_DESIGN=$(1) $(call run_vars,$(1),$(2),$(3)) NUM_CORES=$(NUM_CORES)
+run_vars = $(if $(filter t1,$(1)),T1_UNIT=$(2) T1_BUILD=$(3),$(if $(filter t2,$(1)),\
+  T2_UNIT=$(2) T2_BUILD=$(3),TOP_BUILD=$(3)))
+nick = $(if $(filter top,$(1)),cel_top,$(2))_$(3)
+results = $(WORK)/$(1)/results/asap7/$(call nick,$(1),$(2),$(3))/base
+reports = $(WORK)/$(1)/reports/asap7/$(call nick,$(1),$(2),$(3))/base
+summary = $(call reports,$(1),$(2),$(3))/synth_units.txt
+times = $(WORK)/times/$(call nick,$(1),$(2),$(3))
+target = $(strip $(if $(filter top,$(1)),synth-top TOP_BUILD=$(3),synth-$(1) $(call run_vars,$(1),$(2),$(3))))
+
+# A step of a run, with its wall time and the command that repeats the run. The file is the target
+# of the step, so it is written last.
+timed = start=$$$$(date +%s) && $(3) && \
+  echo "$(2) $$$$(( $$$$(date +%s) - start )) s make -C syn $(4)" > $(1).tmp && mv $(1).tmp $(1)
+
+.PHONY: synth synth-all synth-t1 synth-t2 synth-top netlist-top top-synth check-flow flops-t2 cells-t1-checks
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
 
-# stock synthesis, then the timing of the netlist at both corners
-# Yosys writes the engine's local parameters on every black-box instance, and the Verilog reader of
-# OpenSTA takes no parameter values on an instance, so they are cut from the top netlist.
-synth: synth-engine top-netlist
-	$(call ORFS,top) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
-	  SYN_LINK_NETLISTS=$(ENGINE_NETLIST) SYN_REQUIRED_UNITS='$(TOP_ENGINES)'
+# Synthesis of a unit, an engine with its units as black boxes, or the top with both engines as
+# black boxes. $(4) are the black boxes, whose parameters are cut and whose instances are listed.
+define netlist_run
+$(call times,$(1),$(2),$(3)).synthesis: $(SETUP) link_units.py | check-flow
+	mkdir -p $(WORK)/times
+	$(call timed,$$@,synthesis,$(call ORFS,$(1),$(2),$(3)) $(call results,$(1),$(2),$(3))/1_2_yosys.v \
+	  $(if $(4),&& python3 link_units.py $(call results,$(1),$(2),$(3))/1_2_yosys.v $(4) \
+	  > $(call results,$(1),$(2),$(3))/unit_instances.txt),$(call target,$(1),$(2),$(3)))
+endef
 
-top-netlist: check-flow
-	$(call ORFS,top) $(TOP_NETLIST)
-	perl -0pi -e 's/^(  cel_t1_engine) #\(\n(?:    \.\w+\([^()\n]*\),?\n)*  \) /$$1 /mg' $(TOP_NETLIST)
-	! grep -q '#(' $(TOP_NETLIST)
+# Timing of a unit alone.
+define unit_timing
+$(call summary,$(1),$(2),$(3)): $(call times,$(1),$(2),$(3)).synthesis
+	$(call timed,$(call times,$(1),$(2),$(3)).timing,timing,$(call ORFS,$(1),$(2),$(3)) run \
+	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta,$(call target,$(1),$(2),$(3)))
+endef
 
-# the rest of cel_top alone: every engine is an empty module, so paths into and out of the engines
-# are not timed
-synth-top: top-netlist
-	python3 engine_shell.py $(TOP_NETLIST) > $(WORK)/top/engine_shell.v
-	$(call ORFS,top) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
-	  SYN_LINK_NETLISTS=$(WORK)/top/engine_shell.v
+# Timing of an engine with the unit netlists linked under it. It also writes the timing model that
+# the top reads at each corner.
+define engine_timing
+$(call summary,$(1),$(2),$(3)): $(call times,$(1),$(2),$(3)).synthesis \
+  $(foreach unit,$(4),$(call summary,$(1),$(unit),$(3))) model_lef.py
+	$(call timed,$(call times,$(1),$(2),$(3)).timing,timing,$(call ORFS,$(1),$(2),$(3)) run \
+	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
+	  SYN_LINK_NETLISTS='$(foreach unit,$(4),$(call results,$(1),$(unit),$(3))/1_2_yosys.v)' \
+	  SYN_REQUIRED_UNITS="$$$$(cat $(call results,$(1),$(2),$(3))/unit_instances.txt)" \
+	  SYN_MODEL=$(call results,$(1),$(2),$(3))/model \
+	  && python3 model_lef.py $(call results,$(1),$(2),$(3))/model_WC.lib \
+	  > $(call results,$(1),$(2),$(3))/model.lef,$(call target,$(1),$(2),$(3)))
+endef
 
-synth-engine: check-flow
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/t1 SYN_DESIGN=t1 \
-	  T1_UNIT=cel_t1_engine T1_BUILD=large NUM_CORES=$(NUM_CORES) $(ENGINE_NETLIST)
+# Timing of the top with the engine models, so that every path into and out of an engine instance is
+# timed.
+ENGINES = $(call results,t1,cel_t1_engine,$(1)) $(call results,t2,cel_t2_engine,$(1))
+define top_timing
+$(call summary,top,top,$(1)): $(call times,top,top,$(1)).synthesis \
+  $(call summary,t1,cel_t1_engine,$(1)) $(call summary,t2,cel_t2_engine,$(1))
+	$(call timed,$(call times,top,top,$(1)).timing,timing,$(call ORFS,top,top,$(1)) run \
+	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
+	  SYN_MODEL_LIBS_WC='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model_WC.lib)' \
+	  SYN_MODEL_LIBS_BC='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model_BC.lib)' \
+	  SYN_MODEL_LEFS='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model.lef)' \
+	  SYN_REQUIRED_UNITS="$$$$(cat $(call results,top,top,$(1))/unit_instances.txt)",\
+	  $(call target,top,top,$(1)))
+endef
 
-synth-t1: check-flow
-	$(call ORFS,t1) synth
-	$(call ORFS,t1) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta
+$(foreach build,$(BUILDS),\
+  $(foreach unit,$(T1_UNITS),$(eval $(call netlist_run,t1,$(unit),$(build))) \
+    $(eval $(call unit_timing,t1,$(unit),$(build))))\
+  $(foreach unit,$(T2_UNITS),$(eval $(call netlist_run,t2,$(unit),$(build))) \
+    $(eval $(call unit_timing,t2,$(unit),$(build))))\
+  $(eval $(call netlist_run,t1,cel_t1_engine,$(build),$(T1_UNITS)))\
+  $(eval $(call engine_timing,t1,cel_t1_engine,$(build),$(T1_UNITS)))\
+  $(eval $(call netlist_run,t2,cel_t2_engine,$(build),$(T2_UNITS)))\
+  $(eval $(call engine_timing,t2,cel_t2_engine,$(build),$(T2_UNITS)))\
+  $(eval $(call netlist_run,top,top,$(build),cel_t1_engine cel_t2_engine))\
+  $(eval $(call top_timing,$(build))))
 
-synth-t2: check-flow
-	$(call ORFS,t2) synth
-	$(call ORFS,t2) run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta
+# a submodule that is not a unit of the lists, named by T1_UNIT, runs alone
+$(if $(filter-out $(T1_UNITS) cel_t1_engine,$(T1_UNIT)),\
+  $(eval $(call netlist_run,t1,$(T1_UNIT),$(T1_BUILD))) \
+  $(eval $(call unit_timing,t1,$(T1_UNIT),$(T1_BUILD))))
+
+# every run of both builds, SYN_JOBS at a time, then the summary of their reports
+synth:
+	$(MAKE) -j$(SYN_JOBS) synth-all
+	python3 read_reports.py $(WORK)
+
+synth-all: $(foreach build,$(BUILDS),$(call summary,top,top,$(build)))
+
+# one run, with the runs it links
+synth-t1: $(call summary,t1,$(T1_UNIT),$(T1_BUILD))
+synth-t2: $(call summary,t2,$(T2_UNIT),$(T2_BUILD))
+synth-top: $(call summary,top,top,$(TOP_BUILD))
+netlist-top top-synth: $(call times,top,top,$(TOP_BUILD)).synthesis
 
 # flip-flop bits of the tier-2 engine as written, before synthesis merges or removes any; the
 # register files come in as Liberty black boxes
@@ -85,6 +142,3 @@ cells-t1-checks:
 	awk '$$2 == "cells" { cells = $$1 } END { if (cells == 0) { \
 	  print "FAIL: cells-t1-checks: no cell count in $(T1_CHECKS_STAT)"; exit 1 } \
 	  print "cel_t1_checks $(T1_BUILD): " cells " generic cells" }' $(T1_CHECKS_STAT)
-
-synth-t1-units: check-flow
-	for unit in $(T1_UNITS); do $(MAKE) synth-t1 T1_UNIT=$$unit || exit 1; done

@@ -1,6 +1,8 @@
 # Hierarchical synthesis sizes every module before it decides which ones to keep, and it stops on a
-# black box without a cost. A black box is only instanced by the top here, so any cost will do.
+# black box without a cost. A black box is only instanced by its parent here, so any cost will do.
 # The = prefix is needed because a plain selection leaves out black boxes.
-foreach module $::env(SYNTH_BLACKBOXES) {
-  setattr -mod -set gate_cost_equivalent 1 =$module
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    setattr -mod -set gate_cost_equivalent 1 =$module
+  }
 }

@@ -1,11 +1,16 @@
-# SYN_DESIGN picks the block: top (cel_top, large build), t1 (T1_UNIT, T1_BUILD small or large)
-# or t2 (cel_t2_engine, T2_BUILD large or small)
+# SYN_DESIGN picks the block: t1 (T1_UNIT, cel_t1_engine by default), t2 (T2_UNIT, cel_t2_engine by
+# default) or top (cel_top). Each takes its build from T1_BUILD, T2_BUILD or TOP_BUILD, large or
+# small. An engine is synthesized with its units as black boxes, and the top with its engines as
+# black boxes, so every unit is a run of its own and the timing run links their netlists.
 SYN_DESIGN ?= top
 T1_UNIT ?= cel_t1_engine
+T2_UNIT ?= cel_t2_engine
 T1_BUILD ?= small
 T2_BUILD ?= large
+TOP_BUILD ?= large
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 CEL_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+include $(SYN_DIR)/units.mk
 
 export PLATFORM = asap7
 
@@ -16,20 +21,27 @@ export VERILOG_DEFINES = $(if $(filter small,$(T1_BUILD)),-D CEL_SMALL)
 export VERILOG_FILES = $(CEL_ROOT)/rtl/cel_pkg.sv \
   $(sort $(wildcard $(CEL_ROOT)/rtl/lib/*.sv)) \
   $(sort $(wildcard $(CEL_ROOT)/rtl/t1/*.sv))
+ifeq ($(T1_UNIT),cel_t1_engine)
+export SYNTH_BLACKBOXES = $(T1_UNITS)
+endif
 else ifeq ($(SYN_DESIGN),t2)
-export DESIGN_NAME = cel_t2_engine
-export DESIGN_NICKNAME = cel_t2_engine_$(T2_BUILD)
+export DESIGN_NAME = $(T2_UNIT)
+export DESIGN_NICKNAME = $(T2_UNIT)_$(T2_BUILD)
 export VERILOG_DEFINES = $(if $(filter small,$(T2_BUILD)),-D CEL_SMALL)
 export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,\
   $(shell cat $(CEL_ROOT)/rtl/t2/cel_t2.f)))
+ifeq ($(T2_UNIT),cel_t2_engine)
+export SYNTH_BLACKBOXES = $(T2_UNITS)
+endif
 else
 export DESIGN_NAME = cel_top
-export DESIGN_NICKNAME = cel_top_large
-export SYNTH_BLACKBOXES = cel_t1_engine
-export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackbox_cost.tcl
+export DESIGN_NICKNAME = cel_top_$(TOP_BUILD)
+export SYNTH_BLACKBOXES = cel_t1_engine cel_t2_engine
 export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,\
-  $(shell cat $(CEL_ROOT)/rtl/cel_large.f)))
+  $(shell cat $(CEL_ROOT)/rtl/cel_$(TOP_BUILD).f)))
+export VERILOG_DEFINES = $(if $(filter small,$(TOP_BUILD)),-D CEL_SMALL)
 endif
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackbox_cost.tcl
 
 # Every module above SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents stays a module of its own, which
 # keeps the per-unit report and lets ABC work on one module at a time. The slang frontend makes one
@@ -44,13 +56,14 @@ export SYNTH_ARGS = -noabc
 
 # the simulation models stay out of synthesis, and the macros come in as Liberty black boxes
 MACROS := $(basename $(notdir $(wildcard $(CEL_ROOT)/rtl/lib/macro/*.sv)))
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# the top's timing run adds the engine models (SYN_MODEL_LEFS, SYN_MODEL_LIBS_WC and _BC)
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(SYN_MODEL_LEFS)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(SYN_MODEL_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(SYN_MODEL_LIBS_BC)
 
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*

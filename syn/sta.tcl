@@ -1,7 +1,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# Netlists of blocks that were synthesized on their own (the tier-1 engine of make synth) are read
-# ahead of the design, so that linking puts their gates under every instance of the block.
+# Netlists of units that were synthesized on their own are read ahead of the design, so that linking
+# puts their gates under every instance of the unit. An engine linked as a timing model comes in
+# through the Liberty and LEF files of the configuration instead.
 if {[env_var_exists_and_non_empty SYN_LINK_NETLISTS]} {
   foreach netlist $::env(SYN_LINK_NETLISTS) {
     if {![file exists $netlist]} {
@@ -15,9 +16,22 @@ load_design 1_2_yosys.v 1_2_yosys.sdc
 # the reset tree is only buffered in placement, so its paths are left out until then
 set_false_path -from [get_ports i_rst_n]
 
+# a block that is not a platform macro is the timing model of an engine
+proc is_macro {master} {
+  return [string match fake* [$master getName]]
+}
+proc is_model {master} {
+  return [expr {[$master getType] == "BLOCK" && ![is_macro $master]}]
+}
+
 set masters [dict create]
+set models [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
-  dict incr masters [[$inst getMaster] getName]
+  set master [$inst getMaster]
+  dict incr masters [$master getName]
+  if {[is_model $master]} {
+    dict set models [string map {\\ ""} [$inst getName]] [$master getName]
+  }
 }
 puts "instances [llength [[ord::get_db_block] getInsts]]"
 dict for {master count} $masters {
@@ -39,7 +53,11 @@ report_checks -corner WC -path_delay max -format end -slack_max 0 -group_path_co
 # Summary by unit: the unit of a cell or endpoint is its instance path cut after one and after
 # two levels, so that the units of each tier-1 engine are listed as well as the engine.
 proc unit_names {name} {
-  set parts [split [string map {\\ ""} $name] /]
+  set name [string map {\\ ""} $name]
+  if {[dict exists $::models $name]} {
+    return [list $name]
+  }
+  set parts [split $name /]
   if {[llength $parts] < 2} {
     return [list (top)]
   }
@@ -50,18 +68,32 @@ proc unit_names {name} {
   return $names
 }
 
+proc get_or {values key default} {
+  return [expr {[dict exists $values $key] ? [dict get $values $key] : $default}]
+}
+
 set cells [dict create]
 set flops [dict create]
 set macros [dict create]
+set cell_area [dict create]
+set macro_area [dict create]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 foreach inst [[ord::get_db_block] getInsts] {
-  set master [[$inst getMaster] getName]
+  set master [$inst getMaster]
+  set name [$master getName]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   foreach unit [unit_names [$inst getName]] {
     dict incr cells $unit
-    if {[string match *DFF* $master]} {
+    if {[string match *DFF* $name]} {
       dict incr flops $unit
     }
-    if {[string match fake* $master]} {
-      dict lappend macros $unit $master
+    if {[is_macro $master]} {
+      dict lappend macros $unit $name
+      dict set macro_area $unit [expr {[get_or $macro_area $unit 0] + $area}]
+    } elseif {[is_model $master]} {
+      dict lappend macros $unit "$name (model)"
+    } else {
+      dict set cell_area $unit [expr {[get_or $cell_area $unit 0] + $area}]
     }
   }
 }
@@ -113,31 +145,37 @@ proc macro_text {masters} {
   return [join [lmap {master count} $counts {format "%d %s" $count $master}] ", "]
 }
 
+# the total sums the units one level down
+set top_units [lsearch -all -inline -not [dict keys $cells] */*]
 set all_macros {}
 set all_flops 0
-dict for {unit masters} $macros {
-  if {[llength [split $unit /]] == 1} {
-    lappend all_macros {*}$masters
-  }
-}
-dict for {unit count} $flops {
-  if {[llength [split $unit /]] == 1} {
-    incr all_flops $count
-  }
+set all_cell_area 0
+set all_macro_area 0
+foreach unit $top_units {
+  lappend all_macros {*}[get_or $macros $unit {}]
+  incr all_flops [get_or $flops $unit 0]
+  set all_cell_area [expr {$all_cell_area + [get_or $cell_area $unit 0]}]
+  set all_macro_area [expr {$all_macro_area + [get_or $macro_area $unit 0]}]
 }
 set all_worst [tcl::mathfunc::min {*}[dict values $worst]]
 
 set summary [open $::env(REPORTS_DIR)/synth_units.txt w]
-set row "%-48s %10s %10s %12s  %s"
-puts $summary [format $row unit instances flops "worst slack" macros]
-puts $summary [format $row (total) [llength [[ord::get_db_block] getInsts]] $all_flops $all_worst \
-  [macro_text $all_macros]]
+set row "%-48s %10s %10s %14s %14s %12s  %s"
+puts $summary [format $row unit instances flops "cell area" "macro area" "worst slack" macros]
+puts $summary [format $row (total) [llength [[ord::get_db_block] getInsts]] $all_flops \
+  [format %.1f $all_cell_area] [format %.1f $all_macro_area] $all_worst [macro_text $all_macros]]
 foreach unit [lsort [dict keys $cells]] {
-  set macro_list [expr {[dict exists $macros $unit] ? [dict get $macros $unit] : {}}]
-  set flop_count [expr {[dict exists $flops $unit] ? [dict get $flops $unit] : 0}]
-  set slack_text [expr {[dict exists $worst $unit] ? [dict get $worst $unit] : "-"}]
-  puts $summary [format $row $unit [dict get $cells $unit] $flop_count $slack_text \
-    [macro_text $macro_list]]
+  puts $summary [format $row $unit [dict get $cells $unit] [get_or $flops $unit 0] \
+    [format %.1f [get_or $cell_area $unit 0]] [format %.1f [get_or $macro_area $unit 0]] \
+    [get_or $worst $unit -] [macro_text [get_or $macros $unit {}]]]
 }
 close $summary
+
+# the timing model of the block at each corner, read by the run of its parent
+if {[env_var_exists_and_non_empty SYN_MODEL]} {
+  foreach corner {WC BC} {
+    write_timing_model -scene $corner -library_name $::env(DESIGN_NICKNAME)_$corner \
+      -cell_name $::env(DESIGN_NAME) $::env(SYN_MODEL)_$corner.lib
+  }
+}
 puts "endpoints read $parsed"
