@@ -14,7 +14,7 @@ include units.mk
 ROOT := $(abspath $(CURDIR)/..)
 WORK := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/syn
 RTL := $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.f')
-SETUP := $(RTL) config.mk units.mk constraint.sdc sta.tcl blackbox_cost.tcl
+SYNTH_SETUP := $(RTL) config.mk units.mk constraint.sdc blackbox_cost.tcl link_units.py
 
 export TMPDIR := /tmp
 
@@ -36,7 +36,7 @@ target = $(strip $(if $(filter top,$(1)),synth-top TOP_BUILD=$(3),synth-$(1) $(c
 timed = start=$$$$(date +%s) && $(3) && \
   echo "$(2) $$$$(( $$$$(date +%s) - start )) s make -C syn $(4)" > $(1).tmp && mv $(1).tmp $(1)
 
-.PHONY: synth synth-all synth-t1 synth-t2 synth-top netlist-top top-synth check-flow flops-t2 cells-t1-checks
+.PHONY: synth synth-all synth-t1 synth-t2 synth-top netlist-top top-synth netlist-t1 netlist-t2 check-flow flops-t2 cells-t1-checks
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
@@ -44,7 +44,7 @@ check-flow:
 # Synthesis of a unit, an engine with its units as black boxes, or the top with both engines as
 # black boxes. $(4) are the black boxes, whose parameters are cut and whose instances are listed.
 define netlist_run
-$(call times,$(1),$(2),$(3)).synthesis: $(SETUP) link_units.py | check-flow
+$(call times,$(1),$(2),$(3)).synthesis: $(SYNTH_SETUP) | check-flow
 	mkdir -p $(WORK)/times
 	$(call timed,$$@,synthesis,$(call ORFS,$(1),$(2),$(3)) $(call results,$(1),$(2),$(3))/1_2_yosys.v \
 	  $(if $(4),&& python3 link_units.py $(call results,$(1),$(2),$(3))/1_2_yosys.v $(4) \
@@ -53,7 +53,7 @@ endef
 
 # Timing of a unit alone.
 define unit_timing
-$(call summary,$(1),$(2),$(3)): $(call times,$(1),$(2),$(3)).synthesis
+$(call summary,$(1),$(2),$(3)): $(call times,$(1),$(2),$(3)).synthesis sta.tcl
 	$(call timed,$(call times,$(1),$(2),$(3)).timing,timing,$(call ORFS,$(1),$(2),$(3)) run \
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta,$(call target,$(1),$(2),$(3)))
 endef
@@ -62,7 +62,7 @@ endef
 # the top reads at each corner.
 define engine_timing
 $(call summary,$(1),$(2),$(3)): $(call times,$(1),$(2),$(3)).synthesis \
-  $(foreach unit,$(4),$(call summary,$(1),$(unit),$(3))) model_lef.py
+  $(foreach unit,$(4),$(call summary,$(1),$(unit),$(3))) sta.tcl model_lef.py
 	$(call timed,$(call times,$(1),$(2),$(3)).timing,timing,$(call ORFS,$(1),$(2),$(3)) run \
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
 	  SYN_LINK_NETLISTS='$(foreach unit,$(4),$(call results,$(1),$(unit),$(3))/1_2_yosys.v)' \
@@ -77,12 +77,13 @@ endef
 ENGINES = $(call results,t1,cel_t1_engine,$(1)) $(call results,t2,cel_t2_engine,$(1))
 define top_timing
 $(call summary,top,top,$(1)): $(call times,top,top,$(1)).synthesis \
-  $(call summary,t1,cel_t1_engine,$(1)) $(call summary,t2,cel_t2_engine,$(1))
+  $(call summary,t1,cel_t1_engine,$(1)) $(call summary,t2,cel_t2_engine,$(1)) sta.tcl
 	$(call timed,$(call times,top,top,$(1)).timing,timing,$(call ORFS,top,top,$(1)) run \
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
 	  SYN_MODEL_LIBS_WC='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model_WC.lib)' \
 	  SYN_MODEL_LIBS_BC='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model_BC.lib)' \
 	  SYN_MODEL_LEFS='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model.lef)' \
+	  SYN_DETAIL_UNITS='$(TOP_DETAIL_UNITS)' \
 	  SYN_REQUIRED_UNITS="$$$$(cat $(call results,top,top,$(1))/unit_instances.txt)",\
 	  $(call target,top,top,$(1)))
 endef
@@ -116,6 +117,8 @@ synth-t1: $(call summary,t1,$(T1_UNIT),$(T1_BUILD))
 synth-t2: $(call summary,t2,$(T2_UNIT),$(T2_BUILD))
 synth-top: $(call summary,top,top,$(TOP_BUILD))
 netlist-top top-synth: $(call times,top,top,$(TOP_BUILD)).synthesis
+netlist-t1: $(call times,t1,$(T1_UNIT),$(T1_BUILD)).synthesis
+netlist-t2: $(call times,t2,$(T2_UNIT),$(T2_BUILD)).synthesis
 
 # flip-flop bits of the tier-2 engine as written, before synthesis merges or removes any; the
 # register files come in as Liberty black boxes

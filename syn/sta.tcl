@@ -104,6 +104,7 @@ report_checks -corner WC -path_delay max -format end -slack_max 1e9 -group_path_
 
 # every line is a header of the report or an endpoint, and anything else stops the run
 set worst [dict create]
+set end_slacks {}
 set parsed 0
 set stream [open $all_ends r]
 while {[gets $stream line] >= 0} {
@@ -122,6 +123,7 @@ while {[gets $stream line] >= 0} {
       dict set worst $unit $slack
     }
   }
+  lappend end_slacks [string map {\\ ""} $pin] $slack
 }
 close $stream
 if {$parsed == 0} {
@@ -170,6 +172,50 @@ foreach unit [lsort [dict keys $cells]] {
     [get_or $worst $unit -] [macro_text [get_or $macros $unit {}]]]
 }
 close $summary
+
+# Modules deeper down that the target names, by instance path. A module that synthesis flattened
+# into its parent keeps the path as a prefix of its register and macro names.
+proc in_unit {path name} {
+  foreach separator {/ .} {
+    if {[string equal -length [string length $path$separator] $path$separator $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+if {[env_var_exists_and_non_empty SYN_DETAIL_UNITS]} {
+  set detail [open $::env(REPORTS_DIR)/synth_detail.txt w]
+  puts $detail [format "%-48s %10s %10s %12s %10s" unit instances flops "worst slack" endpoints]
+  foreach path $::env(SYN_DETAIL_UNITS) {
+    set count 0
+    set flop_count 0
+    foreach inst [[ord::get_db_block] getInsts] {
+      set name [string map {\\ ""} [$inst getName]]
+      if {[in_unit $path $name]} {
+        incr count
+        if {[string match *DFF* [[$inst getMaster] getName]]} {
+          incr flop_count
+        }
+      }
+    }
+    set ends 0
+    set path_worst {}
+    foreach {pin slack} $end_slacks {
+      if {[in_unit $path $pin]} {
+        incr ends
+        if {$path_worst == {} || $slack < $path_worst} {
+          set path_worst $slack
+        }
+      }
+    }
+    if {$ends == 0} {
+      error "unit $path has no timed endpoint in the netlist"
+    }
+    puts $detail [format "%-48s %10d %10d %12s %10d" $path $count $flop_count $path_worst $ends]
+  }
+  close $detail
+}
 
 # the timing model of the block at each corner, read by the run of its parent
 if {[env_var_exists_and_non_empty SYN_MODEL]} {
