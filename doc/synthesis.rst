@@ -7,51 +7,92 @@ frontend, maps every RAM wrapper above 4,096 bits onto the platform's SRAM and r
 macros, and writes a hierarchical gate-level netlist. OpenSTA then times that netlist with the
 block's constraints.
 
+Each unit of an engine is a synthesis run of its own, so that several run side by side and no
+single Yosys process holds a whole engine. An engine is then synthesized with its units as black
+boxes (``SYNTH_BLACKBOXES``), and its timing run reads the unit netlists ahead of the engine
+netlist, so that linking puts the gates of every unit under its instance and the paths between
+units are timed. The same timing run writes a Liberty timing model of the engine at each corner
+(``write_timing_model``). ``cel_top`` is synthesized with both engines as black boxes, and its
+timing run reads the engine models as cell libraries, so every path into and out of every engine
+instance is timed against the engine's own port timing. A model also keeps the top's run small,
+because four linked large-build engines would not fit in the memory of the build machine.
+
+.. list-table:: Runs of one build
+   :header-rows: 1
+
+   * - run
+     - design
+     - black boxes
+     - timing run links
+   * - unit
+     - one unit of ``T1_UNITS`` or ``T2_UNITS`` (``syn/units.mk``)
+     -
+     -
+   * - engine
+     - ``cel_t1_engine`` or ``cel_t2_engine``
+     - its units
+     - the unit netlists
+   * - top
+     - ``cel_top``
+     - ``cel_t1_engine``, ``cel_t2_engine``
+     - the engine timing models
+
+A black box takes the port widths of its module's default parameters, so a unit that the engine
+instances with other parameter values cannot be a black box. ``cel_t2_bypass`` (one reader) and
+the ``cel_t2_ecc_ram`` memories of tier 2 are therefore synthesized inside the tier-2 engine run.
+Yosys writes the parameters of each black-box instance, which the Verilog reader of OpenSTA does
+not take, and ``syn/link_units.py`` cuts them from the netlist and lists the instances. The
+timing run stops when one of them has no cell or no timed endpoint.
+
 The synthesis is hierarchical (``SYNTH_HIERARCHICAL`` = 1). Every module whose estimated size is
 above ``SYNTH_MINIMUM_KEEP_SIZE`` = 1,000 NAND2 equivalents stays a module of its own, and smaller
-ones are flattened into their parent. ABC then maps one module at a time, and the timing report
-can be summed up by unit. Note that the slang frontend makes one module per instance, so a
-repeated instance is synthesized once per copy. ``make synth`` avoids this for the four tier-1
-engines of the large build. The engine is synthesized once on its own, ``cel_top`` is synthesized
-with ``cel_t1_engine`` as a black box, and the timing run links the engine netlist under all four
-instances, so every path of the top runs through real engine gates.
+ones are flattened into their parent. ABC maps one kept module at a time. The engine units use
+ABC's area script (``ABC_AREA`` = 1) and the top uses the speed script. On one lane group of
+``cel_t1_vn`` (42,295 mapped cells) the area script took 59 s and the speed script six to eight
+minutes, and the area mapping had a longest path of 1,090 ps, well inside the clock. Note that
+the slang frontend makes one module per instance, so a repeated instance inside a run is
+synthesized once per copy.
 
 Running the flow
 ----------------
 
-``FLOW_HOME`` must point to the ``flow`` directory of the OpenROAD flow scripts. Every target
-writes its logs, reports and netlist under ``build/syn/<design>/``.
+``FLOW_HOME`` must point to the ``flow`` directory of the OpenROAD flow scripts. Every run writes
+its logs, reports and netlist under ``build/syn/<t1, t2 or top>/``, and the wall time of its
+synthesis and timing steps under ``build/syn/times/``.
 
 .. list-table:: Make targets
    :header-rows: 1
 
    * - target
-     - design
-     - build
+     - runs
    * - ``make synth``
-     - ``cel_top`` with four ``cel_t1_engine``
-     - large
+     - every unit, engine and top run of both builds, ``SYN_JOBS`` (3) at a time, then
+       ``syn/read_reports.py``
    * - ``make -C syn synth-t1``
-     - ``cel_t1_engine``, or the unit named by ``T1_UNIT``
-     - ``T1_BUILD``: small (default, ``CEL_SMALL``) or large
+     - the unit named by ``T1_UNIT`` alone, or with ``T1_UNIT`` = ``cel_t1_engine`` (default) the
+       engine and its unit runs, in the build ``T1_BUILD`` (small by default, ``CEL_SMALL``, or
+       large)
    * - ``make -C syn synth-t2``
-     - ``cel_t2_engine``
-     - ``T2_BUILD``: large (default) or small
+     - the same for ``T2_UNIT`` and ``T2_BUILD`` (large by default)
+   * - ``make -C syn synth-top``
+     - ``cel_top`` of ``TOP_BUILD`` (large by default) with both engines and their units
+   * - ``make -C syn netlist-t1``, ``netlist-t2``, ``netlist-top``
+     - the synthesis step of one run, without its timing
    * - ``make -C syn flops-t2``
      - flip-flop bits of ``cel_t2_engine`` as written, counted by Yosys before mapping
-     - ``T2_BUILD``: large (default) or small
+   * - ``make -C syn cells-t1-checks``
+     - Yosys generic cells of ``cel_t1_checks`` alone
 
-``make synth`` runs three steps. The first writes the large-build engine netlist, the same file
-that ``make -C syn synth-t1 T1_BUILD=large`` writes, and is skipped while that netlist is newer
-than its sources. The second synthesizes ``cel_top`` with ``SYNTH_BLACKBOXES`` =
-``cel_t1_engine``. Hierarchical synthesis needs a size for every black box before it decides
-which modules to keep, and ``syn/blackbox_cost.tcl`` gives it one. The third step is the timing
-run, which reads the engine netlist ahead of the top netlist and links them into one design.
+``T1_UNIT`` may also name a module below the units (``cel_t1_check_row``), which then runs alone
+with its default parameters. ``NUM_CORES`` (4) sets the threads of the timing run, and Yosys runs
+on one core.
 
-Each of the other targets runs the flow's ``synth`` step and then the timing run
-``syn/sta.tcl``. It loads the netlist with the Liberty files of both corners (``WC`` and ``BC``)
-and reports the worst setup and hold paths, the total negative slack, the instance count and the
-macro count per type. Three files are written to the report folder of the run.
+The timing run ``syn/sta.tcl`` loads the netlist with the Liberty files of both corners (``WC``
+and ``BC``) and reports the worst setup and hold paths, the total negative slack, the instance
+count and the macro count per type. Before placement the reset net has no buffer tree, so it sets
+a false path from ``i_rst_n`` and times the data pins only. The constraint file itself carries no
+exception, and the layout times the reset paths. The run writes these files to its report
+folder.
 
 .. list-table:: Timing reports
    :header-rows: 1
@@ -63,19 +104,25 @@ macro count per type. Three files are written to the report folder of the run.
    * - ``synth_sta_all_endpoints.txt``
      - every setup endpoint with its slack
    * - ``synth_units.txt``
-     - the whole design in the first row, then per unit, one and two levels below the top:
-       instances, flip-flops, worst setup slack of the endpoints inside the unit and macros by
-       type
+     - the whole run in the first row, then per unit, one and two levels below the design:
+       instances, flip-flops, standard-cell area, macro area (outlines from the LEF views,
+       without halo), worst setup slack of the endpoints inside the unit and macros by type. An
+       engine model is listed as a macro of type ``(model)``
+   * - ``synth_detail.txt``
+     - top only: instances, flip-flops, worst setup slack and endpoint count of the deeper
+       modules in ``TOP_DETAIL_UNITS``, matched by instance path (a flattened module keeps its
+       path in the names of its registers)
+   * - ``model_WC.lib``, ``model_BC.lib``, ``model.lef``
+     - engine only, in the results folder: the timing model at each corner and an abstract with
+       its pins, which OpenROAD needs to link an instance
 
-The run fails when a line of the endpoint report is neither a header nor an endpoint with its
-slack, when no endpoint is read, and, in ``make synth``, when one of the four engine instances
-(``g_t1[0].u_t1_engine`` to ``g_t1[3].u_t1_engine``) has no cell or no timed endpoint.
-
-``NUM_CORES`` defaults to 4. The synthesis itself runs on one core.
-
-Before placement the reset net has no buffer tree, so ``sta.tcl`` sets a false path from
-``i_rst_n`` and times the data pins only. The constraint file itself carries no exception, and
-the layout times the reset paths.
+The timing run fails when a line of the endpoint report is neither a header nor an endpoint
+with its slack, when no endpoint is read, and when a unit or model instance that the run links
+has no cell or no timed endpoint. ``syn/read_reports.py`` reads the unit summaries of every run
+of both builds, the instance lists and the wall times, and prints the tables of this chapter. It
+fails on a missing report, row or wall time, on a line it cannot parse, and when the whole design
+of either build has negative setup slack. The whole design's slack is the lower of the top run
+(with every path into and out of the engines) and the engine runs (every path inside them).
 
 Constraints
 -----------

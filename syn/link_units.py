@@ -23,7 +23,7 @@ def main():
         sys.exit("%s: a parameter list of a black-box instance could not be cut" % netlist)
 
     found = {}
-    for module, instance in re.findall(r"^  (%s) (\\\S+|\w+) \($" % names, text, re.M):
+    for module, instance in re.findall(r"^  (%s) (\\\S+|\w+)\s+\($" % names, text, re.M):
         found.setdefault(module, []).append(instance.lstrip("\\"))
     missing = [module for module in modules if module not in found]
     if missing:
