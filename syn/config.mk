@@ -52,9 +52,8 @@ export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 # ABC's area script maps a lane group of cel_t1_vn in about a minute where the speed script takes
-# six to eight, and the engine units meet the clock without the speed script's delay passes. The
-# top keeps the speed script.
-export ABC_AREA ?= $(if $(filter top,$(SYN_DESIGN)),0,1)
+# six to eight, and its mapping of that group has a longest path of about 1,100 ps
+export ABC_AREA ?= 1
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
