@@ -36,7 +36,7 @@ target = $(strip $(if $(filter top,$(1)),synth-top TOP_BUILD=$(3),synth-$(1) $(c
 timed = start=$$$$(date +%s) && $(3) && \
   echo "$(2) $$$$(( $$$$(date +%s) - start )) s make -C syn $(4)" > $(1).tmp && mv $(1).tmp $(1)
 
-.PHONY: synth synth-all synth-t1 synth-t2 synth-top netlist-top top-synth netlist-t1 netlist-t2 check-flow flops-t2 cells-t1-checks
+.PHONY: synth synth-all synth-t1 synth-t2 synth-top synth-top-alone netlist-top top-synth netlist-t1 netlist-t2 check-flow flops-t2 cells-t1-checks
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
@@ -88,7 +88,24 @@ $(call summary,top,top,$(1)): $(call times,top,top,$(1)).synthesis \
 	  $(call target,top,top,$(1)))
 endef
 
+# Timing of the top alone: every engine is an empty module, so paths into and out of the engines
+# are not timed. It writes its reports under top-alone/.
+define top_alone
+$(WORK)/top-alone/reports/asap7/cel_top_$(1)/base/synth_units.txt: $(call times,top,top,$(1)).synthesis \
+  sta.tcl engine_shell.py
+	mkdir -p $(WORK)/top-alone/results/asap7/cel_top_$(1)/base
+	cp $(call results,top,top,$(1))/1_2_yosys.v $(call results,top,top,$(1))/1_2_yosys.sdc \
+	  $(WORK)/top-alone/results/asap7/cel_top_$(1)/base/
+	python3 engine_shell.py $(call results,top,top,$(1))/1_2_yosys.v cel_t1_engine cel_t2_engine \
+	  > $(WORK)/top-alone/results/asap7/cel_top_$(1)/base/engine_shell.v
+	$(call timed,$(WORK)/times/cel_top_alone_$(1).timing,timing,$(call ORFS,top-alone,top,$(1)) run \
+	  SYN_DESIGN=top RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
+	  SYN_LINK_NETLISTS=$(WORK)/top-alone/results/asap7/cel_top_$(1)/base/engine_shell.v \
+	  SYN_DETAIL_UNITS='$(TOP_DETAIL_UNITS)',synth-top-alone TOP_BUILD=$(1))
+endef
+
 $(foreach build,$(BUILDS),\
+  $(eval $(call top_alone,$(build)))\
   $(foreach unit,$(T1_UNITS),$(eval $(call netlist_run,t1,$(unit),$(build))) \
     $(eval $(call unit_timing,t1,$(unit),$(build))))\
   $(foreach unit,$(T2_UNITS),$(eval $(call netlist_run,t2,$(unit),$(build))) \
@@ -116,6 +133,7 @@ synth-all: $(foreach build,$(BUILDS),$(call summary,top,top,$(build)))
 synth-t1: $(call summary,t1,$(T1_UNIT),$(T1_BUILD))
 synth-t2: $(call summary,t2,$(T2_UNIT),$(T2_BUILD))
 synth-top: $(call summary,top,top,$(TOP_BUILD))
+synth-top-alone: $(WORK)/top-alone/reports/asap7/cel_top_$(TOP_BUILD)/base/synth_units.txt
 netlist-top top-synth: $(call times,top,top,$(TOP_BUILD)).synthesis
 netlist-t1: $(call times,t1,$(T1_UNIT),$(T1_BUILD)).synthesis
 netlist-t2: $(call times,t2,$(T2_UNIT),$(T2_BUILD)).synthesis
