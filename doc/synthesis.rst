@@ -388,429 +388,78 @@ Results
 -------
 
 Every figure below is from the synthesized netlist at the slow corner (``WC``), before
-placement, with ideal clocks and without wire parasitics. Slack is in picoseconds. Hold figures
-before clock-tree synthesis are not meaningful and are not listed.
+placement, with ideal clocks and without wire parasitics. Slack is in picoseconds and areas in
+µm². Run times are wall-clock times on the 8-core, 23 GB build machine, which other jobs shared
+during every run at a load average of 23 to 30, so Yosys had 30 % to 40 % of one core.
 
-Tier-1 units, small build
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Each unit is synthesized alone with ``make -C syn synth-t1 T1_UNIT=<unit>``, with the block's port
-constraints on its own ports, so paths that cross units are covered only by the 30 % budgets of
-the constraint file. The frame and edge memories were run in the hierarchical set-up described
-above. The other units in the table were run earlier with flat synthesis.
-
-.. list-table:: Tier-1 units, small build
+.. list-table:: ABC scripts on one module (ABC alone on the input that the flow writes)
    :header-rows: 1
 
-   * - unit
-     - instances
-     - macros
-     - worst setup slack
-   * - ``cel_t1_code_copy``
-     - 4,792
-     - 28 ``fakeregfile_128x64``
-     - 1,239.0
-   * - ``cel_t1_prep``
-     - 8,765
-     -
-     - 687.5
-   * - ``cel_t1_sched``
-     - 5,736
-     -
-     - 283.1
-   * - ``cel_t1_word_pipe``
-     - 1,611
-     -
-     - 899.9
-   * - ``cel_t1_lfsr_bank``
-     - 16,705
-     -
-     - 1,314.0
-   * - ``cel_t1_edge_mem``
-     - 168
-     - 160 ``fakeregfile_128x64``
-     - 1,274.9
-   * - ``cel_t1_frame_mem``
-     - 50,480
-     - 96 ``fakeregfile_32x46``
-     - 622.5
-   * - ``cel_t1_count``
-     - 17,392
-     -
-     - 982.7
-   * - ``cel_t1_unload``
-     - 3,376
-     -
-     - 1,301.0
+   * - module
+     - mapped cells (area script)
+     - area script, wall and CPU time
+     - area script, longest path
+     - speed script, wall time
+   * - one lane group of ``cel_t1_vn``, small build
+     - 42,295
+     - 59 s, 25 s
+     - 1,090 ps
+     - more than 8 min
+   * - ``cel_rl_tracker``, large build
+     - 57,357
+     - 6 min 40 s, 1 min 19 s
+     - 1,723 ps
+     - more than 33 min
 
-The synthesis of ``cel_t1_frame_mem`` takes 1 minute 43 seconds of Yosys time and 234 MB. The
-channel bits and decisions of a column share a 2·Z-bit word, so each of the 16 banks maps onto 6
-``fakeregfile_32x46`` rather than onto 2,560-bit flip-flop arrays, which gave 477,903 instances.
-Its worst path ends at a read address of a register file.
+The speed figures come from ``make -C syn synth-t1 T1_UNIT=cel_t1_vn T1_BUILD=small`` and
+``make -C syn netlist-top TOP_BUILD=large`` run with ``ABC_AREA`` = 0. With the speed script the
+small-build ``cel_t1_vn`` had mapped 3 of its 16 lane groups after 45 minutes.
 
-The widest units of the engine are built from smaller modules, so that a run of the whole engine
-keeps pieces that ABC maps one at a time. Each of the 16 block rows of the check totals is a
-``cel_t1_check_row``, which merges the deltas of its three slots into its totals and syndrome
-bits. Each of the eight read slots is a ``cel_t1_check_read``, a multiplexer over its six rows.
-Each slot of ``cel_t1_front`` is a
-``cel_t1_front_slot`` with its own gather shift, and the lanes of each slot of ``cel_t1_vn`` are
-mapped 64 at a time by ``cel_t1_vn_lanes``.
-
-Top level without the tier-1 engines
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make -C syn synth-top`` times the netlist of ``make synth``'s second step with every tier-1
-engine replaced by an empty module (``syn/engine_shell.py``), so paths into and out of the engines
-are not timed. The netlist has 947,785 instances and 112,877 flip-flops, and every setup endpoint
-meets the clock: the worst slack is +606.9 ps and no endpoint fails. The table lists the units one
-level below ``cel_top`` that stay modules of their own, largest first, with the frame-buffer banks
-below their unit. Smaller modules are flattened into the top. Macro area is the outline area of
-the macros from their LEF views, without the halo.
-
-.. list-table:: ``cel_top`` without its tier-1 engines (``make -C syn synth-top``)
+.. list-table:: Unit runs
    :header-rows: 1
 
-   * - unit
+   * - run
      - instances
      - flip-flops
-     - macros
-     - macro area (µm²)
+     - cell area
      - worst setup slack
-   * - ``u_encoder``
-     - 179,116
-     - 18,243
-     - 84 ``fakeregfile_128x64``
-     - 23,595
-     - 716.1
-   * - ``u_frame_buf``
-     - 174,030
-     - 15,104
-     - 280 ``fakeram7_128x64``
-     - 101,123
-     - 801.3
-   * - ``u_frame_buf.g_bank[0..7].u_bank``, each
-     - 6,712 to 6,770
-     - 373
-     - 35 ``fakeram7_128x64``
-     - 12,640
-     - 883.3 to 907.1
-   * - ``u_out_check`` (syndrome, payload, writer, frames, input)
-     - 128,285
-     - 11,940
-     - 20 ``fakeregfile_128x64``
-     - 5,618
-     - 708.4
-   * - ``u_precheck``
-     - 123,137
-     - 12,075
-     - 20 ``fakeregfile_128x64``
-     - 5,618
-     - 1,056.3
-   * - ``u_job_mgr`` (table, dispatch, fetch, completion, check)
-     - 110,507
-     - 17,490
-     - 10 ``fakeregfile_128x64``
-     - 2,809
-     - 606.9
-   * - ``u_recovery_seq``
-     - 103,190
-     - 17,419
-     - 12 ``fakeregfile_128x64``
-     - 3,371
-     - 743.6
-   * - ``g_chan[0..3].u_chan_port``, request and read sides, each
-     - 25,252 to 25,973
-     - 3,923 to 4,090
-     -
-     -
-     - 825.5 to 881.0
-   * - ``u_regs``
-     - 11,762
-     - 1,964
-     -
-     -
-     - 842.8
-   * - ``u_axi_mgr`` (read splitter, write side)
-     - 5,254
-     - 782
-     -
-     -
-     - 1,215.7
-   * - ``u_code_table``
-     - 4,089
-     - 535
-     - 4 ``fakeram7_2048x39``
-     - 13,548
-     - 1,222.4
-   * - logic flattened into ``cel_top``
-     - 5,555
-     - 1,289
-     -
-     -
-     - 1,193.8
-   * - whole netlist
-     - 947,785
-     - 112,877
-     - 280 ``fakeram7_128x64``, 146 ``fakeregfile_128x64``, 4 ``fakeram7_2048x39``
-     - 155,681
-     - 606.9
+     - synthesis
+     - timing
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_checks T1_BUILD=small`` (speed script)
+     - 119,535
+     - 10,240
+     - 16,719
+     - +635.0
+     - 8 min 43 s
+     - 1 min 27 s
 
-The worst path starts at a release-queue register of the sequencer's event unit, runs through
-its event selection into the read-dispatch handshake of the job manager and ends at a slot flag
-of the job table. Each frame-buffer bank registers its request in the RAM wrapper
-(``GROUP_ROWS`` = 1), so the path from the channel port's read side through the write port's slot
-address and the bank arbitration ends at those registers (+883.3 ps in the worst bank), and each
-register drives the five macros of one tile row.
+``cel_t1_checks`` has no macro. Its 16 rows and 8 read slots stay modules of their own. The worst
+endpoint is the output ``o_rd_total`` against the 30 % output budget of the constraint file, and
+the worst register inside a row has +1,276.2 ps.
 
-Tier-2 engine, small build
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+``make -C syn netlist-top TOP_BUILD=large`` took 2 hours 12 minutes 44 seconds of Yosys wall time
+with the speed script (52 minutes of CPU) and 3.07 GB.
 
-The runs of this table and the next paragraphs were made on an engine that held its APP and
-message memories once per pass, with message banks of 400 words.
-``make -C syn synth-t2 T2_BUILD=small`` was run on that RTL before its list, write-address
-and pass-2 bypass changes. The table gives the units one level below ``cel_t2_engine``. The two
-banks have the same figures, so they share a row.
-
-.. list-table:: Tier-2 engine, small build (``make -C syn synth-t2 T2_BUILD=small``)
-   :header-rows: 1
-
-   * - unit
-     - instances
-     - flip-flops
-     - macros
-     - worst setup slack
-   * - whole engine
-     - 596,785
-     - 92,941
-     - 576 ``fakeregfile_128x64``
-     - −591.3
-   * - ``u_pass2``
-     - 302,340
-     - 60,394
-     -
-     - 592.5
-   * - ``u_pass1``
-     - 124,837
-     - 18,884
-     -
-     - 1,074.7
-   * - ``g_bank[0..1].u_store1``, ``u_store2``, each
-     - 21,475
-     - 1,209
-     - 84 ``fakeregfile_128x64``
-     - −510.1
-   * - ``u_code_copy``
-     - 20,291
-     - 2,050
-     - 160 ``fakeregfile_128x64``
-     - −591.3
-   * - ``u_frame``
-     - 11,753
-     - 1,671
-     -
-     - 1,190.7
-   * - ``g_bank[0..1].u_app1``, ``u_app2``, each
-     - 10,187
-     - 1,073
-     - 18 ``fakeregfile_128x64``
-     - 321.4 to 645.1
-   * - ``u_sched``
-     - 6,274
-     - 814
-     - 4 ``fakeregfile_128x64``
-     - −75.9
-   * - ``g_bank[0..1].u_hard``, each
-     - 3
-     - 0
-     - 2 ``fakeregfile_128x64``
-     - 1,375.1
-   * - logic of ``cel_t2_engine`` itself
-     - 4,636
-     - 0
-     -
-     - 1,262.6
-
-There are 2,878 failing endpoints and the total negative slack is −1,466,247.5 ps. Every failing
-path ends in one net that drives 160 or more macro pins across a module boundary, where synthesis
-builds no buffer tree: the list read address of ``u_code_copy`` (800 fF, 2,603 ps on the last
-gate), the write address of the stores from ``u_pass2`` (840 fF), and ``o_list_pair`` in
-``u_sched`` (fanout 163). The RTL now gives each list RAM and each store its own address
-register, as in the tier-1 edge memory, and the list read takes two cycles.
-
-The same target on the RTL with those registers and the pass-2 bypass gives 646,725 instances and
-99,795 flip-flops, with a worst setup slack of −661.1 ps and 1,358 failing endpoints (total
-−503,968.5 ps). ``u_code_copy`` now has +813.9 ps. The stores still fail on their read addresses,
-which come from the issue logic one net per RAM copy (−402.3 ps in ``u_store1``, −8.5 ps in
-``u_store2``). The worst path runs from a pair register of ``u_pass2`` through the set-aside and
-release logic of ``u_sched`` into its replay queue (−661.1 ps, 56 endpoints). Yosys took 49
-minutes and 3.6 GB, and the whole target 53 minutes 29 seconds.
-
-The engine of the tier-2 chapter holds every memory once, passes Q_e and R_e from pass 1 to
-pass 2 through the edge FIFO, loads every macro address from a register of its own part of eight
-SECDED groups, and registers the end of a frame before it reaches the issue logic. The same
-target on that RTL meets the clock with +896.2 ps and no failing endpoint. The worst path runs
-from the broadcast input ``i_bcast`` to a write-address register of a row-list RAM in
-``u_code_copy``. The macro area counts 8.36 µm × 33.6 µm per ``fakeregfile_128x64``, without the
-placement halo.
-
-.. list-table:: Tier-2 engine, small build, copy per pass and one copy (``make -C syn synth-t2 T2_BUILD=small``)
-   :header-rows: 1
-
-   * - figure
-     - copy per pass
-     - one copy and edge FIFO
-   * - instances
-     - 646,725
-     - 565,519
-   * - flip-flops
-     - 99,795
-     - 84,193
-   * - macros
-     - 576 ``fakeregfile_128x64``
-     - 414 ``fakeregfile_128x64``
-   * - macro area
-     - 161,796 µm²
-     - 116,291 µm²
-   * - worst setup slack
-     - −661.1 ps (1,358 failing endpoints)
-     - +896.2 ps (none failing)
-
-.. list-table:: Tier-2 engine with one copy of each memory, small build, by unit
-   :header-rows: 1
-
-   * - unit
-     - instances
-     - flip-flops
-     - macros
-     - worst setup slack
-   * - ``u_pass2``
-     - 246,445
-     - 42,990
-     -
-     - 1,200.5
-   * - ``u_pass1``
-     - 140,176
-     - 23,494
-     -
-     - 1,273.6
-   * - ``u_fifo``, 10 parts
-     - 40,938
-     - 170
-     - 82 ``fakeregfile_128x64``
-     - 1,499.1
-   * - ``u_code_copy``
-     - 40,456
-     - 4,505
-     - 160 ``fakeregfile_128x64``
-     - 896.2
-   * - ``g_bank[0..1].u_store``, 6 parts
-     - 32,888
-     - 2,550
-     - 126 ``fakeregfile_128x64``
-     - 1,323.1
-   * - ``g_bank[0..1].u_app``, 4 parts
-     - 20,924
-     - 2,212
-     - 36 ``fakeregfile_128x64``
-     - 1,355.2
-   * - ``u_bypass``
-     - 13,822
-     - 4,139
-     -
-     - 2,007.0
-   * - ``u_frame``
-     - 12,057
-     - 1,574
-     -
-     - 1,208.8
-   * - ``u_sched``
-     - 7,824
-     - 1,090
-     - 4 ``fakeregfile_128x64``
-     - 1,105.8
-   * - logic of ``cel_t2_engine`` itself
-     - 7,285
-     - 1,167
-     -
-     - 1,225.5
-   * - ``g_bank[0..1].u_hard``, 2 parts
-     - 2,704
-     - 302
-     - 6 ``fakeregfile_128x64``
-     - 1,520.3
-
-Yosys took 1 hour 50 minutes and 3.6 GB on the shared machine. The hold check at the fast corner
-gives −1.7 ps, with an ideal clock, from a pass-1 register to a data pin of an edge FIFO macro.
-
-These runs were made before the row lists and the replay queue took SECDED check bits. A row-list
-word is 23 bits wide with its check bits (15 before) and still fits one column of
-``fakeregfile_128x64``, so each of the 16 row-list RAMs is ten macros deep and ``u_code_copy``
-keeps its 160 macros. The replay queue of ``u_sched`` holds 91 bits per word in the small build
-(75 before) and keeps its four macros. The decoders add logic between the RAM outputs and the
-registers they feed, without a register stage of their own.
-
-Run times
-~~~~~~~~~
-
-Run times are wall-clock times on the 8-core, 23 GB build machine, which other jobs shared during
-every run. Yosys runs on one core, and ABC runs in a second process beside it. Without its four
-engines, ``cel_top`` has 939,961 cells in the Yosys count of ``make synth``.
-
-.. list-table:: Run times
-   :header-rows: 1
-
-   * - target
-     - step
-     - wall clock
-     - peak memory
-   * - ``make synth``
-     - Yosys on ``cel_top``, engine as a black box
-     - 51 min 33 s
-     - 1.9 GB
-   * - ``make -C syn synth-top``
-     - Yosys on ``cel_top``, engine as a black box, at about 44 % of one core
-     - 2 h 0 min
-     - 2.0 GB
-   * - ``make -C syn synth-t2 T2_BUILD=small``
-     - Yosys (read, synthesis, ABC)
-     - 56 min 27 s
-     - 3.6 GB
-   * - ``make -C syn synth-t2 T2_BUILD=small``
-     - netlist into OpenDB
-     - 51 s
-     - 1.9 GB
-   * - ``make -C syn synth-t2 T2_BUILD=small``
-     - timing run (``sta.tcl``)
-     - about 4 min
-     - 3.6 GB resident during the endpoint report, peak not recorded
-
-Timing fixes
-~~~~~~~~~~~~
+Timing structure
+----------------
 
 A CRC-32C update that handles a short column in one cycle runs from the byte count of the
 assembly stage through the masked update matrix and the six matrices that remove the missing
-bytes. In ``make synth`` that form gave every failing endpoint of the top level (worst
-−246.5 ps). Only the last CRC column of a frame can be short, so the shared ``cel_crc32c`` keeps
-the running sum over whole columns, padded with zero bytes, and removes the padding from the
-finished sum in the next stage. In ``make -C syn synth-top`` its worst slack is +708.4 ps in the
-output checker and +716.1 ps in the encoder.
-The tail column waits one more stage for the CRC, and the column lookup of the parity stage
-starts one cycle later to match. The encoder's latency grows by one cycle and its rate is
-unchanged.
+bytes, which is longer than the clock period. Only the last CRC column of a frame can be short, so
+the shared ``cel_crc32c`` keeps the running sum over whole columns, padded with zero bytes, and
+removes the padding from the finished sum in the next stage. The tail column waits one more stage
+for the CRC, and the column lookup of the parity stage starts one cycle later to match. The
+encoder's latency grows by one cycle and its rate is unchanged.
 
-The frame-buffer banks missed by 460.7 ps in ``make -C syn synth-top`` while the bank
-arbitration drove the RAM directly. About 1,160 ps of logic ran from the channel port's read side
-through the write port's slot address and the arbitration, and one OR4 gate then drove the enables
-of the 35 macros of the bank (176 fF, 1,147 ps). The bank now registers its request in the RAM
-wrapper with ``GROUP_ROWS`` = 1, and the SECDED correction after the RAM is left unregistered, so
-the read data still reaches the lanes two cycles after the grant. A write takes effect one cycle
-after its grant.
+Before placement a net that drives many macro pins has no buffer tree. When the frame-buffer bank
+arbitration drove the RAM directly, about 1,160 ps of logic ran from the channel port's read side
+through the write port's slot address and the arbitration, and one gate then drove the enables of
+the 35 macros of the bank. The bank therefore registers its request in the RAM wrapper with
+``GROUP_ROWS`` = 1, and the SECDED correction after the RAM is left unregistered, so the read data
+still reaches the lanes two cycles after the grant. A write takes effect one cycle after its
+grant.
 
-The edge memory missed by 964.3 ps in its unit run while each of its read and write addresses
-fanned out to all 160 register files of the eight banks, because before placement there is no
-buffer tree. The read address is registered in ``cel_t1_front`` and the write address in
-``cel_t1_vn``, one register per bank, so each drives the 20 tiles of its own bank. With the
-addresses split by bank, the unit run gives +1,274.9 ps, with a fanout of 20 on every address
-port. The column
-sum of ``cel_t1_vn``, which feeds the edge write data and the deltas, is a balanced tree of four
-adder levels.
+For the same reason the tier-1 edge memory takes its read address from a register in
+``cel_t1_front`` and its write address from a register in ``cel_t1_vn``, one register per bank, so
+each drives the 20 tiles of its own bank instead of all 160. The column sum of ``cel_t1_vn``,
+which feeds the edge write data and the deltas, is a balanced tree of four adder levels.
