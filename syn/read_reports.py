@@ -149,7 +149,11 @@ def summarize(work, build):
         total["flops"] += row["flops"]
         total["area"] += row["area"]
         total["macro_area"] += row["macro_area"]
-    worst = min(top["(total)"]["slack"], *(units["(total)"]["slack"] for units in engines.values()))
+    slacks = [row["slack"] for row in top.values() if row["slack"] is not None]
+    slacks += [units["(total)"]["slack"] for units in engines.values()]
+    if None in slacks:
+        raise ReportError("an engine run of the %s build has no timed endpoint" % build)
+    worst = min(slacks)
     print("\nwhole design, %s build: %d instances, %d flip-flops, cell area %.1f um2, macro area "
           "%.1f um2, together %.1f um2, worst setup slack %s ps" % (
               build, total["cells"], total["flops"], total["area"], total["macro_area"],
