@@ -433,9 +433,25 @@ small-build ``cel_t1_vn`` had mapped 3 of its 16 lane groups after 45 minutes.
      - 8 min 43 s
      - 1 min 27 s
 
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_vn T1_BUILD=small``
+     - 701,744
+     - 17,608
+     - 76,374
+     - −452.5
+     - 50 min 32 s
+     - 11 min 54 s
+
 ``cel_t1_checks`` has no macro. Its 16 rows and 8 read slots stay modules of their own. The worst
 endpoint is the output ``o_rd_total`` against the 30 % output budget of the constraint file, and
 the worst register inside a row has +1,276.2 ps.
+
+Every failing endpoint of ``cel_t1_vn`` alone (4,096 of them) is a bit of ``o_edge_wdata``, on a
+path from the input ``i_fc5`` through the column compare and a lane's column sum to the edge write
+data. Both ends are ports, so the path has only the 40 % of the period that the input and output
+budgets leave (941 ps) and takes 1,392 ps. In the engine ``i_fc5`` comes from a register of
+``cel_t1_word_pipe`` and the write data goes to the parity wrapper of ``cel_t1_edge_mem``, which the
+engine run times. The worst register inside ``cel_t1_vn`` has +200.1 ps and the worst other output
++776.6 ps. Yosys took 2.5 GB.
 
 ``make -C syn netlist-top TOP_BUILD=large`` took 2 hours 12 minutes 44 seconds of Yosys wall time
 with the speed script (52 minutes of CPU) and 3.07 GB.
