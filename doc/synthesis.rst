@@ -46,10 +46,9 @@ timing run stops when one of them has no cell or no timed endpoint.
 
 The synthesis is hierarchical (``SYNTH_HIERARCHICAL`` = 1). Every module whose estimated size is
 above ``SYNTH_MINIMUM_KEEP_SIZE`` = 1,000 NAND2 equivalents stays a module of its own, and smaller
-ones are flattened into their parent. ABC maps one kept module at a time. The engine units use
-ABC's area script (``ABC_AREA`` = 1) and the top uses the speed script. On one lane group of
-``cel_t1_vn`` (42,295 mapped cells) the area script took 59 s and the speed script six to eight
-minutes, and the area mapping had a longest path of 1,090 ps, well inside the clock. Note that
+ones are flattened into their parent. ABC maps one kept module at a time, with its area script
+(``ABC_AREA`` = 1). The speed script's repeated resynthesis passes take several times as long on
+the wide modules (Results), and the area mappings measured there stay well inside the clock. Note that
 the slang frontend makes one module per instance, so a repeated instance inside a run is
 synthesized once per copy.
 
