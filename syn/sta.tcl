@@ -175,13 +175,10 @@ close $summary
 
 # Modules deeper down that the target names, by instance path. A module that synthesis flattened
 # into its parent keeps the path as a prefix of its register and macro names.
+# a flattened level joins its instance names with a dot, a kept one with a slash
 proc in_unit {path name} {
-  foreach separator {/ .} {
-    if {[string equal -length [string length $path$separator] $path$separator $name]} {
-      return 1
-    }
-  }
-  return 0
+  set prefix "[string map {. /} $path]/"
+  return [string equal -length [string length $prefix] $prefix [string map {. /} $name]]
 }
 
 if {[env_var_exists_and_non_empty SYN_DETAIL_UNITS]} {
