@@ -455,6 +455,133 @@ engine run times. The worst register inside ``cel_t1_vn`` has +200.1 ps and the 
 ``make -C syn netlist-top TOP_BUILD=large`` took 2 hours 12 minutes 44 seconds of Yosys wall time
 with the speed script (52 minutes of CPU) and 3.07 GB.
 
+Top level alone, large build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make -C syn synth-top-alone TOP_BUILD=large`` times the top with both engines as empty modules
+(speed-script netlist). It has 1,399,951 instances and 146,337 flip-flops, 176,257 µm² of
+standard cells and 162,985 µm² of macros (280 ``fakeram7_128x64``, 172 ``fakeregfile_128x64``, 4
+``fakeram7_2048x39``). The worst setup slack is −128.5 ps, with 254 failing endpoints and a total
+of −2,484.9 ps. The table gives the larger units one level below ``cel_top``. A unit written with
+a dot was flattened into the top.
+
+.. list-table:: ``cel_top`` with empty engines, large build
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - flip-flops
+     - cell area
+     - macro area
+     - worst setup slack
+   * - ``u_err_log``
+     - 255,245
+     - 15,836
+     - 28,001
+     - 562
+     - −128.5
+   * - ``u_encoder``
+     - 201,089
+     - 18,308
+     - 26,459
+     - 28,090
+     - +655.9
+   * - ``u_recovery_seq``
+     - 192,490
+     - 30,624
+     - 25,675
+     - 5,056
+     - −14.0
+   * - ``u_frame_buf``
+     - 173,949
+     - 15,192
+     - 20,802
+     - 101,123
+     - +805.9
+   * - ``u_precheck``
+     - 124,102
+     - 12,435
+     - 16,239
+     - 5,618
+     - +1,010.6
+   * - ``u_out_check.u_syndrome``
+     - 96,824
+     - 7,408
+     - 12,389
+     - 5,618
+     - +1,177.1
+   * - ``u_job_mgr.u_table``
+     - 68,082
+     - 8,371
+     - 8,642
+     - 562
+     - +204.6
+   * - ``u_rl_tracker``
+     - 52,102
+     - 1,128
+     - 6,059
+     -
+     - +443.4
+   * - ``u_regs``
+     - 10,834
+     - 1,839
+     - 1,490
+     -
+     - +614.1
+   * - ``u_code_table``
+     - 5,763
+     - 673
+     - 760
+     - 13,548
+     - +707.3
+   * - logic flattened into ``cel_top``
+     - 6,442
+     - 1,334
+     - 929
+     -
+     - +409.4
+
+.. list-table:: Modules of ``TOP_DETAIL_UNITS``, large build, top alone
+   :header-rows: 1
+
+   * - module
+     - setup endpoints
+     - worst setup slack
+   * - slot share ``u_frame_buf/u_slots`` (``HARD_SHARE``)
+     - 85
+     - +833.6
+   * - event unit ``u_recovery_seq/u_events`` (pass-counted GC guard)
+     - 22,187
+     - −14.0
+   * - encoder code copy ``u_encoder/u_colmem``
+     - 1,444
+     - +1,214.2
+   * - precheck code copy ``u_precheck/u_code``
+     - 1,444
+     - +1,214.2
+   * - checker code copy ``u_out_check/u_syndrome/u_colmem``
+     - 1,444
+     - +1,177.1
+   * - code table entries ``u_code_table/u_master``
+     - 159
+     - +1,398.4
+   * - sequencer context table ``u_recovery_seq/u_ctx_ram``
+     - 705
+     - +710.8
+   * - sequencer state table ``u_recovery_seq/u_state_ram``
+     - 379
+     - +121.8
+   * - sequencer hold table ``u_recovery_seq/u_hold_ram``
+     - 108
+     - +105.8
+
+Two paths fail. The worst (10 endpoints, down to −128.5 ps) starts at a frame-buffer macro, runs
+through the bank's SECDED decoder and lane into the frame buffer's corrected and uncorrectable
+flags, through ``u_log_buffers`` and the event wiring of ``u_err_log`` (seven levels of fanout
+buffers), and ends at the write data of merge queue 11 in ``u_err_log/u_merge``. The other 244
+failing endpoints (−14.0 ps) are the flip-flops of the pending-read FIFO of channel 3 in the event
+unit of the sequencer. The hold check at the fast corner gives +1.7 ps with ideal clocks.
+
 Timing structure
 ----------------
 
