@@ -440,9 +440,58 @@ small-build ``cel_t1_vn`` had mapped 3 of its 16 lane groups after 45 minutes.
      - 50 min 32 s
      - 11 min 54 s
 
-``cel_t1_checks`` has no macro. Its 16 rows and 8 read slots stay modules of their own. The worst
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_code_copy T1_BUILD=small``
+     - 20,581
+     - 1,294
+     - 2,426
+     - −231.9
+     - 39 s
+     - 11 s
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem T1_BUILD=small``
+     - 23,921
+     - 9
+     - 3,585
+     - +1,180.6
+     - 50 s
+     - 39 s
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_prep T1_BUILD=small``
+     - 9,588
+     - 1,386
+     - 1,324
+     - +736.2
+     - 18 s
+     - 7 s
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_sched T1_BUILD=small``
+     - 1,891
+     - 323
+     - 275
+     - +761.7
+     - 9 s
+     - 7 s
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_word_pipe T1_BUILD=small``
+     - 1,629
+     - 1,432
+     - 538
+     - +899.7
+     - 15 s
+     - 11 s
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_unload T1_BUILD=small``
+     - 3,533
+     - 632
+     - 483
+     - +1,310.7
+     - 7 s
+     - 5 s
+
+``cel_t1_edge_mem`` holds 168 ``fakeregfile_128x64`` (47,191 µm²) and ``cel_t1_code_copy`` 40
+(11,236 µm²). The other units in the table have no macro. ``cel_t1_checks`` has no macro. Its 16 rows and 8 read slots stay modules of their own. The worst
 endpoint is the output ``o_rd_total`` against the 30 % output budget of the constraint file, and
 the worst register inside a row has +1,276.2 ps.
+
+The 743 failing endpoints of ``cel_t1_code_copy`` are bits of its placement window ``words_r``. The
+path starts at the placed rows (``place_row_r``) and runs through the row ranking, the sorted
+entries, the slot chains of every candidate cycle and the choice of the cycle into the placed word,
+all in one cycle (2,577 ps).
 
 Every failing endpoint of ``cel_t1_vn`` alone (4,096 of them) is a bit of ``o_edge_wdata``, on a
 path from the input ``i_fc5`` through the column compare and a lane's column sum to the edge write
