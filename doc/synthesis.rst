@@ -440,6 +440,13 @@ small-build ``cel_t1_vn`` had mapped 3 of its 16 lane groups after 45 minutes.
      - 50 min 32 s
      - 11 min 54 s
 
+   * - ``make -C syn synth-t1 T1_UNIT=cel_t1_front T1_BUILD=small``
+     - 635,655
+     - 31,845
+     - 70,949
+     - +582.2
+     - 18 min 20 s
+     - 2 min 38 s
    * - ``make -C syn synth-t1 T1_UNIT=cel_t1_back T1_BUILD=small``
      - 126,486
      - 9,240
