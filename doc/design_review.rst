@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed twice before RTL, by reviewers who saw only the requirements and the plan
-and worked concrete cases through it. Each row gives the failing case, its severity, the fix in
+and worked concrete cases through it, and its tracker and tier-1 check network were revised after
+the first tracker and synthesis runs (rows 17 and 18). Each row gives the failing case, its severity, the fix in
 the design, the make targets whose runs show the fix, with what each of them checks for it, and
 the result of those runs on the final RTL.
 
@@ -216,4 +217,18 @@ the result of those runs on the final RTL.
        ``unit-trk-small`` (steps, saturation, adoption accepted and refused), ``tb-rl-tracker``,
        ``tb-small-rl-tracker`` and ``tb-small-rl-tracker-full`` (the target with the RTL tracker
        at the top level, every rung-0 offset as the tracker model predicts).
+     -
+   * - 18
+     - A tier-1 check network from every update source to every block row and from every row to
+       every read slot took about 320,000 generic cells at Z = 128. It was most of the engine's
+       logic, and the whole engine could not be synthesized within two hours on the 24 GB
+       machine.
+     - high
+     - Each block row is updated from three slots and each slot reads six rows, by a fixed rule
+       of the row index. The engine's code copy packs every code's circulants into cycles and
+       slots by a fixed greedy rule that the model mirrors.
+     - ``test-t1-large`` and ``test-t1-small`` (every pass against the model's packed schedule,
+       and the 600-cycle codeword target), ``make -C syn cells-t1-checks`` (the bound network's
+       generic cells) and ``make -C syn synth-t1 T1_UNIT=cel_t1_checks`` (the network alone,
+       mapped and timed).
      -

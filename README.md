@@ -95,8 +95,10 @@ It runs `lint` (Verilator `-Wall` and slang on both builds and on the tier-2 fil
 (Yosys: no latch, loop, undriven or multiply driven net; the tier-1 engine is elaborated once on
 its own and `cel_top` with its engines as black boxes), `test` (every model test, every unit
 test of both builds except `test-t1-large`, and the small build's top-level bench with its tests,
-each with a 40-minute wall-clock limit, longest first from `dv/test_durations.txt`) and `mutants` (every row of `dv/mutants/mutants.tsv` on a copy of the
-tree, rows on the longest tests first; a row whose test is listed in `dv/known_failures.txt` is reported as not run, because a test that fails unmutated cannot kill it). Tools: Verilator 5, slang, Yosys with `read_slang`,
+each with a 40-minute wall-clock limit, longest first from `dv/test_durations.txt`), `formal`
+(the proofs of `PROVE_TARGETS` in `dv/formal/*.mk`, under five minutes together; `make
+formal-all` adds the longer ones) and `mutants` (every row of `dv/mutants/mutants.tsv` on a copy of the
+tree, rows on the longest tests first; a row whose test is listed in `dv/known_failures.txt` is reported as not run, because a test that fails unmutated cannot kill it, and so is a row listed in `dv/mutants/pending.txt` with its reason). Tools: Verilator 5, slang, Yosys with `read_slang`,
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
 util-linux (apt) and NumPy and galois (pip); it fails when Verilator, slang or Yosys is missing.
 
@@ -167,14 +169,24 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
 | read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,582,435 cycles, with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked); run on the RTL of the previous release, before the dispatch and ECC changes of this one, which leave the tracker itself unchanged | `make tb-small-rl-tracker-full` |
-| corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.02e-3, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,838 cycles, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,963 cycles); run on the RTL of the previous release | `make tb-read-throughput` |
+| corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.02e-3, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,838 cycles, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,963 cycles), on this release's RTL before the error log's slot hold | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,348 against 22,348 cycles; a reader with a reload stall would need at least 26,202 | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran. On this release's final RTL: 192 jobs of `tb-small-ram-ecc-sweep` with 29 single and 33 double faults placed (191 `OK`, one `ECC_ERROR`), in a `.ci/run` on six cores, and 384 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed (383 `OK`, one `ECC_ERROR`) in `make test-large` | `make test`, `make test-large` |
-| deliberate test bugs caught | every row of the mutant table | 79 of the 83 rows killed, rows 31, 49 and 76 proved equivalent (`dv/mutants/equivalent.txt`) and row 65 waived (`dv/mutants/waivers.txt`, known issues), in a whole `make mutants` run on this release's final RTL (8 cores, beside `make test-large`, 1,176 s). Rows 13, 21 and 24 left the table because their lines are gone | `make mutants` |
+| deliberate test bugs caught | every row of the mutant table | of 194 rows: 148 killed, 8 proved equivalent (31, 49, 65, 76, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`), 3 surviving (172, 186 and 187) and 33 not yet run (known issues, `dv/mutants/pending.txt`). Rows 1 to 86 ran whole on the previous release; rows 87 to 197 ran one by one on this release's RTL before the merge of the held-field struct and the slot hold | `make mutants`, `make mutant-proofs` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
-| `cel_top` without its tier-1 engines, large build, slow corner before placement | 0 ps or more at 2,353 ps | +606.9 ps, no failing endpoint (frame-buffer banks +883.3 ps or more); 947,785 instances; taken before the tracker, the error log and the SECDED wrappers of the code copies were added | `make -C syn synth-top` |
+| `cel_top` with empty engines, large build, slow corner before placement, ABC's speed script | 0 ps or more at 2,353 ps | −128.5 ps, 254 failing endpoints (frame-buffer SECDED decoder to the error log's merge, and the sequencer's state table to a pending-read FIFO at −14.0 ps), hold +1.7 ps, 1,399,951 instances; `HARD_SHARE` slot counts +833.6 ps, SECDED code copies +1,177.1 ps or more, code table +1,398.4 ps | `make -C syn synth-top-alone TOP_BUILD=large` |
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | +896.2 ps (broadcast input into a row-list address register); 565,519 instances, 84,193 flip-flops, 414 `fakeregfile_128x64` | `make -C syn synth-t2 T2_BUILD=small` |
+| tier-1 code copy, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | −231.9 ps (743 endpoints of the placement window), 20,581 instances | `make -C syn synth-t1 T1_UNIT=cel_t1_code_copy T1_BUILD=small` |
+| tier-1 front, back and check network, small build, each alone, slow corner before placement | 0 ps or more at 2,353 ps | +582.2 ps (635,655 instances), +522.0 ps (126,486) and +635.0 ps (119,535) | `make -C syn synth-t1 T1_UNIT=<unit> T1_BUILD=small` |
+| tier-1 variable-node stage, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | −452.5 ps, every failing endpoint on the port-to-port path to `o_edge_wdata` under the two 30 % port budgets; +200.1 ps inside the unit; 701,744 instances | `make -C syn synth-t1 T1_UNIT=cel_t1_vn T1_BUILD=small` |
+| `tb-small-read-weak-die` on seeds 1 to 5: host reads beside the weak die against twice their latency alone plus 2,000 cycles | within the bound | every seed passes; worst margin 3,403 cycles (seed 4: 35,285 against 38,688) | `make tb-small-read-weak-die TB_SEED=<n>` |
+| short top-level tracker run, large build, 20 pages of die 0 of each level, seed 1 | 95% within one step, every rung-0 offset as the model predicts | 15 of 16 counted reads (93.8%, known issue) in 275,636 cycles; all 80 rung-0 offsets as the tracker model predicts and 3 adoptions checked | `make tb-rl-tracker` |
+| soft rung of the tracker run's drifted upper pages on the models, 48 sectors per retention level | none | 180 mV: sum-product with exact LLRs 96 of 96 frames (small) and 48 of 48 (large); tier 2 with the bench's table 31 of 96 and 7 of 48 from a base one step below the best offset, 94 of 96 and 48 of 48 at it; with a table built for the drift 96 of 96 and 48 of 48. 240 mV: 0 in every case (raw BER 1.57e-2) | `make soft-trace` |
+| formal proofs: SECDED at every width, CRC-32C word update, recovery and hard-read slot allocators, channel credits, the job table's done bit | proved | 19 of 19 pass (k-induction or ABC PDR, unbounded), 2 min 7 s on 8 cores | `make formal` |
+| longer proofs: SECDED words of 168 to 256 bits, the parity wrapper at 256 bits, the ECC FIFO head at 8 bits | proved | pass on their own runs (72 to 331 s each; the FIFO bounded at depth 8) | `make formal-all` |
+| functional and code coverage, small build, 28 top-level runs | every bin hit or waived; 90% of lines and branches | 247 of 350 bins hit, 22 waived, 103 gaps; lines 94.8%, branches 96.2%; taken from a bench built before its own main was added (known issues) | `make BUILD=<folder> TB_COVERAGE=1 test coverage` |
+| code coverage of the unit benches (all but tier 1, tier 2, the tracker and part of the sequencer) | 90% of lines and branches | 94.8% and 96.3% (large), 95.6% and 97.6% (small) | `make coverage-unit` |
 
 `doc/synthesis.rst` has every synthesis figure and how it was taken.
 
@@ -182,22 +194,20 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The large build has no top-level tracker figure (`tb-rl-tracker` is listed in `dv/known_failures.txt`) | the small build's full run meets the target (97.9%, results table). The large bench simulates about 270 to 310 cycles per second here, and its one tier-2 engine sets the pace, finishing a soft-rung read about every 7,000 cycles. `tb-rl-tracker-full` is projected at 2.6 to 3.0 million cycles (2.5 to 3 hours) and the short run at about 1.1 million (about an hour), so the short run reaches its 25-minute limit in `make test-large` |
-| Mutant row 65 is waived | it sets `skip_held` of a frame that a drop ends at its tier-2 dispatch. `make mutant-proof-65` proves with SAT on `cel_seq_step` that the step agrees outside that field, and that `cel_recovery_seq` only stores the field and returns it to the step was checked by reading, not by a tool. Rows 31, 49 and 76 are proved equivalent (`make mutant-proofs`, `dv/mutants/equivalent.txt`); `make mutant-proof-31` takes about 8 and 3 minutes and is not part of `make ci` |
-| The error log reads a job's page and tag when the event leaves its merge | channel and die are taken as an event enters the merge, but the page and the tag are read as it leaves, after at most about two cycles per merge source (about 80 in the large build); a completion posted and its slot given to a new job within that time would give the event the new job's page and tag. The page table is a single-port RAM and the tag lives only in the job manager's flops, which change when a new job is allocated, unseen by the log; taking both at entry needs the tag handed on with each job and carried by the sources with the page, or a tag port per source (about 35 16-bit 256:1 multiplexers). No test provokes it |
+| The large build has no top-level tracker figure, and its short run misses 95% by one read (`tb-rl-tracker` is listed in `dv/known_failures.txt`) | the short run now reads 20 pages of die 0 of each level and ends in 275,636 cycles, with every rung-0 offset as the tracker model predicts, but 15 of its 16 counted reads are within one step (a lower page at 180 mV read at −7 with its best level at −5), so one miss fails it. `tb-rl-tracker-full` was started on this release's RTL before the slot hold and had read 1,280 of its 1,536 pages at 1.94 million cycles when this release was cut; the small build's full run meets the target (results table) |
+| Mutant rows 116 and 122 are waived, rows 172, 186 and 187 survive, and 33 rows of the last draw have not been run (`dv/mutants/pending.txt`, left out of `make mutants`) | 116 and 122 change only the tier-2 result latency of a stopped frame and extra message-memory reads whose data pass 1 ignores (`dv/mutants/waivers.txt`). 172 needs a test of the soft-data dump's last request in `test-oc-*`. 186 and 187 change which form a RAM wrapper elaborates at one size, which no simulation tells apart, and no instance of the product is that size; they need an equivalence proof. The 33 rows (tier-1 front and variable node, frame buffer, encoder, job manager, output checker) ran out of time after the draw |
+| An error-log event that a unit raises for a job slot after the slot has been given to a new job carries the new job's tag, channel, die and page | a freed slot is held out of allocation for 99 to 196 cycles (69 to 136 in the small build) after its completion is posted, which covers every event in the merge, and an event of a posted slot that is not yet reallocated is logged with no tag. How late a unit can report after its job ends is not bounded by the specification, and no test raises an event that late. `tb-err-attribution` (every slot held, slots refilled at once, aborts in bursts) did not provoke the merge window on the RTL before the hold either, because a job's ending event reaches the log before its completion is taken; the window is provoked and checked in `unit-log-*` |
 | The switch-cost check of `tb-read-codes` assumes the order in which frames reach the engines | a reload stall is counted after every other decoded frame, as when frames reach the engines near read order; the top level does not show which engine took a frame, so in the large build this is not checked. On seed 1 the check's margin is 1,790 cycles in the short run, 1,582 in the full run and 3,283 in the small build |
-| `tb-small-read-weak-die` passes with about 10% margin | seed 1: host reads take up to 35,817 cycles beside the weak die against a bound of 39,946, with `HARD_SHARE` = 2 as the test sets it; other seeds were not run |
-| `HARD_SHARE` and the pass-counted GC guard have no synthesis figure | the per-channel slot counts in `cel_fb_slots` and the registered 8×8 product in `cel_seq_events` were added after the synthesis runs in `doc/synthesis.rst`; their timing was reasoned from registered inputs, not measured |
+| `tb-small-read-weak-die` passes with 8.8% margin on its worst seed | seeds 1 to 5 pass; seed 4's host reads take up to 35,285 cycles beside the weak die against a bound of 38,688, with `HARD_SHARE` = 2 as the test sets it. Run on this release's RTL before the slot hold |
 | `tb-err-log` places no double flip in tier 2's code copy | the read model does not model a bad code copy, which changes reads and iteration counts; tier 2's single report is checked by `test-t2-small` and `test-t2-large` and seen in `tb-small-ram-ecc` |
-| In the small build every upper page read at 240 mV ends `UNCORRECTABLE` after the relaxed rung | 142 of 142 in `tb-small-rl-tracker-full`, and 13 of 128 at 180 mV, although 84 of the 95 counted upper pages at 240 mV were read within one step of the best level; the raw error rate at that drift is the likely cause, and it was not traced further |
+| Upper pages at 240 mV of retention end `UNCORRECTABLE` in both builds, and 13 of 128 small-build upper pages at 180 mV | at 240 mV the pages are beyond the code as read: one offset for all four levels of an upper page leaves 0.937 bit per cell in the soft read against a code rate of 0.934 (raw BER 1.57e-2), and sum-product with exact LLRs decodes 0 of 96 small-build and 0 of 48 large-build frames (`make soft-trace`). An offset per level would give 0.954 (hard) and 0.973 (soft); that needs a decision in the specification and the NAND model. At 180 mV the loss is the tests' fixed `LLR_TABLE`: with a table built for the drift, tier 2 decodes every frame |
 | `tb-read-abort` checks aborted and timed-out reads against 4,000 cycles of its own | the bound is tighter than the one the interface chapter gives for reads on any rung (9,911 cycles, 6,012 in the small build), which `tb-read-ladder-abort` checks, so a read of `tb-read-abort` killed in a later rung can fail it within the chapter's bound |
 | A channel that returns nothing holds its credits until a channel reset | its dropped reads end at once, but their entries stay in the port to absorb late planes |
-| The channel port's early release of drop entries has no mutant row, and neither do the tier-2 bypass, edge FIFO and message bank assignment and the shared CRC-32C | rows are added only by a new draw of `make mutants-draw` |
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| 425 MHz is not shown for the whole design | `cel_top` without its engines meets the clock (`make -C syn synth-top`, +606.9 ps), but that run predates the read-level tracker, the error log and the SECDED wrappers of the code copies, and paths into and out of the engines are not timed there. No whole tier-1 engine has been timed, so `make synth` has not linked the engines and the in-context edge-memory figure is missing. The large-build engine run (`make -C syn synth-t1 T1_BUILD=large`) was stopped after 2 hours 10 minutes at 13 GB, 41 minutes into ABC on `cel_t1_checks`, before that unit was split by row and slot, and has not been run since. With the check network, front and variable-node stage split, the small-build engine run (`make -C syn synth-t1 T1_BUILD=small`) was stopped after 2 hours 3 minutes at 6.3 GB, in ABC on the last row of `cel_t1_checks` (98 modules mapped) with `cel_t1_front`, `cel_t1_vn` and the smaller units still ahead. Linking four large engines flat in OpenSTA may not fit in 23 GB. The small-build tier-2 engine meets the clock (+896.2 ps, `make -C syn synth-t2 T2_BUILD=small`), and the large-build one has no figure (next row) |
-| The large-build tier-2 engine has no synthesis figure | `make -C syn synth-t2 T2_BUILD=large` did not finish in two attempts: the first was stopped after 50 minutes in the Yosys synth pass on a loaded machine, and the second was cut off after more than 2 hours 20 minutes, still in ABC on the pass-1 unit; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
+| 425 MHz is not met, and the whole design has not been timed with its engines | `cel_top` with empty engines misses by 128.5 ps (large build, 254 endpoints): a frame-buffer macro through the bank's SECDED decoder and the error flags to the error log's merge queue, and by 14.0 ps from the sequencer's state-table decoder through the step to a pending-read FIFO. The tier-1 code copy alone misses by 231.9 ps in its placement logic (small build). The fixes are a register on the frame buffer's error events, a register on the corrected state word and a register on the sorted entries of the code copy; none is in the RTL yet. `make synth` links the unit netlists under each engine and times the tops against engine timing models, but it has not run end to end: on the shared machine the large top alone took 2 h 13 min to synthesize, most large tier-1 units, every tier-2 unit, both engines and the small top were not reached, and `syn/read_reports.py` has read only made-up reports. Paths into and out of an engine are timed against its model, not its gates |
+| The large-build tier-2 engine has no synthesis figure | run unit by unit, ABC was killed (status 9, memory) on the flattened `cel_t2_pass2` while the machine was short of memory; two earlier whole-engine attempts did not finish in over two hours; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
 | The code-switch span of `tb-read-codes` before this release was measured with the unbound tier-1 check network | the results table now gives the span of the weight-5 code groups with the bound network. Verilator writes 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the large bench; the flat bench of the unbound network was not verilated again for a comparison |
@@ -205,8 +215,11 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The tier-1 edge memory holds 176 words per slot, twice the 704 × 2,560 bits per engine of one word per circulant (2,624 `fakeregfile_128x64` in the large build where 1,312 would do) | it is addressed by packed cycle, and a code can take up to 160 cycles; numbering the entries within their slot still needs at least 147 words for some legal codes, and storing one word per circulant (88 per bank) needs a crossbar from eight banks to eight slots on the read and write data, which is not built. The tier-1 chapter compares the three layouts |
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
-| Coverage, formal and layout (`make pnr`) are not set up | they start once every unit runs at the top level |
-| The tier-1 mid-decode register-write case has no mutant row | its trial mutant hit the runner's wall-clock limit while compiling on the loaded machine |
+| Layout (`make pnr`) is not set up | it waits for the whole design to meet 425 MHz in synthesis |
 | `.ci/run` takes 74 minutes on two cores, against the 60-minute goal, and CI is far above the ten-minute aim of the requirements | the best 2-core figure is 4,424 s (Running), measured on this release before its last merges, which add the small build's short tracker run (about 200 s of CPU alone); no 2-core run of the final tree was measured. Of that run's 137 CPU minutes, the small bench's build takes about 27 (one C++ compile of 144 MB, most of it the tier-1 engine block and tier 2), the small top-level tests about 25, the unit tests about 25 and the 85 mutant rows about 50, each row verilating its unit bench again. `make test` leaves out the large build's top-level bench, which takes about an hour to build on two cores, and `test-t1-large`; they run in `make test-large`, outside CI. `make test-large` ran whole on this release's final RTL, with the large bench built beforehand, in 25 minutes at `JOBS=6` beside the mutant run: 33 targets passed and `tb-rl-tracker` reached its limit (listed) |
+| `tb-small-abort` fails on seed 1 (listed in `dv/known_failures.txt`) | a host write job (tag 43) on the stalled channel 0 with a timeout set starts its first packet 3,737 cycles after its doorbell, past its timeout, and completes `OK` instead of `TIMEOUT`. The small build puts the stalled channel on the channel of jobs 6 and 7, so the large build's run never makes this case. Whether the bench's slack or the RTL is wrong has not been decided |
+| Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
+| Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
+| The tracker runs do not pass their logs through the read model, and every die of the benches uses one `LLR_TABLE` | the ladder outcomes of the tracker runs' reads are not checked against the model, and the fixed table is what loses the 180 mV upper pages above |
 | `tb-read-dead` runs at full length in `make test-large` | its cycles are spent in the dead channel's timeouts and the drains after them, so 28 pages instead of 32 took no less CPU time (138 s against 123 s of simulation) |
 | `model-read` takes 1.5 to 2.5 minutes | galois matrix products, the tier-1 model and the bit-serial scrambler of `dv/model/codec.py` |
