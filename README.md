@@ -72,6 +72,8 @@ correct or flagged.
 - Error log of 32 events over APB with a drop count, each event with its memory, job tag, channel,
   die, page, rung and tier, corrected-bit histograms per tier, sector counts per rung, refresh
   hints with a per-die count, and the bad codes of every code copy in `COPY_BAD0` and `COPY_BAD1`.
+  A freed job slot is held out of allocation until every event of its job has left the log's
+  merge, so each event names the job that raised it.
 
 ## Layout
 
@@ -130,6 +132,11 @@ section Short runs of `doc/test_plan.rst` gives each short run and what it still
 Other targets kept out of `make ci` because of their run time: `make test-large`,
 `make test-all`, `make mutant-proof-31`, `make t2-target`,
 `make tb-read-throughput`, `make synth`, `make -C syn synth-top`, `synth-t1` and `synth-t2`.
+
+Coverage is collected by a separate build of the top-level benches: `make BUILD=<folder>
+TB_COVERAGE=1 test test-large coverage` builds them with covergroups and line and branch
+coverage, runs the tests and writes the report of every bin and every RTL file, and `make
+coverage-unit` does the same for the unit benches.
 
 Unit benches whose run is short against their C++ compile (`unit-lib-*`, `unit-job-*`,
 `unit-axi-*`, `unit-regs-*`, `unit-code-table-*` and `test-oc-*`) are compiled at -O0, the other
