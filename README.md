@@ -223,7 +223,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | Layout (`make pnr`) is not set up | it waits for the whole design to meet 425 MHz in synthesis |
-| `.ci/run` takes 74 minutes on two cores, against the 60-minute goal, and CI is far above the ten-minute aim of the requirements | the best 2-core figure is 4,424 s (Running), measured on this release before its last merges, which add the small build's short tracker run (about 200 s of CPU alone); no 2-core run of the final tree was measured. Of that run's 137 CPU minutes, the small bench's build takes about 27 (one C++ compile of 144 MB, most of it the tier-1 engine block and tier 2), the small top-level tests about 25, the unit tests about 25 and the 85 mutant rows about 50, each row verilating its unit bench again. `make test` leaves out the large build's top-level bench, which takes about an hour to build on two cores, and `test-t1-large`; they run in `make test-large`, outside CI. `make test-large` ran whole on this release's final RTL, with the large bench built beforehand, in 25 minutes at `JOBS=6` beside the mutant run: 33 targets passed and `tb-rl-tracker` reached its limit (listed) |
+| `.ci/run` has no two-core figure for this release, and the last one (74 minutes) was already over the 60-minute goal; CI is far above the ten-minute aim of the requirements | the best two-core figure, 4,424 s, was measured on the previous release before its last merges. This release adds 111 mutant rows (75 of them run in `make mutants`, about 75 CPU minutes by the durations table), 19 proofs (about 1.2 CPU minutes) and nine small-bench tests, so a two-core run would be near or over 100 minutes; it was not measured, because the machine was shared by every other run of this release. Of the previous run's 137 CPU minutes, the small bench's build takes about 27, the small top-level tests about 25, the unit tests about 25 and the mutant rows about 50. `make test` leaves out the large build's top-level bench, which takes about an hour to build on two cores, and `test-t1-large`; they run in `make test-large`, outside CI |
 | `tb-small-abort` fails on seed 1 (listed in `dv/known_failures.txt`) | a host write job (tag 43) on the stalled channel 0 with a timeout set starts its first packet 3,737 cycles after its doorbell, past its timeout, and completes `OK` instead of `TIMEOUT`. The small build puts the stalled channel on the channel of jobs 6 and 7, so the large build's run never makes this case. Whether the bench's slack or the RTL is wrong has not been decided |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
