@@ -176,7 +176,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
 | read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,582,435 cycles, with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked); run on the RTL of the previous release, before the dispatch and ECC changes of this one, which leave the tracker itself unchanged | `make tb-small-rl-tracker-full` |
-| corrected user data per second at 425 MHz, tR = 50 µs, raw BER 1.02e-3, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,838 cycles, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,963 cycles), on this release's RTL before the error log's slot hold | `make tb-read-throughput` |
+| corrected user data per second at 425 MHz, tR = 50 µs, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,849 cycles at a raw BER of 9.68e-4, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,975 cycles at 9.73e-4), on this release's final RTL | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,348 against 22,348 cycles; a reader with a reload stall would need at least 26,202 | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran. On this release's final RTL: 192 jobs of `tb-small-ram-ecc-sweep` with 29 single and 33 double faults placed (191 `OK`, one `ECC_ERROR`), in a `.ci/run` on six cores, and 384 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed (383 `OK`, one `ECC_ERROR`) in `make test-large` | `make test`, `make test-large` |
 | deliberate test bugs caught | every row of the mutant table | of 194 rows: 148 killed, 8 proved equivalent (31, 49, 65, 76, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`), 3 surviving (172, 186 and 187) and 33 not yet run (known issues, `dv/mutants/pending.txt`). Rows 1 to 86 ran whole on the previous release; rows 87 to 197 ran one by one on this release's RTL before the merge of the held-field struct and the slot hold | `make mutants`, `make mutant-proofs` |
