@@ -176,6 +176,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
 | read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,582,435 cycles, with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked); run on the RTL of the previous release, before the dispatch and ECC changes of this one, which leave the tracker itself unchanged | `make tb-small-rl-tracker-full` |
+| read-level tracker at the top level, RTL tracker on the NAND model, large build, seed 1: counted reads within one step of the best level, 1,536 drifted reads on every die of four channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.9% (1,013 of 1,024; 252 of 256 at 180 mV and at 240 mV) in 3,777,344 cycles (7,495 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 38 adopted retry offsets checked); run on the RTL of the previous release, whose tracker this release leaves unchanged | `make tb-rl-tracker-full` |
 | corrected user data per second at 425 MHz, tR = 50 µs, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,849 cycles at a raw BER of 9.68e-4, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,975 cycles at 9.73e-4), on this release's final RTL | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,348 against 22,348 cycles; a reader with a reload stall would need at least 26,202 | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran. On this release's final RTL: 192 jobs of `tb-small-ram-ecc-sweep` with 29 single and 33 double faults placed (191 `OK`, one `ECC_ERROR`), in a `.ci/run` on six cores, and 384 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed (383 `OK`, one `ECC_ERROR`) in `make test-large` | `make test`, `make test-large` |
@@ -201,7 +202,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 
 | item | reason |
 | --- | --- |
-| The large build has no top-level tracker figure, and its short run misses 95% by one read (`tb-rl-tracker` is listed in `dv/known_failures.txt`) | the short run now reads 20 pages of die 0 of each level and ends in 275,636 cycles, with every rung-0 offset as the tracker model predicts, but 15 of its 16 counted reads are within one step (a lower page at 180 mV read at −7 with its best level at −5), so one miss fails it. `tb-rl-tracker-full` was started on this release's RTL before the slot hold and had read 1,280 of its 1,536 pages at 1.94 million cycles when this release was cut; the small build's full run meets the target (results table) |
+| The large build's short tracker run misses 95% by one read (`tb-rl-tracker` is listed in `dv/known_failures.txt`) | the short run reads 20 pages of die 0 of each level and ends in 275,636 cycles, with every rung-0 offset as the tracker model predicts and three adoptions checked, but 15 of its 16 counted reads are within one step (a lower page at 180 mV read at −7 with its best level at −5), so one miss fails it; a fair short run needs more counted reads. The full run meets the target (98.9%, results table) |
 | Mutant rows 116 and 122 are waived, rows 172, 186 and 187 survive, and 33 rows of the last draw have not been run (`dv/mutants/pending.txt`, left out of `make mutants`) | 116 and 122 change only the tier-2 result latency of a stopped frame and extra message-memory reads whose data pass 1 ignores (`dv/mutants/waivers.txt`). 172 needs a test of the soft-data dump's last request in `test-oc-*`. 186 and 187 change which form a RAM wrapper elaborates at one size, which no simulation tells apart, and no instance of the product is that size; they need an equivalence proof. The 33 rows (tier-1 front and variable node, frame buffer, encoder, job manager, output checker) ran out of time after the draw |
 | An error-log event that a unit raises for a job slot after the slot has been given to a new job carries the new job's tag, channel, die and page | a freed slot is held out of allocation for 99 to 196 cycles (69 to 136 in the small build) after its completion is posted, which covers every event in the merge, and an event of a posted slot that is not yet reallocated is logged with no tag. How late a unit can report after its job ends is not bounded by the specification, and no test raises an event that late. `tb-err-attribution` (every slot held, slots refilled at once, aborts in bursts) did not provoke the merge window on the RTL before the hold either, because a job's ending event reaches the log before its completion is taken; the window is provoked and checked in `unit-log-*` |
 | The switch-cost check of `tb-read-codes` assumes the order in which frames reach the engines | a reload stall is counted after every other decoded frame, as when frames reach the engines near read order; the top level does not show which engine took a frame, so in the large build this is not checked. On seed 1 the check's margin is 1,790 cycles in the short run, 1,582 in the full run and 3,283 in the small build |
