@@ -180,7 +180,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, four channels, bound tier-1 check network | 8.9 GB/s | 9.00 GB/s (299 sectors in 57,849 cycles at a raw BER of 9.68e-4, every one of 800 jobs `OK`; the read model gives 9.33 GB/s over 359 sectors in 66,975 cycles at 9.73e-4), on this release's final RTL | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,348 against 22,348 cycles; a reader with a reload stall would need at least 26,202 | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran. On this release's final RTL: 192 jobs of `tb-small-ram-ecc-sweep` with 29 single and 33 double faults placed (191 `OK`, one `ECC_ERROR`), in a `.ci/run` on six cores, and 384 jobs of `tb-ram-ecc-sweep` with 28 single and 30 double faults placed (383 `OK`, one `ECC_ERROR`) in `make test-large` | `make test`, `make test-large` |
-| deliberate test bugs caught | every row of the mutant table | of 194 rows: 148 killed, 8 proved equivalent (31, 49, 65, 76, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`), 3 surviving (172, 186 and 187) and 33 not yet run (known issues, `dv/mutants/pending.txt`). Rows 1 to 86 ran whole on the previous release; rows 87 to 197 ran one by one on this release's RTL before the merge of the held-field struct and the slot hold | `make mutants`, `make mutant-proofs` |
+| deliberate test bugs caught | every row of the mutant table | of 194 rows: 148 killed, 8 proved equivalent (31, 49, 65, 76, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`), 3 surviving (172, 186 and 187) and 33 not yet run (known issues, `dv/mutants/pending.txt`). Rows 1 to 86 ran whole on the previous release, rows 87 to 197 one by one on this release's RTL before the merge of the held-field struct and the slot hold, and the 27 rows on the files those two changes touched again on the final RTL (27 passed); the whole table has not run on the final RTL | `make mutants`, `make mutant-proofs` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` with empty engines, large build, slow corner before placement, ABC's speed script | 0 ps or more at 2,353 ps | −128.5 ps, 254 failing endpoints (frame-buffer SECDED decoder to the error log's merge, and the sequencer's state table to a pending-read FIFO at −14.0 ps), hold +1.7 ps, 1,399,951 instances; `HARD_SHARE` slot counts +833.6 ps, SECDED code copies +1,177.1 ps or more, code table +1,398.4 ps | `make -C syn synth-top-alone TOP_BUILD=large` |
