@@ -60,15 +60,10 @@ module cel_chan_req_props
   // The reader retires only an outstanding request. This bounds the inputs of a proof, and
   // simulation checks it against the reader.
 `ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    assume (!first_r || !i_rst_n);
-  end
+  cel_formal_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   m_pop_outstanding :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || (outstanding_r != '0));

@@ -73,15 +73,10 @@ module cel_fb_slots_props
   // Only a bound slot is freed. The inputs of a proof are bound by this, and simulation checks it
   // against the frame buffer's lanes.
 `ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    assume (!first_r || !i_rst_n);
-  end
+  cel_formal_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   m_free_bound :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_free & ~bound_r) == '0);

@@ -131,15 +131,10 @@ module cel_job_table_props
   // only the jobs that it was handed, and a completion is posted only once it is in the queue.
   // These bound the inputs of a proof, and simulation checks them against the neighbours.
 `ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    assume (!first_r || !i_rst_n);
-  end
+  cel_formal_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   m_enc_handed :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)

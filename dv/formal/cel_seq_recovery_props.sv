@@ -70,15 +70,10 @@ module cel_seq_recovery_props
   // that its frames hold, each with the channel that it was charged to. These bound the inputs
   // of a proof and are checked against the real sequencer in simulation.
 `ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    assume (!first_r || !i_rst_n);
-  end
+  cel_formal_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   m_take_granted :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_grant_take || o_grant_valid);

@@ -11,7 +11,7 @@ read_slang -DCEL_SMALL -DCEL_PROPS_BLACKBOX --ignore-assertions --empty-blackbox
   cel_chan_req_bind.sv
 design -stash dut
 read_slang -DCEL_SMALL -DFORMAL --top cel_chan_req_props cel_pkg.sv cel_chan_pkg.sv \
-  cel_chan_req_props.sv
+  cel_formal_start.sv cel_chan_req_props.sv
 design -copy-from dut cel_chan_req
 hierarchy -check -top cel_chan_req
 prep -top cel_chan_req
@@ -22,5 +22,6 @@ select -assert-min 4 cel_chan_req_props/t:$check
 rtl/cel_pkg.sv
 rtl/chan/cel_chan_pkg.sv
 rtl/chan/cel_chan_req.sv
+dv/formal/cel_formal_start.sv
 dv/formal/cel_chan_req_props.sv
 dv/formal/cel_chan_req_bind.sv

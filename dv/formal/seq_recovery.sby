@@ -13,7 +13,7 @@ read_slang -DCEL_SMALL -DCEL_PROPS_BLACKBOX --ignore-assertions --empty-blackbox
   cel_seq_recovery_props.sv cel_seq_recovery_bind.sv
 design -stash dut
 read_slang -DCEL_SMALL -DFORMAL --top cel_seq_recovery_props cel_pkg.sv cel_t2_pkg.sv \
-  cel_oc_pkg.sv cel_trk_pkg.sv cel_log_pkg.sv cel_seq_pkg.sv cel_seq_recovery_props.sv
+  cel_oc_pkg.sv cel_trk_pkg.sv cel_log_pkg.sv cel_seq_pkg.sv cel_formal_start.sv cel_seq_recovery_props.sv
 design -copy-from dut cel_seq_recovery
 hierarchy -check -top cel_seq_recovery
 prep -top cel_seq_recovery
@@ -36,5 +36,6 @@ rtl/trk/cel_trk_pkg.sv
 rtl/oc/cel_log_pkg.sv
 rtl/seq/cel_seq_pkg.sv
 rtl/seq/cel_seq_recovery.sv
+dv/formal/cel_formal_start.sv
 dv/formal/cel_seq_recovery_props.sv
 dv/formal/cel_seq_recovery_bind.sv
