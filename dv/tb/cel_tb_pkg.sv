@@ -721,14 +721,17 @@ package cel_tb_pkg;
                      job.status
                  )
                  ));
-      if (job.abort_hit && cycle > job.abort_cycle + abort_window)
+      // Only the first beat of a sector is checked, because once it has been presented the job
+      // can no longer be aborted or time out, however late its second frame starts.
+      if (frame == 0 && job.abort_hit && cycle > job.abort_cycle + abort_window)
         tb_error($sformatf(
                  "channel %0d: packet of %s started %0d cycles after its abort",
                  channel,
                  job.describe(),
                  cycle - job.abort_cycle
                  ));
-      if (job.timeout_cycles != 0 && cycle > job.doorbell_cycle + job.timeout_cycles)
+      if (frame == 0 && job.timeout_cycles != 0 &&
+          cycle > job.doorbell_cycle + job.timeout_cycles)
         tb_error($sformatf(
                  "channel %0d: packet of %s started after its timeout", channel, job.describe()));
       job.packet_open  = 1;

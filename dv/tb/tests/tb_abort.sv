@@ -49,6 +49,7 @@ task automatic test_abort();
   cel_tb_job by_tag[$];
   cel_tb_job started;
   int hit;
+  int stuck_timeouts = 0;
   int prescale = 15;
   int ticks = 150;
   int stuck = NUM_CHANNELS - 2;
@@ -127,10 +128,9 @@ task automatic test_abort();
   wait_cycles((ticks + 4) * (prescale + 1) + 1000);
   cfg.wr_ready_pct[stuck] = 80;
   fw_drain(200_000);
-  hit = 0;
   foreach (batch[i]) begin
     if (batch[i].status != ST_TIMEOUT) continue;
-    hit++;
+    if (batch[i].channel == stuck && batch[i].ring == RING_HOST) stuck_timeouts++;
     if (batch[i].cpl_cycle < fetched_at(batch[i]) + (ticks - 1) * (prescale + 1))
       tb_error($sformatf(
                "%s timed out after %0d cycles, timeout is %0d ticks of %0d",
@@ -142,7 +142,7 @@ task automatic test_abort();
                prescale + 1
                ));
   end
-  if (hit == 0) tb_error("no host job on the stalled channel timed out");
+  if (stuck_timeouts == 0) tb_error("no host job on the stalled channel timed out");
   $display("abort: %0d ABORTED, %0d TIMEOUT, %0d OK", sb.count_status(ST_ABORTED), sb.count_status(
            ST_TIMEOUT), sb.count_status(ST_OK));
 endtask
