@@ -1243,8 +1243,8 @@ A job's timeout counts ticks from the cycle its descriptor is accepted. An abort
 timeout ends a job only at a point where no unit holds it any more and every AXI transaction it
 issued has responded. The completion is then written with ``ABORTED`` or ``TIMEOUT``. This keeps a
 late write from landing in a buffer that firmware has already reused. For a write job the point is
-reached before the first beat of its codeword is presented on the channel, and the codeword is then
-never sent. Once the first beat has been presented the job can no longer be aborted or time out: it
+reached before the first beat of its first codeword is presented on the channel, and no codeword of
+the job is then sent. Once the first beat has been presented the job can no longer be aborted or time out: it
 completes ``OK`` after the last beat. An abort or timeout that meets a job whose completion is
 already queued has no effect. A job completes exactly once.
 
