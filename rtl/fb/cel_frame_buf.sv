@@ -338,29 +338,58 @@ module cel_frame_buf
   end
 
   // ecc events by stream, with the slot of the word
+  logic         [FB_STREAMS-1:0] ecc_corrected_nxt;
+  logic         [FB_STREAMS-1:0] ecc_uncorrectable_nxt;
+  cel_fb_slot_t [FB_STREAMS-1:0] ecc_buffer_nxt;
+  logic         [FB_STREAMS-1:0] ecc_corrected_r;
+  logic         [FB_STREAMS-1:0] ecc_uncorrectable_r;
+  cel_fb_slot_t [FB_STREAMS-1:0] ecc_buffer_r;
+
   always_comb begin
-    o_ecc_corrected                      = '0;
-    o_ecc_uncorrectable                  = '0;
-    o_ecc_corrected[FB_STREAM_PC]        = lane_corrected[LANE_PC];
-    o_ecc_uncorrectable[FB_STREAM_PC]    = lane_uncorrectable[LANE_PC];
-    o_ecc_buffer[FB_STREAM_PC]           = lane_ecc_buffer[LANE_PC];
-    o_ecc_corrected[FB_STREAM_CHECK]     = lane_corrected[LANE_CHECK];
-    o_ecc_uncorrectable[FB_STREAM_CHECK] = lane_uncorrectable[LANE_CHECK];
-    o_ecc_buffer[FB_STREAM_CHECK]        = lane_ecc_buffer[LANE_CHECK];
-    o_ecc_corrected[FB_STREAM_SOFT]      = |lane_corrected[LANE_SOFT+:SOFT_PLANES];
-    o_ecc_uncorrectable[FB_STREAM_SOFT]  = |lane_uncorrectable[LANE_SOFT+:SOFT_PLANES];
-    o_ecc_buffer[FB_STREAM_SOFT]         = lane_ecc_buffer[LANE_SOFT];
+    ecc_corrected_nxt                      = '0;
+    ecc_uncorrectable_nxt                  = '0;
+    ecc_corrected_nxt[FB_STREAM_PC]        = lane_corrected[LANE_PC];
+    ecc_uncorrectable_nxt[FB_STREAM_PC]    = lane_uncorrectable[LANE_PC];
+    ecc_buffer_nxt[FB_STREAM_PC]           = lane_ecc_buffer[LANE_PC];
+    ecc_corrected_nxt[FB_STREAM_CHECK]     = lane_corrected[LANE_CHECK];
+    ecc_uncorrectable_nxt[FB_STREAM_CHECK] = lane_uncorrectable[LANE_CHECK];
+    ecc_buffer_nxt[FB_STREAM_CHECK]        = lane_ecc_buffer[LANE_CHECK];
+    ecc_corrected_nxt[FB_STREAM_SOFT]      = |lane_corrected[LANE_SOFT+:SOFT_PLANES];
+    ecc_uncorrectable_nxt[FB_STREAM_SOFT]  = |lane_uncorrectable[LANE_SOFT+:SOFT_PLANES];
+    ecc_buffer_nxt[FB_STREAM_SOFT]         = lane_ecc_buffer[LANE_SOFT];
     for (int p = SOFT_PLANES - 1; p >= 0; p--) begin
       if (lane_corrected[LANE_SOFT+p] || lane_uncorrectable[LANE_SOFT+p]) begin
-        o_ecc_buffer[FB_STREAM_SOFT] = lane_ecc_buffer[LANE_SOFT+p];
+        ecc_buffer_nxt[FB_STREAM_SOFT] = lane_ecc_buffer[LANE_SOFT+p];
       end
     end
     for (int unsigned e = 0; e < NUM_T1; e++) begin
-      o_ecc_corrected[FB_STREAM_T1+e]     = lane_corrected[LANE_T1+e];
-      o_ecc_uncorrectable[FB_STREAM_T1+e] = lane_uncorrectable[LANE_T1+e];
-      o_ecc_buffer[FB_STREAM_T1+e]        = lane_ecc_buffer[LANE_T1+e];
+      ecc_corrected_nxt[FB_STREAM_T1+e]     = lane_corrected[LANE_T1+e];
+      ecc_uncorrectable_nxt[FB_STREAM_T1+e] = lane_uncorrectable[LANE_T1+e];
+      ecc_buffer_nxt[FB_STREAM_T1+e]        = lane_ecc_buffer[LANE_T1+e];
     end
   end
+
+  // The events leave from flops, because the decoder, the lane select and the error log's
+  // event wiring do not fit in one cycle. The slot named is that of the word read the cycle
+  // before. A slot freed by that word can be bound again, but its frame changes only with the
+  // report of a whole new plane.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_corrected_r     <= '0;
+      ecc_uncorrectable_r <= '0;
+    end else begin
+      ecc_corrected_r     <= ecc_corrected_nxt;
+      ecc_uncorrectable_r <= ecc_uncorrectable_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ecc_buffer_r <= ecc_buffer_nxt;
+  end
+
+  assign o_ecc_corrected = i_rst_n ? ecc_corrected_r : '0;
+  assign o_ecc_uncorrectable = i_rst_n ? ecc_uncorrectable_r : '0;
+  assign o_ecc_buffer = ecc_buffer_r;
 
   a_one_free_per_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_overlap == '0);

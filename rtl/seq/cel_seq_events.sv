@@ -211,6 +211,24 @@ module cel_seq_events
     end
   end
 
+  // The pending reads take their push a cycle after the step, because the state word decides
+  // it too late for the queue. Each job has at most one entry, so the queue never fills, and the
+  // entry is issued from the cycle after it lands.
+  logic [NUM_CHANNELS-1:0] pending_push_r;
+  logic [      SLOT_W-1:0] pending_push_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_push_r <= '0;
+    end else begin
+      pending_push_r <= pending_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_push_slot_r <= event_r.slot;
+  end
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     logic [STAMP_W-1:0] waited;
     logic               unused_counts;
@@ -248,9 +266,9 @@ module cel_seq_events
     cel_seq_pending u_pending (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_push       (pending_push[c]),
+        .i_push       (pending_push_r[c]),
         .o_push_ready (pending_in_ready[c]),
-        .i_push_slot  (event_r.slot),
+        .i_push_slot  (pending_push_slot_r),
         .o_valid      (pending_valid[c]),
         .i_pop        (pending_pop[c]),
         .o_slot       (pending_head[c]),
@@ -646,7 +664,12 @@ module cel_seq_events
       (!host_push || host_in_ready) && (!gc_push || gc_in_ready) &&
       (!retry_push || retry_in_ready) && (!i_t2_wait_push || t2_wait_in_ready) &&
       ((retry_read_push & ~retry_read_in_ready) == '0) &&
-      ((pending_push & ~pending_in_ready) == '0) && ((i_drop_release & ~release_in_ready) == '0));
+      ((pending_push_r & ~pending_in_ready) == '0) &&
+      ((i_drop_release & ~release_in_ready) == '0));
+
+  a_pending_push_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(pending_push_r) && ((pending_push_r != '0) -> i_active[pending_push_slot_r]));
 
   a_hard_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
