@@ -1804,8 +1804,11 @@ dump of an uncorrectable frame, which goes to the checker's ``i_dump``.
 A word whose bank read found a double error has ``ecc_fail`` set, and the consumer must fail the
 attempt. A soft column has ``ecc_fail`` set when the word of any plane it folds has, so a double
 error in a soft plane fails the rung as one in the hard plane does. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` pulse once for each word read with at
-least one corrected, or one uncorrectable, 64-bit group, in the cycle in which the word enters
-the lane queue, and ``o_ecc_buffer`` names the hard-read or recovery slot of that word. The soft
+least one corrected, or one uncorrectable, 64-bit group, and ``o_ecc_buffer`` names the
+hard-read or recovery slot of that word. The three outputs are registered and pulse in the cycle
+after the word enters the lane queue. A slot freed by that word can already be bound again, but
+the error log changes the frame of a slot only with the next plane report of the slot, which
+comes after a whole plane has been written, so the event names the frame that was read. The soft
 stream pulses once per cycle for its three lanes together, naming the slot of the lowest lane with
 an event. Corrected data is not written back.
 
@@ -3052,7 +3055,10 @@ event has no job slot and gives memory 48 plus the channel of the queue. It is l
 issue of a corrected entry and at the discard of an uncorrectable one.
 
 The pending reads of a channel are a ``cel_fifo_ecc`` of ``JOB_SLOTS`` slot numbers, which is held
-in a ``cel_sram_secded_1r1w`` in the large build and in the FIFO's own flops in the small one. An
+in a ``cel_sram_secded_1r1w`` in the large build and in the FIFO's own flops in the small one. A
+push is registered and enters the queue in the cycle after the event that makes it, and its read
+can be issued from the cycle after that. A job has at most one entry, in the queue or in the push
+register, so the queue never fills and no event waits for room in it. An
 entry that cannot be corrected is taken off the queue as soon as it reaches the head, one such
 discard per cycle over all channels, lowest channel first. ``cel_seq_pending`` keeps the
 exclusive-or of the slots of every entry in the queue, which at the discard equals the lost slot
