@@ -3056,17 +3056,18 @@ issue of a corrected entry and at the discard of an uncorrectable one.
 
 The pending reads of a channel are a ``cel_fifo_ecc`` of ``JOB_SLOTS`` slot numbers, which is held
 in a ``cel_sram_secded_1r1w`` in the large build and in the FIFO's own flops in the small one. A
-push is registered and enters the queue in the cycle after the event that makes it, and its read
-can be issued from the cycle after that. A job has at most one entry, in the queue or in the push
-register, so the queue never fills and no event waits for room in it. An
-entry that cannot be corrected is taken off the queue as soon as it reaches the head, one such
-discard per cycle over all channels, lowest channel first. ``cel_seq_pending`` keeps the
-exclusive-or of the slots of every entry in the queue, which at the discard equals the lost slot
-combined with the slots of the entries behind it, and it takes each of those out as they issue.
-Once they have all issued, the lost slot is known and is offered ahead of the queue. Its issue
-event stops the job as an uncorrectable table word does, so the job ends ``ECC_ERROR`` without its
-read. A second uncorrectable entry of the same queue before the first is recovered cannot be told
-apart, and an assertion checks that it does not occur.
+push and a pop of the step are registered and reach the queue in the cycle after their event. An
+entry can be issued from the cycle after its push reaches the queue, and a channel issues nothing
+from its queue while a pop is registered, because the head is still the entry that was issued. A job
+has at most one entry, in the queue or in the push register, so the queue never fills and no event
+waits for room in it. An entry that cannot be corrected is taken off the queue as soon as it reaches
+the head, one such discard per cycle over all channels, lowest channel first. ``cel_seq_pending``
+keeps the exclusive-or of the slots of every entry in the queue, which at the discard equals the
+lost slot combined with the slots of the entries behind it, and it takes each of those out as they
+issue. Once they have all issued, the lost slot is known and is offered ahead of the queue. Its
+issue event stops the job as an uncorrectable table word does, so the job ends ``ECC_ERROR`` without
+its read. A second uncorrectable entry of the same queue before the first is recovered cannot be
+told apart, and an assertion checks that it does not occur.
 
 Drops
 ^^^^^

@@ -211,17 +211,20 @@ module cel_seq_events
     end
   end
 
-  // The pending reads take their push a cycle after the step, because the state word decides
-  // it too late for the queue. Each job has at most one entry, so the queue never fills, and the
-  // entry is issued from the cycle after it lands.
+  // The pending reads take the step's push and pop a cycle late, because the state word decides
+  // both too late for the queue. Each job has at most one entry, so the queue never fills, and a
+  // channel does not issue while its pop is in the register, which still shows the popped head.
   logic [NUM_CHANNELS-1:0] pending_push_r;
+  logic [NUM_CHANNELS-1:0] pending_pop_r;
   logic [      SLOT_W-1:0] pending_push_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_push_r <= '0;
+      pending_pop_r  <= '0;
     end else begin
       pending_push_r <= pending_push;
+      pending_pop_r  <= pending_pop;
     end
   end
 
@@ -270,7 +273,7 @@ module cel_seq_events
         .o_push_ready (pending_in_ready[c]),
         .i_push_slot  (pending_push_slot_r),
         .o_valid      (pending_valid[c]),
-        .i_pop        (pending_pop[c]),
+        .i_pop        (pending_pop_r[c]),
         .o_slot       (pending_head[c]),
         .o_lost       (pending_lost[c]),
         .o_head_failed(pending_head_failed[c]),
@@ -302,7 +305,7 @@ module cel_seq_events
 
     // one issue at a time per channel; a dropped job does not need the request register
     assign issue_recovery[c] = retry_read_valid[c];
-    assign issue_ok[c] = (pending_valid[c] || retry_read_valid[c]) &&
+    assign issue_ok[c] = ((pending_valid[c] && !pending_pop_r[c]) || retry_read_valid[c]) &&
         !((event_r.kind == EV_ISSUE) && (event_r.channel == CHAN_W'(c))) &&
         (!i_out_valid[c] ||
          (retry_read_valid[c] ? i_dropped[retry_read_head[c].slot] :
