@@ -674,6 +674,12 @@ module cel_seq_events
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(pending_push_r) && ((pending_push_r != '0) -> i_active[pending_push_slot_r]));
 
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pop_check
+    a_pop_of_issue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pending_pop_r[c] |-> (pending_head[c] == $past(event_r.slot)));
+  end
+
   a_hard_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_plane_valid && !i_plane.buffer.recovery |-> i_plane.plane == '0);
