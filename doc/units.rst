@@ -1805,10 +1805,10 @@ A word whose bank read found a double error has ``ecc_fail`` set, and the consum
 attempt. A soft column has ``ecc_fail`` set when the word of any plane it folds has, so a double
 error in a soft plane fails the rung as one in the hard plane does. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` pulse once for each word read with at
 least one corrected, or one uncorrectable, 64-bit group, and ``o_ecc_buffer`` names the
-hard-read or recovery slot of that word. The three outputs are registered and pulse in the cycle
-after the word enters the lane queue. A slot freed by that word can already be bound again, but
-the error log changes the frame of a slot only with the next plane report of the slot, which
-comes after a whole plane has been written, so the event names the frame that was read. The soft
+hard-read or recovery slot of that word. The three outputs are registered, so the pulses come in
+the cycle after the word enters the lane queue. A slot freed by that word can already be bound again, but
+the error log changes the frame of a slot only with a plane report of the slot, which reaches it
+several cycles after the slot is bound again, so the event names the frame that was read. The soft
 stream pulses once per cycle for its three lanes together, naming the slot of the lowest lane with
 an event. Corrected data is not written back.
 

@@ -371,8 +371,8 @@ module cel_frame_buf
 
   // The events leave from flops, because the decoder, the lane select and the error log's
   // event wiring do not fit in one cycle. The slot named is that of the word read the cycle
-  // before. A slot freed by that word can be bound again, but its frame changes only with the
-  // report of a whole new plane.
+  // before. A slot freed by that word can be bound again, but its frame in the log changes
+  // only with the report of a new plane, several cycles later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ecc_corrected_r     <= '0;
