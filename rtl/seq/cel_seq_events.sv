@@ -211,6 +211,27 @@ module cel_seq_events
     end
   end
 
+  // The pending reads take the step's push and pop a cycle late, because the state word decides
+  // both too late for the queue. Each job has at most one entry, so the queue never fills, and a
+  // channel does not issue while its pop is in the register, which still shows the popped head.
+  logic [NUM_CHANNELS-1:0] pending_push_r;
+  logic [NUM_CHANNELS-1:0] pending_pop_r;
+  logic [      SLOT_W-1:0] pending_push_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_push_r <= '0;
+      pending_pop_r  <= '0;
+    end else begin
+      pending_push_r <= pending_push;
+      pending_pop_r  <= pending_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_push_slot_r <= event_r.slot;
+  end
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     logic [STAMP_W-1:0] waited;
     logic               unused_counts;
@@ -248,11 +269,11 @@ module cel_seq_events
     cel_seq_pending u_pending (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_push       (pending_push[c]),
+        .i_push       (pending_push_r[c]),
         .o_push_ready (pending_in_ready[c]),
-        .i_push_slot  (event_r.slot),
+        .i_push_slot  (pending_push_slot_r),
         .o_valid      (pending_valid[c]),
-        .i_pop        (pending_pop[c]),
+        .i_pop        (pending_pop_r[c]),
         .o_slot       (pending_head[c]),
         .o_lost       (pending_lost[c]),
         .o_head_failed(pending_head_failed[c]),
@@ -284,7 +305,7 @@ module cel_seq_events
 
     // one issue at a time per channel; a dropped job does not need the request register
     assign issue_recovery[c] = retry_read_valid[c];
-    assign issue_ok[c] = (pending_valid[c] || retry_read_valid[c]) &&
+    assign issue_ok[c] = ((pending_valid[c] && !pending_pop_r[c]) || retry_read_valid[c]) &&
         !((event_r.kind == EV_ISSUE) && (event_r.channel == CHAN_W'(c))) &&
         (!i_out_valid[c] ||
          (retry_read_valid[c] ? i_dropped[retry_read_head[c].slot] :
@@ -646,7 +667,18 @@ module cel_seq_events
       (!host_push || host_in_ready) && (!gc_push || gc_in_ready) &&
       (!retry_push || retry_in_ready) && (!i_t2_wait_push || t2_wait_in_ready) &&
       ((retry_read_push & ~retry_read_in_ready) == '0) &&
-      ((pending_push & ~pending_in_ready) == '0) && ((i_drop_release & ~release_in_ready) == '0));
+      ((pending_push_r & ~pending_in_ready) == '0) &&
+      ((i_drop_release & ~release_in_ready) == '0));
+
+  a_pending_push_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(pending_push_r) && ((pending_push_r != '0) -> i_active[pending_push_slot_r]));
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pop_check
+    a_pop_of_issue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pending_pop_r[c] |-> (pending_head[c] == $past(event_r.slot)));
+  end
 
   a_hard_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
