@@ -1448,10 +1448,12 @@ by request, clears every valid bit of the pipeline in that cycle, so no later co
 write takes place.
 
 The code copy packs every code as the tier-1 chapter states while the code is broadcast. One
-column is gathered while the one before is placed. The placing step sorts the column's rows, tries
-both preference orders on the three open cycles and on an empty one in parallel, and writes the
-changed word to the code RAM and the column's reach to the reach table, one column every two
-cycles at most, which the weight of two or more of every column allows. The broadcast is
+column is gathered while the one before is placed. The column's rows are sorted into placing
+order when the column is handed from the gather register to the placing register, in the cycle of
+the next column's first entry or of the commit. The placing step tries both preference orders on
+the three open cycles and on an empty one in parallel, and writes the changed word to the code RAM
+and the column's reach to the reach table, one column every two cycles at most, which the weight
+of two or more of every column allows. The broadcast is
 acknowledged four cycles after the commit, once the last column is written. The issue stage reads
 one packed word per cycle: the information words up to the reach of the last payload column, then
 the parity words. Slots that are empty or hold a shortened column are issued idle.

@@ -91,12 +91,15 @@ module cel_t1_code_copy
   logic           [      WEIGHT-1:0][   ROW_W-1:0]                             gather_row_r;
   logic           [      WEIGHT-1:0][ SHIFT_W-1:0]                             gather_shift_r;
 
-  // column being placed
+  // column being placed, its rows already in placing order
   logic                                                                        place_r;
   logic           [       COL_W-1:0]                                           place_col_r;
-  logic           [    WEIGHT_W-1:0]                                           place_count_r;
+  logic           [      WEIGHT-1:0]                                           place_member_r;
   logic           [      WEIGHT-1:0][   ROW_W-1:0]                             place_row_r;
   logic           [      WEIGHT-1:0][ SHIFT_W-1:0]                             place_shift_r;
+  logic           [      WEIGHT-1:0]                                           place_sorted_valid_r;
+  logic           [      WEIGHT-1:0][         2:0]                             place_sorted_base_r;
+  logic           [      WEIGHT-1:0][WEIGHT_W-1:0]                             place_sorted_index_r;
 
   // open cycles, oldest first; position WINDOW - 1 holds cycle top_r
   logic                                                                        parity_r;
@@ -222,19 +225,13 @@ module cel_t1_code_copy
       end
       gather_col_r <= i_bcast.col;
     end
-    if (hand_over) begin
-      place_col_r   <= gather_col_r;
-      place_count_r <= gather_count_r;
-      place_row_r   <= gather_row_r;
-      place_shift_r <= gather_shift_r;
-    end
   end
 
   // rows in order of row mod 8, then row
   always_comb begin
     for (int unsigned i = 0; i < WEIGHT; i++) begin
-      member[i] = (WEIGHT_W'(i) < place_count_r);
-      key[i]    = {place_row_r[i][2:0], place_row_r[i][3]};
+      member[i] = (WEIGHT_W'(i) < gather_count_r);
+      key[i]    = {gather_row_r[i][2:0], gather_row_r[i][3]};
     end
     for (int unsigned i = 0; i < WEIGHT; i++) begin
       rank[i] = '0;
@@ -246,11 +243,6 @@ module cel_t1_code_copy
     end
   end
 
-  // parity columns open a new segment
-  assign new_segment = place_col_r >= kb_r && !parity_r;
-  assign live_open = new_segment ? '0 : open_r;
-  assign bank = SLOTS'(1) << place_col_r[SLOT_IDX_W-1:0];
-
   // entries in placing order
   always_comb begin
     for (int unsigned n = 0; n < WEIGHT; n++) begin
@@ -260,12 +252,31 @@ module cel_t1_code_copy
       for (int unsigned i = 0; i < WEIGHT; i++) begin
         if (member[i] && rank[i] == WEIGHT_W'(n)) begin
           sorted_valid[n] = 1'b1;
-          sorted_base[n]  = place_row_r[i][2:0];
+          sorted_base[n]  = gather_row_r[i][2:0];
           sorted_index[n] = WEIGHT_W'(i);
         end
       end
     end
   end
+
+  // The sort is registered at hand-over, one cycle ahead of the placing, to keep it off the
+  // window recurrence.
+  always_ff @(posedge i_clk) begin
+    if (hand_over) begin
+      place_col_r          <= gather_col_r;
+      place_member_r       <= member;
+      place_row_r          <= gather_row_r;
+      place_shift_r        <= gather_shift_r;
+      place_sorted_valid_r <= sorted_valid;
+      place_sorted_base_r  <= sorted_base;
+      place_sorted_index_r <= sorted_index;
+    end
+  end
+
+  // parity columns open a new segment
+  assign new_segment = place_col_r >= kb_r && !parity_r;
+  assign live_open = new_segment ? '0 : open_r;
+  assign bank = SLOTS'(1) << place_col_r[SLOT_IDX_W-1:0];
 
   // every open cycle and one new cycle, each in both preference orders
   always_comb begin
@@ -275,18 +286,18 @@ module cel_t1_code_copy
       for (int unsigned v = 0; v < VARIANTS; v++) begin
         chain_used[c][v][0] = cand_used[c];
         for (int unsigned n = 0; n < WEIGHT; n++) begin
-          chain_pick[c][v][n]   = take(chain_used[c][v][n], sorted_base[n], v[0]);
+          chain_pick[c][v][n]   = take(chain_used[c][v][n], place_sorted_base_r[n], v[0]);
           chain_used[c][v][n+1] = chain_used[c][v][n];
-          if (sorted_valid[n]) begin
+          if (place_sorted_valid_r[n]) begin
             chain_used[c][v][n+1][chain_pick[c][v][n][SLOT_IDX_W-1:0]] = 1'b1;
           end
         end
         fits[c][v] = 1'b1;
         fit_slot[c][v] = '0;
         for (int unsigned n = 0; n < WEIGHT; n++) begin
-          if (sorted_valid[n]) begin
+          if (place_sorted_valid_r[n]) begin
             fits[c][v] = fits[c][v] && chain_pick[c][v][n][SLOT_IDX_W];
-            fit_slot[c][v][sorted_index[n]] = chain_pick[c][v][n][SLOT_IDX_W-1:0];
+            fit_slot[c][v][place_sorted_index_r[n]] = chain_pick[c][v][n][SLOT_IDX_W-1:0];
           end
         end
         fit_used[c][v] = chain_used[c][v][WEIGHT];
@@ -312,7 +323,7 @@ module cel_t1_code_copy
   always_comb begin
     placed_word = fresh ? '0 : words_r[chosen];
     for (int unsigned i = 0; i < WEIGHT; i++) begin
-      if (member[i]) begin
+      if (place_member_r[i]) begin
         placed_word[fit_slot[chosen][chosen_variant][i]] = '{
             filled: 1'b1,
             row: place_row_r[i],
