@@ -505,6 +505,17 @@ module cel_t1_code_copy
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_r |-> fits[WINDOW][0] || fits[WINDOW][1]);
 
+  a_sorted_members :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_r |-> place_sorted_valid_r == place_member_r);
+
+  for (genvar n = 0; n + 1 < WEIGHT; n++) begin : g_sorted_order
+    a_sorted_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        place_r && place_sorted_valid_r[n+1]
+        |-> place_sorted_base_r[n] <= place_sorted_base_r[n+1]);
+  end
+
   a_place_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) place_r |=> !place_r);
 
