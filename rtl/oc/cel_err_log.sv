@@ -639,4 +639,21 @@ module cel_err_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (merge_dropped != '0) || log_refused |=> overflow_r);
 
+  // Every unit raises the events of a job before it lets go of the job, because the slot hold
+  // covers only events that enter the merge before the job's completion is posted.
+  for (genvar m = 0; m < MERGED; m++) begin : g_before_post
+    a_event_before_post :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        merge_valid[m] && merge_event[m].slot_valid |-> !posted[merge_event[m].slot])
+    else
+      $error(
+          "cel_err_log: event of posted slot %0d from merge input %0d, memory %0d, kind %0d, at %0t",
+          merge_event[m].slot,
+          m,
+          merge_event[m].entry.memory,
+          merge_event[m].entry.kind,
+          $time
+      );
+  end
+
 endmodule

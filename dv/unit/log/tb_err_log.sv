@@ -73,6 +73,8 @@ module tb_err_log;
   int checks = 0;
   int logged = 0;
   int ecc_checks = 0;
+  bit late_events = 1'b0;
+  int late_raised = 0;
 
   always #5 clk = ~clk;
 
@@ -243,8 +245,9 @@ module tb_err_log;
     return e;
   endfunction
 
-  // an event on each source set in the mask, all in one cycle
-  task automatic report(logic [SOURCES-1:0] mask, bit with_slot = 0, int slot = -1);
+  // an event on each source set in the mask, all in one cycle, and the slot's post with them
+  task automatic report(logic [SOURCES-1:0] mask, bit with_slot = 0, int slot = -1,
+                        bit with_post = 0);
     @(negedge clk);
     for (int s = 0; s < SOURCES; s++) begin
       cel_log_entry_t e = random_entry(s + 1);
@@ -260,8 +263,17 @@ module tb_err_log;
             "ecc causes of kind %0d", e.kind));
     end
     event_valid = mask;
+    if (with_post) begin
+      post_valid = 1'b1;
+      post_slot = SLOT_W'(slot);
+      posted[slot] = 1'b1;
+    end
     @(negedge clk);
     event_valid = '0;
+    if (with_post) begin
+      post_valid = 1'b0;
+      check(slot_draining[slot], $sformatf("slot %0d not held after its post", slot));
+    end
   endtask
 
   function automatic int bin_of(int corrected);
@@ -656,19 +668,9 @@ module tb_err_log;
     end
   endtask
 
-  // The job manager's side of a slot's reuse: the completion is posted, which holds the slot,
-  // and the next job takes the slot and its new tag at acceptance, reported to the log a cycle
-  // later. Events raised from the cycle after the post until the next acceptance name no job.
-  task automatic post(int slot);
-    @(negedge clk);
-    post_valid = 1'b1;
-    post_slot = SLOT_W'(slot);
-    posted[slot] = 1'b1;
-    @(negedge clk);
-    post_valid = 1'b0;
-    check(slot_draining[slot], $sformatf("slot %0d not held after its post", slot));
-  endtask
-
+  // The job manager's side of a slot's reuse: the next job takes the slot and its new tag at
+  // acceptance, reported to the log a cycle later. Events raised from the cycle after the post
+  // until the next acceptance name no job.
   task automatic allocate(int slot);
     bit [15:0] old = tags[slot];
     @(negedge clk);
@@ -681,11 +683,13 @@ module tb_err_log;
     alloc_valid = 1'b0;
   endtask
 
-  // A job ends with its events still in the merge, its completion is posted at once, and the next
-  // job is accepted on the slot in the first cycle that the hold allows and handed on. Every
-  // entry is matched against the tag and page of the job that raised it. Slots are released at the
-  // end of an epoch, so each release gives the epoch's phase, and round r is started so that its
-  // post comes r cycles (modulo the epoch) before the end of an epoch.
+  // A job ends with its events still in the merge, its completion is posted at once together with
+  // more events of the job, and the next job is accepted on the slot in the first cycle that the
+  // hold allows and handed on. Every entry is matched against the tag and page of the job that
+  // raised it. Slots are released at the end of an epoch, so each release gives the epoch's phase,
+  // and round r is started so that its post comes r cycles (modulo the epoch) before the end of an
+  // epoch. With +LATE_EVENTS the job also raises events after its post, which breaks the sources'
+  // rule, so a_event_before_post must fire once for each of them.
   task automatic test_slot_reuse();
     longint unsigned epoch_end = 0;
     longint unsigned lead = 0;
@@ -708,13 +712,14 @@ module tb_err_log;
       send_result(slot, ST_UNCORRECTABLE, 0, 0, 4, LOG_TIER_2);
       posted_at = cycle + 1;
       lead = posted_at - start;
-      post(slot);
+      report('1, 1, slot, 1);
 
-      // late events of the ended job while the slot is held, and the next job at once
+      // the next job at once, after late events of the ended job with +LATE_EVENTS
       fork
-        begin
+        if (late_events) begin
           repeat (MERGED) @(negedge clk);
           report('1, 1, slot);
+          late_raised += SOURCES;
         end
         begin
           while (slot_draining[slot] && held < 4 * HOLD_EPOCH) begin
@@ -737,7 +742,7 @@ module tb_err_log;
       new_job(slot, -1, 0, 1);
       report('1, 1, slot);
       send_result(slot, ST_BUS_ERROR, 0, 0, 1, LOG_TIER_1);
-      drain(4 * SOURCES + 2);
+      drain((late_events ? 5 : 4) * SOURCES + 2);
     end
   endtask
 
@@ -764,6 +769,7 @@ module tb_err_log;
     foreach (events[s]) events[s] = '0;
     foreach (copy_bad[c]) copy_bad[c] = '0;
     foreach (copy_job[c]) copy_job[c] = '0;
+    late_events = $test$plusargs("LATE_EVENTS");
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int slot = 0; slot < JOB_SLOTS; slot += 2) new_job(slot, slot + 1, slot % 8 == 2);
@@ -786,6 +792,7 @@ module tb_err_log;
       $display("FAIL: %s: %0d of %0d checks", TEST_NAME, errors, checks);
       $fatal(1);
     end
+    if (late_events) $display("late events raised: %0d", late_raised);
     $display("PASS: %s: %0d checks, %0d entries, %0d events with their ECC causes", TEST_NAME,
              checks, logged, ecc_checks);
     $finish;

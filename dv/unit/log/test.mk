@@ -17,6 +17,27 @@ unit-log-large unit-log-small: unit-log-%: $(LOG_RTL) dv/unit/log/tb_err_log.sv
 	  -Mdir $(BUILD)/log/$*/obj -o tb $(LOG_RTL) dv/unit/log/tb_err_log.sv \
 	  > $(BUILD)/log/$*/build.log 2>&1 || (tail -20 $(BUILD)/log/$*/build.log; exit 1)
 	$(BUILD)/log/$*/obj/tb +verilator+seed+$(LOG_SEED) +verilator+rand+reset+2
+	$(call LOG_LATE_RUN,$(BUILD)/log/$*,$@)
+
+# The second run raises events after their slot's post, so a_event_before_post must fire once for
+# each of them and for nothing else. The error limit keeps the run going after the first failure,
+# so that the bench still checks that those events carry no tag.
+# $(1) bench folder, $(2) target name
+define LOG_LATE_RUN
+	$(1)/obj/tb +verilator+seed+$(LOG_SEED) +verilator+rand+reset+2 +LATE_EVENTS \
+	  +verilator+error+limit+1000000 > $(1)/late.log 2>&1; status=$$?; \
+	  raised=$$(sed -n 's/^late events raised: //p' $(1)/late.log); \
+	  fired=$$(grep -c 'Assertion failed in .*\.a_event_before_post' $(1)/late.log); \
+	  failed=$$(grep -c 'Assertion failed' $(1)/late.log); \
+	  if [ $$status -eq 0 ] && grep -q '^PASS' $(1)/late.log && [ -n "$$raised" ] && \
+	    [ "$$raised" -gt 0 ] && [ "$$fired" -eq "$$raised" ] && [ "$$failed" -eq "$$fired" ]; then \
+	    echo "PASS: $(2) late events: a_event_before_post fired $$fired times for $$raised events"; \
+	  else \
+	    tail -20 $(1)/late.log; \
+	    echo "FAIL: $(2) late events: $$fired firings for $${raised:-no} events, $$failed failures, exit $$status"; \
+	    exit 1; \
+	  fi
+endef
 
 # the frame-buffer owner table, on its own
 LOG_BUFFERS_RTL := rtl/cel_pkg.sv rtl/oc/cel_log_pkg.sv rtl/oc/cel_log_buffers.sv
