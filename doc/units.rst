@@ -174,6 +174,10 @@ Each sets the memory of the interface chapter's memory table and leaves detail 0
    * - tier-2 engine, edge FIFO and replay queue
      - kind 3 or 4 with tier 2 (memories 20 and 21), from two sources
 
+Every source raises the events of a job before it releases the job. A job's completion is posted
+only once no unit holds the job, so every event of the job enters the log's merge no later than
+the cycle of the post, which the slot hold of the error log depends on.
+
 The job manager raises an end for every completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or
 ``ECC_ERROR`` whose status it decides: every such write job, every job the scanner completes, and
 every read job that the sequencer returns as dropped (``ABORTED``), whose status the job manager
@@ -2378,12 +2382,15 @@ handing it on, or a second end) gives channel, die and page 0. The source fills 
 field. Because the record is read at entry, an event that waits in its queue behind the end of its
 job keeps the job's channel and die. The tag and the page are read at the exit, and they are still
 the job's there because a posted slot is held back from allocation until every event that entered
-the merge before the post has left it (see the slot hold below). An event that enters after its
-slot's completion was posted, and before the slot is allocated again, is late. It is given tag 0
-as well as channel, die and page 0, so it never takes the tag of the slot's next job. The kinds,
-details and memory
-identifiers are the constants of ``cel_log_pkg``, named as in the interface chapter, and
-``log_ecc_causes`` gives the ``IRQ_STATUS`` ECC causes of one event.
+the merge before the post has left it (see the slot hold below). The hold covers an event only if
+it enters the merge no later than the cycle in which its job's completion is posted. Every unit
+therefore raises the events of a job before it releases the job, so an event never enters the log
+after its job's completion is posted. The assertion ``a_event_before_post`` checks this at every
+merge input and names the slot, the merge input, the memory, the kind and the simulation time of
+an event that breaks it. Such an event is given tag 0 as well as channel, die and page 0, so it
+never takes the tag of the slot's next job. The kinds, details and memory identifiers are the
+constants of ``cel_log_pkg``, named as in the interface chapter, and ``log_ecc_causes`` gives the
+``IRQ_STATUS`` ECC causes of one event.
 
 The record of a slot is written when its job is handed to the sequencer or the encoder. It is
 emptied by the event that ends the job, by any other read result except a dropped one, and by a
@@ -2457,7 +2464,8 @@ registered free-slot search with it.
 The same unit keeps a posted bit per slot, set by the post and cleared by ``i_alloc_valid``, which
 is what marks an event as late at the merge entry. The state is three flops per slot. Assertions
 check that a slot is held for at least one epoch, that a post never finds its slot held or posted,
-and that no read or write job is handed on for a held or posted slot.
+that no read or write job is handed on for a held or posted slot, and that no event names a posted
+slot.
 
 .. list-table:: Log entry, ``cel_log_entry_t``
    :header-rows: 1
@@ -2499,6 +2507,12 @@ event it sends, the job records, the tags it answers the lookup with, the hint r
 counter, pops every entry over the register port and matches it against the oldest unmatched event
 of one of the sources.
 
+Each target then runs the testbench a second time with ``+LATE_EVENTS``, in which every slot-reuse
+round also raises an event on every source after the post, and with the simulator's error limit
+raised so that the run continues past a failed assertion. The target passes only when that run
+passes its own checks and ``a_event_before_post`` fails exactly once per late event and no other
+assertion fails, which shows that the check can fail.
+
 .. list-table:: Error log unit tests
    :header-rows: 1
 
@@ -2537,11 +2551,14 @@ of one of the sources.
      - ``log_ecc_causes`` of every event sent, against the kind
    * - slot reuse
      - two rounds per epoch: a job on a slot raises events on every source on two cycles and
-       ends, its completion is posted at once, late events follow while the slot is held, and the
-       next job is accepted in the first cycle the hold allows and handed on; every entry matched
-       with the tag and page of the job that raised it, late events with tag 0. Each round is
-       timed from the previous release so that its post comes a different number of cycles before
-       the end of an epoch, and the hold is checked against one to two epochs
+       ends, its completion is posted at once with events on every source in the cycle of the
+       post, and the next job is accepted in the first cycle the hold allows and handed on; every
+       entry matched with the tag and page of the job that raised it. Each round is timed from the
+       previous release so that its post comes a different number of cycles before the end of an
+       epoch, and the hold is checked against one to two epochs
+   * - late events (``+LATE_EVENTS``)
+     - the slot reuse rounds with events on every source while the slot is held after its post:
+       each late event logged with tag 0 and ``a_event_before_post`` failing once for each
 
 .. list-table:: Last results
    :header-rows: 1
@@ -2552,9 +2569,17 @@ of one of the sources.
    * - ``unit-log-large``
      - 16,681
      - pass; 1,860 entries popped and matched
+   * - ``unit-log-large``, ``+LATE_EVENTS``
+     - 18,056
+     - pass; 2,087 entries popped and matched, ``a_event_before_post`` failed 240 times for 240
+       late events
    * - ``unit-log-small``
      - 14,776
      - pass; 1,666 entries popped and matched
+   * - ``unit-log-small``, ``+LATE_EVENTS``
+     - 15,908
+     - pass; 1,854 entries popped and matched, ``a_event_before_post`` failed 192 times for 192
+       late events
 
 Recovery sequencer
 ------------------
