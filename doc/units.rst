@@ -174,9 +174,8 @@ Each sets the memory of the interface chapter's memory table and leaves detail 0
    * - tier-2 engine, edge FIFO and replay queue
      - kind 3 or 4 with tier 2 (memories 20 and 21), from two sources
 
-Every source raises the events of a job before it releases the job. A job's completion is posted
-only once no unit holds the job, so every event of the job enters the log's merge no later than
-the cycle of the post, which the slot hold of the error log depends on.
+Every source raises the events of a job before it releases the job, so no event enters the log
+after the job's completion is posted, which the slot hold of the error log relies on.
 
 The job manager raises an end for every completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or
 ``ECC_ERROR`` whose status it decides: every such write job, every job the scanner completes, and
