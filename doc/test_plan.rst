@@ -270,6 +270,26 @@ Top-level tests
        event of kind 4 for memory 15 or 13). In the large build, two flipped bits in an APP word
        of the soft decode of the ``soft`` case, after which the relaxed rung decides. The read
        model predicts each outcome.
+   * - ``tb-ladder-attribution``
+     - the job of every tier-1 and tier-2 memory event of a read that is aborted or times out
+       while an engine holds it. Write jobs held behind channel 0 fill every job slot but one per
+       tier-1 engine, which the victim reads of a case take, and one read of a noiseless page per
+       victim waits in the host ring for the slot that the victim frees. Eight cases put a fault
+       in tier 2 while the ``relaxed`` ladder case is read (with 520 mV pages beside it in the
+       large build): one or two flipped bits in an APP, message or hard-decision word written by
+       the load of a normal or relaxed decode, or in the next edge-FIFO word read. Six cases read
+       pages at 520 mV with R = 4 and put one or two flipped bits, in different parity groups, in
+       the frame memory of every tier-1 engine on its next read, or in an edge word on its first
+       read after pass 0. Once a fault is placed the victims are aborted with ``ABORT_TAG``, or
+       ``TIMEOUT_GC`` is set to one tick with a prescale of 0, either at once or after the
+       event's ``IRQ_STATUS`` cause. Reads at 150 mV then place any fault that is still open.
+       Firmware pops the log throughout. Every ECC event of those memories must have the kind of
+       its fault (kind 3 for one bit in a SECDED word, kind 4 otherwise) and name, with its
+       channel, die and page, a victim that was in flight when a fault of that memory was
+       placed, and every end must name its victim. A tier-1 frame-memory fault, an edge fault
+       placed in the decode of its marker before the kill, an edge-FIFO fault and a tier-2 hook
+       fault whose cause was raised must each have an event, unless ``LOG_DROPPED`` accounts for
+       it. The read model is not run, because it knows no RAM fault.
    * - ``tb-rl-tracker``
      - the tracker target with the RTL tracker. ``trk_pages.py`` encodes 48 pages per die of a
        channel for each retention level (60, 120, 180 and 240 mV) with the codec model, page
@@ -409,7 +429,7 @@ its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``write-buserr``
 ``read-abort``, ``read-dead``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
 ``rl-tracker-ladder``, ``trk-freeze``, ``err-log``, ``log-stats``, ``err-attribution``,
-``ram-ecc`` and ``ram-ecc-sweep``. The bench
+``ladder-attribution``, ``ram-ecc`` and ``ram-ecc-sweep``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The

@@ -836,6 +836,7 @@ module cel_tb_top;
   `include "tests/tb_ram_ecc.sv"
   `include "tests/tb_err_attribution.sv"
   `include "tests/tb_trk_freeze.sv"
+  `include "tests/tb_ladder_attribution.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -1133,6 +1134,14 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_trk_freeze();
+      finish_test();
+    end
+
+  initial
+    if (selected("ladder-attribution")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_ladder_attribution();
       finish_test();
     end
 

@@ -319,6 +319,20 @@ tb-err-attribution: $(TB_BIN)
 tb-small-err-attribution: $(TB_SMALL_BIN)
 	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-err-attribution,err-attribution)
 	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-err-attribution.enc.log
+# error-log attribution of tier-1 and tier-2 memory faults on ladder reads that are aborted or time
+# out, both builds; the faults change outcomes, so the read model is not run
+TB_LADDER_ATTR_TARGETS := tb-ladder-attribution tb-small-ladder-attribution
+TB_TESTS += $(TB_LADDER_ATTR_TARGETS)
+.PHONY: $(TB_LADDER_ATTR_TARGETS)
+
+tb-ladder-attribution: $(TB_BIN)
+	$(call TB_RUN_IN,$(TB_DIR),tb-ladder-attribution,ladder-attribution)
+	$(PYTHON) dv/model/check_encoded.py $(TB_DIR)/tb-ladder-attribution.enc.log
+
+tb-small-ladder-attribution: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-ladder-attribution,ladder-attribution)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-ladder-attribution.enc.log
+
 # the tracker frozen and its offset written by firmware with reads of the die in flight, both
 # builds; the scoreboard checks every read and the test every offset against the interface chapter
 TB_FREEZE_TARGETS := tb-trk-freeze tb-small-trk-freeze
