@@ -35,6 +35,7 @@ endclass
 cel_tb_lattr_fault lattr_faults[$];
 cel_tb_job lattr_victims[$];
 cel_tb_job lattr_refills[$];
+cel_tb_job lattr_held[$];
 log_entry_t lattr_seen[$];
 longint unsigned lattr_seen_cycle[$];
 bit lattr_popping = 0;
@@ -66,11 +67,14 @@ function automatic int lattr_active(logic [31:0] status);
   return int'(status[24:16]);
 endfunction
 
-task automatic lattr_wait_active(int wanted, int max_cycles, string what);
+// jobs active, counting the given jobs that have completed as still active
+task automatic lattr_wait_active(int wanted, int max_cycles, string what, cel_tb_job ended[$]);
   logic [31:0] status;
   for (int waited = 0; waited < max_cycles; waited += 16) begin
+    int done = 0;
+    foreach (ended[i]) if (ended[i].completions != 0) done++;
     u_apb.read_ok(REG_STATUS, status);
-    if (lattr_active(status) == wanted) return;
+    if (lattr_active(status) + done == wanted) return;
     wait_cycles(16);
   end
   tb_error($sformatf("%s: %0d jobs active, expected %0d", what, lattr_active(status), wanted));
@@ -217,6 +221,7 @@ task automatic lattr_case(int tier, string memory, int flips, bit relaxed, bit t
                           cel_tb_job t1_sources[$], cel_tb_job refill_sources[$],
                           ref int next_t1);
   cel_tb_job victims[$];
+  cel_tb_job companions[$];
   cel_tb_job refills[$];
   int first_fault = lattr_faults.size();
   int ring = timeout ? RING_GC : RING_HOST;
@@ -233,25 +238,29 @@ task automatic lattr_case(int tier, string memory, int flips, bit relaxed, bit t
     fw_read_tables();
     u_apb.write_ok(REG_LADDER, 32'(ladder_word(LATTR_T1_RETRIES)));
   end
+  // In a tier-2 case one victim reads the ladder case page, and the other free slots take reads
+  // of noiseless host pages, which end long before the kill.
   for (int k = 0; k < LATTR_VICTIMS; k++) begin
-    cel_tb_job source;
     cel_tb_job job;
-    if (tier == 2 && k == 0) begin
-      source = ladder_source;
+    if (tier == 2 && k != 0) begin
+      job = new_read(RING_HOST, refill_sources[rng.below(refill_sources.size())]);
+      job.check_counts = 0;
+      lattr_refills.push_back(job);
+      companions.push_back(job);
     end else begin
-      source = t1_sources[next_t1 % t1_sources.size()];
-      next_t1++;
+      job = new_read(ring, tier == 2 ? ladder_source : t1_sources[next_t1 % t1_sources.size()]);
+      if (tier == 1) next_t1++;
+      lattr_set_victim(job, timeout);
+      victims.push_back(job);
     end
-    job = new_read(ring, source);
-    lattr_set_victim(job, timeout);
-    victims.push_back(job);
     fw_place(job);
   end
-  fw_doorbell(ring);
-  lattr_wait_active(JOB_SLOTS, 4000, "victims accepted");
+  fw_doorbell(RING_HOST);
+  if (ring != RING_HOST) fw_doorbell(ring);
+  lattr_wait_active(JOB_SLOTS, 4000, "victims accepted", companions);
 
   // refills queued behind the victims
-  foreach (victims[k]) begin
+  for (int k = 0; k < LATTR_VICTIMS; k++) begin
     cel_tb_job job = new_read(RING_HOST, refill_sources[rng.below(refill_sources.size())]);
     job.check_counts = 0;
     refills.push_back(job);
@@ -413,7 +422,6 @@ task automatic test_ladder_attribution();
   cel_tb_job t1_sources[$];
   cel_tb_job refill_sources[$];
   cel_tb_job flush_sources[$];
-  cel_tb_job held[$];
   bit used[];
   int next_t1 = 0;
   int found = -1;
@@ -444,13 +452,16 @@ task automatic test_ladder_attribution();
 
   // victim, flush and refill pages on every channel but the held one
   ladder_program(ladder, ladder_source);
-  for (int c = 0; c < NUM_CHANNELS; c++) begin
-    if (c == LATTR_HELD_CHANNEL) continue;
-    foreach (LATTR_T1_DIES[i]) begin
-      cel_tb_job job = new_write(RING_HOST, 0, c, LATTR_T1_DIES[i], 0);
+  foreach (LATTR_T1_DIES[i])
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      cel_tb_job job;
+      if (c == LATTR_HELD_CHANNEL) continue;
+      job = new_write(RING_HOST, 0, c, LATTR_T1_DIES[i], 0);
       t1_sources.push_back(job);
       fw_place(job);
     end
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    if (c == LATTR_HELD_CHANNEL) continue;
     for (int p = 0; p < 2; p++) begin
       cel_tb_job job = new_write(RING_HOST, 0, c, LATTR_REFILL_DIE, 0);
       refill_sources.push_back(job);
@@ -475,12 +486,13 @@ task automatic test_ladder_attribution();
   cfg.wr_ready_pct[LATTR_HELD_CHANNEL] = 0;
   for (int i = 0; i < JOB_SLOTS - LATTR_VICTIMS; i++) begin
     cel_tb_job job = new_write(RING_HOST, 0, LATTR_HELD_CHANNEL, i % DIES_PER_CHANNEL, 0);
-    held.push_back(job);
+    job.allowed = mask_of(ST_OK) | mask_of(ST_ABORTED);
+    lattr_held.push_back(job);
     fw_place(job);
     if (i % 32 == 31) fw_doorbell(RING_HOST);
   end
   fw_doorbell(RING_HOST);
-  lattr_wait_active(JOB_SLOTS - LATTR_VICTIMS, 200_000, "held writes");
+  lattr_wait_active(JOB_SLOTS - LATTR_VICTIMS, 200_000, "held writes", lattr_victims);
 
   lattr_popping = 1;
   fork
@@ -506,15 +518,18 @@ task automatic test_ladder_attribution();
   lattr_case(1, "frame", 2, 0, 1, 0, ladder, ladder_source, t1_sources, refill_sources, next_t1);
   lattr_flush(flush_sources);
 
+  // The held writes are aborted rather than sent, to keep the run short. Their ends may overflow
+  // the log, so the drop count of the cases is read first.
   wait_cycles(2000);
+  lattr_pop_all();
+  u_apb.read_ok(REG_LOG_DROPPED, dropped);
+  u_apb.write_ok(REG_ABORT_CHAN, 32'(1 << LATTR_HELD_CHANNEL));
+  cfg.wr_ready_pct[LATTR_HELD_CHANNEL] = 100;
+  fw_drain(400_000);
+  wait_cycles(1000);
   lattr_popping = 0;
   wait (lattr_pop_stopped);
   lattr_pop_all();
-  cfg.wr_ready_pct[LATTR_HELD_CHANNEL] = 100;
-  fw_drain(1_500_000);
-  wait_cycles(1000);
-  lattr_pop_all();
-  u_apb.read_ok(REG_LOG_DROPPED, dropped);
 
   // must-log rule of the tier-1 faults: a frame-memory word is checked on every read, an edge
   // word on every read after the marker's in the same decode
@@ -535,7 +550,17 @@ task automatic test_ladder_attribution();
     log_entry_t entry = lattr_seen[s];
     string problem = "";
     checked++;
-    if (entry.kind == LOG_ABORTED || entry.kind == LOG_TIMEOUT || entry.kind == LOG_UNCORRECTABLE) begin
+    if (entry.kind == LOG_ABORTED && entry.detail == DETAIL_WRITE_JOB) begin
+      bit ok = 0;
+      foreach (lattr_held[h])
+        if (int'(lattr_held[h].tag) == entry.tag && lattr_held[h].status == ST_ABORTED &&
+            entry.memory == 0 && ((entry.channel == LATTR_HELD_CHANNEL &&
+            entry.die == lattr_held[h].die && entry.page == lattr_held[h].page) ||
+            (entry.channel == 0 && entry.die == 0 && entry.page == 0)))
+          ok = 1;
+      checked--;
+      if (!ok) problem = $sformatf("a write-job end whose tag names %s", lattr_named(entry.tag));
+    end else if (entry.kind == LOG_ABORTED || entry.kind == LOG_TIMEOUT || entry.kind == LOG_UNCORRECTABLE) begin
       int match = -1;
       ends++;
       foreach (lattr_victims[v])
@@ -601,10 +626,6 @@ task automatic test_ladder_attribution();
   if (must < lattr_faults.size() / 2)
     tb_error($sformatf("only %0d of %0d faults were read while their victims were held", must,
                        lattr_faults.size()));
-  foreach (held[i])
-    if (held[i].status != ST_OK)
-      tb_error($sformatf("%s held behind the channel completed %s", held[i].describe(),
-                         status_name(held[i].status)));
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     foreach (flash[c].retention[d]) flash[c].retention[d] = 0.0;
     foreach (flash[c].noiseless[d]) flash[c].noiseless[d] = 0;
