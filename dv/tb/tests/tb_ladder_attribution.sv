@@ -521,7 +521,6 @@ task automatic test_ladder_attribution();
   // The held writes are aborted rather than sent, to keep the run short. Their ends may overflow
   // the log, so the drop count of the cases is read first.
   wait_cycles(2000);
-  lattr_pop_all();
   u_apb.read_ok(REG_LOG_DROPPED, dropped);
   u_apb.write_ok(REG_ABORT_CHAN, 32'(1 << LATTR_HELD_CHANNEL));
   cfg.wr_ready_pct[LATTR_HELD_CHANNEL] = 100;
