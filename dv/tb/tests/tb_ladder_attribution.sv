@@ -184,10 +184,11 @@ task automatic lattr_arm_t2(string memory, int flips, bit relaxed, cel_tb_job vi
   lattr_faults.push_back(fault);
 endtask
 
-// placement of the faults armed from first on, and the edge faults whose marker is placed
+// placement of every fault, with the edge faults queued once their marker is placed, and the
+// number placed of those armed from first on
 function automatic int lattr_update(int first);
   int placed = 0;
-  for (int i = first; i < lattr_faults.size(); i++) begin
+  foreach (lattr_faults[i]) begin
     cel_tb_lattr_fault fault = lattr_faults[i];
     if (fault.index == -2 && cel_tb_ram_fault_pkg::ram_fault_placed_at(fault.marker) >= 0) begin
       string name = cel_tb_ram_fault_pkg::ram_name(fault.ram);
@@ -201,7 +202,7 @@ function automatic int lattr_update(int first);
       if (!fault.t2_hook && fault.index >= 0)
         fault.placed = cel_tb_ram_fault_pkg::ram_fault_placed_at(fault.index);
     end
-    if (fault.placed >= 0) placed++;
+    if (fault.placed >= 0 && i >= first) placed++;
   end
   return placed;
 endfunction
