@@ -275,9 +275,10 @@ Top-level tests
        while an engine holds it. Write jobs held behind channel 0 fill every job slot but one per
        tier-1 engine, which the victim reads of a case take, and one read of a noiseless page per
        victim waits in the host ring for the slot that the victim frees. Eight cases put a fault
-       in tier 2 while the ``relaxed`` ladder case is read (with 520 mV pages beside it in the
-       large build): one or two flipped bits in an APP, message or hard-decision word written by
-       the load of a normal or relaxed decode, or in the next edge-FIFO word read. Six cases read
+       in tier 2 while the ``relaxed`` ladder case is read (the other free slots of the large
+       build take reads of noiseless pages): one or two flipped bits in an APP, message or
+       hard-decision word written by the load of a normal or relaxed decode, or in the next
+       edge-FIFO word read. Six cases read
        pages at 520 mV with R = 4 and put one or two flipped bits, in different parity groups, in
        the frame memory of every tier-1 engine on its next read, or in an edge word on its first
        read after pass 0. Once a fault is placed the victims are aborted with ``ABORT_TAG``, or
@@ -289,7 +290,8 @@ Top-level tests
        placed, and every end must name its victim. A tier-1 frame-memory fault, an edge fault
        placed in the decode of its marker before the kill, an edge-FIFO fault and a tier-2 hook
        fault whose cause was raised must each have an event, unless ``LOG_DROPPED`` accounts for
-       it. The read model is not run, because it knows no RAM fault.
+       it. The held writes are then aborted, and each write-job end must name a held write.
+       The read model is not run, because it knows no RAM fault.
    * - ``tb-rl-tracker``
      - the tracker target with the RTL tracker. ``trk_pages.py`` encodes 48 pages per die of a
        channel for each retention level (60, 120, 180 and 240 mV) with the codec model, page
