@@ -20,7 +20,7 @@ export TMPDIR := /tmp
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint elab test mutants mutants-draw synth t1-explore clean
+.PHONY: all ci lint elab test mutants mutants-draw synth pnr gls t1-explore clean
 all: lint elab test
 
 # test fragments append their target names to UNIT_TESTS, TB_TESTS and MODEL_TESTS
@@ -134,6 +134,11 @@ mutants-draw:
 
 synth:
 	$(MAKE) -C syn synth
+
+# unit layouts one at a time, PNR_UNIT for one of them
+PNR_CORES ?= 3
+pnr:
+	$(MAKE) -C syn $(if $(PNR_UNIT),pnr-unit PNR_UNIT=$(PNR_UNIT),pnr) NUM_CORES=$(PNR_CORES)
 
 t1-explore:
 	$(PYTHON) dv/model/t1_explore.py

@@ -163,3 +163,33 @@ cells-t1-checks:
 	awk '$$2 == "cells" { cells = $$1 } END { if (cells == 0) { \
 	  print "FAIL: cells-t1-checks: no cell count in $(T1_CHECKS_STAT)"; exit 1 } \
 	  print "cel_t1_checks $(T1_BUILD): " cells " generic cells" }' $(T1_CHECKS_STAT)
+
+# Layout of one unit of the large build, from its own synthesis through routing and the final
+# report. The sign-off script then times the routed unit at both corners.
+include pnr.mk
+PNR_UNIT ?= cel_code_table
+PNR = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/pnr SYN_DESIGN=unit \
+  PNR_UNIT=$(1) NUM_CORES=$(NUM_CORES)
+pnr_results = $(WORK)/pnr/results/asap7/$(1)_large/base
+pnr_reports = $(WORK)/pnr/reports/asap7/$(1)_large/base
+
+define pnr_run
+$(WORK)/times/$(1)_large.layout: $(SYNTH_SETUP) pnr.mk | check-flow
+	mkdir -p $(WORK)/times
+	$(call timed,$$@,layout,$(call PNR,$(1)) $(call pnr_results,$(1))/6_final.v \
+	  $(call pnr_results,$(1))/6_final.sdc,pnr-unit PNR_UNIT=$(1))
+
+$(call pnr_reports,$(1))/pnr_summary.txt: $(WORK)/times/$(1)_large.layout pnr_sta.tcl
+	$(call timed,$(WORK)/times/$(1)_large.signoff,signoff,$(call PNR,$(1)) run \
+	  RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta,pnr-unit PNR_UNIT=$(1))
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_run,$(unit))))
+
+.PHONY: pnr pnr-unit
+# every unit of the list, one at a time, then the summary of their reports
+pnr:
+	$(MAKE) $(foreach unit,$(PNR_UNITS),$(call pnr_reports,$(unit))/pnr_summary.txt)
+	python3 read_pnr.py $(WORK)/pnr $(WORK)/times $(PNR_UNITS)
+
+pnr-unit: $(call pnr_reports,$(PNR_UNIT))/pnr_summary.txt
+	python3 read_pnr.py $(WORK)/pnr $(WORK)/times $(PNR_UNIT)

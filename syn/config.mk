@@ -33,6 +33,14 @@ export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,
 ifeq ($(T2_UNIT),cel_t2_engine)
 export SYNTH_BLACKBOXES = $(T2_UNITS)
 endif
+else ifeq ($(SYN_DESIGN),unit)
+include $(SYN_DIR)/pnr.mk
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)_large
+export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,\
+  $(shell cat $(CEL_ROOT)/rtl/cel_large.f)))
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
+export CORE_UTILIZATION = $(PNR_UTILIZATION_$(PNR_UNIT))
 else
 export DESIGN_NAME = cel_top
 export DESIGN_NICKNAME = cel_top_$(TOP_BUILD)
@@ -46,7 +54,8 @@ export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackbox_cost.tcl
 # Every module above SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents stays a module of its own, which
 # keeps the per-unit report and lets ABC work on one module at a time. The slang frontend makes one
 # module per instance, so repeated instances are still synthesized once each.
-export SYNTH_HIERARCHICAL = 1
+# a unit for layout is flattened, because placement and timing repair work on one netlist
+export SYNTH_HIERARCHICAL = $(if $(filter unit,$(SYN_DESIGN)),0,1)
 export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 
 export SDC_FILE = $(SYN_DIR)/constraint.sdc

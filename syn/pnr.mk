@@ -1,0 +1,13 @@
+# units laid out by make pnr, in this order, each from its own synthesis of the large build
+PNR_UNITS := cel_code_table cel_regs cel_axi_mgr cel_chan_port cel_fb_bank cel_rl_tracker
+
+# parameters that a unit takes from its parent, at the large build's values
+PNR_PARAMS_cel_code_table := NUM_READERS 8
+PNR_PARAMS_cel_fb_bank := NUM_REQ 13 NUM_WRITERS 4
+
+PNR_UTILIZATION_cel_code_table := 40
+PNR_UTILIZATION_cel_regs := 50
+PNR_UTILIZATION_cel_axi_mgr := 50
+PNR_UTILIZATION_cel_chan_port := 50
+PNR_UTILIZATION_cel_fb_bank := 40
+PNR_UTILIZATION_cel_rl_tracker := 50

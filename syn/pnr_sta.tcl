@@ -1,0 +1,82 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  error "parasitics $spef are missing"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+# worst slack of one corner, in ps
+proc worst_slack {corner min_max} {
+  set paths [find_timing_paths -corner $corner -path_delay $min_max -group_path_count 1 \
+    -sort_by_slack]
+  if {[llength $paths] == 0} {
+    error "no timed path at corner $corner ($min_max)"
+  }
+  set worst {}
+  foreach path $paths {
+    set slack [sta::time_sta_ui [$path slack]]
+    if {$worst == {} || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+proc failing_endpoints {corner min_max} {
+  set paths [find_timing_paths -corner $corner -path_delay $min_max -slack_max 0 \
+    -group_path_count 100000 -endpoint_path_count 1]
+  return [llength $paths]
+}
+
+# cells and macros
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set unplaced 0
+set macro_area 0.0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] == "CORE_WELLTAP"} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+    if {[lsearch -exact {PLACED FIRM LOCKED COVER} [$inst getPlacementStatus]] < 0} {
+      incr unplaced
+    }
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
+set power [sta::design_power [sta::find_scene WC]]
+
+set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
+puts $summary [format "instances %d" $cells]
+puts $summary [format "macros %d" $macros]
+puts $summary [format "unplaced macros %d" $unplaced]
+puts $summary [format "cell area %.1f" $cell_area]
+puts $summary [format "macro area %.1f" $macro_area]
+puts $summary [format "core area %.1f" $core_area]
+puts $summary [format "utilization %.1f" [expr {100.0 * [rsz::utilization]}]]
+puts $summary [format "setup WC %.1f" [worst_slack WC max]]
+puts $summary [format "setup WC failing %d" [failing_endpoints WC max]]
+puts $summary [format "hold BC %.1f" [worst_slack BC min]]
+puts $summary [format "hold BC failing %d" [failing_endpoints BC min]]
+puts $summary [format "setup BC %.1f" [worst_slack BC max]]
+puts $summary [format "hold WC %.1f" [worst_slack WC min]]
+puts $summary [format "power WC %.3f" [expr {1e3 * [lindex $power 3]}]]
+close $summary
+
+report_checks -corner WC -path_delay max -fields {fanout cap slew} -digits 1
+report_checks -corner BC -path_delay min -digits 1

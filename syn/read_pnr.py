@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Summarize the layouts of the named units and check each against sign-off.
+
+Every unit must have its sign-off summary, the detailed router's log and the wall time of both
+steps. A missing file, a missing line or a line that cannot be read stops the script. A unit with
+negative setup slack at WC, negative hold slack at BC, a routing violation or an unplaced macro
+fails it.
+"""
+import os
+import re
+import sys
+
+FIELDS = (
+    ("instances", int), ("macros", int), ("unplaced macros", int), ("cell area", float),
+    ("macro area", float), ("core area", float), ("utilization", float), ("setup WC", float),
+    ("setup WC failing", int), ("hold BC", float), ("hold BC failing", int), ("setup BC", float),
+    ("hold WC", float), ("power WC", float),
+)
+NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
+VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+TIME = re.compile(r"^(layout|signoff) (\d+) s (make -C syn .+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_summary(path):
+    if not os.path.isfile(path):
+        raise ReportError("missing report %s" % path)
+    values = {}
+    with open(path) as stream:
+        for line in stream.read().splitlines():
+            match = re.match(r"^([a-zA-Z ]+?) %s$" % NUMBER, line)
+            if not match or match.group(1) not in dict(FIELDS):
+                raise ReportError("%s: unparsed line: %s" % (path, line))
+            values[match.group(1)] = dict(FIELDS)[match.group(1)](match.group(2))
+    for name, _ in FIELDS:
+        if name not in values:
+            raise ReportError("%s: no %s line" % (path, name))
+    return values
+
+
+def read_violations(path):
+    if not os.path.isfile(path):
+        raise ReportError("missing router log %s" % path)
+    with open(path) as stream:
+        counts = VIOLATIONS.findall(stream.read())
+    if not counts:
+        raise ReportError("%s: no violation count" % path)
+    return int(counts[-1])
+
+
+def read_time(path):
+    if not os.path.isfile(path):
+        raise ReportError("missing wall time %s" % path)
+    with open(path) as stream:
+        line = stream.read().strip()
+    match = TIME.match(line)
+    if not match:
+        raise ReportError("%s: unparsed line: %s" % (path, line))
+    return int(match.group(2)), match.group(3)
+
+
+def summarize(work, times, unit):
+    nick = "%s_large" % unit
+    row = read_summary(os.path.join(work, "reports", "asap7", nick, "base", "pnr_summary.txt"))
+    row["drc"] = read_violations(os.path.join(work, "logs", "asap7", nick, "base", "5_2_route.log"))
+    row["layout"], row["command"] = read_time(os.path.join(times, nick + ".layout"))
+    row["signoff"], _ = read_time(os.path.join(times, nick + ".signoff"))
+    faults = []
+    if row["setup WC"] < 0:
+        faults.append("setup %+.1f ps at WC" % row["setup WC"])
+    if row["hold BC"] < 0:
+        faults.append("hold %+.1f ps at BC" % row["hold BC"])
+    if row["drc"]:
+        faults.append("%d routing violations" % row["drc"])
+    if row["unplaced macros"]:
+        faults.append("%d unplaced macros" % row["unplaced macros"])
+    return row, faults
+
+
+def main():
+    if len(sys.argv) < 4:
+        sys.exit("usage: read_pnr.py WORK TIMES UNIT...")
+    work, times, units = sys.argv[1], sys.argv[2], sys.argv[3:]
+    header = "%-16s %9s %6s %10s %10s %6s %9s %9s %5s %10s %8s  %s" % (
+        "unit", "instances", "macros", "cell area", "macro area", "util", "setup WC", "hold BC",
+        "drc", "power mW", "layout", "command")
+    print(header)
+    failed = []
+    try:
+        for unit in units:
+            row, faults = summarize(work, times, unit)
+            print("%-16s %9d %6d %10.1f %10.1f %5.1f%% %+9.1f %+9.1f %5d %10.3f %7ds  %s" % (
+                unit, row["instances"], row["macros"], row["cell area"], row["macro area"],
+                row["utilization"], row["setup WC"], row["hold BC"], row["drc"], row["power WC"],
+                row["layout"] + row["signoff"], row["command"]))
+            failed += ["%s: %s" % (unit, fault) for fault in faults]
+    except ReportError as error:
+        print("FAIL: %s" % error)
+        return 1
+    for fault in failed:
+        print("FAIL: %s" % fault)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
