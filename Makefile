@@ -37,6 +37,7 @@ PROVE_LONG_TARGETS :=
 -include dv/mutants/mutants.mk
 -include $(sort $(wildcard dv/formal/*.mk))
 -include dv/coverage.mk
+-include dv/gls/gls.mk
 
 ci: lint elab test formal mutants
 

@@ -556,7 +556,11 @@ module tb_chan_port;
              observed[0].slot,
              observed[0].plane,
              observed[0].status,
+`ifdef CEL_GLS
+             0
+`else
              dut.u_rd.rd_state_r
+`endif
              ));
         observed.delete();
       end

@@ -1042,7 +1042,8 @@ module tb_cel_code_table;
   int   flip_addr = 0;
   int   flip_bit = 0;
 
-`ifdef CEL_SRAM_BEHAVIOURAL
+`ifdef CEL_GLS
+`elsif CEL_SRAM_BEHAVIOURAL
   always @(negedge clk) if (flip_req) dut.u_master.u_ram.g_flops.mem_r[flip_addr][flip_bit] ^= 1'b1;
 `else
   for (genvar r = 0; r < cel_macro_pkg::tile_rows(MASTER_MACRO, MASTER_DEPTH); r++) begin : g_row
@@ -1175,7 +1176,10 @@ module tb_cel_code_table;
     check_ctrl(0, 1'b1, 1'b0, 0);
     check_copies(0);
     test_reset();
+    // a netlist has no hierarchy for the fault path into the master copy
+`ifndef CEL_GLS
     test_master_ecc();
+`endif
     if (errors == 0 && checks > 1000) begin
       $display("PASS: %s (%0d checks, %0d broadcasts)", TEST_NAME, checks, headers);
       $finish;
