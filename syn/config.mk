@@ -41,6 +41,7 @@ export VERILOG_FILES = $(addprefix $(CEL_ROOT)/,$(filter-out +% rtl/lib/macro/%,
   $(shell cat $(CEL_ROOT)/rtl/cel_large.f)))
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 export CORE_UTILIZATION = $(PNR_UTILIZATION_$(PNR_UNIT))
+export CORE_ASPECT_RATIO = $(or $(PNR_ASPECT_$(PNR_UNIT)),1)
 else
 export DESIGN_NAME = cel_top
 export DESIGN_NICKNAME = cel_top_$(TOP_BUILD)

@@ -1,5 +1,5 @@
 # gate-level checks of the routed netlist (6_final.v) of every unit that make pnr lays out
-GLS_UNITS := code-table regs chan-port
+GLS_UNITS := code-table regs axi chan-port
 GLS_PNR := $(BUILD)/syn/pnr/results/asap7
 GLS_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -20,6 +20,12 @@ GLS_RTL_regs := rtl/regs/cel_regs.sv
 GLS_TOP_regs := tb_cel_regs
 GLS_SRC_regs := rtl/cel_pkg.sv rtl/trk/cel_trk_pkg.sv dv/unit/regs/tb_cel_regs.sv
 GLS_ARGS_regs := +cases=dv/tests/cases +verilator+seed+5
+
+GLS_MODULE_axi := cel_axi_mgr
+GLS_RTL_axi := rtl/axi/cel_axi_mgr.sv
+GLS_TOP_axi := tb_cel_axi_mgr
+GLS_SRC_axi := rtl/cel_pkg.sv dv/unit/axi/tb_axi_mem.sv dv/unit/axi/tb_cel_axi_mgr.sv
+GLS_ARGS_axi := +verilator+seed+7
 
 GLS_MODULE_chan-port := cel_chan_port
 GLS_RTL_chan-port := rtl/chan/cel_chan_port.sv

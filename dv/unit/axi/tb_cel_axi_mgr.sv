@@ -1,8 +1,14 @@
 module tb_cel_axi_mgr;
   import cel_pkg::*;
 
+  // the routed netlist has the client counts of the top
+`ifdef CEL_GLS
+  localparam int unsigned NUM_RD = NUM_RD_CLIENTS;
+  localparam int unsigned NUM_WR = NUM_WR_CLIENTS;
+`else
   localparam int unsigned NUM_RD = 3;
   localparam int unsigned NUM_WR = 3;
+`endif
   localparam int unsigned BYTES = AXI_BEAT_BYTES;
   localparam int unsigned BEAT_LOG2 = $clog2(BYTES);
   localparam longint unsigned RD_BASE = 64'h0000_0010_0000_0000;
