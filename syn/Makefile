@@ -169,18 +169,23 @@ cells-t1-checks:
 include pnr.mk
 PNR_UNIT ?= cel_code_table
 PNR = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/pnr SYN_DESIGN=unit \
-  PNR_UNIT=$(1) NUM_CORES=$(NUM_CORES)
+  PNR_UNIT=$(1) NUM_CORES=$(2)
+
+# The detailed router needs memory in proportion to its threads, and with three it was stopped by
+# the memory limit of the build machine, so the steps from detailed routing on run on one.
+PNR_ROUTE_CORES ?= 1
 pnr_results = $(WORK)/pnr/results/asap7/$(1)_large/base
 pnr_reports = $(WORK)/pnr/reports/asap7/$(1)_large/base
 
 define pnr_run
 $(WORK)/times/$(1)_large.layout: $(SYNTH_SETUP) pnr.mk | check-flow
 	mkdir -p $(WORK)/times
-	$(call timed,$$@,layout,$(call PNR,$(1)) $(call pnr_results,$(1))/6_final.v \
+	$(call timed,$$@,layout,$(call PNR,$(1),$(NUM_CORES)) $(call pnr_results,$(1))/5_1_grt.odb && \
+	  $(call PNR,$(1),$(PNR_ROUTE_CORES)) $(call pnr_results,$(1))/6_final.v \
 	  $(call pnr_results,$(1))/6_final.sdc,pnr-unit PNR_UNIT=$(1))
 
 $(call pnr_reports,$(1))/pnr_summary.txt: $(WORK)/times/$(1)_large.layout pnr_sta.tcl
-	$(call timed,$(WORK)/times/$(1)_large.signoff,signoff,$(call PNR,$(1)) run \
+	$(call timed,$(WORK)/times/$(1)_large.signoff,signoff,$(call PNR,$(1),$(NUM_CORES)) run \
 	  RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta,pnr-unit PNR_UNIT=$(1))
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_run,$(unit))))

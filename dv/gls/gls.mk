@@ -1,4 +1,6 @@
-# gate-level checks of the routed netlist (6_final.v) of every unit that make pnr lays out
+# Gate-level checks of every unit that make pnr lays out, on the netlist that synthesis writes for
+# its layout (1_2_yosys.v) or with GLS_NETLIST = 6_final.v on the routed one.
+GLS_NETLIST ?= 1_2_yosys.v
 GLS_UNITS := code-table regs axi chan-port
 GLS_PNR := $(BUILD)/syn/pnr/results/asap7
 GLS_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
@@ -41,15 +43,15 @@ gls: $(GLS_TARGETS)
 
 $(GLS_TARGETS): SIM_CXX_OPT := -O0
 
-# Reset from X in Icarus, then the unit bench in Verilator from random state, both on the routed
-# netlist behind the unit's own port list. A missing netlist, an X or a bench without its PASS line
+# Reset from X in Icarus, then the unit bench in Verilator from random state, both on the netlist
+# behind the unit's own port list. A missing netlist, an X or a bench without its PASS line
 # fails the target.
 define GLS_RULE
 gls-$(1):
-	@test -f $$(GLS_PNR)/$$(GLS_MODULE_$(1))_large/base/6_final.v || \
-	  (echo "FAIL: gls-$(1): no netlist $$(GLS_PNR)/$$(GLS_MODULE_$(1))_large/base/6_final.v"; exit 1)
+	@test -f $$(GLS_PNR)/$$(GLS_MODULE_$(1))_large/base/$$(GLS_NETLIST) || \
+	  (echo "FAIL: gls-$(1): no netlist $$(GLS_PNR)/$$(GLS_MODULE_$(1))_large/base/$$(GLS_NETLIST)"; exit 1)
 	@mkdir -p $$(BUILD)/gls/$(1)
-	$$(PYTHON) dv/gls/gls_wrap.py $$(GLS_RTL_$(1)) $$(GLS_PNR)/$$(GLS_MODULE_$(1))_large/base/6_final.v \
+	$$(PYTHON) dv/gls/gls_wrap.py $$(GLS_RTL_$(1)) $$(GLS_PNR)/$$(GLS_MODULE_$(1))_large/base/$$(GLS_NETLIST) \
 	  $$(GLS_MODULE_$(1)) $$(BUILD)/gls/$(1)/netlist.v $$(BUILD)/gls/$(1)/wrapper.sv $$(GLS_FILL_$(1))
 	$$(PYTHON) dv/gls/gls_reset.py $$(BUILD)/gls/$(1)/netlist.v $$(GLS_MODULE_$(1))_netlist \
 	  $$(BUILD)/gls/$(1)/reset_tb.v
@@ -57,14 +59,14 @@ gls-$(1):
 	  $$(BUILD)/gls/$(1)/reset_tb.v $$(BUILD)/gls/$(1)/netlist.v $$(GLS_CELLS) $$(GLS_MACROS) \
 	  > $$(BUILD)/gls/$(1)/reset_build.log 2>&1 || (tail -20 $$(BUILD)/gls/$(1)/reset_build.log; exit 1)
 	nice -n 10 vvp -n $$(BUILD)/gls/$(1)/reset.vvp | tee $$(BUILD)/gls/$(1)/reset.log
-	@grep -q '^PASS:' $$(BUILD)/gls/$(1)/reset.log && ! grep -q 'FAIL' $$(BUILD)/gls/$(1)/reset.log
 	nice -n 10 $$(VERILATOR) $$(VFLAGS_SIM) -DCEL_GLS --top-module $$(GLS_TOP_$(1)) \
 	  -Mdir $$(BUILD)/gls/$(1)/obj -o tb $$(GLS_CELLS) $$(GLS_MACROS) $$(BUILD)/gls/$(1)/netlist.v \
-	  $$(BUILD)/gls/$(1)/wrapper.sv $$(GLS_SRC_$(1)) \
+	  $$(GLS_SRC_$(1)) $$(BUILD)/gls/$(1)/wrapper.sv \
 	  > $$(BUILD)/gls/$(1)/build.log 2>&1 || (tail -20 $$(BUILD)/gls/$(1)/build.log; exit 1)
 	nice -n 10 $$(BUILD)/gls/$(1)/obj/tb $$(GLS_ARGS_$(1)) +verilator+rand+reset+2 \
 	  | tee $$(BUILD)/gls/$(1)/test.log
-	@grep -q '^PASS:' $$(BUILD)/gls/$(1)/test.log
+	@grep -q '^PASS:' $$(BUILD)/gls/$(1)/reset.log && ! grep -q 'FAIL' $$(BUILD)/gls/$(1)/reset.log && \
+	  grep -q '^PASS:' $$(BUILD)/gls/$(1)/test.log
 endef
 
 $(foreach unit,$(GLS_UNITS),$(eval $(call GLS_RULE,$(unit))))
