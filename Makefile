@@ -123,11 +123,18 @@ test-large:
 test-all:
 	$(call RUN_TESTS,test-all) --targets $(CI_TARGETS) $(LARGE_BENCH) $(SMALL_BENCH)
 
-# deliberate test bugs, applied to copies
+# deliberate test bugs, applied to copies: make mutants runs the rows of the CI list, and
+# make mutants-all every row of the table
+RUN_MUTANTS = $(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --durations dv/test_durations.txt \
+  --known dv/known_failures.txt --pending dv/mutants/pending.txt dv/mutants/mutants.tsv
+MUTANTS_CI_LIST := dv/mutants/ci_rows.txt
+
+.PHONY: mutants-all
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --durations dv/test_durations.txt \
-	  --known dv/known_failures.txt --pending dv/mutants/pending.txt \
-	  dv/mutants/mutants.tsv
+	$(RUN_MUTANTS) --list $(MUTANTS_CI_LIST)
+
+mutants-all:
+	$(RUN_MUTANTS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw_mutants.py dv/mutants/mutants.tsv

@@ -93,13 +93,21 @@ def main():
     parser.add_argument("--pending", help="rows left out of the run, each with its reason")
     parser.add_argument("--ids", nargs="+", default=[], metavar="ID",
                         help="run only these rows, each an id or a range such as 74-85")
+    parser.add_argument("--list", help="run only the rows whose ids start the lines of this file")
     args = parser.parse_args()
     rows = load(args.table)
-    if args.ids:
-        wanted = set()
-        for item in args.ids:
-            first, _, last = item.partition("-")
-            wanted.update(str(i) for i in range(int(first), int(last or first) + 1))
+    wanted = set()
+    for item in args.ids:
+        first, _, last = item.partition("-")
+        wanted.update(str(i) for i in range(int(first), int(last or first) + 1))
+    if args.list:
+        listed = [l.split()[0] for l in open(args.list) if l.strip() and not l.startswith("#")]
+        missing = sorted(set(listed) - {r["id"] for r in rows}, key=int)
+        if missing:
+            print("FAIL: rows %s of %s are not in the table" % (" ".join(missing), args.list))
+            return 1
+        wanted.update(listed)
+    if args.ids or args.list:
         rows = [r for r in rows if r["id"] in wanted]
     if not rows:
         print("FAIL: no row of the mutant table is selected")
