@@ -23,10 +23,12 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 .PHONY: all ci lint elab test mutants mutants-draw synth t1-explore clean
 all: lint elab test
 
-# test fragments append their target names to UNIT_TESTS, TB_TESTS and MODEL_TESTS
+# test fragments append their target names to UNIT_TESTS, TB_TESTS and MODEL_TESTS, and the
+# full-length forms of the tests that make test runs short to FULL_TESTS
 UNIT_TESTS :=
 TB_TESTS :=
 MODEL_TESTS :=
+FULL_TESTS :=
 # proof fragments append their targets to PROVE_TARGETS (under five minutes together, in make ci)
 # and to PROVE_LONG_TARGETS (outside make ci)
 PROVE_TARGETS :=
@@ -113,7 +115,7 @@ SMALL_BENCH := --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNI
 LARGE_BENCH := --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
   $(TB_LARGE_TESTS)
 
-.PHONY: test-large test-all
+.PHONY: test-large test-all test-full
 test:
 	$(call RUN_TESTS,test) --targets $(CI_TARGETS) $(SMALL_BENCH)
 
@@ -122,6 +124,12 @@ test-large:
 
 test-all:
 	$(call RUN_TESTS,test-all) --targets $(CI_TARGETS) $(LARGE_BENCH) $(SMALL_BENCH)
+
+# the full-length forms, outside CI; they need both top-level benches
+test-full:
+	$(call RUN_TESTS,test-full) --targets $(FULL_TESTS) \
+	  --prebuild tb-build --after $(filter-out tb-small-%,$(TB_FULL_TESTS)) \
+	  --prebuild tb-small-build --after $(filter tb-small-%,$(TB_FULL_TESTS))
 
 # deliberate test bugs, applied to copies: make mutants runs the rows of the CI list, and
 # make mutants-all every row of the table

@@ -20,12 +20,17 @@ unit-trk-large unit-trk-small: unit-trk-%: $(TRK_RTL) dv/unit/trk/tb_rl_tracker.
 	  +verilator+seed+$(TRK_SEED) +verilator+rand+reset+2
 
 # the model's own checks, and the share of drifted reads it keeps within one step of the best
-# level on the NAND channel model
+# level on the NAND channel model; make test reads 24 pages per die and level, the full run 64
 MODEL_TESTS += model-rl-tracker rl-tracker-drift
+FULL_TESTS += rl-tracker-drift-full
+TRK_DRIFT_SHORT_PAGES := 24
 
-.PHONY: model-rl-tracker rl-tracker-drift
+.PHONY: model-rl-tracker rl-tracker-drift rl-tracker-drift-full
 model-rl-tracker:
 	$(PYTHON) dv/model/rl_tracker.py
 
 rl-tracker-drift:
+	$(PYTHON) dv/model/rl_tracker.py --measure --pages $(TRK_DRIFT_SHORT_PAGES)
+
+rl-tracker-drift-full:
 	$(PYTHON) dv/model/rl_tracker.py --measure
