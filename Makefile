@@ -14,6 +14,8 @@ VFLAGS_SIM = --binary --timing --assert --x-assign unique --x-initial unique -Wn
 SIM_COV_VFLAGS ?=
 
 export TMPDIR := /tmp
+# the runner already runs JOBS targets at once, so numpy's BLAS in each model keeps to one thread
+export OPENBLAS_NUM_THREADS := 1
 
 # with ccache installed, a rebuild after a one-line change (every mutant) compiles only the C++
 # files that changed
