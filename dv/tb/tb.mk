@@ -78,14 +78,22 @@ TB_SHORT_read-codes := +SECTORS=16
 TB_SHORT_read-all := +SECTORS=32
 TB_SHORT_read-reset := +SECTORS=24
 TB_SHORT_write-all := +SECTORS=36
+# these run short in the small build only, whose bench make test builds
+TB_SMALL_LONG_TESTS := read-weak-die read-ladder-abort ram-ecc-sweep
+TB_SMALL_SHORT_read-weak-die := +SECTORS=12
+TB_SMALL_SHORT_read-ladder-abort := +SECTORS=12
+TB_SMALL_SHORT_ram-ecc-sweep := +SECTORS=8
 TB_FULL_WRITE_TARGETS := $(patsubst %,tb-%-full,$(filter $(TB_WRITE_TESTS),$(TB_LONG_TESTS)))
 TB_FULL_READ_TARGETS := $(patsubst %,tb-%-full,$(filter $(TB_READ_TESTS),$(TB_LONG_TESTS)))
-TB_SMALL_FULL_WRITE_TARGETS := \
-	$(patsubst %,tb-small-%-full,$(filter $(TB_SMALL_WRITE_TESTS),$(TB_LONG_TESTS)))
-TB_SMALL_FULL_READ_TARGETS := \
-	$(patsubst %,tb-small-%-full,$(filter $(TB_SMALL_READ_TESTS),$(TB_LONG_TESTS)))
+TB_SMALL_FULL_WRITE_TARGETS := $(patsubst %,tb-small-%-full,$(filter $(TB_SMALL_WRITE_TESTS), \
+	$(TB_LONG_TESTS) $(TB_SMALL_LONG_TESTS)))
+TB_SMALL_FULL_READ_TARGETS := $(patsubst %,tb-small-%-full,$(filter $(TB_SMALL_READ_TESTS), \
+	$(TB_LONG_TESTS) $(TB_SMALL_LONG_TESTS)))
+TB_SMALL_FULL_ECC_TARGETS := $(patsubst %,tb-small-%-full,$(filter ram-ecc-sweep, \
+	$(TB_SMALL_LONG_TESTS)))
 TB_FULL_TARGETS := $(TB_FULL_WRITE_TARGETS) $(TB_FULL_READ_TARGETS) \
-	$(TB_SMALL_FULL_WRITE_TARGETS) $(TB_SMALL_FULL_READ_TARGETS)
+	$(TB_SMALL_FULL_WRITE_TARGETS) $(TB_SMALL_FULL_READ_TARGETS) $(TB_SMALL_FULL_ECC_TARGETS)
+TB_FULL_TESTS := $(TB_FULL_TARGETS) tb-rl-tracker-full tb-small-rl-tracker-full
 
 # lint belongs to its own target, so only lint and style warnings are off here
 # The tier-1 engine is a hierarchical block (dv/tb/cel_tb_hier.vlt), so its C++ is generated and
@@ -110,13 +118,16 @@ TB_TOP_VFLAGS = $(if $(and $(TB_COVERAGE),$(filter cel_tb_top,$(1))),$(TB_COV_VF
 TB_CXX_OPT := OPT_FAST=-O1
 
 # Verilator runs the block's verilation and the top's one after the other, then make compiles
-# the block's library and the bench in its own object folder.
+# the block's library and the bench in its own object folder. The goal hier_build of
+# V<top>_hier.mk would start the bench's files only once the library is done, so V<top>.mk,
+# which holds the library's rule, is made instead and both compile side by side.
+TB_CXX_MK := dv/tb/cel_tb_cxx.mk
 # $(1) object folder, $(2) file list, $(3) top module, $(4) executable, $(5) log
 define TB_VERILATE
 	verilator $(TB_VFLAGS) $(call TB_TOP_VFLAGS,$(3)) --top-module $(3) -f $(2) $(TB_VSOURCES) --Mdir $(1) -o $(4) \
 		> $(5) 2>&1 && \
-	$(MAKE) --no-print-directory -C $(1) -f V$(3)_hier.mk -j $(TB_JOBS) $(TB_CXX_OPT) \
-		hier_build >> $(5) 2>&1
+	$(MAKE) --no-print-directory -C $(1) -f V$(3).mk $(if $(filter cel_tb_top,$(3)),-f $(abspath $(TB_CXX_MK))) \
+		-j $(TB_JOBS) $(TB_CXX_OPT) >> $(5) 2>&1
 endef
 
 .PHONY: tb-build tb-small-build tb-build-all $(TB_TARGETS) $(TB_SMALL_TARGETS) tb-read-throughput \
@@ -137,11 +148,11 @@ define TB_COMPILE
 endef
 
 $(TB_BIN): $(TB_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt \
-	dv/tb/cel_tb_main.cpp
+	dv/tb/cel_tb_main.cpp $(TB_CXX_MK)
 	$(call TB_COMPILE,$(TB_DIR),$(TB_RTL_LIST))
 
 $(TB_SMALL_BIN): $(TB_SMALL_RTL_LIST) $(TB_RTL) $(TB_VSOURCES) $(TB_INCLUDES) $(TB_HIER) dv/tb/cel_tb_cov.vlt \
-	dv/tb/cel_tb_main.cpp
+	dv/tb/cel_tb_main.cpp $(TB_CXX_MK)
 	$(call TB_COMPILE,$(TB_SMALL_DIR),$(TB_SMALL_RTL_LIST))
 
 # coverage data of one run: $(1) bench folder, $(2) target name
@@ -150,7 +161,8 @@ TB_COV_FILE = +verilator+coverage+file+$(1)/$(2).cov.dat
 # one test run: $(1) bench folder, $(2) target name, $(3) test name, $(4) set for the full length
 TB_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	+SEED=$(TB_SEED) +ENC_LOG=$(1)/$(2).enc.log +NAND_LOG=$(1)/$(2).nand.log \
-	+JOB_LOG=$(1)/$(2).job.log $(call TB_COV_FILE,$(1),$(2)) $(if $(4),,$(TB_SHORT_$(3))) \
+	+JOB_LOG=$(1)/$(2).job.log $(call TB_COV_FILE,$(1),$(2)) \
+	$(if $(4),,$(TB_SHORT_$(3)) $(if $(filter tb-small-%,$(2)),$(TB_SMALL_SHORT_$(3)))) \
 	> $(1)/$(2).log 2>&1; status=$$?; cat $(1)/$(2).log; exit $$status
 
 # read tests check the codewords they programmed, then every read job against the read-path model
@@ -305,6 +317,10 @@ $(addprefix tb-,$(TB_ECC_TESTS)): tb-%: $(TB_BIN)
 $(addprefix tb-small-,$(TB_ECC_TESTS)): tb-small-%: $(TB_SMALL_BIN)
 	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*,$*)
 	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*.enc.log
+
+$(TB_SMALL_FULL_ECC_TARGETS): tb-small-%-full: $(TB_SMALL_BIN)
+	$(call TB_RUN_IN,$(TB_SMALL_DIR),tb-small-$*-full,$*,full)
+	$(PYTHON) dv/model/check_encoded.py $(TB_SMALL_DIR)/tb-small-$*-full.enc.log
 
 # error-log attribution with every job slot held, both builds. The corrected flips change no
 # outcome, but the read model is not run, because it knows no RAM fault.

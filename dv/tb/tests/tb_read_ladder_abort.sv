@@ -60,6 +60,7 @@ task automatic test_read_ladder_abort();
   cel_tb_job victims[$];
   longint unsigned aborted_at;
   int hit;
+  int pages = sectors(24);
   reads_watched = 1;
   start_test(7, 5, 7);
   fw_load_code(0, code_file("code_mb9.txt"));
@@ -67,7 +68,7 @@ task automatic test_read_ladder_abort();
   u_apb.write_ok(REG_LADDER, 32'(ladder_word(4)));
 
   // pages on channels 0 and 1, read far past every hard rung
-  for (int i = 0; i < 24; i++) begin
+  for (int i = 0; i < pages; i++) begin
     cel_tb_job job = new_write(RING_HOST, 0, i % 2, i / 2 % DIES_PER_CHANNEL, 0);
     written.push_back(job);
     fw_place(job);

@@ -61,7 +61,7 @@ endfunction
 
 task automatic test_read_weak_die();
   int weak_die = 3;
-  int weak_count = 3 * NUM_CHANNELS * 4;
+  int weak_count = sectors(3 * NUM_CHANNELS * 4);
   cel_tb_job weak_pages[$];
   cel_tb_job host_pages[$];
   cel_tb_job alone[$];
