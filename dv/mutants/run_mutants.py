@@ -17,7 +17,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run_tests import judge, read_durations, read_known  # noqa: E402
+from run_tests import judge, read_durations, read_known, wait_cpu  # noqa: E402
 
 WALL_LIMIT = 1800
 RUNTIME_FAILURE = ("FAIL:", "Assertion failed", "watchdog", "$fatal")
@@ -45,8 +45,8 @@ def verdict(rc, text):
 
 def run(row, root, jobs):
     start = time.time()
-    result = apply_and_test(row, root, jobs)
-    return row, result, time.time() - start
+    result, cpu = apply_and_test(row, root, jobs)
+    return row, result, time.time() - start, cpu
 
 
 def apply_and_test(row, root, jobs):
@@ -62,25 +62,25 @@ def apply_and_test(row, root, jobs):
     lines = open(path).read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return "LINE-GONE"
+        return "LINE-GONE", 0.0
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
 
     log = os.path.join(work, "mutant.log")
-    try:
-        with open(log, "w") as out:
-            rc = subprocess.call(["make", "--no-print-directory", "BUILD=build",
-                                  "JOBS=%d" % jobs, row["test"]],
-                                 cwd=work, stdout=out, stderr=subprocess.STDOUT,
-                                 timeout=WALL_LIMIT)
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT"
+    with open(log, "w") as out:
+        proc = subprocess.Popen(["make", "--no-print-directory", "BUILD=build",
+                                 "JOBS=%d" % jobs, row["test"]],
+                                cwd=work, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        rc, cpu, ended = wait_cpu(proc, WALL_LIMIT)
+    if ended:
+        return "TIMEOUT", cpu
     result = verdict(rc, open(log, errors="replace").read())
 
     # the log stays for reading, the objects go
     shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
-    return result
+    return result, cpu
 
 
 def main():
@@ -155,8 +155,10 @@ def main():
     durations = read_durations(args.durations)
     order = sorted(rows, key=lambda r: -durations.get(r["test"], 0.0))
     bad = 0
+    total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
-        for row, result, secs in pool.map(lambda r: run(r, args.root, 2), order):
+        for row, result, secs, cpu in pool.map(lambda r: run(r, args.root, 2), order):
+            total += cpu
             ok = result == "KILLED" or (result == "SURVIVED" and
                                         (row["id"] in waived or row["id"] in proved))
             if result == "SURVIVED" and row["id"] in proved:
@@ -164,9 +166,11 @@ def main():
             elif result == "SURVIVED" and row["id"] in waived:
                 result += ", waived"
             bad += 0 if ok else 1
-            print("%s: mutant %s %s:%s %s (%s, %.0f s)" % ("PASS" if ok else "FAIL", row["id"],
-                  row["file"], row["line"], result, row["test"], secs), flush=True)
-    print("mutants: %d passed, %d failed, %d not run" % (len(rows) - bad, bad, skipped))
+            print("%s: mutant %s %s:%s %s (%s, %.0f s, %.0f CPU s)" % (
+                "PASS" if ok else "FAIL", row["id"], row["file"], row["line"], result,
+                row["test"], secs, cpu), flush=True)
+    print("mutants: %d passed, %d failed, %d not run, %.0f CPU s" % (len(rows) - bad, bad,
+                                                                   skipped, total))
     return 1 if bad else 0
 
 
