@@ -3,12 +3,15 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 VERILATOR ?= verilator
-# one generated file per compile job, so the C++ build spreads over the jobs and ccache can reuse
-# every file that a change leaves alone
+# The generated files of a unit bench are compiled in four groups each of fast and slow code.
+# Every file includes a precompiled header of about 90 MB in the larger benches, whose load
+# cost more than the file's own code, so one file per compile job took about 40% more CPU
+# time (test-t2-large). A one-line change alters most of the generated files anyway, so ccache
+# reused few of them in a mutant copy.
 # benches whose run is short against their C++ compile set SIM_CXX_OPT to -O0 in their fragment
 SIM_CXX_OPT ?= -O1
 VFLAGS_SIM = --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
-  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 0 \
+  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 4 \
   $(SIM_COV_VFLAGS)
 # make coverage-unit sets the line coverage flag
 SIM_COV_VFLAGS ?=
