@@ -420,8 +420,12 @@ Test selections
 
 ``make test`` runs every model test, every unit test except ``test-t1-large``, and the
 small-build bench with its tests. ``make test-large`` builds the large bench and runs its tests
-and ``test-t1-large``. ``make test-all`` runs both selections in one pass. Every selection reads the same
-known-failure list and the same durations table.
+and ``test-t1-large``. ``make test-all`` runs both selections in one pass. ``make test-full``
+builds both benches and runs the full-length form of every test that ``make test`` runs short
+(see Short runs). Every selection reads the same known-failure list and the same durations table,
+``dv/test_durations.txt``, which gives the wall and the CPU seconds of each target. The runner
+starts the targets with the most CPU seconds first and writes the table of its own run to
+``durations.txt`` in its log folder.
 
 Formal proofs
 -------------
@@ -577,11 +581,13 @@ machine shared with other runs.
 Short runs
 ----------
 
-The longest top-level tests run in ``make test`` with fewer pages, set by the plusarg
-``+SECTORS`` in ``dv/tb/tb.mk`` on the seed ``TB_SEED`` (1). Each also runs at its full length as
-``tb-<test>-full`` (``tb-small-<test>-full`` in the small build), outside ``make test``. A short
-run keeps every phase and every check of its test, and is sized so that each check still sees the
-fault it is written for:
+The longest tests run in ``make test`` in a short form: fewer pages, batches or reads, on the
+same seed and with the same checks. Each also runs at its full length as ``<target>-full``, in
+``make test-full`` and outside CI. The top-level short runs are set by the plusarg ``+SECTORS``
+in ``dv/tb/tb.mk``, on the seed ``TB_SEED`` (1). ``TB_SHORT_<test>`` applies to both builds and
+``TB_SMALL_SHORT_<test>`` to the small build only, whose large-build runs keep their full length in
+``make test-large``. A short run keeps every phase and every check of its test, and is sized so
+that each check still sees the fault it is written for:
 
 .. list-table::
    :header-rows: 1
@@ -589,29 +595,35 @@ fault it is written for:
    * - test
      - short run
      - what it still sees
+     - only the full run
    * - ``write-all``
      - 36 write jobs instead of 56
      - job i uses code i mod 4 and metadata length 8·((i/4) mod 9), so the first 36 jobs hold
        every pair of code and metadata length, and the 16-entry completion ring still fills
+     - each pair a second time, with the ring wrapped more often
    * - ``read-all``
      - 32 pages instead of 64
      - every code eight times and every channel eight times (16 in the small build) on both rings,
        with dies drawn at random over the four drift levels and read back shuffled, which is the
        mix of the full run
+     - twice as many random die and level draws
    * - ``read-reset``
      - 24 pages instead of 40
      - the reset still falls once six reads have completed and the others are outstanding, and
        every page is read again after it
+     - more reads outstanding at the reset
    * - ``read-abort``
      - 48 pages instead of 64
      - 30 reads for the tag and channel aborts, 9 for the flush pair and 9 for the timeouts, with
        host reads on the slow channel in both builds. Channel 0 still holds more than four pages
        for the ``CHAN_CREDITS`` burst, and the stale drop cases are unchanged.
+     - 16 more reads in flight around the aborts
    * - ``read-codes``
      - 16 pages instead of 12 per channel before the timed groups
      - the codes still alternate on every channel, and code 0 still has reads in flight during
        the rewrite. The timed groups keep their pages, so the switch-cost bound and its
        sensitivity check are those of the full run.
+     - more pages of each code before the rewrite
    * - ``rl-tracker``
      - the first 20 pages of die 0 of each retention level instead of 48 pages of all eight
        dies (``TB_TRK_SHORT_READS``, ``TB_TRK_SHORT_DIES``, plusarg ``+TRK_DIES``), 80 reads of
@@ -624,19 +636,52 @@ fault it is written for:
        within one step, half of them. The first reads at 180 and 240 mV still succeed at a
        retry rung, and the read after them checks five adopted offsets in the small build and
        three in the large one on seed 1.
+     - dies 1 to 7, and the share over 1,024 counted reads
    * - ``gc-guard``
      - host and GC rings of 8 and 16 entries instead of 16 and 32
      - each phase still fills both rings, wraps them and ends on a GC descriptor, and
        ``GC_GUARD`` 3 still shows its three-host run twice before the host ring empties
+     - longer runs between wraps
+   * - ``read-weak-die`` (small build)
+     - 12 pages of the weak die instead of 24, beside the same 24 host pages
+     - the test fails unless both recovery slots are seen held at once, a frame is seen waiting
+       behind them and half the weak-die reads climb past rung 0, so each of these is reached.
+       The host reads keep their latency bound under the load.
+     - a longer recovery queue behind the slots
+   * - ``read-ladder-abort`` (small build)
+     - 12 pages on channels 0 and 1 instead of 24
+     - the abort of channel 0 still falls while one of its reads is in the retries, with six
+       reads of channel 0 in flight on seed 1, and the aborted reads meet the kill bound.
+       The timeouts in the soft and the relaxed rung use pages 1 and 3 as in the full run.
+     - more reads of channel 0 in flight at the abort
+   * - ``ram-ecc-sweep`` (small build)
+     - 8 batches instead of 24
+     - every batch places one to four single or double flips in RAMs drawn at random, reads and
+       writes on two codes through them, and checks every completion, the miscorrection flag and
+       every codeword sent, as in the full run
+     - 16 more batches, so more RAM classes and bit positions
+   * - ``rl-tracker-drift``
+     - 24 reads per die and retention level instead of 64 (``TRK_DRIFT_SHORT_PAGES``)
+     - all eight dies at all four levels, with 16 uncounted reads per die to converge, 64
+       counted reads per level held to the same 95% share, and retry offsets adopted at every
+       level (98.8% within one step on seed 11)
+     - 384 counted reads per level
 
 ``tb-read-dead`` keeps its full length, because its cycles are spent waiting for the dead
-channel's timeouts and not on its pages.
+channel's timeouts and not on its pages. ``tb-read-ladder``, ``tb-read-special``,
+``tb-ram-ecc``, ``tb-err-log`` and ``tb-rl-tracker-ladder`` run a fixed list of cases, each
+written for one rung, code, RAM class or log entry, and keep their full length.
 
-The unit tests of the two engines (``test-t1-large``, ``test-t1-small``, ``test-t2-large`` and
-``test-t2-small``) also run at full length. Their vector generators write a fixed set of frames
-and take no frame count, and each frame of the tier-1 functional suite is written for one of its
-cases (pass limits, settings, shortened lanes, stop requests, stalls and register writes). ``test-t2-target-short`` is already the short form of ``make t2-target``
-(150 frames on four points instead of 2,000 on six), with the same 0.25 dB limit.
+The other unit tests at the head of the durations table spend their CPU time compiling their
+bench and not simulating, so they keep their full length. On a cold compile cache
+``test-seq-small`` took 177 CPU seconds, of which its two seeds simulated 6, ``unit-job-small``
+94, of which 6 simulated, and ``test-t2-small`` 189, of which 6 simulated and 5 wrote the vectors.
+The vector generators of the two engines (``test-t1-*``, ``test-t2-*``) write a fixed set of
+frames and take no frame count, and each frame of the tier-1 functional suite is written for one
+of its cases (pass limits, settings, shortened lanes, stop requests, stalls and register writes).
+``test-t2-target-short`` is already the short form of ``make t2-target`` (150 frames on four
+points instead of 2,000 on six), with the same 0.25 dB limit. ``model-read`` checks a fixed list
+of hand-built runs.
 
 Mutants
 -------
@@ -679,8 +724,19 @@ end in ``begin`` and lines whose text occurs twice in their file are never picke
 adds rows, and the table is committed before its new rows are run. A row leaves the table only
 when its fault does not build or its line is gone.
 
-``make mutants`` runs every row through ``dv/mutants/run_mutants.py``: ``JOBS`` rows at a time,
-each built with two compile jobs through the compile cache, rows on the longest tests first.
+``make mutants``, which CI runs, takes the 30 rows listed in ``dv/mutants/ci_rows.txt``, and
+``make mutants-all`` takes every row of the table. The list was picked once by
+``draw_mutants.py TABLE --ci 30 --out dv/mutants/ci_rows.txt --pending dv/mutants/pending.txt
+--known dv/known_failures.txt``, whose command stands in the list's header. The rows of each unit
+(RTL folder) are shuffled by ``shuf`` from a random source fixed per unit and kind, and the units,
+in an order shuffled the same way, give one row in turn, first 15 control rows and then 15 data
+rows. Rows that ``make mutants`` would not run (pending, or on a known failure) and rows on a
+top-level bench test are not picked. Run time plays no part in the pick. A row stays on the list
+when the table grows, and a new list is picked only with a new command in its header.
+
+Both run the rows through ``dv/mutants/run_mutants.py``: ``JOBS`` rows at a time, each built
+with two compile jobs through the compile cache, rows on the longest tests first. ``--list``
+takes a file whose lines start with row ids.
 ``--ids`` takes ids and ranges (``--ids 87-109 196``) and ``--root`` the folder of the copies,
 where each row's log stays. A row whose test is listed in ``dv/known_failures.txt`` is reported
 as not run.
