@@ -3,17 +3,22 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 VERILATOR ?= verilator
-# one generated file per compile job, so the C++ build spreads over the jobs and ccache can reuse
-# every file that a change leaves alone
+# The generated files of a unit bench are compiled in four groups each of fast and slow code.
+# Every file includes a precompiled header of about 90 MB in the larger benches, whose load
+# cost more than the file's own code, so one file per compile job took about 40% more CPU
+# time (test-t2-large). A one-line change alters most of the generated files anyway, so ccache
+# reused few of them in a mutant copy.
 # benches whose run is short against their C++ compile set SIM_CXX_OPT to -O0 in their fragment
 SIM_CXX_OPT ?= -O1
 VFLAGS_SIM = --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
-  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 0 \
+  -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 4 \
   $(SIM_COV_VFLAGS)
 # make coverage-unit sets the line coverage flag
 SIM_COV_VFLAGS ?=
 
 export TMPDIR := /tmp
+# the runner already runs JOBS targets at once, so numpy's BLAS in each model keeps to one thread
+export OPENBLAS_NUM_THREADS := 1
 
 # with ccache installed, a rebuild after a one-line change (every mutant) compiles only the C++
 # files that changed
@@ -23,10 +28,12 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 .PHONY: all ci lint elab test mutants mutants-draw synth pnr gls t1-explore clean
 all: lint elab test
 
-# test fragments append their target names to UNIT_TESTS, TB_TESTS and MODEL_TESTS
+# test fragments append their target names to UNIT_TESTS, TB_TESTS and MODEL_TESTS, and the
+# full-length forms of the tests that make test runs short to FULL_TESTS
 UNIT_TESTS :=
 TB_TESTS :=
 MODEL_TESTS :=
+FULL_TESTS :=
 # proof fragments append their targets to PROVE_TARGETS (under five minutes together, in make ci)
 # and to PROVE_LONG_TARGETS (outside make ci)
 PROVE_TARGETS :=
@@ -114,7 +121,7 @@ SMALL_BENCH := --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNI
 LARGE_BENCH := --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
   $(TB_LARGE_TESTS)
 
-.PHONY: test-large test-all
+.PHONY: test-large test-all test-full
 test:
 	$(call RUN_TESTS,test) --targets $(CI_TARGETS) $(SMALL_BENCH)
 
@@ -124,11 +131,24 @@ test-large:
 test-all:
 	$(call RUN_TESTS,test-all) --targets $(CI_TARGETS) $(LARGE_BENCH) $(SMALL_BENCH)
 
-# deliberate test bugs, applied to copies
+# the full-length forms, outside CI; they need both top-level benches
+test-full:
+	$(call RUN_TESTS,test-full) --targets $(FULL_TESTS) \
+	  --prebuild tb-build --after $(filter-out tb-small-%,$(TB_FULL_TESTS)) \
+	  --prebuild tb-small-build --after $(filter tb-small-%,$(TB_FULL_TESTS))
+
+# deliberate test bugs, applied to copies: make mutants runs the rows of the CI list, and
+# make mutants-all every row of the table
+RUN_MUTANTS = $(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --durations dv/test_durations.txt \
+  --known dv/known_failures.txt --pending dv/mutants/pending.txt dv/mutants/mutants.tsv
+MUTANTS_CI_LIST := dv/mutants/ci_rows.txt
+
+.PHONY: mutants-all
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --durations dv/test_durations.txt \
-	  --known dv/known_failures.txt --pending dv/mutants/pending.txt \
-	  dv/mutants/mutants.tsv
+	$(RUN_MUTANTS) --list $(MUTANTS_CI_LIST)
+
+mutants-all:
+	$(RUN_MUTANTS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw_mutants.py dv/mutants/mutants.tsv
