@@ -95,8 +95,11 @@ def main():
     parser.add_argument("--code", default=str(codec.CASES / "code_mb9.txt"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--reads", type=int, default=READS_PER_DIE, help="pages per die and level")
+    parser.add_argument("--dies", type=int, default=DIES, help="dies per level, from die 0")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    if not 1 <= args.dies <= DIES:
+        parser.error(f"--dies must be 1 to {DIES}")
     code = codec.Code(args.code)
     if not self_test(code):
         print("FAIL: trk-pages: generator self-test")
@@ -107,7 +110,10 @@ def main():
         channel = group % args.channels
         for die in range(DIES):
             for index in range(args.reads):
+                # the page type is drawn for every die, so a die's pages do not depend on --dies
                 page_type = int(rng.integers(0, tlc_channel.PAGE_TYPES))
+                if die >= args.dies:
+                    continue
                 for frame, page, data_seed, transmitted in frames(code, args.z, group, channel, die,
                                                                   index, page_type):
                     lines.append(f"page {group} {channel} {die} {index} {page:08x} {data_seed} "

@@ -249,7 +249,7 @@ TB_TRK_FULL_CYCLES := 20000000
 # $(6) cycle limit, $(7) dies per level, empty for all
 define TB_TRK_TARGET_RUN
 	$(PYTHON) dv/model/trk_pages.py --z $(3) --channels $(4) --seed $(TB_SEED) \
-		$(if $(5),--reads $(5)) --out $(1)/$(2).pages
+		$(if $(5),--reads $(5)) $(if $(7),--dies $(7)) --out $(1)/$(2).pages
 	failed=0; \
 	($(call TB_TRK_RUN_IN,$(1),$(2),rl-tracker,+PAGES=$(1)/$(2).pages $(if $(5),+SECTORS=$(5)) \
 		$(if $(7),+TRK_DIES=$(7)) +MAX_CYCLES=$(6))) || failed=1; \
