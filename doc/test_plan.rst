@@ -283,7 +283,7 @@ Top-level tests
        within one step of an offset with the fewest errors. Every read after the 16th of each die
        must count, the counted reads must hold all three page types, and 95% of them must be
        within one step. At full length (``tb-rl-tracker-full``) at least 1,000 reads must count.
-       The large build's short run may take 360,000 cycles, the small build's 8,000,000 and
+       The large build's short run may take 520,000 cycles, the small build's 1,100,000 and
        the full runs 20,000,000 (``+MAX_CYCLES``), against the bench's 3,000,000 for every
        other test. ``trk_check.py`` then replays every
        hard read and success of the run through ``rl_tracker.py`` and compares the die's
@@ -613,16 +613,18 @@ fault it is written for:
        the rewrite. The timed groups keep their pages, so the switch-cost bound and its
        sensitivity check are those of the full run.
    * - ``rl-tracker``
-     - the first 20 pages of die 0 of each retention level instead of 48 pages of all eight
-       dies (``TB_TRK_SHORT_READS``, ``TB_TRK_SHORT_DIES``, plusarg ``+TRK_DIES``), 80 reads of
-       which 16 count instead of 1,024. The large build's run takes 275,636 cycles on seed 1.
+     - the first 32 pages of die 0 of each retention level instead of 48 pages of all eight
+       dies (``TB_TRK_SHORT_READS``, ``TB_TRK_SHORT_DIES``, plusarg ``+TRK_DIES``), 128 reads of
+       which 64 count instead of 1,024. The first 16 reads of every die are not counted, so one
+       die gives the 64 counted reads in fewer reads than more dies with fewer pages each. On
+       seed 1 the large build's run takes 460,915 cycles and the small build's 869,905.
      - every die read still starts at offset 0 with 16 uncounted reads to converge, and the
-       counted reads are held to the same 95% share, which leaves no read more than one step
-       from the best. With the enable bit of ``TRACKER`` clear every offset
-       stays at 0, at least three steps from the best level of every page at 180 and 240 mV
-       (best offsets −8 to −4 on seed 1), so at most the counted reads at 60 and 120 mV can be
+       counted reads are held to the same 95% share, which allows three of the 64 to be more
+       than one step from the best. With the enable bit of ``TRACKER`` clear every offset
+       stays at 0, at least five steps from the best level of every page at 180 and 240 mV
+       (best offsets −8 to −5 on seed 1), so at most the counted reads at 60 and 120 mV can be
        within one step, half of them. The first reads at 180 and 240 mV still succeed at a
-       retry rung, and the read after them checks five adopted offsets in the small build and
+       retry rung, and the read after them checks ten adopted offsets in the small build and
        three in the large one on seed 1.
    * - ``gc-guard``
      - host and GC rings of 8 and 16 entries instead of 16 and 32

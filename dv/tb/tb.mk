@@ -230,17 +230,19 @@ TB_TRK_RUN_IN = $(1)/obj/Vcel_tb_top +TEST=$(3) +verilator+rand+reset+2 +verilat
 
 # make test reads the first TB_TRK_SHORT_READS pages of the first TB_TRK_SHORT_DIES dies of each
 # level (plusarg +TRK_DIES), and the -full targets all 48 pages of all eight dies; both need more
-# cycles than the bench's default limit
-TB_TRK_SHORT_READS := 20
+# cycles than the bench's default limit. The first 16 reads of every die are not counted, so one
+# die of 32 pages gives the 64 counted reads in fewer reads than more dies with fewer pages.
+TB_TRK_SHORT_READS := 32
 TB_TRK_SHORT_DIES := 1
 
-# make test gives the two short runs 25 minutes of wall-clock time instead of 40. The large
-# build's short run takes 275,636 cycles on seed 1, and its cycle limit ends a run that hangs
-# within 1,350 s at 270 cycles per second, before that limit.
+# make test gives the two short runs 25 minutes of wall-clock time instead of 40. On seed 1 the
+# large build's short run takes 460,915 cycles and the small build's 869,905. At 380 and 1,200
+# cycles per second, rates measured on a shared machine, each cycle limit ends a hung run within
+# about 1,400 s and 920 s, before the wall-clock limit.
 TB_TRK_SHORT_TARGETS := tb-rl-tracker tb-small-rl-tracker
 TB_TRK_SHORT_LIMIT := 1500
-TB_TRK_SHORT_CYCLES := 360000
-TB_TRK_SMALL_SHORT_CYCLES := 8000000
+TB_TRK_SHORT_CYCLES := 520000
+TB_TRK_SMALL_SHORT_CYCLES := 1100000
 TB_TRK_FULL_CYCLES := 20000000
 
 # The offsets are checked against the model even when the bench fails, so that a run that misses
