@@ -440,7 +440,8 @@ bit set, so firmware resumes it by writing 0 and then 1.
      - RW
      - 0x0000_2424, small 0x0000_2224
      - [3:0] retries R, 0 to 15; [5:4] soft-read count 1 or 2; [11:8] recovery jobs in flight,
-       1 to the recovery slot count; [15:12] per-channel share of recovery slots
+       1 to the recovery slot count; [15:12] per-channel share of recovery slots, 1 to the
+       recovery slot count
    * - 0x21C
      - ``TRACKER``
      - RW
@@ -471,7 +472,8 @@ bit set, so firmware resumes it by writing 0 and then 1.
      - ``LLR_TABLE``
      - RW
      - none
-     - eight 4-bit LLRs, entry i in bits [4i+3:4i], indexed by the read bits of the planes
+     - eight 4-bit LLRs, entry i in bits [4i+3:4i], indexed by the read bits of the planes; ch
+       below ``NUM_CHANNELS``, words of other channels are unmapped
    * - 0x500 + 4·i, i = 0 to 15
      - ``RETRY_TABLE``
      - RW
@@ -482,7 +484,7 @@ bit set, so firmware resumes it by writing 0 and then 1.
      - RW
      - 0
      - [7:0] signed tracked read-level offset of the die; a write also clears its disparity and
-       increments its epoch
+       increments its epoch; ch below ``NUM_CHANNELS``, words of other channels are unmapped
 
 Code table
 ----------
@@ -556,7 +558,8 @@ loading ends its broadcast without enabling it. Writing 1 to an enabled code has
 Writing 1 to a disabled code that is still in use enables it at once without a broadcast, because
 every reader still holds its entries unchanged. Any accepted write to ``CODE_CTRL`` clears
 ``refused`` and its reason. When several checks fail, the reason given is that of the first
-failure in entry order. Dimension failures (reasons 1 to 3) are found before any entry is sent. The in-use count is the number
+failure in entry order. When a column ends short at an entry that is itself out of order or out of
+range, the reason is 4. Dimension failures (reasons 1 to 3) are found before any entry is sent. The in-use count is the number
 of accepted jobs on the code that have not completed. A write to ``CODE_DIMS`` or ``CODE_ENTRY``
 while the code is enabled, loading or in use, a write of 1 to ``enable`` while loading, and an
 entry index at or above 704 end with ``o_pslverr`` and change nothing. Reads of ``CODE_ENTRY``
@@ -755,7 +758,9 @@ at the base.
 A rung succeeds only when the output checker finds a zero syndrome over the whole codeword and a
 passing CRC, no uncorrectable buffer error touched the frame and every data write was answered
 OKAY. A decode that converges but fails the re-check or the CRC sets the completion's
-miscorrection flag and the ladder goes on. Data writes of a failed rung are never reported as a
+miscorrection flag and the ladder goes on. A zero-syndrome read whose CRC fails counts as a
+detected miscorrection (the flag, a kind 1 entry with tier 0 and ``IRQ_STATUS`` bit 7), and the
+ladder goes on as well. Data writes of a failed rung are never reported as a
 success, and the rung that succeeds writes the data again in full.
 
 The precheck judges each hard read before decoding. A ones count at or above
@@ -819,7 +824,11 @@ limits allow it a slot.
      - the counts of the decode when the frame ends ``OK``, else 0
      - the sums
 
-``corrected`` is ``corrected_0to1`` + ``corrected_1to0``, saturated at 0xFFFF.
+``corrected`` is ``corrected_0to1`` + ``corrected_1to0``, saturated at 0xFFFF. An ``ABORTED`` or
+``TIMEOUT`` completion has the rung the read had reached (0 for a write or a job not yet handed
+on), and zero iterations, counts, poison and miscorrection. In the small build ``HIST_CORRECTED``
+counts the sector under the higher tier that decoded either frame, and poison is set when the
+sector's status is ``UNCORRECTABLE`` or a soft-data write was refused.
 
 The ``refresh hint`` flag of a completion is set when the sector ends ``OK`` and either its
 corrected bits are at or above ``REFRESH.corrected`` or its rung is at or above ``REFRESH.rung``.
@@ -991,7 +1000,9 @@ every dropped event is counted in ``LOG_DROPPED`` and raises ``IRQ_STATUS`` bit 
      - ``RUNG_COUNT``
      - RO
      - 0
-     - [31:0] read results that ended at rung r, rung 17 also counting any higher rung
+     - [31:0] read results that ended at rung r, rung 17 also counting any higher rung: every
+       result the sequencer returns, ``ABORTED`` and ``TIMEOUT`` included, at the rung reached. A
+       read ended before it was handed on is not counted
    * - 0x800 + 4·(16·t + b), t = 0, 1
      - ``HIST_CORRECTED``
      - RO
@@ -1001,7 +1012,8 @@ every dropped event is counted in ``LOG_DROPPED`` and raises ``IRQ_STATUS`` bit 
      - ``REFRESH_COUNT``
      - RO
      - 0
-     - [31:0] completions of the die with the refresh hint set
+     - [31:0] completions of the die with the refresh hint set; ch below ``NUM_CHANNELS``, words
+       of other channels are unmapped
 
 Counters saturate at 0xFFFF_FFFF. A clear and a count in the same cycle leave the counter at 1,
 so no sector is lost to a clear. Bin 0 holds sectors with no corrected bit, and bin b from 1 to 15
@@ -1035,9 +1047,10 @@ event cannot be told apart from the new job's own events and carries the new job
 Each failed job is logged once, by the unit that decides its status. The sequencer logs the read
 jobs that end ``UNCORRECTABLE``, ``BUS_ERROR`` or ``ECC_ERROR`` on a rung, with the rung and tier
 of the result. The job manager logs every write job that ends ``BUS_ERROR``, ``TIMEOUT``,
-``ABORTED`` or ``ECC_ERROR``, every job that it ends before a unit has it, and every read job that
-times out, is aborted or fails its table ECC in the sequencer, with the rung the job had reached
-and tier 0.
+``ABORTED`` or ``ECC_ERROR``, every job that it ends ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR``
+before a unit has it, and every read job that times out, is aborted or fails its table ECC in the
+sequencer, with the rung the job had reached and tier 0. ``BAD_DESCRIPTOR`` and ``BAD_CODE``
+completions are not logged.
 
 .. list-table:: Log entry kinds
    :header-rows: 1
@@ -1064,7 +1077,7 @@ and tier 0.
      - every protected memory
    * - 5
      - read error of a rung's plane
-     - 1 read-error bit, 2 wrong length or plane index
+     - 1 read-error bit or wrong plane index, 2 wrong length
      - sequencer, channel port
    * - 6
      - ``BUS_ERROR``
@@ -1094,6 +1107,9 @@ and tier 0.
      - code copy marked bad, once per code each time the copy becomes bad
      - code number
      - the reader holding the copy, memory named
+
+A request retired by ``CHAN_RESET``, or failed by a plane of a newer request, fails its rung
+without an entry.
 
 .. list-table:: Memory of an ECC or code-copy event
    :header-rows: 1
@@ -1125,7 +1141,8 @@ and tier 0.
      - job manager stored jobs and time stamps
 
 The tier of an event is 0 when nothing was decoded, 1 or 2 for the tier that decoded the frame or
-owns the memory. A frame-buffer event has the tier of the stream's reader (1 for a tier-1 engine,
+owns the memory. The tier of an ``UNCORRECTABLE`` event is that of the last rung's decode, 0 when
+that rung decoded nothing (a failed soft read). A frame-buffer event has the tier of the stream's reader (1 for a tier-1 engine,
 2 for the soft stream, 0 for the precheck and the output checker). The rung is the rung of the job
 when the event happened. Events of the sequencer carry the channel, die, page (with ``frame``) and
 rung of their frame, a tier-2 memory event (memories 13 to 15, 20 and 21) those of the frame that
@@ -1263,7 +1280,9 @@ frames ahead of it in that queue to the bound.
 An AXI error on a descriptor fetch halts that ring and raises its fatal bit. The ring's head
 stays on the descriptor whose fetch failed, which is fetched again when the ring resumes. An AXI error on a
 completion write halts the completion ring and raises its fatal bit, and the entry is written
-again when firmware re-enables the ring.
+again when firmware re-enables the ring. Entries written behind the failed one may already hold
+their new phase. Firmware consumes in ring order, so it stops at the failed entry until the ring
+is re-enabled.
 
 Ordering
 --------

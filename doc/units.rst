@@ -2967,7 +2967,7 @@ Later rungs
 A failed attempt moves the frame to its next rung. Every rung past 0 reads into a recovery slot.
 A frame without one pushes itself onto the recovery queue, and the head of the queue takes the
 lowest free slot once fewer slots are in use than ``LADDER[11:8]`` and fewer frames of its channel
-hold one than ``LADDER[15:12]`` (a field of 0 counts as 1). Every frame that holds a slot counts,
+hold one than ``LADDER[15:12]``. Every frame that holds a slot counts,
 so in the small build a sector can use two. A dropped frame leaves the queue when it reaches the
 head, without a slot. A frame with a slot queues its read on its channel, and these reads are
 issued before any first read. The frame keeps the slot until its ladder ends, and gives it back in
