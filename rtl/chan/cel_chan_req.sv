@@ -47,6 +47,10 @@ module cel_chan_req
   logic                                   req_take;
   logic                                   rreq_issue;
   logic                                   drop_pending;
+  logic                                   rreq_owed_r;
+  logic                                   rreq_owed_nxt;
+  logic                                   push_owed;
+  logic                                   rreq_released_r;
 
   // outstanding fifo
   cel_chan_entry_t                        entry_r        [CHAN_OUT_DEPTH];
@@ -66,11 +70,13 @@ module cel_chan_req
   logic            [  CHAN_OUT_DEPTH-1:0] owed_r;
   logic            [  CHAN_OUT_DEPTH-1:0] owed_nxt;
   logic            [  CHAN_OUT_DEPTH-1:0] owed_behind;
+  logic                                   behind_entry;
   logic                                   behind_any;
   logic            [  CHAN_OUT_PTR_W-1:0] behind_index;
   logic                                   head_owed;
   logic                                   release_head;
   logic            [  CHAN_OUT_PTR_W-1:0] release_index;
+  logic                                   release_request;
 
   // A new request is taken only while the output register is empty, to keep the sequencer's ready
   // off the request path. Requests are far apart compared to a plane, so nothing is lost.
@@ -125,6 +131,32 @@ module cel_chan_req
   always_ff @(posedge i_clk) begin
     rreq_r       <= rreq_nxt;
     rreq_entry_r <= rreq_entry_nxt;
+  end
+
+  // A dropped request in the output register owes its release at once, because the channel need
+  // never take it. Taken later, it becomes a drop entry that owes only what is still owed.
+  always_comb begin
+    rreq_owed_nxt = rreq_owed_r;
+    if (drop_pending && rreq_valid_r && !rreq_entry_r.drop) begin
+      rreq_owed_nxt = 1'b1;
+    end
+    if (i_release_take && release_request) begin
+      rreq_owed_nxt = 1'b0;
+    end
+    if (rreq_issue) begin
+      rreq_owed_nxt = 1'b0;
+    end
+  end
+
+  assign push_owed = (rreq_owed_r && !(i_release_take && release_request)) ||
+      (drop_pending && !rreq_entry_r.drop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rreq_owed_r <= 1'b0;
+    end else begin
+      rreq_owed_r <= rreq_owed_nxt;
+    end
   end
 
   assign o_rreq_valid = i_rst_n && rreq_valid_r;
@@ -204,7 +236,7 @@ module cel_chan_req
         end
       end
     end
-    if (i_release_take) begin
+    if (i_release_take && !release_request) begin
       owed_nxt[release_index] = 1'b0;
     end
     if (i_pop) begin
@@ -213,7 +245,7 @@ module cel_chan_req
     end
     if (rreq_issue) begin
       valid_nxt[tail_r] = 1'b1;
-      owed_nxt[tail_r]  = push_entry.drop;
+      owed_nxt[tail_r]  = push_owed;
     end
   end
 
@@ -227,11 +259,11 @@ module cel_chan_req
     end
   end
 
-  // lowest owed entry behind the head
+  // lowest owed entry behind the head, then the request register, which is behind every entry
   always_comb begin
     owed_behind = owed_r;
     owed_behind[head_r] = 1'b0;
-    behind_any = |owed_behind;
+    behind_entry = |owed_behind;
     behind_index = '0;
     for (int e = CHAN_OUT_DEPTH - 1; e >= 0; e--) begin
       if (owed_behind[e]) begin
@@ -242,10 +274,23 @@ module cel_chan_req
 
   assign head_owed = owed_r[head_r];
   assign release_head = head_owed && i_head_free;
+  assign behind_any = behind_entry || rreq_owed_r;
+  assign release_request = !release_head && !behind_entry && rreq_owed_r;
   assign release_index = release_head ? head_r : behind_index;
   assign o_head_owed = head_owed;
   assign o_release_valid = release_head || behind_any;
-  assign o_release_slot = entry_r[release_index].slot;
+  assign o_release_slot = release_request ? rreq_entry_r.slot : entry_r[release_index].slot;
+
+  // release given by the held request, for the assertions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rreq_released_r <= 1'b0;
+    end else if (req_take) begin
+      rreq_released_r <= 1'b0;
+    end else if (i_release_take && release_request) begin
+      rreq_released_r <= 1'b1;
+    end
+  end
 
   assign o_head = entry_r[head_r];
   assign o_head_id = head_id_r;
@@ -281,7 +326,31 @@ module cel_chan_req
 
   a_release_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_take |-> o_release_valid && owed_r[release_index] && entry_r[release_index].drop);
+      i_release_take && !release_request |->
+      o_release_valid && owed_r[release_index] && entry_r[release_index].drop);
+
+  // A held request that is dropped owes its release until it gives it, and an entry pushed
+  // for it owes the release exactly when the register has not given it.
+  a_request_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rreq_owed_r |-> rreq_valid_r && rreq_entry_r.drop);
+
+  a_request_owed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rreq_valid_r && rreq_entry_r.drop |-> rreq_owed_r != rreq_released_r);
+
+  a_request_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_take && release_request |-> o_release_valid && rreq_owed_r);
+
+  a_request_push_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rreq_issue && (rreq_entry_r.drop || drop_pending) |->
+      push_owed != (rreq_released_r || (i_release_take && release_request)));
+
+  a_request_live_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rreq_issue && !rreq_entry_r.drop && !drop_pending |-> !push_owed);
 
   a_valid_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
