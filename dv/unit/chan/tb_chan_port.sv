@@ -1124,6 +1124,151 @@ module tb_chan_port;
     credits = 6'd32;
   endtask
 
+  // A request that the channel does not take is dropped, before or after a channel reset, or in
+  // the cycle in which the channel takes it. Its job must end with one release within a few
+  // cycles, while the request stays presented. Taken later, the request becomes a drop entry that
+  // absorbs its planes and holds its credit until they have come. A read of the same slot then
+  // completes. Without the drop, a channel reset leaves the held request live.
+  localparam int unsigned HELD_RELEASE_CYCLES = 4;
+
+  typedef enum int {
+    HELD_DROP,
+    HELD_DROP_RESET,
+    HELD_RESET_DROP,
+    HELD_DROP_ISSUE,
+    HELD_RESET_LIVE
+  } held_case_e;
+
+  int held_count = 0;
+
+  task automatic run_held_request(held_case_e kind, int unsigned planes);
+    int unsigned slot;
+    int errors_before;
+    int unsigned waited;
+    int unsigned dropped_releases;
+    int          dropped_words;
+    bit          dropped;
+    $display("%0t: held request, %s, %0d planes", $time, kind.name(), planes);
+    errors_before = errors;
+    dropped = (kind != HELD_RESET_LIVE);
+    dropped_releases = dropped ? 1 : 0;
+    credits = 6'd1;
+    hold_planes = 1'b1;
+    requests_on = 1'b0;
+    rreq_ready_pct = 0;
+    slot = next_rand() % JOB_SLOTS;
+    repeat (2) @(posedge i_clk);
+    tally_after_reset = 1'b0;
+    tally_words = 0;
+    tally_release = 0;
+    foreach (tally_done[i]) tally_done[i] = 0;
+    @(negedge i_clk);
+    drive_request(planes - 1, slot);
+    repeat (20) @(posedge i_clk);
+    #1;
+    if (!rreq_valid || seq_queue.size() != 0) fail($sformatf("%s: request not held", kind.name()));
+
+    if (kind == HELD_RESET_DROP || kind == HELD_RESET_LIVE) begin
+      inject_reset = 1'b1;
+      repeat (20) @(posedge i_clk);
+      #1;
+    end
+
+    if (dropped) begin
+      inject_drop = 1'b1;
+      inject_slot = slot;
+      if (kind == HELD_DROP_ISSUE) rreq_ready_pct = 100;
+      @(posedge i_clk);
+      #1;
+      if (kind == HELD_DROP_ISSUE && !(drop && seq_queue.size() == 1)) begin
+        fail($sformatf("%s: request not taken in the cycle of the drop", kind.name()));
+      end
+      waited = 0;
+      while (tally_release == 0 && waited < 100) begin
+        @(posedge i_clk);
+        #1;
+        waited++;
+      end
+      if (tally_release == 0 || waited > HELD_RELEASE_CYCLES) begin
+        fail($sformatf(
+             "%s: release %0d cycles after the drop of a held request, expected at most %0d",
+             kind.name(),
+             waited,
+             HELD_RELEASE_CYCLES
+             ));
+      end
+    end
+
+    if (kind == HELD_DROP_RESET) begin
+      inject_reset = 1'b1;
+      @(posedge i_clk);
+      #1;
+    end
+
+    // still presented, and nothing else has come out
+    repeat (30) @(posedge i_clk);
+    #1;
+    if (kind != HELD_DROP_ISSUE && (!rreq_valid || seq_queue.size() != 0)) begin
+      fail($sformatf("%s: request no longer held", kind.name()));
+    end
+    if (tally_release != dropped_releases || tally_words != 0 || tally_done.sum() != 0) begin
+      fail($sformatf(
+           "%s: before the handshake releases %0d words %0d reports %0d; expected %0d 0 0",
+           kind.name(),
+           tally_release,
+           tally_words,
+           tally_done.sum(),
+           dropped_releases
+           ));
+    end
+
+    // the late handshake; the entry holds the only credit until its planes have come
+    rreq_ready_pct = 100;
+    while (seq_queue.size() == 0) @(posedge i_clk);
+    repeat (30) @(posedge i_clk);
+    #1;
+    if (req_ready) fail($sformatf("%s: credit free while the entry waits for its planes", kind.name()));
+    hold_planes = 1'b0;
+    while (seq_queue.size() != 0 || outstanding.size() != 0 || rd_tvalid) @(posedge i_clk);
+    repeat (10) @(posedge i_clk);
+    #1;
+    if (!req_ready) fail($sformatf("%s: credit not returned after the planes", kind.name()));
+    dropped_words = tally_words;
+    if (tally_release != dropped_releases ||
+        tally_done[PLANE_OK] != (dropped ? 0 : int'(planes)) ||
+        tally_done.sum() != tally_done[PLANE_OK] || (dropped && tally_words != 0) ||
+        (!dropped && tally_words == 0)) begin
+      fail($sformatf(
+           "%s: after the planes releases %0d words %0d reports ok %0d other %0d",
+           kind.name(),
+           tally_release,
+           tally_words,
+           tally_done[PLANE_OK],
+           tally_done.sum() - tally_done[PLANE_OK]
+           ));
+    end
+
+    // a new read of the same slot on the channel
+    foreach (tally_done[i]) tally_done[i] = 0;
+    @(negedge i_clk);
+    drive_request(planes - 1, slot);
+    drain(40000);
+    if (tally_release != dropped_releases || tally_done[PLANE_OK] != int'(planes) ||
+        tally_done.sum() != int'(planes) || tally_words == dropped_words) begin
+      fail($sformatf(
+           "%s: new read of the slot: releases %0d reports ok %0d other %0d words %0d",
+           kind.name(),
+           tally_release,
+           tally_done[PLANE_OK],
+           tally_done.sum() - tally_done[PLANE_OK],
+           tally_words - dropped_words
+           ));
+    end
+    if (errors != errors_before) $display("%0t: held request %s failed", $time, kind.name());
+    held_count++;
+    credits = 6'd32;
+  endtask
+
   task automatic run_phase(string name, int unsigned cycles);
     $display("%0t: phase %s", $time, name);
     requests_on = 1'b1;
@@ -1254,6 +1399,14 @@ module tb_chan_port;
     run_dead_channel(6, 8);
     run_dead_channel(1 + next_rand() % 32, 1 + next_rand() % 40);
 
+    // dropped requests the channel has not taken
+    run_held_request(HELD_DROP, 1);
+    run_held_request(HELD_DROP, 3);
+    run_held_request(HELD_DROP_RESET, 2);
+    run_held_request(HELD_RESET_DROP, 1);
+    run_held_request(HELD_DROP_ISSUE, 2);
+    run_held_request(HELD_RESET_LIVE, 2);
+
     repeat (20) @(posedge i_clk);
     total_words = count_words;
     $display("words %0d, done ok %0d read %0d len %0d skipped %0d, releases %0d, orphans %0d",
@@ -1267,7 +1420,7 @@ module tb_chan_port;
     foreach (meta_seen[i]) if (meta_seen[i] == 0) fail($sformatf("meta length %0d unused", 8 * i));
     foreach (count_status[i]) if (count_status[i] < 3) fail($sformatf("status %0d rare", i));
     if (count_release < 3 || count_orphan < 3 || count_skip_newer < 3 || count_resets_mid < 3 ||
-        count_drop_at_end < 1 || directed_count != 11 || dead_count != 2 ||
+        count_drop_at_end < 1 || directed_count != 11 || dead_count != 2 || held_count != 6 ||
         cw_checked < 1000 || cw_starts < 100 || cw_starts_waited < 100) begin
       fail("a case was not reached");
     end
