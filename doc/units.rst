@@ -1018,13 +1018,18 @@ Every entry ends with exactly one signal: the report of its last plane, or a pul
 plane's report and gives no release. Every other drop entry gives its release as soon as no
 report of it can follow. An entry behind the head releases at once. The head releases once the
 plane of it in transfer has been reported, and at once when no plane of it is in transfer or
-starting. A release takes a cycle in which the output queue takes nothing else and no queued word
-waits for its report, so it never falls between the words of a plane and their report.
+starting. A dropped request in the output register also releases at once, because the channel
+need never take it. A release takes a cycle in which the output queue takes nothing else and no
+queued word waits for its report, so it never falls between the words of a plane and their report.
 
 A released entry stays in the FIFO. It absorbs its planes, keeps its credit and retires without
-a further signal. A channel that stops returning data therefore ends the reads of its dropped
-jobs at once and still holds their credits until a channel reset. The slot must not carry a new
-read on the channel before every entry of the slot has ended, which is at its report or release.
+a further signal. A released request stays presented on ``o_rreq_*`` until the channel takes it,
+also across a channel reset, and then becomes such an entry with its own id and credit. A request
+taken in the cycle of its drop, or before its release, becomes a drop entry that still owes the
+release. A channel that stops returning data or taking requests therefore ends the reads of its
+dropped jobs at once. It still holds their credits until a channel reset, and a held request keeps
+the output register, so no other request is taken meanwhile. The slot must not carry a new read
+on the channel before every entry of the slot has ended, which is at its report or release.
 
 Channel reset
 ^^^^^^^^^^^^^
