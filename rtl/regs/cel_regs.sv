@@ -103,7 +103,7 @@ module cel_regs
   localparam logic [31:0] TRACKER_STEP_RESET[3] = '{32'h0100_0080, 32'h0400_0200, 32'h1000_0800};
 
   // field masks
-  localparam logic [10:0] T1_CTRL_MASK = 11'h733;
+  localparam logic [10:0] T1_CTRL_MASK = 11'h737;
   localparam logic [15:0] T2_CTRL_MASK = 16'hF3FF;
   localparam logic [15:0] LADDER_MASK = 16'hFF3F;
 

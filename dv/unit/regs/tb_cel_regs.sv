@@ -303,7 +303,7 @@ module tb_cel_regs;
     add("CQ_SIZE", 16'h148, RW, 1, 2, 32'hF);
     add("CQ_HEAD", 16'h14C, RW, 1, 0, 32'hFFF);
     add("CQ_TAIL", 16'h150, RO, 1, 0, '0);
-    add("T1_CTRL", 16'h200, RW, 1, 32'h504, 32'h733);
+    add("T1_CTRL", 16'h200, RW, 1, 32'h504, 32'h737);
     add("T1_ITER_CAP", 16'h204, RW, 1, 16, 32'hFF);
     add("T1_SEED", 16'h208, RW, 1, 1, 32'hFFFF_FFFF);
     add("T2_CTRL", 16'h20C, RW, 1, 32'h4114, 32'hF3FF);
@@ -413,6 +413,27 @@ module tb_cel_regs;
         default: ;
       endcase
     end
+  endtask
+
+  // every k, beta and alpha value read back and driven as written, starting with the reset value
+  task automatic test_t1_fields();
+    logic [31:0] value;
+    wr(16'h200, 32'h0000_0504, 1'b0);
+    rd_check(16'h200, 32'h0000_0504);
+    check(t1_k == 3'd4 && t1_beta == 2'd0 && t1_alpha == 3'd5, $sformatf(
+          "t1 k %0d beta %0d alpha %0d after writing 0x504", t1_k, t1_beta, t1_alpha));
+    for (int k = 1; k <= 4; k++) begin
+      for (int beta = 0; beta < 4; beta++) begin
+        for (int alpha = 0; alpha < 8; alpha++) begin
+          value = 32'(k) | (32'(beta) << 4) | (32'(alpha) << 8) | 32'hFFFF_F8C8;
+          wr(16'h200, value, 1'b0);
+          rd_check(16'h200, 32'(k) | (32'(beta) << 4) | (32'(alpha) << 8));
+          check(t1_k == 3'(k) && t1_beta == 2'(beta) && t1_alpha == 3'(alpha), $sformatf(
+                "t1 k %0d beta %0d alpha %0d, wrote %h", t1_k, t1_beta, t1_alpha, value));
+        end
+      end
+    end
+    wr(16'h200, 32'h0000_0504, 1'b0);
   endtask
 
   task automatic test_errors();
@@ -964,6 +985,7 @@ module tb_cel_regs;
     test_reset_values();
     test_reset_outputs();
     test_access_types();
+    test_t1_fields();
     reset_dut(2);
     test_errors();
     test_size_against_indices();
