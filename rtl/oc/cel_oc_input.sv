@@ -254,7 +254,8 @@ module cel_oc_input
 
   a_job_format :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && first |-> i_job.data_addr[4:0] == '0 && i_job.meta_addr[4:0] == '0
+      accept && first |-> i_job.data_addr[4:0] == '0
+      && (i_job.meta_len == '0 || i_job.meta_addr[4:0] == '0)
       && i_job.meta_len[2:0] == '0 && 32'(i_job.meta_len) <= META_MAX_BYTES
       && (FRAMES_PER_SECTOR > 1 || !i_job.page.frame));
 

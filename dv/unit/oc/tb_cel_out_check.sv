@@ -178,6 +178,7 @@ module tb_cel_out_check;
 
   // outcome counts
   int n_success = 0;
+  int n_meta_unaligned = 0;
   int n_syndrome = 0;
   int n_crc = 0;
   int n_miscorrection = 0;
@@ -454,6 +455,8 @@ module tb_cel_out_check;
         attempt = 8'($urandom);
         f.data_addr = base + 32 * longint'($urandom_range(127));
         f.meta_addr = base + META_AREA + 32 * longint'($urandom_range(63));
+        // meta_addr is ignored when meta_len is 0, so its alignment is free
+        if (f.meta == 0) f.meta_addr += 8 * longint'(sector % 4);
         f.soft_addr = SOFT_BASE + longint'(sector) * SOFT_REGION +
             32 * longint'($urandom_range(511));
       end else begin
@@ -935,6 +938,7 @@ module tb_cel_out_check;
     end else begin
       check_memory(f, f.body, "checked bytes");
       if (success) check_memory(f, f.original, "original");
+      if (success && f.meta == 0 && f.meta_addr % 32 != 0) n_meta_unaligned++;
     end
     n_success += success;
     n_syndrome += syndrome_fail;
@@ -1225,6 +1229,7 @@ module tb_cel_out_check;
 
     // every outcome must have been seen
     if (n_success == 0) fail("no successful frame");
+    if (n_meta_unaligned == 0) fail("no frame without metadata at an unaligned meta_addr");
     if (n_syndrome == 0) fail("no syndrome failure");
     if (n_crc == 0) fail("no crc failure");
     if (n_miscorrection == 0) fail("no miscorrection");
