@@ -203,7 +203,9 @@ Test codes
 
 The test codes are written by ``python3 dv/model/gen_codes.py`` from fixed seeds, and
 ``python3 dv/model/gen_codes.py --check`` fails if a committed file differs from its regenerated
-text. Every code has kb = 131, so every metadata length fits in both builds. Rows of the
+text. Every code has kb ≥ 131, so every metadata length fits in both builds. The two codes with
+nb = 160 and exactly 704 circulants are kept as ``dv/tests/cases/limit_<name>.txt``, apart from
+the ``code_*.txt`` set that some benches load whole. The others have kb = 131. Rows of the
 information columns are chosen to balance row weights, and shifts are drawn at random, keeping
 only draws that close no 4-cycle at Z = 256 or Z = 128 and, among those, the one that closes the
 fewest 6-cycles. The generator recounts both kinds of cycle on the finished code and refuses any
@@ -266,6 +268,24 @@ fewest 6-cycles. The generator recounts both kinds of cycle on the finished code
      - 0.942
      - 4 and 4
      - 418 and 1,056
+   * - ``c704m16``
+     - 16
+     - 160
+     - 704
+     - 49 × 4, 95 × 5
+     - 7, 200
+     - 0.891
+     - 6 and 6
+     - 1,492 and 3,376
+   * - ``c704m9``
+     - 9
+     - 160
+     - 704
+     - 70 × 4, 81 × 5
+     - 4, 1
+     - 0.935
+     - 6 and 6
+     - 11,386 and 24,002
 
 The 6-cycles are counted in the base graph, and each one stands for Z cycles of the lifted graph.
 The parity parameters vary between codes so that r_mid = 1, r_mid = mb − 2 and shifts a of 128

@@ -663,9 +663,11 @@ module cel_t2_sched
   a_replay_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue1_r |-> replay_ready);
 
+  // a one-slot pair takes a word of the bank named by the toggle only
   a_message_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fetch |-> 32'(fetch_next_r[0]) < MSG_WORDS && 32'(fetch_next_r[1]) < MSG_WORDS);
+      fetch |-> 32'(fetch_next_r[fetch_toggle_r]) < MSG_WORDS
+      && (fetch_single || 32'(fetch_next_r[!fetch_toggle_r]) < MSG_WORDS));
 
   a_open_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r <= OPEN_W'(1));

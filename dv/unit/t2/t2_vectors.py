@@ -19,6 +19,10 @@ import t2_model as model  # noqa: E402
 import tlc_channel  # noqa: E402
 
 CODES = ("mb9", "mb8", "mb16", "w5", "twin")
+# codes of 704 circulants, on the last slot and on the slot of the short-row code, whose frames
+# are done by then
+LIMIT_CODES = ("c704m16", "c704m9")
+LIMIT_SLOTS = (7, 6)
 TWIN_COLUMNS = (5, 69)
 # block rows of code_mb9 left with their two parity entries, one pair each, in the derived code
 SHORT_ROWS = (2, 3)
@@ -90,6 +94,10 @@ class Builder:
         self.z, self.rng = z, rng
         self.tables = [codec.Code(ROOT / "dv" / "tests" / "cases" / f"code_{n}.txt") for n in CODES]
         self.tables.append(short_row_code(self.tables[0], SHORT_ROWS))
+        self.limit_tables = []
+        for name in LIMIT_CODES:
+            self.limit_tables.append(len(self.tables))
+            self.tables.append(codec.Code(ROOT / "dv" / "tests" / "cases" / f"limit_{name}.txt"))
         self.slot_table = {}
         self.ops = []
         self.frames = []
@@ -368,6 +376,21 @@ def build(b):
     b.add(Spec(0, noise=1.6, limit=30, fault=FAULT_REPLAY_SINGLE, fault_at=300, isolated=True))
     b.add(Spec(2, noise=2.6, limit=30, fault=FAULT_REPLAY_DOUBLE, fault_at=900, isolated=True))
     b.add(Spec(1, noise=1.3))
+
+    # Codes of exactly 704 circulants. Slot s of a pair holds the columns of parity s, so a last
+    # row with unequal halves ends every iteration on a one-slot pair, which takes the last word
+    # of one message bank while the other bank's count already stands at its depth.
+    for slot, table in zip(LIMIT_SLOTS, b.limit_tables):
+        code = b.tables[table]
+        last = code.cols[code.rows == code.mb - 1]
+        if len(code.rows) != 704 or 2 * int(np.count_nonzero(last % 2)) == len(last):
+            sys.exit("limit codes must have 704 circulants and end on a one-slot pair")
+        b.bcast(slot, table)
+    for slot in LIMIT_SLOTS:
+        b.add(Spec(slot, noise=1.3, isolated=True))
+        b.add(Spec(slot, noise=2.6, limit=4, isolated=True))
+        b.add(Spec(slot, noise=1.5, relaxed=True, m=2, limit=12))
+        b.add(Spec(slot, noise=1.4, limit=16, norm=2))
 
 
 def main():

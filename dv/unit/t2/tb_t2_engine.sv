@@ -2,7 +2,7 @@ module tb_t2_engine;
   import cel_pkg::*;
   import cel_t2_pkg::*;
 
-  localparam int unsigned NUM_TABLES = 6;
+  localparam int unsigned NUM_TABLES = 8;
   localparam int STOP_NONE = 0;
   localparam int STOP_DECODE = 1;
   localparam int STOP_OTHER = 2;
