@@ -645,6 +645,12 @@ buffers), and ends at the write data of merge queue 11 in ``u_err_log/u_merge``.
 failing endpoints (−14.0 ps) are the flip-flops of the pending-read FIFO of channel 3 in the event
 unit of the sequencer. The hold check at the fast corner gives +1.7 ps with ideal clocks.
 
+The sequencer in these runs corrected its table words and formed the step in one cycle. Its
+context, state and hold tables now register the corrected words (``OUT_REG`` of
+``cel_sram_secded_1r1w``), so the SECDED correction of the state word and the step's decisions,
+which end at the pending-read FIFO, are in separate cycles. The sequencer's events take one cycle
+more and it still takes one event a cycle. No synthesis run of this version is reported here.
+
 Timing structure
 ----------------
 

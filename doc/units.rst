@@ -2605,7 +2605,7 @@ place in the update logic, where the next rung is chosen.
        next drop
    * - ``cel_seq_events``
      - event sources and their queues (releases, reads to issue, frames waiting for an engine),
-       the event choice and the register between the two stages
+       the event choice and the registers between its three stages
    * - ``cel_seq_pending``
      - in the events unit, one per channel: the queue of jobs with a first read to issue, and the
        recovery of an entry that cannot be corrected
@@ -2661,12 +2661,13 @@ takes the channel from the hold word again. The two copies of the held fields ar
 fault leaves one of them readable. An assertion checks that no event reads a bad hold word
 together with a bad context or state word.
 
-An event is chosen in the first stage, which reads both words. The second stage forms the new
-state and writes it back. The state RAM does not see the write of the event just before, so a
-register holding the last write is used when two events of one slot follow each other. An event
-is chosen only when every queue it can push to has room for it and for the event in the second
-stage. No unit that drains one of these queues waits for an event that needs room in it, so the
-events cannot block each other.
+An event is chosen in the first stage, which reads the three words. In the second stage the
+words are corrected and registered, and the third stage forms the new state and writes it back.
+The state RAM does not see the writes of the two events just before, so two registers hold the
+last two writes and are used when events of one slot follow each other, the later write taking
+precedence. An event is chosen only when every queue it can push to has room for it and for the
+events in the second and third stages. No unit that drains one of these queues waits for an event
+that needs room in it, so the events cannot block each other.
 
 .. list-table:: Events, highest priority first
    :header-rows: 1
@@ -2922,8 +2923,8 @@ slot, and keeps the passes of the last such result of a GC frame. Stopped result
 The GC frame at the head of its queue is dispatched when no host frame waits, or when the sum is
 at least max(``GC_GUARD``, 1) times the kept passes. The sum is cleared by every GC dispatch and
 in every cycle in which no GC frame waits, and the kept passes are 1 after reset. A result is
-registered behind the second stage, so a dispatch sees the results whose events reached the second
-stage three or more cycles before its own, and a result too late for a GC dispatch counts toward
+registered behind the third stage, so a dispatch sees the results whose events reached the third
+stage four or more cycles before its own, and a result too late for a GC dispatch counts toward
 the next sum.
 
 A converged result sends the engine's unload to the output checker. The decisions of every other

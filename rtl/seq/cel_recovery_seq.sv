@@ -141,6 +141,7 @@ module cel_recovery_seq
 );
 
   localparam int unsigned STATE_COUNT_W = $clog2(JOB_SLOTS * FRAMES_PER_SECTOR + 1);
+  localparam int unsigned BYPASS_DEPTH = 2;
 
   logic unused_ladder;
 
@@ -216,11 +217,14 @@ module cel_recovery_seq
   logic                                        hold_corrected;
   logic                                        hold_failed;
   cel_seq_state_t                              state_in;
-  logic                                        bypass_valid_r;
+  logic               [      BYPASS_DEPTH-1:0] bypass_valid_r;
+  logic               [      BYPASS_DEPTH-1:0] bypass_match;
   logic                                        bypass_hit;
-  logic               [            SLOT_W-1:0] bypass_slot_r;
-  cel_seq_state_t                              bypass_state_r;
-  logic               [            CHAN_W-1:0] bypass_channel_r;
+  logic               [            SLOT_W-1:0] bypass_slot_r    [BYPASS_DEPTH];
+  cel_seq_state_t                              bypass_state_r   [BYPASS_DEPTH];
+  logic               [            CHAN_W-1:0] bypass_channel_r [BYPASS_DEPTH];
+  cel_seq_state_t                              bypass_state;
+  logic               [            CHAN_W-1:0] bypass_channel;
 
   // jobs ended by a memory error
   logic                                        event_of_job;
@@ -340,12 +344,12 @@ module cel_recovery_seq
       .i_take_drop (take_drop)
   );
 
-  // room for what one event may push, behind the event in the second stage
-  assign pc_space = (pc_count <= OUT_COUNT_W'(OUT_DEPTH - 2));
-  assign free_space = (free_count <= OUT_COUNT_W'(OUT_DEPTH - 2));
-  assign check_req_space = (check_req_count <= OUT_COUNT_W'(OUT_DEPTH - 2));
-  assign result_space = (result_count <= OUT_COUNT_W'(OUT_DEPTH - 2));
-  assign grant_space = (grant_count <= CHECK_GRANT_W'(CHECK_GRANTS - 2));
+  // room for what one event may push, behind the events in the second and third stages
+  assign pc_space = (pc_count <= OUT_COUNT_W'(OUT_DEPTH - 3));
+  assign free_space = (free_count <= OUT_COUNT_W'(OUT_DEPTH - 3));
+  assign check_req_space = (check_req_count <= OUT_COUNT_W'(OUT_DEPTH - 3));
+  assign result_space = (result_count <= OUT_COUNT_W'(OUT_DEPTH - 3));
+  assign grant_space = (grant_count <= CHECK_GRANT_W'(CHECK_GRANTS - 3));
 
   cel_seq_events u_events (
       .i_clk                (i_clk),
@@ -430,10 +434,13 @@ module cel_recovery_seq
   assign job_ctx.meta_addr = i_rd_job.meta_addr;
   assign job_ctx.soft_addr = i_rd_job.soft_addr;
 
-  // the context is written when the job is taken, so the next event reads it back
+  // The words of the three tables are corrected in the cycle after the read and registered, so
+  // the step sees them a cycle later and the correction and the step are not on one path. The
+  // context is written when the job is taken, so the next event reads it back.
   cel_sram_secded_1r1w #(
-      .WIDTH($bits(cel_seq_ctx_t)),
-      .DEPTH(JOB_SLOTS)
+      .WIDTH  ($bits(cel_seq_ctx_t)),
+      .DEPTH  (JOB_SLOTS),
+      .OUT_REG(1'b1)
   ) u_ctx_ram (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -448,8 +455,9 @@ module cel_recovery_seq
   );
 
   cel_sram_secded_1r1w #(
-      .WIDTH($bits(cel_seq_state_t)),
-      .DEPTH(JOB_SLOTS)
+      .WIDTH  ($bits(cel_seq_state_t)),
+      .DEPTH  (JOB_SLOTS),
+      .OUT_REG(1'b1)
   ) u_state_ram (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -474,8 +482,9 @@ module cel_recovery_seq
   end
 
   cel_sram_secded_1r1w #(
-      .WIDTH($bits(cel_seq_hold_t)),
-      .DEPTH(JOB_SLOTS)
+      .WIDTH  ($bits(cel_seq_hold_t)),
+      .DEPTH  (JOB_SLOTS),
+      .OUT_REG(1'b1)
   ) u_hold_ram (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -489,15 +498,27 @@ module cel_recovery_seq
       .o_uncorrectable(hold_failed)
   );
 
-  // The rams miss the write of the event just before. A state word that cannot be corrected
-  // takes its held fields from the hold table, and a context word its channel, so that the job
-  // can still be stopped and its slots given back.
-  assign bypass_hit = bypass_valid_r && (bypass_slot_r == event_r.slot);
+  // The rams miss the writes of the two events just before, the later of which wins. A state word
+  // that cannot be corrected takes its held fields from the hold table, and a context word its
+  // channel, so that the job can still be stopped and its slots given back.
+  always_comb begin
+    for (int unsigned b = 0; b < BYPASS_DEPTH; b++) begin
+      bypass_match[b] = bypass_valid_r[b] && (bypass_slot_r[b] == event_r.slot);
+    end
+    bypass_state   = bypass_state_r[1];
+    bypass_channel = bypass_channel_r[1];
+    if (bypass_match[0]) begin
+      bypass_state   = bypass_state_r[0];
+      bypass_channel = bypass_channel_r[0];
+    end
+  end
+
+  assign bypass_hit = (bypass_match != '0);
 
   always_comb begin
     state_in = state_rdata;
     if (bypass_hit) begin
-      state_in = bypass_state_r;
+      state_in = bypass_state;
     end else if (state_failed) begin
       state_in.retries   = hold_rdata.retries;
       state_in.first_out = hold_rdata.first_out;
@@ -507,7 +528,7 @@ module cel_recovery_seq
     end
     ctx = ctx_rdata;
     if (ctx_failed) begin
-      ctx.channel = bypass_hit ? bypass_channel_r : hold_rdata.channel;
+      ctx.channel = bypass_hit ? bypass_channel : hold_rdata.channel;
     end
   end
 
@@ -949,13 +970,13 @@ module cel_recovery_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bypass_valid_r <= 1'b0;
+      bypass_valid_r <= '0;
       chan_drop_r    <= '0;
       t1_stop_r      <= '0;
       t2_stop_r      <= 1'b0;
       oc_drop_r      <= 1'b0;
     end else begin
-      bypass_valid_r <= step_state_write;
+      bypass_valid_r <= {bypass_valid_r[0], step_state_write};
       chan_drop_r    <= step_chan_drop ? (NUM_CHANNELS'(1) << ctx.channel) : '0;
       t1_stop_r      <= step_t1_stop;
       t2_stop_r      <= step_t2_stop;
@@ -965,9 +986,9 @@ module cel_recovery_seq
 
   // datapath registers
   always_ff @(posedge i_clk) begin
-    bypass_slot_r <= event_r.slot;
-    bypass_state_r <= step_state;
-    bypass_channel_r <= hold_wdata.channel;
+    bypass_slot_r <= '{event_r.slot, bypass_slot_r[0]};
+    bypass_state_r <= '{step_state, bypass_state_r[0]};
+    bypass_channel_r <= '{hold_wdata.channel, bypass_channel_r[0]};
     drop_out_slot_r <= event_r.slot;
   end
 

@@ -96,8 +96,10 @@ module cel_seq_events
   localparam int unsigned T2_WAIT_COUNT_W = $clog2(T2_WAIT_DEPTH + 1);
   localparam int unsigned ISSUE_COUNT_W = $clog2(RECOVERY_ISSUE_DEPTH + 1);
 
-  // first and second stage
+  // first stage, table read, step
   cel_seq_event_t                                        event_nxt;
+  cel_seq_event_t                                        read_data_r;
+  cel_seq_event_e                                        read_kind_r;
   cel_seq_event_t                                        event_r;
   cel_seq_event_t                                        event_data_r;
   cel_seq_event_e                                        event_kind_r;
@@ -306,6 +308,7 @@ module cel_seq_events
     // one issue at a time per channel; a dropped job does not need the request register
     assign issue_recovery[c] = retry_read_valid[c];
     assign issue_ok[c] = ((pending_valid[c] && !pending_pop_r[c]) || retry_read_valid[c]) &&
+        !((read_kind_r == EV_ISSUE) && (read_data_r.channel == CHAN_W'(c))) &&
         !((event_r.kind == EV_ISSUE) && (event_r.channel == CHAN_W'(c))) &&
         (!i_out_valid[c] ||
          (retry_read_valid[c] ? i_dropped[retry_read_head[c].slot] :
@@ -582,7 +585,7 @@ module cel_seq_events
     end
   end
 
-  // the table is read in the first stage
+  // the table is read in the first stage, its words corrected in the second, the step in the third
   assign o_read = (event_nxt.kind != EV_NONE);
   assign o_read_slot = event_nxt.slot;
 
@@ -601,11 +604,13 @@ module cel_seq_events
     if (!i_rst_n) begin
       sent_count_r  <= '0;
       taken_count_r <= '0;
+      read_kind_r   <= EV_NONE;
       event_kind_r  <= EV_NONE;
     end else begin
       sent_count_r  <= sent_count_nxt;
       taken_count_r <= taken_count_nxt;
-      event_kind_r  <= event_nxt.kind;
+      read_kind_r   <= event_nxt.kind;
+      event_kind_r  <= read_kind_r;
     end
   end
 
@@ -630,7 +635,8 @@ module cel_seq_events
   end
 
   always_ff @(posedge i_clk) begin
-    event_data_r <= event_nxt;
+    read_data_r  <= event_nxt;
+    event_data_r <= read_data_r;
   end
 
   // one event a cycle, with the handshake of its source only

@@ -25,9 +25,9 @@ package cel_seq_pkg;
   localparam int unsigned T2_WAIT_DEPTH = HARD_SLOTS + RECOVERY_SLOTS;
   localparam int unsigned SLOT_WAIT_DEPTH = JOB_SLOTS * FRAMES_PER_SECTOR;
   localparam int unsigned RECOVERY_ISSUE_DEPTH = RECOVERY_SLOTS;
-  localparam int unsigned CHECK_GRANTS = 8;
+  localparam int unsigned CHECK_GRANTS = 9;
   localparam int unsigned CHECK_GRANT_W = $clog2(CHECK_GRANTS + 1);
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 5;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAMP_W = 8;
 

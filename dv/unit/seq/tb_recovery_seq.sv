@@ -2964,8 +2964,8 @@ module tb_recovery_seq;
     // Host over gc with the guard in passes: fill the decode queues while the engines are held,
     // in rounds, since the small build queues few frames at once. Odd rounds give the gc frames
     // many passes and the host frames few, as beside a weak die. A result counts for the
-    // dispatches whose event comes three or more cycles after its own, and the host sum restarts
-    // with the results from two cycles before a gc dispatch's event.
+    // dispatches whose event comes four or more cycles after its own, and the host sum restarts
+    // with the results from three cycles before a gc dispatch's event.
     begin
       int gc_turns;
       int long_runs;
@@ -3047,9 +3047,9 @@ module tb_recovery_seq;
           host_sum = 0;
           last_gc = 1;
           foreach (first_results[i]) begin
-            if (first_results[i].cycle + 3 > d) continue;
+            if (first_results[i].cycle + 4 > d) continue;
             if (first_results[i].gc) last_gc = first_results[i].passes;
-            else if (first_results[i].cycle + 2 >= round_start) host_sum += first_results[i].passes;
+            else if (first_results[i].cycle + 3 >= round_start) host_sum += first_results[i].passes;
           end
           want_gc = (gc_left > 0) && (host_left == 0 || host_sum >= guard * last_gc);
           if (j_gc[pid_job(dispatch_order[n])] != want_gc) begin
@@ -3217,7 +3217,9 @@ module tb_recovery_seq;
         (dut.u_events.event_nxt.kind inside {cel_seq_pkg::EV_DISPATCH, cel_seq_pkg::EV_DECODED,
                                              cel_seq_pkg::EV_CHECKED}) &&
         dut.read_addr == SLOT_W'(j_slot[ecc_target_job]) &&
-        !(dut.event_r.kind != cel_seq_pkg::EV_NONE && dut.event_r.slot == dut.read_addr)) begin
+        !(dut.event_r.kind != cel_seq_pkg::EV_NONE && dut.event_r.slot == dut.read_addr) &&
+        !(dut.u_events.read_kind_r != cel_seq_pkg::EV_NONE &&
+          dut.u_events.read_data_r.slot == dut.read_addr)) begin
       for (int n = 0; n < ecc_target_bits; n++) begin
         flip_table_bit(ecc_target_memory, j_slot[ecc_target_job], flip_position(ecc_target_memory, n));
       end
