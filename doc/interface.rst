@@ -713,7 +713,10 @@ complete and error-free, and only then is it sent on the encoded-data stream wit
 in ``TUSER``. The job completes ``OK`` after the last beat has been accepted. If any payload read
 returns an error, no beat of the codeword is sent and the job completes ``BUS_ERROR``. The small
 build sends two packets for a sector, frame 0 first. The memory errors that end a write job
-``ECC_ERROR`` are given in `Memory errors`_.
+``ECC_ERROR`` are given in `Memory errors`_. Write jobs reach the encoder in acceptance order over
+all channels, so a stalled encoded-data stream also holds back every later write job of the other
+channels. A write job aborted or timed out while it waits still completes, and its slot is freed
+as for any other job.
 
 Read jobs
 ---------

@@ -557,10 +557,16 @@ is not 0 and of ``soft_addr`` for reads) give ``BAD_DESCRIPTOR``, a code that is
 or more is a field error. ``flags``, the reserved bytes and ``page.frame`` are not checked.
 
 A checked descriptor takes a free slot, one every other cycle at most. A slot is free when it
-has no job, has left the dispatch queues and is not held by the error log (``i_slot_draining``).
-The log raises its bit in the cycle in which the post clears the slot's busy bit, so the search,
-which is registered, never sees the slot free in between. An assertion checks that no slot is
-allocated while it is held, and the unit testbench holds every posted slot for 90 cycles and checks
+has no job, no live entry in a dispatch queue and is not held by the error log
+(``i_slot_draining``). A killed job's entry stops holding the slot in the cycle after the kill,
+wherever it stands in its queue, so the slot is free once the completion is posted and the log's
+hold has ended. The entry stays in its queue until it reaches the head and is dropped there without
+touching the slot. The head is dropped at once unless the slot holds a live job of the queue's
+kind. Otherwise it is taken to the stage, where the position stored with the slot's job differs
+from the entry's, and dropped there. Each queue holds 2 × ``JOB_SLOTS`` entries, and a descriptor
+also waits for room in its queue. The log raises its bit in the cycle in which the post clears the
+slot's busy bit, so the search, which is registered, never sees the slot free in between. An
+assertion checks that no slot is allocated while it is held, and the unit testbench holds every posted slot for 90 cycles and checks
 each ``o_alloc_valid`` against the hold of the acceptance cycle. The code enable is sampled
 again in the acceptance cycle, and ``o_inuse_inc`` is pulsed in that same cycle, so a code that has
 just been disabled turns the job into ``BAD_CODE``. A refused descriptor also takes a slot, which
@@ -633,8 +639,8 @@ not full, together with its phase bit, and up to eight entries are written at a 
 written as a one-beat burst to the bus word that holds it, with ``wstrb`` selecting its 16 bytes.
 Entries are retired in ring order on an OKAY response: ``CQ_TAIL`` moves past it, the completion
 posted event is pulsed, the slot is released, and ``o_inuse_dec`` follows one cycle later. A slot
-becomes free again once its completion is posted, its job has left the dispatch queues and the
-error log no longer holds it.
+becomes free again once its completion is posted, its job has no live entry in a dispatch queue and
+the error log no longer holds it.
 
 An error response halts the completion ring and pulses its fatal event. Responses to the writes
 that followed are ignored, and once they have all returned and the ring enable has gone from 0 to

@@ -11,13 +11,9 @@ module cel_job_table_props
     input logic              push,
     input logic [SLOT_W-1:0] push_slot,
 
-    input logic              i_queue_drop,
-    input logic [SLOT_W-1:0] i_queue_drop_slot,
     input logic              i_enc_handed,
-    input logic              i_enc_discard,
     input logic [SLOT_W-1:0] i_enc_slot,
     input logic              i_rd_handed,
-    input logic              i_rd_discard,
     input logic [SLOT_W-1:0] i_rd_slot,
     input logic              i_enc_done_valid,
     input logic              o_enc_done_ready,
@@ -32,6 +28,7 @@ module cel_job_table_props
     input logic [JOB_SLOTS-1:0] held_r,
     input logic [JOB_SLOTS-1:0] issued_r,
     input logic [JOB_SLOTS-1:0] done_r,
+    input logic [JOB_SLOTS-1:0] killed_r,
     input logic [JOB_SLOTS-1:0] read_r,
     input logic                 alloc_ok_r,
     input logic                 alloc_d1_r
@@ -68,20 +65,18 @@ module cel_job_table_props
     if (accept) begin
       completed_nxt[alloc_slot_r] = 1'b0;
     end
+
+    // dispatch queues, which a killed job leaves at once whatever its place
+    queued_enc_nxt = queued_enc_nxt & ~killed_r;
+    queued_rd_nxt  = queued_rd_nxt & ~killed_r;
     if (o_push_valid) begin
       queued_enc_nxt[alloc_slot_r] = !o_push_read;
       queued_rd_nxt[alloc_slot_r]  = o_push_read;
     end
-
-    // dispatch queues
-    if (i_queue_drop) begin
-      queued_enc_nxt[i_queue_drop_slot] = 1'b0;
-      queued_rd_nxt[i_queue_drop_slot]  = 1'b0;
-    end
-    if (i_enc_handed || i_enc_discard) begin
+    if (i_enc_handed) begin
       queued_enc_nxt[i_enc_slot] = 1'b0;
     end
-    if (i_rd_handed || i_rd_discard) begin
+    if (i_rd_handed) begin
       queued_rd_nxt[i_rd_slot] = 1'b0;
     end
 
@@ -144,17 +139,6 @@ module cel_job_table_props
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_rd_handed || (queued_rd_r[i_rd_slot] && !completed_r[i_rd_slot]));
 
-  m_enc_discard :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_enc_discard || queued_enc_r[i_enc_slot]);
-
-  m_rd_discard :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_discard || queued_rd_r[i_rd_slot]);
-
-  m_queue_drop :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_queue_drop || queued_enc_r[i_queue_drop_slot] || queued_rd_r[i_queue_drop_slot]);
-
   m_enc_done :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_enc_done_valid || running_enc_r[enc_done_slot]);
@@ -173,17 +157,6 @@ module cel_job_table_props
   m_rd_handed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_rd_handed || (queued_rd_r[i_rd_slot] && !completed_r[i_rd_slot]));
-
-  m_enc_discard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_enc_discard || queued_enc_r[i_enc_slot]);
-
-  m_rd_discard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_discard || queued_rd_r[i_rd_slot]);
-
-  m_queue_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_queue_drop || queued_enc_r[i_queue_drop_slot] || queued_rd_r[i_queue_drop_slot]);
 
   m_enc_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

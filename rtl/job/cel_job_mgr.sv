@@ -97,13 +97,13 @@ module cel_job_mgr
   logic                          push_read;
   cel_read_job_t                 push_job;
   logic          [JOB_SLOTS-1:0] killed;
-  logic                          queue_drop;
-  logic          [   SLOT_W-1:0] queue_drop_slot;
+  logic          [JOB_SLOTS-1:0] queued_write;
+  logic          [JOB_SLOTS-1:0] queued_read;
+  logic                          write_room;
+  logic                          read_room;
   logic                          enc_handed;
-  logic                          enc_discard;
   logic          [   SLOT_W-1:0] enc_slot;
   logic                          rd_handed;
-  logic                          rd_discard;
   logic          [   SLOT_W-1:0] rd_slot;
 
   // table and completion writer
@@ -186,13 +186,13 @@ module cel_job_mgr
       .o_push_read       (push_read),
       .o_push_job        (push_job),
       .o_killed          (killed),
-      .i_queue_drop      (queue_drop),
-      .i_queue_drop_slot (queue_drop_slot),
+      .o_queued_write    (queued_write),
+      .o_queued_read     (queued_read),
+      .i_write_room      (write_room),
+      .i_read_room       (read_room),
       .i_enc_handed      (enc_handed),
-      .i_enc_discard     (enc_discard),
       .i_enc_slot        (enc_slot),
       .i_rd_handed       (rd_handed),
-      .i_rd_discard      (rd_discard),
       .i_rd_slot         (rd_slot),
       .o_enc_drop        (o_enc_drop),
       .o_enc_drop_slot   (o_enc_drop_slot),
@@ -233,13 +233,13 @@ module cel_job_mgr
       .i_push_read      (push_read),
       .i_push_job       (push_job),
       .i_killed         (killed),
-      .o_queue_drop     (queue_drop),
-      .o_queue_drop_slot(queue_drop_slot),
+      .i_queued_write   (queued_write),
+      .i_queued_read    (queued_read),
+      .o_write_room     (write_room),
+      .o_read_room      (read_room),
       .o_enc_handed     (enc_handed),
-      .o_enc_discard    (enc_discard),
       .o_enc_slot       (enc_slot),
       .o_rd_handed      (rd_handed),
-      .o_rd_discard     (rd_discard),
       .o_rd_slot        (rd_slot),
       .o_enc_job_valid  (o_enc_job_valid),
       .i_enc_job_ready  (i_enc_job_ready),

@@ -24,13 +24,13 @@ module cel_job_table
     output logic                           o_push_read,
     output cel_read_job_t                  o_push_job,
     output logic           [JOB_SLOTS-1:0] o_killed,
-    input  logic                           i_queue_drop,
-    input  logic           [   SLOT_W-1:0] i_queue_drop_slot,
+    output logic           [JOB_SLOTS-1:0] o_queued_write,
+    output logic           [JOB_SLOTS-1:0] o_queued_read,
+    input  logic                           i_write_room,
+    input  logic                           i_read_room,
     input  logic                           i_enc_handed,
-    input  logic                           i_enc_discard,
     input  logic           [   SLOT_W-1:0] i_enc_slot,
     input  logic                           i_rd_handed,
-    input  logic                           i_rd_discard,
     input  logic           [   SLOT_W-1:0] i_rd_slot,
     output logic                           o_enc_drop,
     output logic           [   SLOT_W-1:0] o_enc_drop_slot,
@@ -114,6 +114,7 @@ module cel_job_table
   cel_status_e                                acc_status;
   logic                                       acc_good;
   logic                                       acc_room;
+  logic                                       queue_room;
   logic                                       accept;
   logic                                       acc_bad_req;
 
@@ -181,6 +182,7 @@ module cel_job_table
 
   // Free slot search in groups of sixteen, registered. A slot stays out of the search while the
   // error log drains its events, and the log raises that bit in the cycle its busy bit falls.
+  // The held bit of a killed job falls at once, wherever its entry stands in a queue.
   assign free_map = ~busy_r & ~held_r & ~i_slot_draining;
 
   always_comb begin
@@ -219,8 +221,10 @@ module cel_job_table
   end
 
   assign acc_good = (acc_status == ST_OK);
+  // Entries of killed jobs stay in their queue until popped, so a job also waits for room there.
+  assign queue_room = (i_acc_desc.opcode == OP_READ) ? i_read_room : i_write_room;
   assign acc_bad_req = i_acc_valid && acc_room && !acc_good;
-  assign o_acc_ready = acc_room && (acc_good || grant_acc);
+  assign o_acc_ready = acc_room && (acc_good ? queue_room : grant_acc);
   assign accept = i_acc_valid && o_acc_ready;
 
   assign o_inuse_inc = accept && acc_good;
@@ -438,7 +442,7 @@ module cel_job_table
   // slot state
   always_comb begin
     busy_nxt = busy_r;
-    held_nxt = held_r;
+    held_nxt = held_r & ~killed_r;
     issued_nxt = issued_r;
     done_nxt = done_r;
     killed_nxt = killed_r;
@@ -457,20 +461,13 @@ module cel_job_table
       drop_sent_nxt[alloc_slot_r] = 1'b0;
     end
 
-    // leaving the dispatch queues
-    if (i_queue_drop) begin
-      held_nxt[i_queue_drop_slot] = 1'b0;
-    end
-    if (i_enc_handed || i_enc_discard) begin
-      held_nxt[i_enc_slot] = 1'b0;
-    end
+    // handed on
     if (i_enc_handed) begin
+      held_nxt[i_enc_slot]   = 1'b0;
       issued_nxt[i_enc_slot] = 1'b1;
     end
-    if (i_rd_handed || i_rd_discard) begin
-      held_nxt[i_rd_slot] = 1'b0;
-    end
     if (i_rd_handed) begin
+      held_nxt[i_rd_slot]   = 1'b0;
       issued_nxt[i_rd_slot] = 1'b1;
     end
 
@@ -571,6 +568,8 @@ module cel_job_table
   assign o_inuse_dec = inuse_dec_r;
   assign o_inuse_dec_code = inuse_dec_code_r;
   assign o_killed = killed_r;
+  assign o_queued_write = held_r & ~killed_r & ~read_r;
+  assign o_queued_read = held_r & ~killed_r & read_r;
   assign o_lookup_tag = tag_r[i_lookup_slot];
   assign o_lookup_gc = gc_r[i_lookup_slot];
   assign o_log_tag = tag_r[i_log_slot];
@@ -618,6 +617,15 @@ module cel_job_table
   a_handed_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_enc_handed |-> held_r[i_enc_slot] && !issued_r[i_enc_slot] && !done_r[i_enc_slot]);
+
+  a_rd_handed_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_handed |-> held_r[i_rd_slot] && !issued_r[i_rd_slot] && !done_r[i_rd_slot]);
+
+  // a killed job keeps its held bit for one cycle at most, wherever its entry stands
+  a_killed_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (held_r & $past(held_r & killed_r)) == '0);
 
   a_direct_not_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1226,6 +1226,7 @@ module tb_cel_job_mgr;
   int ends_of_tag[int];
   cel_status_e end_status_of_tag[int];
   int end_rung_of_tag[int];
+
   int end_checks = 0;
 
   always @(posedge i_clk) begin
@@ -2151,6 +2152,142 @@ module tb_cel_job_mgr;
     check_idle();
   endtask
 
+  // posts and allocations of every slot, for the reuse of killed jobs' slots
+  longint post_at[JOB_SLOTS];
+  longint alloc_at[JOB_SLOTS];
+  int queue_reuses = 0;
+  int stale_drops = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (post_at[s]) post_at[s] = -1;
+      foreach (alloc_at[s]) alloc_at[s] = -1;
+    end else begin
+      if (post_valid) post_at[post_slot] = now;
+      if (alloc_valid) alloc_at[alloc_slot] = now;
+      if (dut.u_dispatch.enc_valid_r && dut.u_dispatch.enc_stale) stale_drops++;
+    end
+  end
+
+  // The slot of a job killed while queued must be given out within the hold after its post,
+  // however long the queue head waits. o_alloc_valid follows the acceptance by one cycle.
+  task automatic expect_reuse(int slot, string what);
+    int n;
+    n = 0;
+    while (post_at[slot] < 0 && n < 20000) begin
+      @(posedge i_clk);
+      n++;
+    end
+    if (post_at[slot] < 0) begin
+      fail($sformatf("%s: slot %0d never posted", what, slot));
+      return;
+    end
+    n = 0;
+    while (alloc_at[slot] <= post_at[slot] && n < 4000) begin
+      @(posedge i_clk);
+      n++;
+    end
+    if (alloc_at[slot] <= post_at[slot]) begin
+      fail($sformatf("%s: slot %0d not given out 4000 cycles after its post", what, slot));
+    end else if (alloc_at[slot] - post_at[slot] > longint'(DRAIN_CYCLES + 8)) begin
+      fail($sformatf("%s: slot %0d given out %0d cycles after its post, hold %0d", what, slot,
+                     alloc_at[slot] - post_at[slot], DRAIN_CYCLES));
+    end else begin
+      queue_reuses++;
+    end
+  endtask
+
+  function automatic int tag_in_slot(int slot);
+    return int'(dut.u_table.tag_r[slot]);
+  endfunction
+
+  // Every slot is taken by a write job queued behind a head that the encoder never takes. Killed
+  // jobs from the end and the middle of the write queue free their slots, a read and then a write
+  // take the first, a write the second, and the stale queue entries are dropped once the encoder
+  // takes jobs again while the slots' new jobs run once each.
+  task automatic phase_queue_kill();
+    int writes[$];
+    int read_tag;
+    int reuse_tag;
+    int middle_tag;
+    int middle_reuse_tag;
+    int last_slot;
+    int middle_slot;
+    int n;
+    phase = "queue kill";
+    phase_id++;
+    kill_status   = ST_ABORTED;
+    enc_ready_pct = 0;
+    rd_ready_pct  = 100;
+    for (int i = 0; i < JOB_SLOTS; i++) begin
+      int tag;
+      tag = new_tag();
+      writes.push_back(tag);
+      submit(0, write_desc(tag, 0, 0));
+    end
+    n = 0;
+    while (int'(status.jobs_active) != JOB_SLOTS && n < 20000) begin
+      @(posedge i_clk);
+      n++;
+    end
+    if (int'(status.jobs_active) != JOB_SLOTS) fail("slots not all taken by queued writes");
+    wait_cycles(20);
+    if (!enc_job_valid) fail("first write job not presented");
+    read_tag = new_tag();
+    submit(0, read_desc(read_tag, 1, 1));
+    wait_cycles(400);
+    if (int'(status.jobs_active) != JOB_SLOTS) fail("jobs active changed with every slot taken");
+
+    // the last write, still queued, then the read in its slot
+    last_slot = slot_of_tag(writes[JOB_SLOTS-1]);
+    post_at[last_slot] = -1;
+    abort_tag(writes[JOB_SLOTS-1]);
+    expect_reuse(last_slot, "write killed at the queue tail");
+    if (tag_in_slot(last_slot) != read_tag) fail("the freed slot went to another job");
+    n = 0;
+    while (!jobs[read_tag].completed && n < 4000) begin
+      @(posedge i_clk);
+      n++;
+    end
+    if (!jobs[read_tag].completed) fail("read in a freed slot never completed");
+
+    // the same slot again, now for a write queued behind its own stale entry
+    post_at[last_slot] = -1;
+    reuse_tag = new_tag();
+    submit(0, write_desc(reuse_tag, 0, 1));
+    expect_reuse(last_slot, "slot of a completed read");
+    if (tag_in_slot(last_slot) != reuse_tag) fail("the freed slot went to another job");
+
+    // a write in the middle of the queue, and a write in its slot
+    middle_tag = writes[JOB_SLOTS/2];
+    middle_slot = slot_of_tag(middle_tag);
+    post_at[middle_slot] = -1;
+    abort_tag(middle_tag);
+    middle_reuse_tag = new_tag();
+    submit(0, write_desc(middle_reuse_tag, 0, 1));
+    expect_reuse(middle_slot, "write killed in the middle of the queue");
+    if (tag_in_slot(middle_slot) != middle_reuse_tag) fail("the freed slot went to another job");
+    if (jobs[writes[0]].handed) fail("queue head handed while the encoder was stalled");
+
+    stale_drops = 0;
+    enc_ready_pct = 100;
+    wait_all();
+    // both stale entries reach the stage, since the slots' new jobs are queued writes
+    if (stale_drops != 2) fail($sformatf("%0d stale entries dropped by the stage, 2 expected", stale_drops));
+    foreach (writes[i]) begin
+      if (i != JOB_SLOTS / 2 && i != JOB_SLOTS - 1 && jobs[writes[i]].cpl_status != ST_OK) begin
+        fail($sformatf("tag %0d completed %0d", writes[i], jobs[writes[i]].cpl_status));
+      end
+    end
+    if (!jobs[reuse_tag].handed || jobs[reuse_tag].cpl_status != ST_OK ||
+        !jobs[middle_reuse_tag].handed || jobs[middle_reuse_tag].cpl_status != ST_OK) begin
+      fail("a job in a reused slot did not run");
+    end
+    enc_ready_pct = 70;
+    rd_ready_pct  = 0;
+    check_idle();
+  endtask
+
   // a full completion ring stalls the writer until firmware moves the head
   task automatic phase_cq_full();
     int writes0;
@@ -2276,6 +2413,7 @@ module tb_cel_job_mgr;
 
     new_config(9, 9, 6, 0);
     phase_slots_full();
+    phase_queue_kill();
 
     if (mem.errors != 0) fail($sformatf("%0d protocol errors in the memory model", mem.errors));
     $display("jobs %0d, completion writes %0d, drops %0d (%0d late), in-use increments %0d",
@@ -2284,6 +2422,7 @@ module tb_cel_job_mgr;
     $display("slot holds %0d, allocations checked against them %0d", drain_posts, drained_allocs);
     if (drain_posts < 100 || drained_allocs < 100) fail("few slot holds or allocations checked");
     if (drops_checked < 50) fail("few drops timed against their command");
+    if (queue_reuses != 3) fail($sformatf("%0d of 3 slots of queued killed jobs reused", queue_reuses));
     if (errors == 0) $display("PASS: job_mgr, %0d completions checked for their end events", end_checks);
     else $display("FAIL: job_mgr: %0d errors", errors);
     if (errors != 0) $fatal(1);
