@@ -581,7 +581,8 @@ with the job's slot in ``o_entry_ecc_slot``, and ``o_stamp_ecc_corrected`` and
 ``o_end_valid`` pulses with ``o_end_slot``, ``o_end_status`` and ``o_end_rung`` one cycle after a
 completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` is queued from the
 encoder's result, from the scanner, or from a read result that the sequencer returned
-``ABORTED``, whose rung it carries (0 for the others). ``o_log_tag`` is the tag of slot
+``ABORTED``, whose rung it carries (0 for the others). ``o_end_write`` is 1 when the ended job is
+a write job, also for a job that was never handed on. ``o_log_tag`` is the tag of slot
 ``i_log_slot``, read combinationally from the tag flops for the error log.
 Every ready output of the job manager is low while ``i_rst_n`` is low.
 

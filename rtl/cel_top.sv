@@ -304,6 +304,7 @@ module cel_top
   logic             [             SLOT_W-1:0]                 job_end_slot;
   cel_status_e                                                job_end_status;
   logic             [                    7:0]                 job_end_rung;
+  logic                                                       job_end_write;
 
   // precheck
   logic                                                       pc_job_valid;
@@ -572,6 +573,7 @@ module cel_top
       .o_end_slot         (job_end_slot),
       .o_end_status       (job_end_status),
       .o_end_rung         (job_end_rung),
+      .o_end_write        (job_end_write),
       .i_log_slot         (tag_slot),
       .o_log_tag          (tag),
       .o_post_valid       (job_post_valid),
@@ -1196,6 +1198,7 @@ module cel_top
     log_event[LOG_SRC_JOB_END].job_end = 1'b1;
     log_event[LOG_SRC_JOB_END].slot = job_end_slot;
     log_event[LOG_SRC_JOB_END].entry.rung = job_end_rung;
+    log_event[LOG_SRC_JOB_END].entry.detail = job_end_write ? LOG_JOB_WRITE : '0;
     case (job_end_status)
       ST_BUS_ERROR: log_event[LOG_SRC_JOB_END].entry.kind = LOG_BUS_ERROR;
       ST_TIMEOUT: log_event[LOG_SRC_JOB_END].entry.kind = LOG_TIMEOUT;

@@ -58,6 +58,7 @@ module cel_job_mgr
     output logic            [    SLOT_W-1:0] o_end_slot,
     output cel_status_e                      o_end_status,
     output logic            [           7:0] o_end_rung,
+    output logic                             o_end_write,
     input  logic            [    SLOT_W-1:0] i_log_slot,
     output logic            [          15:0] o_log_tag,
     output logic                             o_post_valid,
@@ -78,6 +79,7 @@ module cel_job_mgr
   logic          [   SLOT_W-1:0] end_slot;
   cel_status_e                   end_status;
   logic          [          7:0] end_rung;
+  logic                          end_write;
 
   // fetch to check
   logic                          desc_valid;
@@ -223,7 +225,8 @@ module cel_job_mgr
       .o_end_valid       (end_valid),
       .o_end_slot        (end_slot),
       .o_end_status      (end_status),
-      .o_end_rung        (end_rung)
+      .o_end_rung        (end_rung),
+      .o_end_write       (end_write)
   );
 
   cel_job_dispatch u_dispatch (
@@ -281,6 +284,7 @@ module cel_job_mgr
     o_end_slot   <= end_slot;
     o_end_status <= end_status;
     o_end_rung   <= end_rung;
+    o_end_write  <= end_write;
   end
 
   cel_job_cpl u_cpl (

@@ -61,7 +61,8 @@ module cel_job_table
     output logic                           o_end_valid,
     output logic           [   SLOT_W-1:0] o_end_slot,
     output cel_status_e                    o_end_status,
-    output logic           [          7:0] o_end_rung
+    output logic           [          7:0] o_end_rung,
+    output logic                           o_end_write
 );
 
   localparam int unsigned TICK_W = 17;
@@ -290,6 +291,7 @@ module cel_job_table
   assign o_end_slot = o_cq.slot;
   assign o_end_status = o_cq.status;
   assign o_end_rung = o_cq.rung;
+  assign o_end_write = i_enc_done_valid || (!i_rd_result_valid && !read_r[s2_slot_r]);
 
   // abort, channel abort and flush compare against every slot
   always_comb begin
@@ -626,6 +628,10 @@ module cel_job_table
   a_killed_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (held_r & $past(held_r & killed_r)) == '0);
+
+  a_end_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_end_valid |-> o_end_write == !read_r[o_end_slot]);
 
   a_direct_not_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -93,7 +93,6 @@ module cel_err_log
   // slot table
   logic           [        LOC_W-1:0] location_r            [JOB_SLOTS];
   logic           [    JOB_SLOTS-1:0] recorded_r;
-  logic           [    JOB_SLOTS-1:0] write_r;
   logic                               page_we;
   logic           [       SLOT_W-1:0] page_waddr;
   cel_page_t                          page_wdata;
@@ -198,15 +197,6 @@ module cel_err_log
       if (write_taken) begin
         recorded_r[i_write_job_slot] <= 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (read_taken) begin
-      write_r[i_read_job_slot] <= 1'b0;
-    end
-    if (write_taken) begin
-      write_r[i_write_job_slot] <= 1'b1;
     end
   end
 
@@ -408,9 +398,11 @@ module cel_err_log
           queued_event[m].entry.tag = '0;
         end
       end
-      if (merge_event[m].job_end && recorded && write_r[merge_event[m].slot] &&
-          (merge_event[m].entry.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT})) begin
-        queued_event[m].entry.detail = LOG_JOB_WRITE;
+      // An end carries its job type in the detail, since a job ended before it was handed on
+      // has no record. Only kinds 6 to 8 keep it.
+      if (merge_event[m].job_end &&
+          !(merge_event[m].entry.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT})) begin
+        queued_event[m].entry.detail = '0;
       end
     end
 

@@ -162,6 +162,7 @@ module tb_cel_job_mgr;
   logic [SLOT_W-1:0] end_slot;
   cel_status_e end_status;
   logic [7:0] end_rung;
+  logic end_write;
   logic [15:0] end_tag;
   logic post_valid;
   logic [SLOT_W-1:0] post_slot;
@@ -222,6 +223,7 @@ module tb_cel_job_mgr;
       .o_end_slot         (end_slot),
       .o_end_status       (end_status),
       .o_end_rung         (end_rung),
+      .o_end_write        (end_write),
       .i_log_slot         (end_slot),
       .o_log_tag          (end_tag),
       .o_post_valid       (post_valid),
@@ -603,6 +605,10 @@ module tb_cel_job_mgr;
         if (end_rung_of_tag[tag] != int'(c.rung)) begin
           fail($sformatf("tag %0d: end event rung %0d, completion %0d", tag,
                          end_rung_of_tag[tag], c.rung));
+        end
+        if (end_write_of_tag[tag] != (j.d.opcode == 8'd1)) begin
+          fail($sformatf("tag %0d: end event job type %0d for opcode %0d (handed %0d)", tag,
+                         end_write_of_tag[tag], j.d.opcode, j.handed));
         end
       end
       ends_of_tag.delete(tag);
@@ -1226,7 +1232,7 @@ module tb_cel_job_mgr;
   int ends_of_tag[int];
   cel_status_e end_status_of_tag[int];
   int end_rung_of_tag[int];
-
+  bit end_write_of_tag[int];
   int end_checks = 0;
 
   always @(posedge i_clk) begin
@@ -1236,6 +1242,7 @@ module tb_cel_job_mgr;
       ends_of_tag[t] = ends_of_tag.exists(t) ? ends_of_tag[t] + 1 : 1;
       end_status_of_tag[t] = end_status;
       end_rung_of_tag[t] = int'(end_rung);
+      end_write_of_tag[t] = end_write;
     end
   end
 

@@ -232,16 +232,15 @@ module tb_err_log;
     write_job_valid = 1'b0;
   endtask
 
-  // the fields the log fills in for an event of a slot; the page keeps the source's frame
+  // the fields the log fills in for an event of a slot; the page keeps the source's frame, and
+  // an end keeps the job type it carries in the detail for kinds 6 to 8 only
   function automatic cel_log_entry_t located(cel_log_entry_t e, int slot, bit job_end);
     logic frame = e.page.frame;
     {e.channel, e.die} = recorded[slot] ? 6'(location[slot]) : 6'd0;
     e.tag = posted[slot] ? 16'd0 : tags[slot];
     e.page = recorded[slot] ? pages[slot] : 32'd0;
     if (recorded[slot]) e.page.frame = frame;
-    if (job_end && written_job[slot] && recorded[slot] && e.kind inside {LOG_BUS_ERROR,
-        LOG_TIMEOUT, LOG_ABORT})
-      e.detail = 4'd1;
+    if (job_end && !(e.kind inside {LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT})) e.detail = 4'd0;
     return e;
   endfunction
 
@@ -334,11 +333,12 @@ module tb_err_log;
     if (status != ST_ABORTED) recorded[slot] = 1'b0;
   endtask
 
-  // a job manager end event of a slot on source 0 of the top's list
-  task automatic report_end(int slot, cel_log_kind_e kind);
+  // a job manager end event of a slot on source 0 of the top's list, with the job type
+  task automatic report_end(int slot, cel_log_kind_e kind, bit write);
     cel_log_entry_t e = '0;
     @(negedge clk);
     e.kind = kind;
+    e.detail = write ? LOG_JOB_WRITE : 4'd0;
     events[0] = '0;
     events[0].entry = e;
     events[0].slot_valid = 1'b1;
@@ -584,13 +584,37 @@ module tb_err_log;
         2: new_job(slot, other);
         default: new_job(slot, other, 1);
       endcase
-      report_end(slot, kinds[$urandom_range(0, 3)]);
-      if (i % 4 >= 2) report_end(other, kinds[$urandom_range(0, 3)]);
-      if (i % 5 == 0) report_end(slot, kinds[$urandom_range(0, 3)]);
+      report_end(slot, kinds[$urandom_range(0, 3)], written_job[slot]);
+      if (i % 4 >= 2) report_end(other, kinds[$urandom_range(0, 3)], written_job[other]);
+      if (i % 5 == 0) report_end(slot, kinds[$urandom_range(0, 3)], written_job[slot]);
       send_result(slot ^ 1, ST_UNCORRECTABLE, 0, 0, 3, LOG_TIER_2);
       send_result(slot ^ 1, ST_ABORTED, 0, 0, 3, LOG_TIER_2);
       if (i % 8 == 7) drain(-1);
     end
+    drain(-1);
+  endtask
+
+  // Jobs that the job manager ends before handing them on have no record. Their ends give
+  // channel, die and page 0, and the detail of kinds 6 to 8 is the job type that the end carries.
+  task automatic test_unhandled_ends();
+    cel_log_kind_e kinds[4] = '{LOG_BUS_ERROR, LOG_TIMEOUT, LOG_ABORT, LOG_ECC_ERROR};
+    int ended = 0;
+    int writes = 0;
+    bit used[JOB_SLOTS];
+    for (int i = 0; i < 4000 && ended < 16; i++) begin
+      int slot = $urandom_range(JOB_SLOTS / 2, JOB_SLOTS - 1);
+      // one end per slot, so that no tag changes while an end waits in the merge
+      if (!recorded[slot] && !posted[slot] && !used[slot]) begin
+        used[slot] = 1'b1;
+        tags[slot] = 16'($urandom());
+        written_job[slot] = (ended % 3 != 0);
+        report_end(slot, kinds[ended%4], written_job[slot]);
+        if (written_job[slot] && kinds[ended%4] != LOG_ECC_ERROR) writes++;
+        ended++;
+      end
+    end
+    check(ended == 16 && writes == 8, $sformatf("%0d ends of unhandled jobs, %0d of writes", ended,
+                                                writes));
     drain(-1);
   endtask
 
@@ -776,6 +800,7 @@ module tb_err_log;
     test_registers();
     test_copies();
     test_job_ends();
+    test_unhandled_ends();
     test_simultaneous();
     test_overflow();
     test_fairness();
