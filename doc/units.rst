@@ -2392,8 +2392,9 @@ An event carries a log entry and may carry a job slot. With ``slot_valid`` set, 
 are taken from the slot's record as the event enters its merge queue, and the page from the record
 and the tag from the job manager as it leaves the merge. The page keeps the ``frame`` that the
 source gives, which is 0 for the end of a job. With ``job_end`` also set, the event ends its job,
-so the detail of kind 6, 7 or 8 becomes 1 for a write job and the record is marked empty, both as
-the event enters its queue. A slot whose record is empty (a job the job manager ended before
+so the record is marked empty as the event enters its queue. An end carries its job type in the
+detail (0 read job, 1 write job), set by the source because a job ended before it was handed on
+has no record, and the detail is kept only for kinds 6, 7 and 8. A slot whose record is empty (a job the job manager ended before
 handing it on, or a second end) gives channel, die and page 0. The source fills in every other
 field. Because the record is read at entry, an event that waits in its queue behind the end of its
 job keeps the job's channel and die. The tag and the page are read at the exit, and they are still
@@ -2412,7 +2413,7 @@ The record of a slot is written when its job is handed to the sequencer or the e
 emptied by the event that ends the job, by any other read result except a dropped one, and by a
 write job that the encoder completes ``OK`` and not dropped, so every job that ends leaves no
 record behind. Channel,
-die, the job type and the record's valid bit are flops (``JOB_SLOTS`` × (``CHAN_W`` + 5) bits).
+die and the record's valid bit are flops (``JOB_SLOTS`` × (``CHAN_W`` + 4) bits).
 The pages (``JOB_SLOTS`` × 32 bits) are in a ``cel_sram_1r1w``, read as an ending event leaves the
 merge, so the page joins the entry one cycle later, as it is written to the log. The table has one
 write port, so a write job handed on in the same cycle as a read job is written one cycle later.
@@ -2560,8 +2561,8 @@ assertion fails, which shows that the check can fail.
        code with the copy's memory and the job, ``COPY_BAD0`` and ``COPY_BAD1`` after every change
    * - job ends
      - read jobs, write jobs, and both handed on in one cycle with and without a stalled sequencer,
-       each ended by a job-manager end of kind 6 to 9, some twice: channel, die, page, tag and the
-       write detail from the record, zeros for the second end; ``UNCORRECTABLE`` and dropped
+       each ended by a job-manager end of kind 6 to 9, some twice: channel, die, page and tag from
+       the record, zeros for the second end, and the detail from the end's job type on both; ``UNCORRECTABLE`` and dropped
        results on neighbouring slots, the dropped ones never logged
    * - ECC causes
      - ``log_ecc_causes`` of every event sent, against the kind
