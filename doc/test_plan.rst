@@ -72,7 +72,9 @@ Unit tests
    * - ``unit-job-*``, ``unit-axi-*``
      - job manager and AXI manager
      - ring fetch and priority, descriptor checks, aborts, timeouts, exactly-once completion,
-       burst splitting, error routing
+       jobs killed in the middle of a stalled dispatch queue (slot free within the hold, stale
+       entry dropped, new job on the slot run once), the job type of every end event, burst
+       splitting, error routing
    * - ``unit-trk-*``
      - read-level tracker
      - every offset, disparity and epoch of every die against the model in every cycle: odd and
