@@ -11,6 +11,10 @@ LOG_SEED ?= 1
 UNIT_TESTS += unit-log-large unit-log-small
 
 .PHONY: unit-log-large unit-log-small
+
+# the large build's two runs are short against its compile
+unit-log-large: SIM_CXX_OPT := -O0
+
 unit-log-large unit-log-small: unit-log-%: $(LOG_RTL) dv/unit/log/tb_err_log.sv
 	@mkdir -p $(BUILD)/log/$*
 	$(VERILATOR) $(VFLAGS_SIM) $(LOG_DEFINE_$*) --top-module tb_err_log \

@@ -19,6 +19,10 @@ SEQ_SEED_2 ?= 11
 UNIT_TESTS += test-seq-large test-seq-small
 
 .PHONY: test-seq-large test-seq-small
+
+# the large build's two runs are short against its compile
+test-seq-large: SIM_CXX_OPT := -O0
+
 test-seq-large test-seq-small: test-seq-%: $(SEQ_RTL) $(SEQ_PROPS) dv/unit/seq/tb_recovery_seq.sv
 	@mkdir -p $(BUILD)/seq/$*
 	$(VERILATOR) $(VFLAGS_SIM) $(SEQ_DEFINE_$*) --top-module tb_recovery_seq \
