@@ -103,8 +103,11 @@ TB_FULL_TESTS := $(TB_FULL_TARGETS) tb-rl-tracker-full tb-small-rl-tracker-full
 TB_JOBS := $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TB_LOCK ?=
 TB_HIER := dv/tb/cel_tb_hier.vlt
+# Every generated file loads a precompiled header of 95 to 130 MB, so the files are split at
+# 40,000 statements rather than 5,000, which took about 15% off the small bench's build and 40%
+# off the tier-1 unit bench's.
 TB_VFLAGS := --cc --exe --timing --assert -Wno-lint -Wno-style --x-assign unique \
-	--x-initial unique --timescale 1ns/1ps -Idv/tb --output-split 5000 --output-split-cfuncs 1000 \
+	--x-initial unique --timescale 1ns/1ps -Idv/tb --output-split 40000 --output-split-cfuncs 1000 \
 	--output-groups 0 --hierarchical $(TB_HIER)
 TB_VSOURCES = $(TB_SOURCES) dv/unit/t1/tb_t1_engine.sv
 # With TB_COVERAGE set, the top-level bench collects its covergroups and the line and branch

@@ -103,6 +103,8 @@ formal-all` adds the longer ones) and `mutants` (every row of `dv/mutants/mutant
 tree, rows on the longest tests first; a row whose test is listed in `dv/known_failures.txt` is reported as not run, because a test that fails unmutated cannot kill it, and so is a row listed in `dv/mutants/pending.txt` with its reason). Tools: Verilator 5, slang, Yosys with `read_slang`,
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
 util-linux (apt) and NumPy and galois (pip); it fails when Verilator, slang or Yosys is missing.
+It makes `lint`, `elab` and `formal` in one make call on all `JOBS`, because their targets are
+independent single-thread runs, and then `test` and `mutants`.
 
 The large build's top-level bench, its tests and `test-t1-large` (which takes the engine's
 objects from the compile cache that this bench fills) run in `make test-large`, outside `make ci`,
@@ -139,9 +141,12 @@ coverage, runs the tests and writes the report of every bin and every RTL file, 
 coverage-unit` does the same for the unit benches.
 
 Unit benches whose run is short against their C++ compile (`unit-lib-*`, `unit-job-*`,
-`unit-axi-*`, `unit-regs-*`, `unit-code-table-*` and `test-oc-*`) are compiled at -O0, the other
+`unit-axi-*`, `unit-regs-*`, `unit-code-table-*`, `test-oc-*`, `unit-log-large` and
+`test-seq-large`) are compiled at -O0, the other
 unit benches at -O1. The top-level benches compile their evaluation code at -O1 and the rest at
--O0, because -O0 simulated the read path five times slower.
+-O0, because -O0 simulated the read path five times slower. Their generated files are split at
+40,000 statements instead of the 5,000 of the unit benches, because every file loads a
+precompiled header of 95 to 130 MB.
 
 The tier-1 engine is verilated as a hierarchical block in both top-level benches
 (`dv/tb/cel_tb_hier.vlt`), so its C++ is generated and compiled once per build instead of once per
