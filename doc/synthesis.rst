@@ -88,10 +88,14 @@ on one core.
 
 The timing run ``syn/sta.tcl`` loads the netlist with the Liberty files of both corners (``WC``
 and ``BC``) and reports the worst setup and hold paths, the total negative slack, the instance
-count and the macro count per type. Before placement the reset net has no buffer tree, so it sets
-a false path from ``i_rst_n`` and times the data pins only. The constraint file itself carries no
-exception, and the layout times the reset paths. The run writes these files to its report
-folder.
+count and the macro count per type. Every timing run, of a unit, an engine or the top, times the
+paths from ``i_rst_n``: those into the synchronous reset of each flip-flop and those through the
+handshakes that the reset gates. It also reports the worst of them at each corner. ABC buffers the
+reset tree inside each module, but the net of ``i_rst_n`` itself reaches every module of a
+hierarchical run and is buffered only in placement, so the run gives that one net no load, as an
+ideal clock net has none. The unit layouts (``make pnr``) time the buffered tree without that
+assumption. Neither the constraint file nor a timing script carries a timing exception. The run
+writes these files to its report folder.
 
 .. list-table:: Timing reports
    :header-rows: 1

@@ -13,8 +13,16 @@ if {[env_var_exists_and_non_empty SYN_LINK_NETLISTS]} {
 }
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
-# the reset tree is only buffered in placement, so its paths are left out until then
-set_false_path -from [get_ports i_rst_n]
+# ABC buffers the reset tree inside each module, but the net of i_rst_n itself reaches every module
+# of a hierarchical run and gets its buffers only in placement. That one net is given no load, as an
+# ideal clock net has none, and every path from i_rst_n is timed.
+set reset_port [[ord::get_db_block] findBTerm i_rst_n]
+if {$reset_port == "NULL" || [$reset_port getNet] == "NULL"} {
+  error "port i_rst_n is missing or unconnected"
+}
+set reset_net [get_nets [[$reset_port getNet] getName]]
+set_load -subtract_pin_load 0 $reset_net
+puts "reset net pins [llength [get_pins -of_objects $reset_net]]"
 
 # a block that is not a platform macro is the timing model of an engine
 proc is_macro {master} {
@@ -45,6 +53,8 @@ report_tns -digits 1
 report_worst_slack -min -digits 1
 report_checks -corner WC -path_delay max -fields {fanout cap slew} -digits 1
 report_checks -corner BC -path_delay min -digits 1
+report_checks -from [get_ports i_rst_n] -corner WC -path_delay max -fields {fanout cap slew} -digits 1
+report_checks -from [get_ports i_rst_n] -corner BC -path_delay min -digits 1
 
 # every failing setup endpoint, for the summary by unit
 report_checks -corner WC -path_delay max -format end -slack_max 0 -group_path_count 100000 \
