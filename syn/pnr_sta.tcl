@@ -61,6 +61,32 @@ set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 
 set power [sta::design_power [sta::find_scene WC]]
 
+# signal nets of two or more pins that the router left without a wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net isConnectedByAbutment]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] == "NULL"} {
+    incr unrouted
+  }
+}
+
+# A net with an open is a driver whose extracted network misses some of its loads, and a net that
+# was not extracted at all has no network.
+proc annotation_count {text kind} {
+  if {![regexp "Found (\\d+) $kind drivers\\." $text -> count]} {
+    error "no count of $kind drivers in the parasitic annotation report"
+  }
+  return $count
+}
+sta::redirect_string_begin
+report_parasitic_annotation
+set annotation [sta::redirect_string_end]
+set unextracted [annotation_count $annotation unannotated]
+set opens [annotation_count $annotation "partially unannotated"]
+
 set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
 puts $summary [format "instances %d" $cells]
 puts $summary [format "macros %d" $macros]
@@ -76,6 +102,9 @@ puts $summary [format "hold BC failing %d" [failing_endpoints BC min]]
 puts $summary [format "setup BC %.1f" [worst_slack BC max]]
 puts $summary [format "hold WC %.1f" [worst_slack WC min]]
 puts $summary [format "power WC %.3f" [expr {1e3 * [lindex $power 3]}]]
+puts $summary [format "unrouted nets %d" $unrouted]
+puts $summary [format "unextracted nets %d" $unextracted]
+puts $summary [format "open nets %d" $opens]
 close $summary
 
 report_checks -corner WC -path_delay max -fields {fanout cap slew} -digits 1

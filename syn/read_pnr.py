@@ -2,9 +2,9 @@
 """Summarize the layouts of the named units and check each against sign-off.
 
 Every unit must have its sign-off summary, the detailed router's log and the wall time of both
-steps. A missing file, a missing line or a line that cannot be read stops the script. A unit with
-negative setup slack at WC, negative hold slack at BC, a routing violation or an unplaced macro
-fails it.
+steps. A missing file, a missing line or a line that cannot be read stops the script. A unit fails
+it with negative setup or hold slack at either corner (WC or BC), a routing violation, a net that
+is unrouted, not extracted or open, or an unplaced macro.
 """
 import os
 import re
@@ -14,8 +14,11 @@ FIELDS = (
     ("instances", int), ("macros", int), ("unplaced macros", int), ("cell area", float),
     ("macro area", float), ("core area", float), ("utilization", float), ("setup WC", float),
     ("setup WC failing", int), ("hold BC", float), ("hold BC failing", int), ("setup BC", float),
-    ("hold WC", float), ("power WC", float),
+    ("hold WC", float), ("power WC", float), ("unrouted nets", int), ("unextracted nets", int),
+    ("open nets", int),
 )
+SLACKS = (("setup", "WC"), ("hold", "BC"), ("setup", "BC"), ("hold", "WC"))
+NETS = ("unrouted", "unextracted", "open")
 NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 TIME = re.compile(r"^(layout|signoff) (\d+) s (make -C syn .+)$")
@@ -34,6 +37,8 @@ def read_summary(path):
             match = re.match(r"^([a-zA-Z ]+?) %s$" % NUMBER, line)
             if not match or match.group(1) not in dict(FIELDS):
                 raise ReportError("%s: unparsed line: %s" % (path, line))
+            if match.group(1) in values:
+                raise ReportError("%s: repeated line: %s" % (path, line))
             values[match.group(1)] = dict(FIELDS)[match.group(1)](match.group(2))
     for name, _ in FIELDS:
         if name not in values:
@@ -69,10 +74,13 @@ def summarize(work, times, unit):
     row["layout"], row["command"] = read_time(os.path.join(times, nick + ".layout"))
     row["signoff"], _ = read_time(os.path.join(times, nick + ".signoff"))
     faults = []
-    if row["setup WC"] < 0:
-        faults.append("setup %+.1f ps at WC" % row["setup WC"])
-    if row["hold BC"] < 0:
-        faults.append("hold %+.1f ps at BC" % row["hold BC"])
+    for check, corner in SLACKS:
+        slack = row["%s %s" % (check, corner)]
+        if slack < 0:
+            faults.append("%s %+.1f ps at %s" % (check, slack, corner))
+    for kind in NETS:
+        if row["%s nets" % kind]:
+            faults.append("%d %s nets" % (row["%s nets" % kind], kind))
     if row["drc"]:
         faults.append("%d routing violations" % row["drc"])
     if row["unplaced macros"]:
@@ -84,17 +92,21 @@ def main():
     if len(sys.argv) < 4:
         sys.exit("usage: read_pnr.py WORK TIMES UNIT...")
     work, times, units = sys.argv[1], sys.argv[2], sys.argv[3:]
-    header = "%-16s %9s %6s %10s %10s %6s %9s %9s %5s %10s %8s  %s" % (
-        "unit", "instances", "macros", "cell area", "macro area", "util", "setup WC", "hold BC",
-        "drc", "power mW", "layout", "command")
+    header = "%-16s %9s %6s %8s %10s %10s %6s %9s %9s %9s %9s %5s %8s %11s %5s %10s %8s  %s" % (
+        "unit", "instances", "macros", "unplaced", "cell area", "macro area", "util", "setup WC",
+        "hold BC", "setup BC", "hold WC", "drc", "unrouted", "unextracted", "open", "power mW",
+        "layout", "command")
     print(header)
     failed = []
     try:
         for unit in units:
             row, faults = summarize(work, times, unit)
-            print("%-16s %9d %6d %10.1f %10.1f %5.1f%% %+9.1f %+9.1f %5d %10.3f %7ds  %s" % (
-                unit, row["instances"], row["macros"], row["cell area"], row["macro area"],
-                row["utilization"], row["setup WC"], row["hold BC"], row["drc"], row["power WC"],
+            print(("%-16s %9d %6d %8d %10.1f %10.1f %5.1f%% %+9.1f %+9.1f %+9.1f %+9.1f %5d %8d "
+                   "%11d %5d %10.3f %7ds  %s") % (
+                unit, row["instances"], row["macros"], row["unplaced macros"], row["cell area"],
+                row["macro area"], row["utilization"], row["setup WC"], row["hold BC"],
+                row["setup BC"], row["hold WC"], row["drc"], row["unrouted nets"],
+                row["unextracted nets"], row["open nets"], row["power WC"],
                 row["layout"] + row["signoff"], row["command"]))
             failed += ["%s: %s" % (unit, fault) for fault in faults]
     except ReportError as error:
