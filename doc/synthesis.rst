@@ -93,7 +93,9 @@ paths from ``i_rst_n``: those into the synchronous reset of each flip-flop and t
 handshakes that the reset gates. It also reports the worst of them at each corner. ABC buffers the
 reset tree inside each module, but the net of ``i_rst_n`` itself reaches every module of a
 hierarchical run and is buffered only in placement, so the run gives that one net no load, as an
-ideal clock net has none. The unit layouts (``make pnr``) time the buffered tree without that
+ideal clock net has none, and charges the tree as 300 ps more input delay on ``i_rst_n`` (five
+buffer levels of fanout 12 at about 45 ps each at the slow corner, and wire). This allowance is an
+estimate, not a measured tree. The unit layouts (``make pnr``) time the buffered tree without that
 assumption. Neither the constraint file nor a timing script carries a timing exception. The run
 writes these files to its report folder.
 

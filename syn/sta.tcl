@@ -24,6 +24,14 @@ set reset_net [get_nets [[$reset_port getNet] getName]]
 set_load -subtract_pin_load 0 $reset_net
 puts "reset net pins [llength [get_pins -of_objects $reset_net]]"
 
+# The buffer tree that placement builds on that net is charged as 300 ps more input delay on
+# i_rst_n: five levels of fanout 12 at about 45 ps each at the slow corner, and wire.
+set reset_tree_allowance 300
+set reset_input_delay [expr {0.30 * [get_property [get_clocks core_clock] period] \
+  + $reset_tree_allowance}]
+set_input_delay -max $reset_input_delay -clock core_clock [get_ports i_rst_n]
+puts "reset input delay $reset_input_delay"
+
 # a block that is not a platform macro is the timing model of an engine
 proc is_macro {master} {
   return [string match fake* [$master getName]]
