@@ -203,11 +203,12 @@ Test codes
 
 The test codes are written by ``python3 dv/model/gen_codes.py`` from fixed seeds, and
 ``python3 dv/model/gen_codes.py --check`` fails if a committed file differs from its regenerated
-text. Every code has kb = 131, so every metadata length fits in both builds. Rows of the
-information columns are chosen to balance row weights, and shifts are drawn at random, keeping
-only draws that close no 4-cycle at Z = 256 or Z = 128 and, among those, the one that closes the
-fewest 6-cycles. The generator recounts both kinds of cycle on the finished code and refuses any
-4-cycle that was not planted.
+text. Every code has kb = 131 or more, so every metadata length fits in both builds. ``full16``
+and ``full9`` fill the code table's 704 entries exactly, with nb = 160. Rows of the information
+columns are chosen to balance row weights, and shifts are drawn at random, keeping only draws
+that close no 4-cycle at Z = 256 or Z = 128 and, among those, the one that closes the fewest
+6-cycles. The generator recounts both kinds of cycle on the finished code and refuses any 4-cycle
+that was not planted.
 
 .. list-table:: Test codes
    :header-rows: 1
@@ -266,6 +267,24 @@ fewest 6-cycles. The generator recounts both kinds of cycle on the finished code
      - 0.942
      - 4 and 4
      - 418 and 1,056
+   * - ``full16``
+     - 16
+     - 160
+     - 704
+     - 49 × 4, 95 × 5
+     - 7, 200
+     - 0.891
+     - 6 and 6
+     - 1,437 and 3,386
+   * - ``full9``
+     - 9
+     - 160
+     - 704
+     - 70 × 4, 81 × 5
+     - 4, 1
+     - 0.935
+     - 6 and 6
+     - 11,367 and 24,160
 
 The 6-cycles are counted in the base graph, and each one stands for Z cycles of the lifted graph.
 The parity parameters vary between codes so that r_mid = 1, r_mid = mb − 2 and shifts a of 128
