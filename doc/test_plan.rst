@@ -107,6 +107,12 @@ Top-level tests
      - payload read error: ``BUS_ERROR`` and no codeword on the channel
    * - ``tb-bad-desc``
      - each ``BAD_DESCRIPTOR`` case and ``BAD_CODE``, with no data access
+   * - ``tb-meta-zero``
+     - descriptors with ``meta_len`` 0 and a ``meta_addr`` eight bytes off its alignment, which
+       the block must ignore: a read of a page with two planted errors on each of two channels
+       must complete ``OK`` with its data and two corrected bits, and a write job on each channel
+       ``OK`` with its codeword. No job may make an access from eight bytes before its
+       ``meta_addr`` to 64 bytes after it.
    * - ``tb-code-rewrite``
      - rewrite of one code while jobs on another are in flight
    * - ``tb-code-enable-race``
@@ -192,6 +198,20 @@ Top-level tests
        one 16, so that every engine decodes at least 24 frames, because the margin of the
        sensitivity check grows with them. ``+CODES_PAGES``, ``+CODES_ERROR_RATE`` and
        ``+CODES_TIMED`` set the pages per channel, the bits per planted error and the code file.
+   * - ``tb-t1-ctrl``
+     - ``T1_CTRL`` after reset, then 0x504 written and read back, and 4·``NUM_CHANNELS`` pages on
+       noiseless dies with one planted error per 250 to 700 bits in every frame, read at k = 4,
+       then all read again after 0x501 has been written. The read model checks the passes of each
+       completion against the k in force, and the passes of the two groups must differ on some
+       page, so that the check tells k = 4 from k = 1. Last, 0x502, 0x503 and 0x504 are written.
+       Every write must end without ``PSLVERR`` and read back as written.
+   * - ``tb-t2-full-code``
+     - tier 2 on the two codes of 704 circulants with nb 160 (``code_full16`` and
+       ``code_full9``), which must be enabled without refusal. ``SKIP_THRESHOLD`` is 0x20010, so
+       a first read of a page with 25 planted errors on a noiseless die goes to tier 2. Two pages
+       of each code are read one at a time, and each must complete ``OK`` at rung 0 with 25
+       corrected bits and one skip entry in the error log (kind 10, detail 0), and match the read
+       model.
    * - ``tb-read-buserr``
      - reads of clean pages on every channel and both rings, four in five with SLVERR or DECERR on
        one write beat of their data (first, middle or last beat) or metadata (last beat), shuffled
@@ -261,6 +281,23 @@ Top-level tests
        soft read is taken, and once more to expire 1,500 cycles before the untimed read's
        completion, during the relaxed decode. Both must complete ``TIMEOUT`` exactly once within
        the same bound of the expiry, and no write may land after a completion.
+   * - ``tb-kill-waiting``
+     - jobs killed while no unit holds them. A read on a channel whose ``i_rreq_ready`` is held low
+       presents its request, which is never taken, and is aborted 300 cycles later. It must
+       complete ``ABORTED`` within the bound of the interface chapter (9,911 cycles, 6,012 in the
+       small build) from the abort. ``CHAN_RESET`` of the channel must not complete it again, and
+       once the channel takes requests again its planes must be absorbed with no write to its
+       buffers, and a new read on the channel must complete ``OK``. The same follows with a host
+       timeout of 12 ticks of 256 cycles in place of the abort, whose expiry is counted from the
+       first descriptor read with one tick added. Then ``JOB_SLOTS`` write jobs on channel 0, whose
+       ``i_wr_tready`` is held low, take every slot (``STATUS`` must show them all), and a read on
+       channel 1 waits for a slot. The last write, still queued, is aborted, and the jobs-active
+       count must drop by one at its post, seen as the response to the completion write. The
+       read's request must follow the post by the error log's hold (99 to 196 cycles, 69 to 136
+       in the small build) plus at most the time from the first descriptor read to the request
+       of the same read submitted alone on the idle block, and 16 cycles. Once channel 0 is
+       released, every other write must complete ``OK`` exactly once with its codeword, the
+       aborted one ``ABORTED`` with none, and the read ``OK``.
    * - ``tb-read-ladder-ecc``
      - tier-2 memory faults placed by the bench hook while a ladder case page is read alone. On
        the ``relaxed`` case, whose frame 0 succeeds only on the relaxed rung, one flipped bit in a
@@ -352,6 +389,14 @@ Top-level tests
        a refused payload read, one at a time with nothing popped: the log keeps the first 32
        entries in order, ``LOG_DROPPED`` counts 5, ``IRQ_STATUS`` bits 8 and 9 and ``o_irq``
        are set, and the clear empties both.
+   * - ``tb-log-queued-kill``
+     - the log entries of write jobs ended before they are handed on. Five write jobs queue on a
+       channel whose ``i_wr_tready`` is held low, and once the first is presented the fourth and
+       fifth are aborted. Two GC write jobs then queue behind them with a timeout of 20 ticks of
+       64 cycles. Each end must be logged once, with kind 8 (``ABORTED``) or 7 (``TIMEOUT``),
+       detail 1 (write job), tier and rung 0 and the job's tag, and channel, die and page either
+       0 or the job's own. Once the channel is released the first three jobs must complete ``OK``
+       and log nothing.
    * - ``tb-log-stats``
      - 48 pages on dies 0 to 3 of every channel at 0, 90, 170 and 250 mV of retention loss read
        with R = 3 from both rings, the first half with ``REFRESH`` at 0 (no hint may be set) and
@@ -431,7 +476,8 @@ its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``write-buserr``
 ``read-abort``, ``read-dead``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
 ``rl-tracker-ladder``, ``trk-freeze``, ``err-log``, ``log-stats``, ``err-attribution``,
-``ladder-attribution``, ``ram-ecc`` and ``ram-ecc-sweep``. The bench
+``ladder-attribution``, ``ram-ecc``, ``ram-ecc-sweep``, ``kill-waiting``, ``log-queued-kill``,
+``t1-ctrl``, ``meta-zero`` and ``t2-full-code``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The

@@ -837,6 +837,11 @@ module cel_tb_top;
   `include "tests/tb_err_attribution.sv"
   `include "tests/tb_trk_freeze.sv"
   `include "tests/tb_ladder_attribution.sv"
+  `include "tests/tb_kill_waiting.sv"
+  `include "tests/tb_log_queued_kill.sv"
+  `include "tests/tb_t1_ctrl.sv"
+  `include "tests/tb_meta_zero.sv"
+  `include "tests/tb_t2_full_code.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -1142,6 +1147,46 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_ladder_attribution();
+      finish_test();
+    end
+
+  initial
+    if (selected("kill-waiting")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_kill_waiting();
+      finish_test();
+    end
+
+  initial
+    if (selected("log-queued-kill")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_log_queued_kill();
+      finish_test();
+    end
+
+  initial
+    if (selected("t1-ctrl")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_t1_ctrl();
+      finish_test();
+    end
+
+  initial
+    if (selected("meta-zero")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_meta_zero();
+      finish_test();
+    end
+
+  initial
+    if (selected("t2-full-code")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_t2_full_code();
       finish_test();
     end
 

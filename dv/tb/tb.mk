@@ -15,10 +15,10 @@ TB_SOURCES := dv/tb/cel_tb_pkg.sv dv/tb/cel_tb_ram_fault_pkg.sv dv/tb/cel_tb_apb
 TB_INCLUDES := $(wildcard dv/tb/tests/*.sv) dv/tb/cel_tb_ram_fault_body.svh
 TB_RTL := $(filter %.sv %.v %.svh,$(shell cat $(TB_RTL_LIST) $(TB_SMALL_RTL_LIST) 2>/dev/null))
 TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race abort reset \
-	enc-throughput irq gc-guard fatal
+	enc-throughput irq gc-guard fatal log-queued-kill
 TB_MODEL_TESTS := nand-model
 TB_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
-	read-ecc
+	read-ecc kill-waiting t1-ctrl meta-zero t2-full-code
 TB_LADDER_TESTS := read-ladder read-weak-die read-ladder-abort read-ladder-ecc
 TB_READ_TESTS += $(TB_LADDER_TESTS)
 TB_WRITE_TARGETS := $(addprefix tb-,$(TB_WRITE_TESTS))
@@ -27,9 +27,10 @@ TB_READ_TARGETS := $(addprefix tb-,$(TB_READ_TESTS))
 TB_TARGETS := $(TB_WRITE_TARGETS) $(TB_MODEL_TARGETS) $(TB_READ_TARGETS)
 
 # tests of the small build (two channels, two frames per sector, Z = 128) on the same bench
-TB_SMALL_WRITE_TESTS := write-all reset write-buserr bad-desc code-rewrite abort irq fatal
+TB_SMALL_WRITE_TESTS := write-all reset write-buserr bad-desc code-rewrite abort irq fatal \
+	log-queued-kill
 TB_SMALL_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
-	read-ecc
+	read-ecc kill-waiting t1-ctrl meta-zero t2-full-code
 TB_SMALL_READ_TESTS += $(TB_LADDER_TESTS)
 TB_SMALL_WRITE_TARGETS := $(addprefix tb-small-,$(TB_SMALL_WRITE_TESTS))
 TB_SMALL_READ_TARGETS := $(addprefix tb-small-,$(TB_SMALL_READ_TESTS))
