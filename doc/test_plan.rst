@@ -211,7 +211,7 @@ Top-level tests
        a first read of a page with 25 planted errors on a noiseless die goes to tier 2. Two pages
        of each code are read one at a time, and each must complete ``OK`` at rung 0 with 25
        corrected bits and one skip entry in the error log (kind 10, detail 0), and match the read
-       model.
+       model. ``+FULL_CODE_MB9_FIRST`` reads the pages of ``code_full9`` first.
    * - ``tb-read-buserr``
      - reads of clean pages on every channel and both rings, four in five with SLVERR or DECERR on
        one write beat of their data (first, middle or last beat) or metadata (last beat), shuffled

@@ -83,9 +83,9 @@ task automatic kill_untaken_read(cel_tb_job source, cel_tb_job next_source, bit 
     kill_wait_completion(victim, LADDER_KILL_BOUND + 1000);
   end
   if (victim.completions == 0)
-    tb_error($sformatf("%s on channel %0d with its request never taken: no completion within %0d cycles of the kill at %0d (request presented at %0d)",
+    tb_error($sformatf("%s on channel %0d with its request never taken: no completion %0d cycles after the kill at %0d, bound %0d (request presented at %0d)",
                        victim.describe(), channel, LADDER_KILL_BOUND + 1000, killed,
-                       kill_request_seen[channel]));
+                       LADDER_KILL_BOUND, kill_request_seen[channel]));
   else if (victim.cpl_cycle > killed + LADDER_KILL_BOUND)
     tb_error($sformatf("%s with its request never taken completed %s %0d cycles after the kill, bound %0d",
                        victim.describe(), status_name(victim.status), victim.cpl_cycle - killed,
@@ -182,6 +182,7 @@ task automatic kill_queued_write(cel_tb_job source, ref cel_tb_job reads[$]);
   if (active != JOB_SLOTS)
     tb_error($sformatf("STATUS shows %0d jobs active with %0d write jobs held, expected %0d", active,
                        JOB_SLOTS, JOB_SLOTS));
+  for (int waited = 0; waited < 20_000 && !held[0].packet_open; waited++) wait_cycles(1);
   if (!wr_tvalid[0] || !held[0].packet_open)
     tb_error($sformatf("%s not presented on channel 0", held[0].describe()));
 

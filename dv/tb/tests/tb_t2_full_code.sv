@@ -27,6 +27,7 @@ task automatic test_t2_full_code();
   cel_tb_job written[$];
   cel_tb_job reads[$];
   int die = 5;
+  if ($test$plusargs("FULL_CODE_MB9_FIRST")) files = '{"code_full9.txt", "code_full16.txt"};
   start_test(5, 4, 6);
   fw_read_tables();
   u_apb.write_ok(REG_SKIP_THRESHOLD, 32'h0002_0010);
