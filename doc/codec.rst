@@ -203,13 +203,12 @@ Test codes
 
 The test codes are written by ``python3 dv/model/gen_codes.py`` from fixed seeds, and
 ``python3 dv/model/gen_codes.py --check`` fails if a committed file differs from its regenerated
-text. Every code has kb ≥ 131, so every metadata length fits in both builds. The two codes with
-nb = 160 and exactly 704 circulants are kept as ``dv/tests/cases/limit_<name>.txt``, apart from
-the ``code_*.txt`` set that some benches load whole. The others have kb = 131. Rows of the
-information columns are chosen to balance row weights, and shifts are drawn at random, keeping
-only draws that close no 4-cycle at Z = 256 or Z = 128 and, among those, the one that closes the
-fewest 6-cycles. The generator recounts both kinds of cycle on the finished code and refuses any
-4-cycle that was not planted.
+text. Every code has kb = 131 or more, so every metadata length fits in both builds. ``full16``
+and ``full9`` fill the code table's 704 entries exactly, with nb = 160. Rows of the information
+columns are chosen to balance row weights, and shifts are drawn at random, keeping only draws
+that close no 4-cycle at Z = 256 or Z = 128 and, among those, the one that closes the fewest
+6-cycles. The generator recounts both kinds of cycle on the finished code and refuses any 4-cycle
+that was not planted.
 
 .. list-table:: Test codes
    :header-rows: 1
@@ -268,7 +267,7 @@ fewest 6-cycles. The generator recounts both kinds of cycle on the finished code
      - 0.942
      - 4 and 4
      - 418 and 1,056
-   * - ``c704m16``
+   * - ``full16``
      - 16
      - 160
      - 704
@@ -276,8 +275,8 @@ fewest 6-cycles. The generator recounts both kinds of cycle on the finished code
      - 7, 200
      - 0.891
      - 6 and 6
-     - 1,492 and 3,376
-   * - ``c704m9``
+     - 1,437 and 3,386
+   * - ``full9``
      - 9
      - 160
      - 704
@@ -285,7 +284,7 @@ fewest 6-cycles. The generator recounts both kinds of cycle on the finished code
      - 4, 1
      - 0.935
      - 6 and 6
-     - 11,386 and 24,002
+     - 11,367 and 24,160
 
 The 6-cycles are counted in the base graph, and each one stands for Z cycles of the lifted graph.
 The parity parameters vary between codes so that r_mid = 1, r_mid = mb − 2 and shifts a of 128
