@@ -21,7 +21,7 @@ import tlc_channel  # noqa: E402
 CODES = ("mb9", "mb8", "mb16", "w5", "twin")
 # codes of 704 circulants, on the last slot and on the slot of the short-row code, whose frames
 # are done by then
-LIMIT_CODES = ("c704m16", "c704m9")
+LIMIT_CODES = ("full16", "full9")
 LIMIT_SLOTS = (7, 6)
 TWIN_COLUMNS = (5, 69)
 # block rows of code_mb9 left with their two parity entries, one pair each, in the derived code
@@ -97,7 +97,7 @@ class Builder:
         self.limit_tables = []
         for name in LIMIT_CODES:
             self.limit_tables.append(len(self.tables))
-            self.tables.append(codec.Code(ROOT / "dv" / "tests" / "cases" / f"limit_{name}.txt"))
+            self.tables.append(codec.Code(ROOT / "dv" / "tests" / "cases" / f"code_{name}.txt"))
         self.slot_table = {}
         self.ops = []
         self.frames = []
