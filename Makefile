@@ -114,6 +114,7 @@ T1_UNIT_TESTS := $(filter test-t1-%,$(UNIT_TESTS))
 RUN_TESTS = $(PYTHON) dv/run_tests.py -j $(JOBS) --known dv/known_failures.txt \
   --log-dir $(BUILD)/logs/$(1) --limit 2400 \
   $(foreach t,$(TB_TRK_SHORT_TARGETS),--limit-of $(t)=$(TB_TRK_SHORT_LIMIT)) \
+  $(foreach t,$(TB_TRK_FULL_TARGETS),--limit-of $(t)=$(TB_TRK_FULL_LIMIT)) \
   --durations dv/test_durations.txt
 CI_TARGETS := $(MODEL_TESTS) $(filter-out $(T1_UNIT_TESTS),$(UNIT_TESTS))
 SMALL_BENCH := --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNIT_TESTS)) \

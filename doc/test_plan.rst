@@ -307,7 +307,8 @@ Top-level tests
        within one step. At full length (``tb-rl-tracker-full``) at least 1,000 reads must count.
        The large build's short run may take 520,000 cycles, the small build's 1,100,000 and
        the full runs 20,000,000 (``+MAX_CYCLES``), against the bench's 3,000,000 for every
-       other test. ``trk_check.py`` then replays every
+       other test. The runner gives the short runs 1,500 s of wall-clock time and the full runs
+       12,000 s, in place of its 2,400 s for every other target. ``trk_check.py`` then replays every
        hard read and success of the run through ``rl_tracker.py`` and compares the die's
        predicted offset with every rung-0 request. The two frames of a small-build sector may
        report in either order, so every order the ladder allows is tried and the states are

@@ -257,6 +257,14 @@ TB_TRK_SHORT_CYCLES := 520000
 TB_TRK_SMALL_SHORT_CYCLES := 1100000
 TB_TRK_FULL_CYCLES := 20000000
 
+# make test-full gives the two full runs 12,000 s of wall-clock time instead of 2,400. The large
+# build's full run took 3,777,344 cycles in 7,495 s when last measured, and the small build's
+# 10,582,435 cycles, whose time was not recorded. At the shared-machine rates above, 380 and 1,200
+# cycles per second, they would take about 9,940 s and 8,820 s. A hung run reaches its cycle limit only
+# long after this limit, which therefore ends it.
+TB_TRK_FULL_TARGETS := tb-rl-tracker-full tb-small-rl-tracker-full
+TB_TRK_FULL_LIMIT := 12000
+
 # The offsets are checked against the model even when the bench fails, so that a run that misses
 # the target still shows whether the tracker followed the model.
 # $(1) bench folder, $(2) target name, $(3) Z, $(4) channels, $(5) pages per die, empty for all,
