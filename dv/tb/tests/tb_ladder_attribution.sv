@@ -588,10 +588,15 @@ task automatic test_ladder_attribution();
       problem = "an event that no fault or kill of this test raises";
     end
     if (problem != "") begin
+      string text = $sformatf("log entry popped in cycle %0d (%s): %s", lattr_seen_cycle[s],
+                              log_describe(entry), problem);
       wrong++;
-      if (shown++ < LATTR_SHOWN)
-        tb_error($sformatf("log entry popped in cycle %0d (%s): %s", lattr_seen_cycle[s],
-                           log_describe(entry), problem));
+      if (shown < LATTR_SHOWN) begin
+        tb_error(text);
+        shown++;
+      end else begin
+        $display("ladder attribution: also wrong: %s", text);
+      end
     end
   end
 
@@ -617,7 +622,7 @@ task automatic test_ladder_attribution();
   $display("ladder attribution: %0d entries checked, %0d ECC events, %0d ends, %0d wrong; %0d victims (%0d killed), %0d refills; %0d faults, %0d to be logged, %0d logged; %0d missing, %0d dropped",
            checked, ecc_events, ends, wrong, lattr_victims.size(), killed, lattr_refills.size(),
            lattr_faults.size(), must, logged_faults, missing, dropped);
-  if (wrong > shown) tb_error($sformatf("%0d wrong entries in all", wrong));
+  if (wrong > LATTR_SHOWN) tb_error($sformatf("%0d wrong entries in all", wrong));
   if (missing > int'(dropped))
     tb_error($sformatf("%0d ends or faults not logged, %0d events dropped", missing, dropped));
   if (killed < lattr_victims.size() / 2)
