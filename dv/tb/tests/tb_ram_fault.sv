@@ -63,8 +63,11 @@ task automatic test_ram_fault();
   // A single flip stays in the copy until the code is loaded again, and the next read of any word
   // may find that word again, where two more flips in its group are beyond SECDED. The copy is
   // therefore loaded afresh before the double error, which marks it bad until the next load.
+  // Each reload waits for the in-use count, which lags the last completion seen in the ring.
+  ecc_disable(0);
   fw_load_code(0, code_file("code_mb9.txt"));
   ram_fault_case({engine, ".u_code.u_words"}, 10, 11, written, next, reads);
+  ecc_disable(0);
   fw_load_code(0, code_file("code_mb9.txt"));
   for (int i = 0; i < 4 * NUM_CHANNELS; i++) begin
     cel_tb_job job = new_read(RING_HOST, written[next % written.size()]);
