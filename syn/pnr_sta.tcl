@@ -74,17 +74,56 @@ foreach net [$block getNets] {
 }
 
 # A net with an open is a driver whose extracted network misses some of its loads, and a net that
-# was not extracted at all has no network.
+# was not extracted at all has no network. A driver without loads (an unused input bit or macro
+# output, or a clock tree's dummy load) has nothing to extract and is not counted.
 proc annotation_count {text kind} {
   if {![regexp "Found (\\d+) $kind drivers\\." $text -> count]} {
     error "no count of $kind drivers in the parasitic annotation report"
   }
   return $count
 }
+proc annotation_drivers {text kind} {
+  set drivers {}
+  set listing 0
+  foreach line [split $text "\n"] {
+    if {[regexp "^Found \\d+ (.*) drivers\\.$" $line -> found]} {
+      set listing [expr {$found == $kind}]
+    } elseif {$listing && [string trim $line] != ""} {
+      lappend drivers [string trim $line]
+    }
+  }
+  return $drivers
+}
+proc has_loads {name} {
+  set driver [get_pins -quiet $name]
+  if {[llength $driver] == 1} {
+    set net [get_nets -quiet -of_objects $driver]
+  } elseif {[llength [get_ports -quiet $name]] == 1} {
+    set net [get_nets -quiet $name]
+  } else {
+    return 1
+  }
+  if {[llength $net] == 0} {
+    return 0
+  }
+  set loads [concat [get_pins -quiet -of_objects $net -filter "direction == input"] \
+    [get_ports -quiet -of_objects $net -filter "direction == output"]]
+  return [expr {[llength $loads] > 0}]
+}
 sta::redirect_string_begin
-report_parasitic_annotation
+report_parasitic_annotation -report_unannotated
 set annotation [sta::redirect_string_end]
-set unextracted [annotation_count $annotation unannotated]
+set unannotated [annotation_drivers $annotation unannotated]
+if {[llength $unannotated] != [annotation_count $annotation unannotated]} {
+  error "the unannotated drivers listed do not match their count"
+}
+set unextracted 0
+foreach name $unannotated {
+  if {[has_loads $name]} {
+    incr unextracted
+  }
+}
+puts "unannotated drivers [llength $unannotated], with loads $unextracted"
 set opens [annotation_count $annotation "partially unannotated"]
 
 set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
