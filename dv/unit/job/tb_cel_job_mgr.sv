@@ -1232,6 +1232,10 @@ module tb_cel_job_mgr;
     if (i_rst_n && end_valid) begin
       int t;
       t = int'(end_tag);
+      // an end event follows a queued completion, so it names a job not yet completed
+      if (!jobs.exists(t) || jobs[t].completed) begin
+        fail($sformatf("end event for tag %0d, which is no job in flight", t));
+      end
       ends_of_tag[t] = ends_of_tag.exists(t) ? ends_of_tag[t] + 1 : 1;
       end_status_of_tag[t] = end_status;
       end_rung_of_tag[t] = int'(end_rung);
