@@ -712,7 +712,7 @@ Mutants
 
 The mutant table ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults of the
 RTL, each with the test that must catch it. A row is applied to a copy of the tree and never to
-the product. The table has 194 rows, 115 on control lines and 79 on data lines. Every RTL file
+the product. The table has 201 rows, 119 on control lines and 82 on data lines. Every RTL file
 with flip-flops or arithmetic on signals has at least one row, except ``cel_t1_word_pipe`` and
 the RAM macro models, in which no line takes an operator of the list below. Every row names a
 unit test, so that it builds only its unit bench.
@@ -814,8 +814,8 @@ A surviving row gets a test that kills it, or is proved equivalent and listed in
    * - ``mutant-proof-49``, ``mutant-proof-65``, ``mutant-proof-76``
      - 49, 65, 76
      - ``make test``, seconds each
-   * - ``mutant-proof-110``, ``mutant-proof-124``, ``mutant-proof-125``
-     - 110, 124, 125
+   * - ``mutant-proof-95``, ``mutant-proof-110``, ``mutant-proof-124``, ``mutant-proof-125``
+     - 95, 110, 124, 125
      - ``make mutant-proofs``
    * - ``mutant-proof-31``, ``mutant-proof-111``
      - 31, 111

@@ -3,7 +3,7 @@ MUTANT_PROVE = $(PYTHON) dv/mutants/prove_equivalent.py --root $(BUILD)/proofs \
   dv/mutants/mutants.tsv
 
 .PHONY: mutant-proofs mutant-proof-31 mutant-proof-49 mutant-proof-65 mutant-proof-76 \
-  mutant-proof-110 mutant-proof-111 mutant-proof-124 mutant-proof-125
+  mutant-proof-95 mutant-proof-110 mutant-proof-111 mutant-proof-124 mutant-proof-125
 
 # these take seconds, so they run with the unit tests
 UNIT_TESTS += mutant-proof-49 mutant-proof-65 mutant-proof-76
@@ -36,14 +36,21 @@ mutant-proof-65:
 	$(MUTANT_PROVE) 65 --build large $(MUTANT_CUT_65)
 	$(MUTANT_PROVE) 65 --build small $(MUTANT_CUT_65)
 
+# Row 95 moves the threshold index of a leading one at bit 1 to a table entry that holds the
+# same magnitude. Yosys reads the table as a ROM, which the equiv method does not take, so ABC
+# compares the whole bank.
+mutant-proof-95:
+	$(MUTANT_PROVE) 95 --top cel_t1_lfsr_bank --build large --method sec
+	$(MUTANT_PROVE) 95 --top cel_t1_lfsr_bank --build small --method sec
+
 # Tier 2's pass 1 is too wide for equiv_simple, so its miter goes to ABC. This takes about 8 and 3
 # minutes for the two builds and stays out of the unit tests.
 mutant-proof-31:
 	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build large --method sec
 	$(MUTANT_PROVE) 31 --top cel_t2_pass1 --build small --method sec
 
-mutant-proofs: mutant-proof-31 mutant-proof-49 mutant-proof-65 mutant-proof-76 mutant-proof-110 \
-  mutant-proof-111 mutant-proof-124 mutant-proof-125
+mutant-proofs: mutant-proof-31 mutant-proof-49 mutant-proof-65 mutant-proof-76 mutant-proof-95 \
+  mutant-proof-110 mutant-proof-111 mutant-proof-124 mutant-proof-125
 
 # Rows 110, 124 and 125 change only a valid output that the tier-2 engine and its edge FIFO leave
 # unconnected, so each version is cut at its children and flip-flops and compared with that
