@@ -20,6 +20,23 @@ package cel_seq_hold_relation_pkg;
     return state_vary(gold, '0) == state_vary(gate, '0);
   endfunction
 
+  // the bypass holds two state words side by side
+  localparam int unsigned STATE_BITS = $bits(cel_seq_state_t);
+
+  function automatic logic [2*STATE_BITS-1:0] state_pair_vary(
+      logic [2*STATE_BITS-1:0] value, logic [2*FRAMES_PER_SECTOR-1:0] free);
+    for (int unsigned w = 0; w < 2; w++) begin
+      value[w*STATE_BITS+:STATE_BITS] = state_vary(
+          value[w*STATE_BITS+:STATE_BITS], free[w*FRAMES_PER_SECTOR+:FRAMES_PER_SECTOR]);
+    end
+    return value;
+  endfunction
+
+  function automatic logic state_pair_match(logic [2*STATE_BITS-1:0] gold,
+                                            logic [2*STATE_BITS-1:0] gate);
+    return state_pair_vary(gold, '0) == state_pair_vary(gate, '0);
+  endfunction
+
   function automatic cel_seq_hold_t hold_vary(cel_seq_hold_t value,
                                               logic [FRAMES_PER_SECTOR-1:0] free);
     for (int unsigned f = 0; f < FRAMES_PER_SECTOR; f++) begin

@@ -21,10 +21,10 @@ mutant-proof-76:
 # Row 65 changes a field that the sequencer stores and no later step reads, so the step's two
 # versions are compared on states that differ in that field wherever it is stale. The sequencer
 # around the step is then cut at its children and flip-flops, and its two copies must pass such
-# states between the step, the state and hold tables and the bypass register, equal elsewhere.
+# states between the step, the state and hold tables and the two bypass words, equal elsewhere.
 MUTANT_CUT_65 := --top cel_recovery_seq --method cut \
   --harness dv/mutants/cel_seq_hold_relation_pkg.sv \
-  --relate u_step.o_state:state u_step.i_state:state bypass_state_r.q:state bypass_state_r.d:state \
+  --relate u_step.o_state:state u_step.i_state:state bypass_state_r.q:state_pair bypass_state_r.d:state_pair \
   u_state_ram.o_rdata:state u_state_ram.i_wdata:state u_hold_ram.o_rdata:hold \
   u_hold_ram.i_wdata:hold
 
