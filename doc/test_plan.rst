@@ -873,7 +873,7 @@ A surviving row gets a test that kills it, or is proved equivalent and listed in
 Row 65 rests on two proofs. ``cel_seq_step`` is shown by the relational method to give the same
 outputs from two states that differ only in ``skip_held`` of ended frames, and next states that
 again differ only there. ``cel_recovery_seq`` is then cut at its children, and its two copies must
-pass such states only between the step, the state and hold tables and the bypass register.
+pass such states only between the step, the state and hold tables and the two bypass words.
 
 Fault hooks
 -----------
