@@ -121,9 +121,15 @@ SMALL_BENCH := --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNI
 LARGE_BENCH := --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
   $(TB_LARGE_TESTS)
 
-.PHONY: test-large test-all test-full
+.PHONY: test-large test-all test-full test-mutants
 test:
 	$(call RUN_TESTS,test) --targets $(CI_TARGETS) $(SMALL_BENCH)
+
+# make test and make mutants in one pool, which .ci/run uses: a mutant row takes a core that
+# the last tests leave idle, and starts after its own test so that it reuses the test's objects
+test-mutants:
+	$(call RUN_TESTS,test) --targets $(CI_TARGETS) $(SMALL_BENCH) --mutants dv/mutants/mutants.tsv \
+	  --mutant-list $(MUTANTS_CI_LIST) --mutant-pending dv/mutants/pending.txt
 
 test-large:
 	$(call RUN_TESTS,test-large) $(LARGE_BENCH)

@@ -13,6 +13,12 @@ the CPU time (user and system of the target's make and everything below it) of e
 written to durations.txt in the log folder in the table's format, again after each target, so a
 stopped run leaves the times of the targets it finished. The machine is shared, so the CPU time
 is the one to plan with.
+
+With --mutants, the rows of a mutant table run in the same pool as dv/mutants/run_mutants.py
+would run them, so that they fill the cores while the last targets finish. A row starts only
+when no target is ready and, if its test is one of the targets, once that test has finished, so
+that the row's copy finds the unmutated bench's objects in the compile cache. Rows on the
+longest tests go first.
 """
 import argparse
 import os
@@ -21,6 +27,8 @@ import subprocess
 import sys
 import threading
 import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "mutants"))
 
 
 def read_known(path):
@@ -111,12 +119,14 @@ def build(target, log_dir):
 
 
 class Job:
-    def __init__(self, name, is_build, needs, estimate, order):
+    def __init__(self, name, is_build, needs, estimate, order, row=None, after=None):
         self.name = name
         self.is_build = is_build
         self.needs = needs
         self.estimate = estimate
         self.order = order
+        self.row = row
+        self.after = after
 
 
 def plan(argv, durations):
@@ -158,9 +168,14 @@ def main():
     parser.add_argument("--after", nargs="*", action=OrderedArgs,
                         help="targets that start only once the preceding prebuild has been made")
     parser.add_argument("--targets", nargs="*", action=OrderedArgs)
+    parser.add_argument("--mutants", metavar="TABLE", help="mutant table whose rows also run")
+    parser.add_argument("--mutant-list", help="run only the rows whose ids start its lines")
+    parser.add_argument("--mutant-pending", help="rows left out, each with its reason")
+    parser.add_argument("--mutant-root", default="build/mutants")
     args = parser.parse_args()
     sequence = getattr(args, "sequence", None) or []
-    jobs = plan(sequence, read_durations(args.durations))
+    durations = read_durations(args.durations)
+    jobs = plan(sequence, durations)
     limits = {}
     for item in args.limit_of:
         name, _, secs = item.partition("=")
@@ -173,9 +188,31 @@ def main():
     os.makedirs(args.log_dir, exist_ok=True)
     known = read_known(args.known)
 
+    mutant_skips = []
+    if args.mutants:
+        import run_mutants
+        try:
+            rows, mutant_skips = run_mutants.select(args.mutants, [], args.mutant_list, args.known,
+                                                    args.mutant_pending)
+        except ValueError as error:
+            print(error)
+            return 1
+        for line in mutant_skips:
+            print(line, flush=True)
+        grader = run_mutants.Grader(args.mutants)
+        run_mutants.use_tree_cache()
+        os.makedirs(args.mutant_root, exist_ok=True)
+        targets = {j.name: j for j in jobs if not j.is_build}
+        jobs += [Job("mutant " + row["id"], False, None, durations.get(row["test"], 0.0),
+                     len(jobs) + n, row, targets.get(row["test"])) for n, row in enumerate(rows)]
+    mutants = [j for j in jobs if j.row]
+    mutant_passes = []
+    mutant_cpu = [0.0]
+
     lock = threading.Condition()
     waiting = list(jobs)
     outcome = {}
+    finished = set()
     results = []
     times = {}
 
@@ -196,13 +233,14 @@ def main():
 
     def pick():
         """Next job to start, or None; called with the lock held."""
-        ready = [j for j in waiting if j.needs is None or j.needs.name in outcome]
+        ready = [j for j in waiting if (j.needs is None or j.needs.name in outcome) and
+                 (j.after is None or j.after.name in finished)]
         if not ready:
             return None
         builds = [j for j in ready if j.is_build]
         if builds:
             return builds[0]
-        return max(ready, key=lambda j: (j.estimate, -j.order))
+        return max(ready, key=lambda j: (j.row is None, j.estimate, -j.order))
 
     def worker():
         while True:
@@ -216,6 +254,16 @@ def main():
                         break
                     lock.wait()
                 made = job.needs is None or job.is_build or outcome[job.needs.name]
+            if job.row:
+                row, result, wall, cpu = run_mutants.run(job.row, args.mutant_root, 2)
+                passed, line = grader.line(row, result, wall, cpu)
+                with lock:
+                    mutant_passes.append(passed)
+                    mutant_cpu[0] += cpu
+                    print(line, flush=True)
+                    finished.add(job.name)
+                    lock.notify_all()
+                continue
             if job.is_build:
                 passed, reason, secs, log = build(job.name, args.log_dir)
             elif made:
@@ -226,6 +274,7 @@ def main():
             with lock:
                 if job.is_build:
                     outcome[job.name] = passed
+                finished.add(job.name)
                 report(job, passed, reason, secs, log)
                 lock.notify_all()
 
@@ -249,7 +298,10 @@ def main():
     if failed and not unexpected:
         print("known failures, listed in %s: %s" % (args.known, " ".join(failed)))
     print("tests: %d passed, %d failed" % (len(results) - len(failed), len(failed)))
-    return 1 if unexpected else 0
+    bad = mutant_passes.count(False)
+    if args.mutants:
+        print(run_mutants.summary(mutants, bad, len(mutant_skips), mutant_cpu[0]))
+    return 1 if unexpected or bad else 0
 
 
 if __name__ == "__main__":

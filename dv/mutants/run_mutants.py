@@ -83,6 +83,90 @@ def apply_and_test(row, root, jobs):
     return result, cpu
 
 
+def select(table, ids, listed_file, known_file, pending_file):
+    """Return the rows to run and the rows left out, each left-out row with its SKIP line, or
+    raise ValueError with a FAIL line."""
+    rows = load(table)
+    wanted = set()
+    for item in ids:
+        first, _, last = item.partition("-")
+        wanted.update(str(i) for i in range(int(first), int(last or first) + 1))
+    if listed_file:
+        listed = [l.split()[0] for l in open(listed_file) if l.strip() and not l.startswith("#")]
+        missing = sorted(set(listed) - {r["id"] for r in rows}, key=int)
+        if missing:
+            raise ValueError("FAIL: rows %s of %s are not in the table"
+                             % (" ".join(missing), listed_file))
+        wanted.update(listed)
+    if ids or listed_file:
+        rows = [r for r in rows if r["id"] in wanted]
+    if not rows:
+        raise ValueError("FAIL: no row of the mutant table is selected")
+
+    # a test that fails unmutated cannot kill a row, so its rows are reported and left out
+    known = read_known(known_file) if known_file else {}
+    skips = ["SKIP: mutant %s %s:%s not run, its test %s is a listed known failure"
+             % (r["id"], r["file"], r["line"], r["test"]) for r in rows if r["test"] in known]
+    rows = [r for r in rows if r["test"] not in known]
+
+    # rows not yet run, or surviving without a test, are named with their reason and not run
+    pending = {}
+    if pending_file:
+        for line in open(pending_file):
+            if line.strip() and not line.startswith("#"):
+                first, _, reason = line.strip().partition(" ")
+                bounds = first.partition("-")
+                for i in range(int(bounds[0]), int(bounds[2] or bounds[0]) + 1):
+                    pending[str(i)] = reason
+    skips += ["SKIP: mutant %s %s:%s not run: %s" % (r["id"], r["file"], r["line"],
+                                                      pending[r["id"]])
+              for r in rows if r["id"] in pending]
+    rows = [r for r in rows if r["id"] not in pending]
+    return rows, skips
+
+
+class Grader:
+    """Pass or fail of a row's result, with the waivers and equivalence proofs of its table."""
+
+    def __init__(self, table):
+        folder = os.path.dirname(table)
+        self.waived = set()
+        waiver_file = os.path.join(folder, "waivers.txt")
+        if os.path.exists(waiver_file):
+            self.waived = {l.split()[0] for l in open(waiver_file)
+                           if l.strip() and not l.startswith("#")}
+        # a survivor that a tool proof shows equivalent passes; the proofs are make targets
+        self.proved = {}
+        proof_file = os.path.join(folder, "equivalent.txt")
+        if os.path.exists(proof_file):
+            self.proved = {l.split()[0]: l.split()[1] for l in open(proof_file)
+                           if l.strip() and not l.startswith("#")}
+
+    def line(self, row, result, secs, cpu):
+        """Return whether the row passes and its report line."""
+        ok = result == "KILLED" or (result == "SURVIVED" and
+                                    (row["id"] in self.waived or row["id"] in self.proved))
+        if result == "SURVIVED" and row["id"] in self.proved:
+            result += ", proved equivalent by make " + self.proved[row["id"]]
+        elif result == "SURVIVED" and row["id"] in self.waived:
+            result += ", waived"
+        return ok, "%s: mutant %s %s:%s %s (%s, %.0f s, %.0f CPU s)" % (
+            "PASS" if ok else "FAIL", row["id"], row["file"], row["line"], result, row["test"],
+            secs, cpu)
+
+
+def summary(rows, bad, skipped, total):
+    return "mutants: %d passed, %d failed, %d not run, %.0f CPU s" % (len(rows) - bad, bad,
+                                                                    skipped, total)
+
+
+def use_tree_cache():
+    # Every copy compiles through the tree's own compile cache, so a row builds only the C++
+    # files that its changed line alters and spends most of its time in one-thread verilation
+    # and simulation. One row per job therefore keeps the cores busy.
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
@@ -95,62 +179,17 @@ def main():
                         help="run only these rows, each an id or a range such as 74-85")
     parser.add_argument("--list", help="run only the rows whose ids start the lines of this file")
     args = parser.parse_args()
-    rows = load(args.table)
-    wanted = set()
-    for item in args.ids:
-        first, _, last = item.partition("-")
-        wanted.update(str(i) for i in range(int(first), int(last or first) + 1))
-    if args.list:
-        listed = [l.split()[0] for l in open(args.list) if l.strip() and not l.startswith("#")]
-        missing = sorted(set(listed) - {r["id"] for r in rows}, key=int)
-        if missing:
-            print("FAIL: rows %s of %s are not in the table" % (" ".join(missing), args.list))
-            return 1
-        wanted.update(listed)
-    if args.ids or args.list:
-        rows = [r for r in rows if r["id"] in wanted]
-    if not rows:
-        print("FAIL: no row of the mutant table is selected")
+    try:
+        rows, skips = select(args.table, args.ids, args.list, args.known, args.pending)
+    except ValueError as error:
+        print(error)
         return 1
-    waived = set()
-    waiver_file = os.path.join(os.path.dirname(args.table), "waivers.txt")
-    if os.path.exists(waiver_file):
-        waived = {l.split()[0] for l in open(waiver_file) if l.strip() and not l.startswith("#")}
-    # a survivor that a tool proof shows equivalent passes; the proofs are make targets of their own
-    proved = {}
-    proof_file = os.path.join(os.path.dirname(args.table), "equivalent.txt")
-    if os.path.exists(proof_file):
-        proved = {l.split()[0]: l.split()[1] for l in open(proof_file)
-                  if l.strip() and not l.startswith("#")}
+    for line in skips:
+        print(line, flush=True)
+    grader = Grader(args.table)
     os.makedirs(args.root, exist_ok=True)
+    use_tree_cache()
 
-    # a test that fails unmutated cannot kill a row, so its rows are reported and left out
-    known = read_known(args.known) if args.known else {}
-    for row in [r for r in rows if r["test"] in known]:
-        print("SKIP: mutant %s %s:%s not run, its test %s is a listed known failure"
-              % (row["id"], row["file"], row["line"], row["test"]), flush=True)
-    skipped = sum(1 for r in rows if r["test"] in known)
-    rows = [r for r in rows if r["test"] not in known]
-
-    # rows not yet run, or surviving without a test, are named with their reason and not run
-    pending = {}
-    if args.pending:
-        for line in open(args.pending):
-            if line.strip() and not line.startswith("#"):
-                first, _, reason = line.strip().partition(" ")
-                ids = first.partition("-")
-                for i in range(int(ids[0]), int(ids[2] or ids[0]) + 1):
-                    pending[str(i)] = reason
-    for row in [r for r in rows if r["id"] in pending]:
-        print("SKIP: mutant %s %s:%s not run: %s" % (row["id"], row["file"], row["line"],
-                                                    pending[row["id"]]), flush=True)
-    skipped += sum(1 for r in rows if r["id"] in pending)
-    rows = [r for r in rows if r["id"] not in pending]
-
-    # Every copy compiles through the tree's own compile cache, so a row builds only the C++
-    # files that its changed line alters and spends most of its time in one-thread verilation
-    # and simulation. One row per job therefore keeps the cores busy.
-    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
     # rows on the longest tests start first, so that no long row is left to run alone at the end
     durations = read_durations(args.durations)
     order = sorted(rows, key=lambda r: -durations.get(r["test"], 0.0))
@@ -159,18 +198,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
         for row, result, secs, cpu in pool.map(lambda r: run(r, args.root, 2), order):
             total += cpu
-            ok = result == "KILLED" or (result == "SURVIVED" and
-                                        (row["id"] in waived or row["id"] in proved))
-            if result == "SURVIVED" and row["id"] in proved:
-                result += ", proved equivalent by make " + proved[row["id"]]
-            elif result == "SURVIVED" and row["id"] in waived:
-                result += ", waived"
+            ok, line = grader.line(row, result, secs, cpu)
             bad += 0 if ok else 1
-            print("%s: mutant %s %s:%s %s (%s, %.0f s, %.0f CPU s)" % (
-                "PASS" if ok else "FAIL", row["id"], row["file"], row["line"], result,
-                row["test"], secs, cpu), flush=True)
-    print("mutants: %d passed, %d failed, %d not run, %.0f CPU s" % (len(rows) - bad, bad,
-                                                                   skipped, total))
+            print(line, flush=True)
+    print(summary(rows, bad, len(skips), total))
     return 1 if bad else 0
 
 

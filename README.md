@@ -104,7 +104,9 @@ tree, rows on the longest tests first; a row whose test is listed in `dv/known_f
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
 util-linux (apt) and NumPy and galois (pip); it fails when Verilator, slang or Yosys is missing.
 It makes `lint`, `elab` and `formal` in one make call on all `JOBS`, because their targets are
-independent single-thread runs, and then `test` and `mutants`.
+independent single-thread runs, and then `test` and `mutants` together as `make test-mutants`,
+whose runner starts a mutant row once its test has finished and no test is ready, so the rows
+fill the cores that the last tests leave idle.
 
 The large build's top-level bench, its tests and `test-t1-large` (which takes the engine's
 objects from the compile cache that this bench fills) run in `make test-large`, outside `make ci`,
