@@ -12,7 +12,9 @@ VERILATOR ?= verilator
 SIM_CXX_OPT ?= -O1
 VFLAGS_SIM = --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
   -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 4 \
-  $(SIM_COV_VFLAGS)
+  $(if $(filter -O0,$(SIM_CXX_OPT)),$(SIM_PCH_SHARE)) $(SIM_COV_VFLAGS)
+# at -O0 the fast and slow files are compiled alike and share one precompiled header
+SIM_PCH_SHARE = -MAKEFLAGS OPT_FAST= -MAKEFLAGS --file=$(abspath dv/unit/sim_cxx.mk)
 # make coverage-unit sets the line coverage flag
 SIM_COV_VFLAGS ?=
 

@@ -145,7 +145,8 @@ coverage-unit` does the same for the unit benches.
 Unit benches whose run is short against their C++ compile (`unit-lib-*`, `unit-job-*`,
 `unit-axi-*`, `unit-regs-*`, `unit-code-table-*`, `test-oc-*`, `unit-log-large` and
 `test-seq-large`) are compiled at -O0, the other
-unit benches at -O1. The top-level benches compile their evaluation code at -O1 and the rest at
+unit benches at -O1. At -O0 the fast and slow files of a bench take the same flags, so they load
+one precompiled header (`dv/unit/sim_cxx.mk`) instead of two. The top-level benches compile their evaluation code at -O1 and the rest at
 -O0, because -O0 simulated the read path five times slower. Their generated files are split at
 40,000 statements instead of the 5,000 of the unit benches, because every file loads a
 precompiled header of 95 to 130 MB.
