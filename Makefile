@@ -12,7 +12,9 @@ VERILATOR ?= verilator
 SIM_CXX_OPT ?= -O1
 VFLAGS_SIM = --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 -j 2 \
   -CFLAGS $(SIM_CXX_OPT) --output-split 5000 --output-split-cfuncs 1000 --output-groups 4 \
-  $(SIM_COV_VFLAGS)
+  $(if $(filter -O0,$(SIM_CXX_OPT)),$(SIM_PCH_SHARE)) $(SIM_COV_VFLAGS)
+# at -O0 the fast and slow files are compiled alike and share one precompiled header
+SIM_PCH_SHARE = -MAKEFLAGS OPT_FAST= -MAKEFLAGS --file=$(abspath dv/unit/sim_cxx.mk)
 # make coverage-unit sets the line coverage flag
 SIM_COV_VFLAGS ?=
 
@@ -122,9 +124,15 @@ SMALL_BENCH := --prebuild tb-small-build --after $(filter test-t1-small,$(T1_UNI
 LARGE_BENCH := --prebuild tb-build --after $(filter test-t1-large,$(T1_UNIT_TESTS)) \
   $(TB_LARGE_TESTS)
 
-.PHONY: test-large test-all test-full
+.PHONY: test-large test-all test-full test-mutants
 test:
 	$(call RUN_TESTS,test) --targets $(CI_TARGETS) $(SMALL_BENCH)
+
+# make test and make mutants in one pool, which .ci/run uses: a mutant row takes a core that
+# the last tests leave idle, and starts after its own test so that it reuses the test's objects
+test-mutants:
+	$(call RUN_TESTS,test) --targets $(CI_TARGETS) $(SMALL_BENCH) --mutants dv/mutants/mutants.tsv \
+	  --mutant-list $(MUTANTS_CI_LIST) --mutant-pending dv/mutants/pending.txt
 
 test-large:
 	$(call RUN_TESTS,test-large) $(LARGE_BENCH)

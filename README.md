@@ -104,7 +104,9 @@ tree, rows on the longest tests first; a row whose test is listed in `dv/known_f
 Python 3 with NumPy and galois. `.ci/run` installs, only where missing, ccache, make, g++ and
 util-linux (apt) and NumPy and galois (pip); it fails when Verilator, slang or Yosys is missing.
 It makes `lint`, `elab` and `formal` in one make call on all `JOBS`, because their targets are
-independent single-thread runs, and then `test` and `mutants`.
+independent single-thread runs, and then `test` and `mutants` together as `make test-mutants`,
+whose runner starts a mutant row once its test has finished and no test is ready, so the rows
+fill the cores that the last tests leave idle.
 
 The large build's top-level bench, its tests and `test-t1-large` (which takes the engine's
 objects from the compile cache that this bench fills) run in `make test-large`, outside `make ci`,
@@ -143,7 +145,8 @@ coverage-unit` does the same for the unit benches.
 Unit benches whose run is short against their C++ compile (`unit-lib-*`, `unit-job-*`,
 `unit-axi-*`, `unit-regs-*`, `unit-code-table-*`, `test-oc-*`, `unit-log-large` and
 `test-seq-large`) are compiled at -O0, the other
-unit benches at -O1. The top-level benches compile their evaluation code at -O1 and the rest at
+unit benches at -O1. At -O0 the fast and slow files of a bench take the same flags, so they load
+one precompiled header (`dv/unit/sim_cxx.mk`) instead of two. The top-level benches compile their evaluation code at -O1 and the rest at
 -O0, because -O0 simulated the read path five times slower. Their generated files are split at
 40,000 statements instead of the 5,000 of the unit benches, because every file loads a
 precompiled header of 95 to 130 MB.
