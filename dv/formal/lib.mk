@@ -8,7 +8,7 @@ LIB_WORD_SRC := $(LIB_SECDED_SRC) rtl/lib/cel_secded_word.sv
 # every width of the two builds, which prove-lib-widths checks against the design
 # words of three and four groups take minutes each, so they run outside make formal
 LIB_WORD_SHORT := 8 15 17 20 30 42 65 75 77 125 128
-LIB_WORD_LONG := 168 218 239 240 244 248 256
+LIB_WORD_LONG := 168 218 239 240 245 249 256
 LIB_WORD_WIDTHS := $(LIB_WORD_SHORT) $(LIB_WORD_LONG)
 LIB_CRC_WIDTHS := 128 256
 # the parity wrapper is proved at the small build's 256-bit frame words only, because the wider
