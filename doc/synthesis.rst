@@ -528,11 +528,14 @@ Top level alone, large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make -C syn synth-top-alone TOP_BUILD=large`` times the top with both engines as empty modules
-(speed-script netlist). It has 1,399,951 instances and 146,337 flip-flops, 176,257 µm² of
+(speed-script netlist). It has 1,612,082 instances and 152,110 flip-flops, 198,552 µm² of
 standard cells and 162,985 µm² of macros (280 ``fakeram7_128x64``, 172 ``fakeregfile_128x64``, 4
-``fakeram7_2048x39``). The worst setup slack is −128.5 ps, with 254 failing endpoints and a total
-of −2,484.9 ps. The table gives the larger units one level below ``cel_top``. A unit written with
-a dot was flattened into the top.
+``fakeram7_2048x39``). Synthesis took 2,866 s and the timing run 683 s. The worst setup slack is
+−359.4 ps, and all 903 failing endpoints are reached from ``i_rst_n``. The worst path from a
+flip-flop or a macro has +256.4 ps and the worst from another input +818.1 ps. The hold check at
+the fast corner gives +2.1 ps with ideal clocks. The table gives the larger units one level below
+``cel_top``, with the worst slack of any path that ends in the unit, reset paths included. A unit
+written with a dot was flattened into the top.
 
 .. list-table:: ``cel_top`` with empty engines, large build
    :header-rows: 1
@@ -544,71 +547,77 @@ a dot was flattened into the top.
      - macro area
      - worst setup slack
    * - ``u_err_log``
-     - 255,245
-     - 15,836
-     - 28,001
-     - 562
-     - −128.5
+     - 222,332
+     - 16,356
+     - 26,588.5
+     - 561.8
+     - +10.5
    * - ``u_encoder``
-     - 201,089
+     - 263,460
      - 18,308
-     - 26,459
-     - 28,090
-     - +655.9
+     - 32,624.5
+     - 28,089.6
+     - +393.7
    * - ``u_recovery_seq``
-     - 192,490
-     - 30,624
-     - 25,675
-     - 5,056
-     - −14.0
+     - 207,266
+     - 31,706
+     - 27,572.0
+     - 5,056.1
+     - −359.4
    * - ``u_frame_buf``
-     - 173,949
-     - 15,192
-     - 20,802
-     - 101,123
-     - +805.9
+     - 192,765
+     - 15,241
+     - 22,619.2
+     - 101,122.6
+     - −131.1
    * - ``u_precheck``
-     - 124,102
+     - 172,904
      - 12,435
-     - 16,239
-     - 5,618
-     - +1,010.6
+     - 20,644.7
+     - 5,617.9
+     - +548.3
    * - ``u_out_check.u_syndrome``
-     - 96,824
+     - 147,554
      - 7,408
-     - 12,389
-     - 5,618
-     - +1,177.1
+     - 16,954.2
+     - 5,617.9
+     - +679.1
    * - ``u_job_mgr.u_table``
-     - 68,082
+     - 70,935
      - 8,371
-     - 8,642
-     - 562
-     - +204.6
+     - 8,838.8
+     - 561.8
+     - −146.7
+   * - ``u_job_mgr.u_dispatch``
+     - 55,981
+     - 8,775
+     - 7,523.7
+     - 2,809.0
+     - −170.2
    * - ``u_rl_tracker``
-     - 52,102
+     - 58,494
      - 1,128
-     - 6,059
-     -
-     - +443.4
+     - 6,166.0
+     - -
+     - +503.0
    * - ``u_regs``
-     - 10,834
+     - 10,274
      - 1,839
-     - 1,490
-     -
-     - +614.1
+     - 1,458.1
+     - -
+     - +721.4
    * - ``u_code_table``
-     - 5,763
+     - 6,219
      - 673
-     - 760
-     - 13,548
-     - +707.3
+     - 796.7
+     - 13,547.9
+     - +125.0
    * - logic flattened into ``cel_top``
-     - 6,442
-     - 1,334
-     - 929
-     -
-     - +409.4
+     - 7,042
+     - 1,335
+     - 948.1
+     - -
+     - −62.1
 
 .. list-table:: Modules of ``TOP_DETAIL_UNITS``, large build, top alone
    :header-rows: 1
@@ -618,44 +627,81 @@ a dot was flattened into the top.
      - worst setup slack
    * - slot share ``u_frame_buf/u_slots`` (``HARD_SHARE``)
      - 85
-     - +833.6
+     - −131.1
    * - event unit ``u_recovery_seq/u_events`` (pass-counted GC guard)
-     - 22,187
-     - −14.0
+     - 22,317
+     - +185.1
    * - encoder code copy ``u_encoder/u_colmem``
      - 1,444
-     - +1,214.2
+     - +1,163.7
    * - precheck code copy ``u_precheck/u_code``
      - 1,444
-     - +1,214.2
+     - +956.6
    * - checker code copy ``u_out_check/u_syndrome/u_colmem``
      - 1,444
-     - +1,177.1
+     - +679.1
    * - code table entries ``u_code_table/u_master``
      - 159
-     - +1,398.4
+     - +1,120.1
    * - sequencer context table ``u_recovery_seq/u_ctx_ram``
-     - 705
-     - +710.8
+     - 947
+     - +44.9
    * - sequencer state table ``u_recovery_seq/u_state_ram``
-     - 379
-     - +121.8
+     - 506
+     - +44.9
    * - sequencer hold table ``u_recovery_seq/u_hold_ram``
-     - 108
-     - +105.8
+     - 140
+     - +44.9
 
-Two paths fail. The worst (10 endpoints, down to −128.5 ps) starts at a frame-buffer macro, runs
-through the bank's SECDED decoder and lane into the frame buffer's corrected and uncorrectable
-flags, through ``u_log_buffers`` and the event wiring of ``u_err_log`` (seven levels of fanout
-buffers), and ends at the write data of merge queue 11 in ``u_err_log/u_merge``. The other 244
-failing endpoints (−14.0 ps) are the flip-flops of the pending-read FIFO of channel 3 in the event
-unit of the sequencer. The hold check at the fast corner gives +1.7 ps with ideal clocks.
+The failing paths start at ``i_rst_n``, which arrives 1,005.9 ps into the cycle with the tree
+allowance, and pass through the combinational reset gates of internal handshakes, such as the
+``o_valid`` and ``o_ready`` of ``cel_fifo_ecc``, into the logic behind them. The worst runs
+through the event choice of ``u_recovery_seq/u_events`` into the drop registers of
+``u_recovery_seq/u_slots`` (−359.4 ps); the others end in the job table's done bits, the completion
+queue and the dispatch's job store. Without the allowance the worst is −59.4 ps.
 
-The sequencer in these runs corrected its table words and formed the step in one cycle. Its
-context, state and hold tables now register the corrected words (``OUT_REG`` of
-``cel_sram_secded_1r1w``), so the SECDED correction of the state word and the step's decisions,
-which end at the pending-read FIFO, are in separate cycles. The sequencer's events take one cycle
-more and it still takes one event a cycle. No synthesis run of this version is reported here.
+The small build's top alone (``make -C syn synth-top-alone TOP_BUILD=small``) has 704,479
+instances. Its worst setup slack is −137.5 ps, again on a path from ``i_rst_n`` into the
+sequencer's drop registers. The worst path from a flip-flop or a macro has +304.8 ps and the worst
+from another input +950.0 ps. The hold check gives −1.6 ps at the write data of a frame-buffer
+macro with ideal clocks.
+
+Unit layouts
+~~~~~~~~~~~~
+
+``make pnr`` lays out ``cel_code_table``, ``cel_regs``, ``cel_axi_mgr``, ``cel_chan_port``,
+``cel_fb_bank`` and ``cel_rl_tracker`` one at a time with the stock flow, each from its own
+synthesis of the large build with the parameters of ``syn/pnr.mk``, and ``make pnr
+PNR_UNIT=<unit>`` lays out one. The sign-off run ``syn/pnr_sta.tcl`` reads the routed database and
+its extracted parasitics, propagates the clock and writes the unit's summary, and
+``syn/read_pnr.py`` fails the unit on a negative setup or hold slack at either corner, a router DRC
+violation, an unplaced macro, a signal net without a wire, a driver with loads whose net was not
+extracted, and a driver whose extracted net misses a load. A missing or unreadable figure fails the
+unit as well. ``make gls`` then runs each unit's netlist from X in Icarus and its unit bench in
+Verilator.
+
+.. list-table:: Unit layouts, large build
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - utilization
+     - setup WC
+     - hold BC
+     - setup BC
+     - hold WC
+     - DRC, unrouted, open
+   * - ``cel_code_table``
+     - 5,729 and 4 macros
+     - 65.5 %
+     - +141.3
+     - +20.5
+     - +834.4
+     - +21.9
+     - 0, 0, 0
+
+The code table's layout took 3,097 s on two threads. Its routed netlist passes
+``unit-code-table-large`` and leaves reset from X with its seven control outputs known.
 
 Timing structure
 ----------------
