@@ -217,6 +217,8 @@ task automatic test_err_attribution();
     log_expect(LOG_BUS_ERROR, 0, 0, job, 0);
     attr_mark = cycle;
     log_read_alone(job);
+    // the drain ends when the entry is in the ring, which can be a few cycles before its response
+    for (int c = 0; c < 1000 && (attr_irq_at == 0 || attr_cpl_at == 0); c++) @(posedge clk);
     $display("error attribution: isolated end written to the log in cycle %0d, completion answered in cycle %0d",
              attr_irq_at, attr_cpl_at);
     if (attr_irq_at == 0 || attr_cpl_at == 0)
