@@ -157,16 +157,13 @@ engine instance, and the tier-1 unit bench is built from the same sources after 
 bench and takes the engine's objects from the compile cache. The RAM fault hook keeps its registry
 in C (`dv/tb/cel_tb_ram_fault.cpp`), so that hooks inside the engine block and the bench share it.
 
-Measured times of `.ci/run`:
-
-| run | lint | elab | test | mutants | total |
-| --- | --- | --- | --- | --- | --- |
-| 6 cores (`taskset -c 0-5`, `JOBS=6`, `CI=true`, empty HOME, cold compile cache, clean clone of this release's final RTL). Its mutants stage was stopped because 13 rows did not match their moved lines; after the table was corrected the stage ran again in the same clone at `JOBS=8`, beside `make test-large` | 133 s | 141 s | 1,373 s, of which 993 s building the small bench; every target passed | 1,176 s (the rerun) | not measured as one run |
-| 2 cores (`taskset -c 6,7`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release with `make test` as it stands, before the merges of the slot share, the RAM ECC, error-log, tracker and code-switch test changes, so without the small build's short tracker run). Other builds ran on cores 0 to 5, kept off cores 6 and 7 | 195 s | 233 s | 2,490 s, of which 1,765 s building the small bench beside the model and unit tests; 78 targets, the 3 failures listed | 1,504 s, 84 rows, each killed, proved equivalent or waived | 4,424 s |
-| 4 cores (`taskset -c 0-3`, `JOBS=4`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before the fixes of the error log, the sequencer's and tier 2's ECC, the tier-1 edge reads and the RAM tests). Other builds ran on the remaining four cores | 203 s | 222 s | 6,553 s, ended by the failure of `tb-read-codes` (now listed); `tb-build` took 1,882 s and `tb-small-build` 2,222 s one after the other, `tb-rl-tracker` reached its 2,400 s limit, and the other 108 targets took 16,727 s between them | not reached | 6,978 s |
-| 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, cold compile cache, clean clone of this release before its last merges: the tier-1 binding, the ladder, the tracker and log wiring and SECDED everywhere were in, the later fixes, the per-memory log wiring and the RAM ECC tests were not). Other builds ran on the remaining six cores, kept off cores 0 and 1 | 226 s | 413 s | stopped after about 6,250 s with 40 of its 103 targets done. `tb-build` took 3,442 s and `tb-small-build` 1,855 s beside the unit tests, and `tb-read-ladder` 1,090 s | not reached | over 6,890 s |
-| 2 cores (`taskset -c 0,1`, `JOBS=2`, `CI=true`, empty HOME, clean clone of the previous release before its last commits, which change comments, the two wall-clock limits and the README, nothing else running) | 149 s | 191 s | not finished: stopped after 4,331 s with 18 of 90 targets done. `tb-build` took 2,641 s and `tb-small-build` 1,219 s beside the unit tests, and `test-t1-large` passed the 20-minute limit of that run (now 40 minutes) | not reached | over 4,671 s |
-| 2 cores (`taskset -c 6,7`, `JOBS=2`, empty HOME, clean clone), before the small-build bench, the short runs and `tb-regs`, other builds on the remaining cores | 146 s | 171 s | 4,591 s, of which about 1,490 s waiting for a bench lock held by other builds | 1,625 s | 6,536 s |
+Measured time of `.ci/run` on two cores (`taskset -c 6,7`, `JOBS=2`, `CI=true`, empty HOME, cold
+compile cache, clean clone of this release before its last fix of the `tb-err-attribution` bench,
+the durations table and the documents, with other builds kept on the remaining six cores): 2,888 s
+in all, of which 314 s for lint, elab and the proofs and the rest for the tests and the 30 mutant
+rows. 92 tests passed and 2 failed: `tb-small-ladder-attribution` (a known issue) and
+`tb-small-err-attribution`, whose bench checked a completion's response before it could arrive
+(fixed since, and passing on its own run). All 30 mutant rows were killed.
 
 ## Measured results
 
@@ -237,7 +234,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | More than `JOB_SLOTS` jobs killed behind one stalled dispatch queue head stop descriptor acceptance | a killed job's queue entry stays in its queue until it reaches the head, and each queue holds 2 × `JOB_SLOTS` entries, so once the stale entries behind a head that waits on a stalled encoded-data stream fill that room, a new descriptor waits for room in its queue |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
 | Of the six units that `make pnr` lays out, only `cel_code_table` has been laid out and signed off (results table) | `cel_chan_port` was being routed when this release was made; `cel_regs`, `cel_axi_mgr`, `cel_fb_bank` and `cel_rl_tracker` have not been run. The gate-level checks (`make gls`) have run on the code table's routed netlist only. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
-CI_ROW_PLACEHOLDER
+| CI is far above the ten-minute aim of the requirements | the two-core `.ci/run` takes 2,888 s (above), within the hour but not near ten minutes. The small bench build (655 s), its top-level tests and the unit benches are most of it. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
 | The tracker runs do not pass their logs through the read model, and every die of the benches uses one `LLR_TABLE` | the ladder outcomes of the tracker runs' reads are not checked against the model, and the fixed table is what loses the 180 mV upper pages above |
