@@ -110,7 +110,7 @@ fill the cores that the last tests leave idle.
 
 The large build's top-level bench, its tests and `test-t1-large` (which takes the engine's
 objects from the compile cache that this bench fills) run in `make test-large`, outside `make ci`,
-because that bench alone takes about an hour to build on two cores; `make test-all` runs both
+because that bench alone takes about 1,000 CPU seconds to build (669 s in `make test-all` at `JOBS=3`) and its tests about 7,400 more; `make test-all` runs both
 selections. Each top-level bench is built once per run, before its own tests and while the model
 and unit tests run, and the two benches of `make test-all` build side by side, each under a lock
 of its own folder. The register cases through `cel_top` run on it as `tb-regs` and `tb-small-regs`. Every
