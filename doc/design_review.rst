@@ -5,7 +5,7 @@ The plan was reviewed twice before RTL, by reviewers who saw only the requiremen
 and worked concrete cases through it, and its tracker and tier-1 check network were revised after
 the first tracker and synthesis runs (rows 17 and 18). Each row gives the failing case, its severity, the fix in
 the design, the make targets whose runs show the fix, with what each of them checks for it, and
-the result of those runs on the final RTL.
+the result of those runs on the RTL of this release.
 
 .. list-table:: First review
    :header-rows: 1
@@ -16,7 +16,7 @@ the result of those runs on the final RTL.
      - severity
      - fix
      - test or run
-     - result on the final RTL
+     - result on this release's RTL
    * - 1
      - With one block column per word in the tier-1 channel and decision memories, an eight-slot
        cycle that starts up to five columns stalls, and a pass takes about 140 cycles instead of 55.
@@ -41,7 +41,7 @@ the result of those runs on the final RTL.
        of that code: equal decodes, and
        a completion span within a quarter of what a code-copy reload on every other decoded frame
        would add) and ``tb-read-throughput`` (the top-level rate at a 50 µs sensing time).
-     - all pass in ``make test`` and ``make test-large``; ``tb-read-codes`` 22,348 cycles on one code and alternating, ``tb-read-throughput`` 9.00 GB/s
+     - all pass in ``make test`` and ``make test-large``; ``tb-read-codes`` 23,417 cycles on one code and alternating, ``tb-read-throughput`` 9.06 GB/s
    * - 3
      - Holding a frame slot from request to data through a 50 µs sensing time limits the block to
        about 1.2 GB/s.
@@ -52,7 +52,7 @@ the result of those runs on the final RTL.
        written, never twice and never past the share, and ready is held low while every slot is
        bound, then resumed) and ``tb-read-throughput`` (400 reads at a 50 µs sensing time against
        8.9 GB/s).
-     - all pass in ``make test`` and ``make test-large``; ``tb-read-throughput`` 9.00 GB/s against 8.9 GB/s
+     - all pass in ``make test`` and ``make test-large``; ``tb-read-throughput`` 9.06 GB/s against 8.9 GB/s
    * - 4
      - Jobs waiting for recovery kept their slots, so a weak die filled every slot and stopped
        first reads on all channels.
@@ -67,7 +67,7 @@ the result of those runs on the final RTL.
        guard counted in passes, for ``GC_GUARD`` 1 and 3) and ``unit-fb-large``, ``unit-fb-small``
        (a channel at its ``HARD_SHARE`` waits while slots are free, and another channel still
        binds).
-     - all pass in ``make test`` and ``make test-large``; host reads up to 7,101 cycles beside the weak die against 15,050 (large) and 35,925 against 40,034 (small), every recovery slot seen held with a queue behind it
+     - all pass in ``make test`` and ``make test-large``; host reads up to 7,232 cycles beside the weak die against 15,084 (large) and 34,710 against 40,174 (small), every recovery slot seen held with a queue behind it
    * - 5
      - A channel that stops returning data could neither time its jobs out nor keep them off
        the other channels.
@@ -120,7 +120,7 @@ the result of those runs on the final RTL.
        ``tb-small-rl-tracker-full`` read drifted pages of all three page types on every die of a
        channel at four retention levels against 95% of counted reads within one step of the best
        level, with every rung-0 offset as the tracker model predicts.
-     - ``rl-tracker-drift`` 98.8%, ``tb-small-rl-tracker`` and ``unit-trk-*`` pass; ``tb-rl-tracker-full`` 98.9% (on the previous release's tracker); ``tb-rl-tracker`` 15 of 16 reads, a listed known failure
+     - ``rl-tracker-drift`` 98.8%, ``tb-small-rl-tracker`` and ``unit-trk-*`` pass; ``tb-rl-tracker-full`` 98.9% (on the previous release's tracker); ``tb-rl-tracker`` 64 of 64 reads
    * - 10
      - Retry offsets taken from the live tracker value could repeat one level and skip another
        when the tracker moved mid-ladder.
@@ -144,7 +144,7 @@ the result of those runs on the final RTL.
      - severity
      - fix
      - test or run
-     - result on the final RTL
+     - result on this release's RTL
    * - 11
      - An abort or timeout posted while the output checker still had writes pending let those
        writes land in a buffer that firmware had already reused for a new write job, whose
@@ -217,7 +217,7 @@ the result of those runs on the final RTL.
        ``unit-trk-small`` (steps, saturation, adoption accepted and refused), ``tb-rl-tracker``,
        ``tb-small-rl-tracker`` and ``tb-small-rl-tracker-full`` (the target with the RTL tracker
        at the top level, every rung-0 offset as the tracker model predicts).
-     - ``rl-tracker-drift`` 98.8% and ``unit-trk-*`` pass; ``tb-rl-tracker-full`` 98.9% with 38 adoptions checked; ``tb-rl-tracker`` 15 of 16 reads, a listed known failure
+     - ``rl-tracker-drift`` 98.8% and ``unit-trk-*`` pass; ``tb-rl-tracker-full`` 98.9% with 38 adoptions checked; ``tb-rl-tracker`` 64 of 64 reads
    * - 18
      - A tier-1 check network from every update source to every block row and from every row to
        every read slot took about 320,000 generic cells at Z = 128. It was most of the engine's
