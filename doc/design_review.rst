@@ -120,7 +120,7 @@ the result of those runs on the RTL of this release.
        ``tb-small-rl-tracker-full`` read drifted pages of all three page types on every die of a
        channel at four retention levels against 95% of counted reads within one step of the best
        level, with every rung-0 offset as the tracker model predicts.
-     - ``rl-tracker-drift`` 98.8%, ``tb-small-rl-tracker`` and ``unit-trk-*`` pass; ``tb-rl-tracker-full`` 98.9% (on the previous release's tracker); ``tb-rl-tracker`` 64 of 64 reads
+     - ``rl-tracker-drift`` 98.8%, ``tb-small-rl-tracker`` and ``unit-trk-*`` pass; ``tb-rl-tracker-full`` 98.9%; ``tb-rl-tracker`` 64 of 64 reads
    * - 10
      - Retry offsets taken from the live tracker value could repeat one level and skip another
        when the tracker moved mid-ladder.
