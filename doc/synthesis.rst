@@ -699,9 +699,18 @@ Verilator.
      - +834.4
      - +21.9
      - 0, 0, 0
+   * - ``cel_chan_port``
+     - 27,429
+     - 52.3 %
+     - +490.2
+     - +50.4
+     - +761.6
+     - +51.5
+     - 0, 0, 0
 
-The code table's layout took 3,097 s on two threads. Its routed netlist passes
-``unit-code-table-large`` and leaves reset from X with its seven control outputs known.
+The layouts took 3,097 s (code table) and 8,546 s (channel port) on two threads. The code table's
+routed netlist passes ``unit-code-table-large`` and leaves reset from X with its seven control
+outputs known. The gate-level checks have not run on the channel port's netlist.
 
 Timing structure
 ----------------

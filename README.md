@@ -193,6 +193,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | +896.2 ps (broadcast input into a row-list address register); 565,519 instances, 84,193 flip-flops, 414 `fakeregfile_128x64` | `make -C syn synth-t2 T2_BUILD=small` |
 | tier-1 code copy, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +183.4 ps, hold +19.1 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_code_copy T1_BUILD=small` |
 | unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +141.3 ps (WC) and +834.4 ps (BC), hold +20.5 ps (BC) and +21.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,729 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
+| unit layout of `cel_chan_port`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +490.2 ps (WC) and +761.6 ps (BC), hold +50.4 ps (BC) and +51.5 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 27,429 instances at 52.3% utilization | `make pnr PNR_UNIT=cel_chan_port` |
 | tier-1 front, back and check network, small build, each alone, slow corner before placement | 0 ps or more at 2,353 ps | +582.2 ps (635,655 instances), +522.0 ps (126,486) and +635.0 ps (119,535) | `make -C syn synth-t1 T1_UNIT=<unit> T1_BUILD=small` |
 | tier-1 variable-node stage, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | −452.5 ps, every failing endpoint on the port-to-port path to `o_edge_wdata` under the two 30 % port budgets; +200.1 ps inside the unit; 701,744 instances | `make -C syn synth-t1 T1_UNIT=cel_t1_vn T1_BUILD=small` |
 | `tb-small-read-weak-die` on seeds 1 to 5: host reads beside the weak die against twice their latency alone plus 2,000 cycles | within the bound | every seed passes; worst margin 3,403 cycles (seed 4: 35,285 against 38,688) | `make tb-small-read-weak-die TB_SEED=<n>` |
@@ -233,7 +234,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | A dropped read on a channel whose stream stops in the middle of another job's plane is released only when that plane ends | the channel port releases no entry while a queued word waits for its plane's report, so that no release falls between the words of a plane and their report. The bound of the interface chapter counts only a plane of the dropped job itself |
 | More than `JOB_SLOTS` jobs killed behind one stalled dispatch queue head stop descriptor acceptance | a killed job's queue entry stays in its queue until it reaches the head, and each queue holds 2 × `JOB_SLOTS` entries, so once the stale entries behind a head that waits on a stalled encoded-data stream fill that room, a new descriptor waits for room in its queue |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
-| Of the six units that `make pnr` lays out, only `cel_code_table` has been laid out and signed off (results table) | `cel_chan_port` was being routed when this release was made; `cel_regs`, `cel_axi_mgr`, `cel_fb_bank` and `cel_rl_tracker` have not been run. The gate-level checks (`make gls`) have run on the code table's routed netlist only. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
+| Of the six units that `make pnr` lays out, only `cel_code_table` and `cel_chan_port` have been laid out and signed off (results table) | `cel_regs`, `cel_axi_mgr`, `cel_fb_bank` and `cel_rl_tracker` have not been run. The gate-level checks (`make gls`) have run on the code table's routed netlist only. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
 | CI is far above the ten-minute aim of the requirements | the two-core `.ci/run` takes 2,888 s (above), within the hour but not near ten minutes. The small bench build (655 s), its top-level tests and the unit benches are most of it. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
