@@ -70,6 +70,13 @@ The small list adds ``+define+CEL_SMALL``.
      - error log window, read-job and write-job handshakes, results between the sequencer and the
        job manager, the event sources listed below, tag lookup in the job manager
 
+Every unit resets its control state synchronously with ``i_rst_n``. Handshakes between units are
+not gated by the reset. A valid or pulse output comes from a reset register, or passes on the
+valid of another unit, so it is low from the first rising edge of ``i_clk`` with ``i_rst_n`` low.
+A ready output can be high in reset, and no transfer takes place there because every valid is
+low. Only the ready outputs at the block's ports are gated with ``i_rst_n``, as the interface
+chapter requires, which keeps the reset input out of the paths between units.
+
 Every unit that keeps its own copy of the codes acknowledges the broadcast on its own bit of
 ``i_bcast_ack``, and a code is enabled only after every bit has acknowledged its commit.
 
@@ -335,8 +342,8 @@ The following rules are not spelled out in the interface chapter:
 - An ``i_irq_events`` pulse and a write-one-to-clear of the same bit in one cycle leave the bit set.
 - ``ABORT_CHAN`` pulses ``o_abort.abort_chan`` on every write, with the mask as written.
   ``FLUSH`` and ``CHAN_RESET`` pulse only for bits written as 1.
-- ``o_pready`` and ``o_irq`` are forced low while ``i_rst_n`` is low, from the first cycle of the
-  reset.
+- ``o_pready`` is forced low while ``i_rst_n`` is low, from the first cycle of the reset.
+  ``o_irq`` comes from the reset status and enable registers.
 
 Code table
 ----------
@@ -584,7 +591,6 @@ encoder's result, from the scanner, or from a read result that the sequencer ret
 ``ABORTED``, whose rung it carries (0 for the others). ``o_end_write`` is 1 when the ended job is
 a write job, also for a job that was never handed on. ``o_log_tag`` is the tag of slot
 ``i_log_slot``, read combinationally from the tag flops for the error log.
-Every ready output of the job manager is low while ``i_rst_n`` is low.
 
 Accepted jobs wait in two queues in acceptance order, one for write jobs and one for read jobs, so
 that a read path that takes nothing never holds back write jobs. A job is presented from a register
@@ -734,7 +740,7 @@ Every client array is packed, indexed by client. The rules below hold at the cli
   ``i_wr_resp_ready``. ``o_wr_resp_decerr`` is set when the first of those answers was DECERR.
   EXOKAY counts as OKAY on both sides.
 - ``AxSIZE`` is the bus width, ``AxCACHE`` 0011, ``AxPROT`` 000 and ``AxLOCK`` 0.
-- Every ready output, ``RREADY`` and ``BREADY`` included, is low while ``i_rst_n`` is low.
+- ``RREADY`` and ``BREADY`` are low while ``i_rst_n`` is low.
 
 Encoder
 -------
@@ -814,7 +820,6 @@ The following rules hold at the ports.
 
 - ``o_job_ready`` is high when one of the two contexts of ``i_job.channel`` is free. Jobs are
   taken in order, so a job for a channel with two sectors in flight holds back the jobs behind it.
-  ``o_job_ready`` is low while ``i_rst_n`` is low.
 - The job's code must be enabled, and its broadcast must have been acknowledged, when the job is
   presented. The dimensions, a and r_mid are copied into the context at acceptance.
 - Every frame reads its 128 data words with one request at ``data_addr`` + 2048·f (small build)
@@ -1059,7 +1064,7 @@ touching the entries. The two-entry output queue is not flushed, and the words a
 are still delivered. This is safe because every queued word is followed by the report of its
 plane. The encoded-data side is not affected, so a packet is never cut.
 
-While ``i_rst_n`` is low, every ready and valid output of the port is low.
+While ``i_rst_n`` is low, ``o_rd_tready`` is low.
 
 Encoded data
 ^^^^^^^^^^^^
@@ -1326,8 +1331,7 @@ FIFO
 push. Up to ``FLOP_MAX_BITS`` bits of storage it is built from flops. Above that it stores the
 words in a ``cel_sram_secded_1r1w`` and keeps two output registers ahead of the RAM, so it still
 moves one word per cycle. ``o_ready`` is high while fewer than ``DEPTH`` words are held and depends
-only on state, never on ``i_ready``. ``o_count`` counts every word held. ``o_ready`` and
-``o_valid`` are low while ``i_rst_n`` is low.
+only on state, never on ``i_ready``. ``o_count`` counts every word held.
 
 ``cel_fifo_ecc`` is the same FIFO with the flags of each word read from the RAM, which are kept
 with it in the output registers. ``o_corrected`` and ``o_uncorrectable`` describe the head word
@@ -1749,8 +1753,7 @@ same cycle.
      - pulses per read stream, indexed by ``FB_STREAM_PC``, ``FB_STREAM_CHECK``,
        ``FB_STREAM_SOFT`` and ``FB_STREAM_T1`` + engine, with the slot of the word read
 
-While ``i_rst_n`` is low, every ready and valid output is low. The reset frees every hard-read
-slot and forgets every stream. The banks are not reset, so a word that has never been written
+The reset frees every hard-read slot and forgets every stream. The banks are not reset, so a word that has never been written
 reads as random data with random ECC events.
 
 Writes and binding
@@ -2219,8 +2222,7 @@ The following rules hold at the ports.
   cycles after the last write response of its frame and, for a decoded frame, at least eight
   cycles after its last word, once the results before it have been taken. It holds until ``i_result_ready``.
 - Up to four frames are in flight from the first word to the result.
-- In reset the checker takes no word and no response, presents no request, beat or result, and
-  forgets every frame. The dimensions of its code copies are cleared, so every code must be
+- In reset the checker presents no request, beat or result and forgets every frame. The dimensions of its code copies are cleared, so every code must be
   broadcast again before a frame on it is offered.
 
 Drops
@@ -2899,7 +2901,7 @@ handled.
      - frame-buffer slot of each plane report with the job slot, frame and rung it names, one
        cycle after the step, for the frame-buffer events of the log
 
-While ``i_rst_n`` is low, every ready, valid and pulse output is low, and every job is forgotten.
+The reset forgets every job.
 
 Rung 0
 ^^^^^^
@@ -3167,7 +3169,7 @@ again only at it, that the soft data of an exhausted ladder is requested with th
 planes and reaches the checker column by column with ``soft_addr`` and no tier-2 load, that a
 refused soft-data write ends the frame ``BUS_ERROR`` with poison, that each success carries the
 die's epoch, that an aborted job has no tier and a decoded ``OK`` job has one, that each job is
-reported once and that no ready, valid or pulse output is asserted in reset. Each target runs the testbench twice with assertions on, from
+reported once and that no valid or pulse output is asserted in reset after its first edge. Each target runs the testbench twice with assertions on, from
 the random initial state and with the stimulus of seed 5 and of seed 11.
 
 .. list-table:: Recovery sequencer unit tests

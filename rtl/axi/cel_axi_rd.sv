@@ -113,7 +113,7 @@ module cel_axi_rd
 
   // read data routing
   assign o_rready = i_rst_n;
-  assign beat = i_rvalid && i_rst_n;
+  assign beat = i_rvalid && o_rready;
   assign beat_client = CLIENT_W'(i_rid);
 
   for (genvar c = 0; c < NUM_RD; c++) begin : g_pend

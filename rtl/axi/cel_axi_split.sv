@@ -108,7 +108,7 @@ module cel_axi_split
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-      o_req_ready[c] = i_rst_n && !active_r[c];
+      o_req_ready[c] = !active_r[c];
     end
   end
 

@@ -82,7 +82,7 @@ module cel_chan_req
   // off the request path. Requests are far apart compared to a plane, so nothing is lost.
   assign req_take = i_req_valid && o_req_ready;
   assign rreq_issue = rreq_valid_r && i_rreq_ready;
-  assign o_req_ready = i_rst_n && !rreq_valid_r && !i_hold && (32'(count_r) < 32'(i_credits));
+  assign o_req_ready = !rreq_valid_r && !i_hold && (32'(count_r) < 32'(i_credits));
   assign drop_pending = i_drop && (i_drop_slot == rreq_entry_r.slot);
 
   always_comb begin
@@ -159,7 +159,7 @@ module cel_chan_req
     end
   end
 
-  assign o_rreq_valid = i_rst_n && rreq_valid_r;
+  assign o_rreq_valid = rreq_valid_r;
   assign o_rreq_id = next_id_r;
   assign o_rreq_die = rreq_r.die;
   assign o_rreq_page = rreq_r.page;

@@ -107,7 +107,7 @@ module cel_enc_ctx
   assign job_chan = i_job.channel;
   assign free_lo = (state_r[{job_chan, 1'b0}] == CTX_FREE);
   assign free_hi = (state_r[{job_chan, 1'b1}] == CTX_FREE);
-  assign o_job_ready = i_rst_n && (free_lo || free_hi);
+  assign o_job_ready = (free_lo || free_hi);
   assign o_accept = i_job_valid && o_job_ready;
   assign alloc_slot = !free_lo;
   assign alloc_ctx = {job_chan, alloc_slot};

@@ -88,7 +88,7 @@ module cel_fb_rd_lane
   logic                             queue_ready;
   cel_fb_word_t                     arriving;
 
-  assign o_req_ready = i_rst_n && !waiting_r;
+  assign o_req_ready = !waiting_r;
   assign take = i_req_valid && o_req_ready;
   assign payload_cols = (i_req.payload_bits + 16'(Z - 1)) >> Z_W;
 

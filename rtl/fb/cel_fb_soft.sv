@@ -50,7 +50,7 @@ module cel_fb_soft
     end
   end
 
-  assign o_req_ready = i_rst_n && !busy_r && (&i_lane_req_ready);
+  assign o_req_ready = !busy_r && (&i_lane_req_ready);
   assign take = i_req_valid && o_req_ready;
 
   for (genvar p = 0; p < SOFT_PLANES; p++) begin : g_lane_req

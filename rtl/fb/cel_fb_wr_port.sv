@@ -72,7 +72,7 @@ module cel_fb_wr_port
       + PLANE_IDX_W'(i_wr.plane);
 
   // A done takes its cycle, so that no word or binding of the next plane meets it.
-  assign open_word = i_wr_valid && i_rst_n && !i_done_valid && !closed_r;
+  assign open_word = i_wr_valid && !i_done_valid && !closed_r;
   assign in_range = (32'(count_r) < FB_PLANE_WORDS) && plane_ok;
 
   assign o_bind_req = open_word && hard && !bound_r;
@@ -101,7 +101,7 @@ module cel_fb_wr_port
   assign o_wdata = {check, i_wr.data};
 
   // plane done record
-  assign o_done_ready = i_rst_n && done_fifo_ready;
+  assign o_done_ready = done_fifo_ready;
   assign done_take = i_done_valid && o_done_ready;
   assign done_hard = !i_done_target.recovery;
 

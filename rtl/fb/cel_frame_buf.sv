@@ -178,7 +178,7 @@ module cel_frame_buf
     end
   end
 
-  assign o_free_ready = i_rst_n;
+  assign o_free_ready = 1'b1;
 
   cel_fb_slots u_slots (
       .i_clk       (i_clk),
@@ -387,8 +387,8 @@ module cel_frame_buf
     ecc_buffer_r <= ecc_buffer_nxt;
   end
 
-  assign o_ecc_corrected = i_rst_n ? ecc_corrected_r : '0;
-  assign o_ecc_uncorrectable = i_rst_n ? ecc_uncorrectable_r : '0;
+  assign o_ecc_corrected = ecc_corrected_r;
+  assign o_ecc_uncorrectable = ecc_uncorrectable_r;
   assign o_ecc_buffer = ecc_buffer_r;
 
   a_one_free_per_slot :

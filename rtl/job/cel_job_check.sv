@@ -73,7 +73,7 @@ module cel_job_check
   end
 
   // one register stage
-  assign o_ready = i_rst_n && (!valid_r || i_ready);
+  assign o_ready = (!valid_r || i_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -191,7 +191,7 @@ module cel_job_cpl
   assign o_wr_data = data_r;
   assign o_wr_strb = strb_r;
   assign o_wr_dlast = 1'b1;
-  assign o_wr_resp_ready = i_rst_n;
+  assign o_wr_resp_ready = 1'b1;
 
   // Responses come back in order. An error halts the ring, the responses still due are
   // ignored, and the writes are replayed from the failed entry once the ring is enabled again.

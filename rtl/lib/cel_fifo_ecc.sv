@@ -29,8 +29,8 @@ module cel_fifo_ecc #(
 
   assign push = i_valid && o_ready;
   assign pop = o_valid && i_ready;
-  assign o_ready = i_rst_n && (count_r != COUNT_W'(DEPTH));
-  assign o_valid = i_rst_n && has_data;
+  assign o_ready = (count_r != COUNT_W'(DEPTH));
+  assign o_valid = has_data;
   assign o_count = count_r;
 
   always_comb begin

@@ -129,7 +129,7 @@ module cel_oc_dump
     end
   end
 
-  assign o_load_ready = i_rst_n && !flush && (!column_valid_r || finish);
+  assign o_load_ready = !flush && (!column_valid_r || finish);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,7 +153,7 @@ module cel_oc_dump
     end
   end
 
-  assign o_beat_valid = i_rst_n && emit && step;
+  assign o_beat_valid = emit && step;
   assign o_beat = beat;
   assign o_idle = !column_valid_r && !carry_valid_r;
 

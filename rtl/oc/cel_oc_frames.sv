@@ -263,7 +263,7 @@ module cel_oc_frames
     end
   end
 
-  assign o_alloc_ready  = i_rst_n && !valid_r[tail_r];
+  assign o_alloc_ready  = !valid_r[tail_r];
   assign o_alloc_frame  = tail_r;
   assign o_req_open     = valid_r & ~req_done_r;
   assign o_dropped      = dropped_r;
@@ -273,7 +273,7 @@ module cel_oc_frames
   assign o_lookup_slot       = slot_r[i_lookup_frame];
   assign o_lookup_page_frame = wr_ctx_r[i_lookup_frame].frame;
   assign o_lookup_rung       = attempt_r[i_lookup_frame];
-  assign o_result_valid = i_rst_n && result_valid_r;
+  assign o_result_valid = result_valid_r;
   assign o_result       = result_r;
 
   a_alloc_free :

@@ -127,7 +127,7 @@ module cel_oc_input
   assign start_ok = !first || (i_alloc_ready && i_dump_idle && (!dump || (credit_r == '0)));
   assign payload_beat = tag.beat && !dump;
 
-  assign o_word_ready = i_rst_n && start_ok &&
+  assign o_word_ready = start_ok &&
       (dump ? i_dump_ready : (!payload_beat || (credit_r < CREDITS)));
 
   // position and code column of the next word

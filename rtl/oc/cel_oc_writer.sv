@@ -121,7 +121,7 @@ module cel_oc_writer
   // A request is presented only in a cycle in which the client port is ready, so it is never
   // left waiting when its frame is dropped. Requests of a dropped frame are skipped.
   assign skip   = i_dropped[staged_frame_r];
-  assign issue  = i_rst_n && staged_valid_r && !skip && i_wr_req_ready && fate_ready && tag_ready;
+  assign issue  = staged_valid_r && !skip && i_wr_req_ready && fate_ready && tag_ready;
   assign decide = staged_valid_r && fate_ready && (skip || issue);
 
   always_comb begin
@@ -191,7 +191,7 @@ module cel_oc_writer
 
   // Beats of an issued request go out in full, with a zero strobe once their frame is dropped.
   // Beats of a skipped request are discarded.
-  assign send    = i_rst_n && beat_head_valid && fate_valid && fate_issued;
+  assign send    = beat_head_valid && fate_valid && fate_issued;
   assign discard = beat_head_valid && fate_valid && !fate_issued;
   assign beat_pop = (send && i_wr_dready) || discard;
   assign fate_pop = beat_pop && beat_head.req_last;
@@ -233,7 +233,7 @@ module cel_oc_writer
       .o_count(unused_tag_count)
   );
 
-  assign o_wr_resp_ready = i_rst_n;
+  assign o_wr_resp_ready = 1'b1;
   assign resp_take = i_wr_resp_valid && o_wr_resp_ready;
   assign o_resp = resp_take;
   assign o_resp_frame = tag_frame;

@@ -134,8 +134,8 @@ module cel_precheck
   assign job_kb = dims[i_job.code].nb - COL_W'(dims[i_job.code].mb);
   assign job_payload_cols = (i_job.payload_bits + 16'(Z - 1)) >> Z_W;
 
-  assign o_fb_req_valid = i_rst_n && i_job_valid && (32'(count_r) < CTX_DEPTH);
-  assign o_job_ready = i_rst_n && (32'(count_r) < CTX_DEPTH) && i_fb_req_ready;
+  assign o_fb_req_valid = i_job_valid && (32'(count_r) < CTX_DEPTH);
+  assign o_job_ready = (32'(count_r) < CTX_DEPTH) && i_fb_req_ready;
   assign take = i_job_valid && o_job_ready;
 
   always_comb begin
@@ -150,7 +150,7 @@ module cel_precheck
 
   // Only the last word of a frame waits, and only while the previous frame is still being
   // weighed, which a legal frame never meets.
-  assign o_fb_ready = i_rst_n && !(i_fb.last && (closing_r != '0));
+  assign o_fb_ready = !(i_fb.last && (closing_r != '0));
   assign word_take  = i_fb_valid && o_fb_ready;
 
   always_comb begin

@@ -568,7 +568,7 @@ module cel_regs
     irq_status_nxt = irq_status_nxt | i_irq_events;
   end
 
-  assign o_irq = i_rst_n && ((irq_status_r & irq_enable_r) != '0);
+  assign o_irq = ((irq_status_r & irq_enable_r) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

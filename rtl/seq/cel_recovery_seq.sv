@@ -748,7 +748,7 @@ module cel_recovery_seq
         .o_load_last   (o_t1_load_last[e])
     );
 
-    assign o_t1_stop[e] = i_rst_n && t1_stop_r[e];
+    assign o_t1_stop[e] = t1_stop_r[e];
     assign o_t1_stop_slot[e] = drop_out_slot_r;
   end
 
@@ -961,11 +961,11 @@ module cel_recovery_seq
 
   // drop pulses to the channel ports, engines and checker
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
-    assign o_chan_drop[c] = i_rst_n && chan_drop_r[c];
+    assign o_chan_drop[c] = chan_drop_r[c];
     assign o_chan_drop_slot[c] = drop_out_slot_r;
   end
 
-  assign o_oc_drop = i_rst_n && oc_drop_r;
+  assign o_oc_drop = oc_drop_r;
   assign o_oc_drop_slot = drop_out_slot_r;
 
   always_ff @(posedge i_clk) begin

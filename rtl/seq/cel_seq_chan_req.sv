@@ -59,7 +59,7 @@ module cel_seq_chan_req
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     assign out_taken[c] = o_req_valid[c] && i_req_ready[c];
-    assign o_req_valid[c] = i_rst_n && out_valid_r[c];
+    assign o_req_valid[c] = out_valid_r[c];
     assign o_req[c] = out_req_r[c];
     assign o_req_target[c] = out_target_r[c];
 

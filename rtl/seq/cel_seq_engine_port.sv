@@ -94,8 +94,8 @@ module cel_seq_engine_port
   );
 
   // load words pass straight through
-  assign o_load_valid = i_rst_n && i_fb_valid;
-  assign o_fb_ready   = i_rst_n && i_load_ready;
+  assign o_load_valid = i_fb_valid;
+  assign o_fb_ready   = i_load_ready;
   assign o_load_col   = i_fb.col;
   assign o_load_data  = i_fb.data;
   assign o_load_last  = i_fb.last;

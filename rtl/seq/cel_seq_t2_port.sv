@@ -63,13 +63,13 @@ module cel_seq_t2_port
   assign o_held_frame = frame_r;
   assign o_hold_count = hold_r;
 
-  assign o_fb_req_valid = i_rst_n && req_valid_r;
+  assign o_fb_req_valid = req_valid_r;
   assign o_fb_req = req_r;
 
   // load words pass straight through with the held context, dump words go to the checker
-  assign o_load_valid = i_rst_n && loading_r && !dump_r && i_fb_valid;
-  assign o_dump_valid = i_rst_n && loading_r && dump_r && i_fb_valid;
-  assign o_fb_ready = i_rst_n && loading_r && (dump_r ? i_dump_ready : i_load_ready);
+  assign o_load_valid = loading_r && !dump_r && i_fb_valid;
+  assign o_dump_valid = loading_r && dump_r && i_fb_valid;
+  assign o_fb_ready = loading_r && (dump_r ? i_dump_ready : i_load_ready);
   assign o_load_job = job_r;
   assign o_load_word = i_fb;
   assign o_dump = i_fb;
@@ -77,7 +77,7 @@ module cel_seq_t2_port
   assign dump_taken = o_dump_valid && i_dump_ready && i_fb.last;
 
   // a stop is repeated until the result, since the engine ignores it before the first word
-  assign o_stop = i_rst_n && stop_r;
+  assign o_stop = stop_r;
   assign o_stop_slot = job_r.slot;
 
   always_ff @(posedge i_clk) begin

@@ -163,7 +163,7 @@ module cel_t2_frame
   assign tail_mask    = (tail_lanes == '0) ? '0 : ~((Z'(1) << tail_lanes) - Z'(1));
 
   // load, one column a cycle, written the cycle after it is taken
-  assign o_load_ready = i_rst_n && (state_r == ST_IDLE || state_r == ST_LOAD);
+  assign o_load_ready = (state_r == ST_IDLE || state_r == ST_LOAD);
   assign take         = i_load_valid && o_load_ready;
 
   always_ff @(posedge i_clk) begin
