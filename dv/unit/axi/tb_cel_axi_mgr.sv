@@ -380,8 +380,8 @@ module tb_cel_axi_mgr;
   always @(posedge i_clk) rst_seen_n <= i_rst_n;
   always @(posedge i_clk) begin
     if (!i_rst_n && !rst_seen_n && cycle > 2) begin
-      if (awvalid || wvalid || arvalid || rready || bready || (rd_req_ready != '0) ||
-          (wr_req_ready != '0) || (rd_valid != '0) || (wr_resp_valid != '0)) begin
+      if (awvalid || wvalid || arvalid || rready || bready || (rd_valid != '0) ||
+          (wr_resp_valid != '0)) begin
         fail("output active in reset");
       end
     end

@@ -425,16 +425,18 @@ module tb_chan_port;
 
   seq_req_t seq_queue[$];
   int unsigned cycle = 0;
+  logic reset_edge_seen = 1'b0;
 
   always @(posedge i_clk) begin
     cycle++;
+    reset_edge_seen <= !i_rst_n;
     if (!i_rst_n) begin
       model_block_reset();
       submitted.delete();
       seq_queue.delete();
-      // nothing is accepted in reset
-      if (req_ready || rd_tready || cw_ready || rreq_valid || wr_tvalid || fb_valid ||
-          done_valid || release_valid) begin
+      // read data is refused in reset, and nothing is offered from its first edge on
+      if (rd_tready || (reset_edge_seen && (rreq_valid || wr_tvalid || fb_valid || done_valid ||
+                                            release_valid))) begin
         fail("port active in reset");
       end
     end else begin

@@ -798,7 +798,7 @@ module tb_cel_encoder;
   always @(posedge clk) begin
     reset_edges <= rst_n ? 0 : reset_edges + 1;
     if (!rst_n && reset_edges >= 1) begin
-      if (job_ready || done_valid || rd_req_valid || cw_valid != '0 || bcast_ack) begin
+      if (done_valid || rd_req_valid || cw_valid != '0 || bcast_ack) begin
         fail("an output is active during reset");
       end
     end

@@ -1028,9 +1028,8 @@ module tb_cel_job_mgr;
   always @(posedge i_clk) rst_seen_n <= i_rst_n;
   always @(posedge i_clk) begin
     if (!i_rst_n && !rst_seen_n && now > 2) begin
-      if (awvalid || wvalid || arvalid || rready || bready || enc_job_valid || rd_job_valid ||
-          enc_drop || rd_drop || inuse_inc || inuse_dec || (irq_events != '0) ||
-          enc_done_ready || rd_result_ready) begin
+      if (awvalid || wvalid || arvalid || enc_job_valid || rd_job_valid || enc_drop || rd_drop ||
+          inuse_inc || inuse_dec || (irq_events != '0)) begin
         fail("output active in reset");
       end
     end

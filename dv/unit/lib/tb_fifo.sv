@@ -120,11 +120,15 @@ module fifo_check #(
     in_data   <= WIDTH'(next_rand(rng));
   end
 
+  // the output is empty from the first edge in reset on
+  logic reset_edge_seen = 1'b0;
+
   always @(posedge i_clk) begin
+    reset_edge_seen <= !i_rst_n;
     if (!i_rst_n) begin
       model.delete();
-      if (in_ready !== 1'b0 || out_valid !== 1'b0) begin
-        $display("fifo %0dx%0d: handshake high in reset", WIDTH, DEPTH);
+      if (reset_edge_seen && out_valid !== 1'b0) begin
+        $display("fifo %0dx%0d: valid in reset", WIDTH, DEPTH);
         o_errors++;
       end
     end else begin

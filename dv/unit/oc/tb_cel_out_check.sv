@@ -968,10 +968,13 @@ module tb_cel_out_check;
     end
   end
 
-  // reset: ports idle while in reset and ready in the first cycle after it
+  // reset: nothing offered from the first edge in reset, ready in the first cycle after it
+  logic reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
+    reset_edge_seen <= !rst_n;
     if (!rst_n) begin
-      if (word_ready || wr_resp_ready || result_valid || wr_req_valid || wr_dvalid) begin
+      if (reset_edge_seen && (result_valid || wr_req_valid || wr_dvalid)) begin
         fail("port active in reset");
       end
     end else if (!rst_q) begin

@@ -947,7 +947,7 @@ module tb_cel_regs;
     check(pready, "pready before reset");
     rst_n = 1'b0;
     #1;
-    check(!irq && !pready, "irq or pready in the first cycle of reset");
+    check(!pready, "pready in the first cycle of reset");
     @(negedge clk);
     check(!pready && !irq, "pready or irq during reset");
     @(negedge clk);

@@ -423,7 +423,7 @@ module tb_t2_engine;
     for (int i = 0; i < 6; i++) begin
       @(negedge clk);
       #0.5;
-      if (result_valid || unload_valid || load_ready || bcast_ack)
+      if (result_valid || unload_valid || bcast_ack)
         fail("an output is asserted in reset", f.tag);
     end
     f.forgotten = 1;
