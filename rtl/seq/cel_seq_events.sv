@@ -455,9 +455,7 @@ module cel_seq_events
     t2_wait_pop = 1'b0;
     retry_read_pop = '0;
 
-    if (!i_rst_n) begin
-      event_nxt.kind = EV_NONE;
-    end else if (i_drop_valid && i_result_space) begin
+    if (i_drop_valid && i_result_space) begin
       o_take_drop = 1'b1;
       event_nxt.kind = EV_DROP;
       event_nxt.slot = i_drop_slot;
