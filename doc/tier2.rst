@@ -348,8 +348,9 @@ The following rules hold at the ports.
   unload, has no effect.
 - The broadcast writes only the entries and the row lists of the code it names, so a frame on
   another code decodes on. ``BC_CANCEL`` leaves that code's copy undefined.
-- The reset forgets the frame, and every valid and acknowledge output is low from its first edge. The code copy is not cleared by the reset, but its dimensions are, so every code must
-  be broadcast again before a frame on it is loaded.
+- The reset forgets the frame, and every valid and acknowledge output is low from its first
+  edge. The code copy is not cleared by the reset, but its dimensions are, so every code must be
+  broadcast again before a frame on it is loaded.
 
 Pipeline and hazards
 --------------------

@@ -1753,8 +1753,8 @@ same cycle.
      - pulses per read stream, indexed by ``FB_STREAM_PC``, ``FB_STREAM_CHECK``,
        ``FB_STREAM_SOFT`` and ``FB_STREAM_T1`` + engine, with the slot of the word read
 
-The reset frees every hard-read slot and forgets every stream. The banks are not reset, so a word that has never been written
-reads as random data with random ECC events.
+The reset frees every hard-read slot and forgets every stream. The banks are not reset, so a
+word that has never been written reads as random data with random ECC events.
 
 Writes and binding
 ^^^^^^^^^^^^^^^^^^
@@ -2222,8 +2222,9 @@ The following rules hold at the ports.
   cycles after the last write response of its frame and, for a decoded frame, at least eight
   cycles after its last word, once the results before it have been taken. It holds until ``i_result_ready``.
 - Up to four frames are in flight from the first word to the result.
-- In reset the checker presents no request, beat or result and forgets every frame. The dimensions of its code copies are cleared, so every code must be
-  broadcast again before a frame on it is offered.
+- In reset the checker presents no request, beat or result and forgets every frame. The
+  dimensions of its code copies are cleared, so every code must be broadcast again before a
+  frame on it is offered.
 
 Drops
 ^^^^^
@@ -3169,8 +3170,9 @@ again only at it, that the soft data of an exhausted ladder is requested with th
 planes and reaches the checker column by column with ``soft_addr`` and no tier-2 load, that a
 refused soft-data write ends the frame ``BUS_ERROR`` with poison, that each success carries the
 die's epoch, that an aborted job has no tier and a decoded ``OK`` job has one, that each job is
-reported once and that no valid or pulse output is asserted in reset after its first edge. Each target runs the testbench twice with assertions on, from
-the random initial state and with the stimulus of seed 5 and of seed 11.
+reported once and that no valid or pulse output is asserted after the first edge in reset. Each
+target runs the testbench twice with assertions on, from the random initial state and with the
+stimulus of seed 5 and of seed 11.
 
 .. list-table:: Recovery sequencer unit tests
    :header-rows: 1
