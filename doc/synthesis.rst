@@ -90,11 +90,12 @@ The timing run ``syn/sta.tcl`` loads the netlist with the Liberty files of both 
 and ``BC``) and reports the worst setup and hold paths, the total negative slack, the instance
 count and the macro count per type. Every timing run, of a unit, an engine or the top, times the
 paths from ``i_rst_n``: those into the synchronous reset of each flip-flop and those through the
-handshakes that the reset gates. It also reports the worst of them at each corner. ABC buffers the
-reset tree inside each module, but the net of ``i_rst_n`` itself reaches every module of a
-hierarchical run and is buffered only in placement, so the run gives that one net no load, as an
-ideal clock net has none, and charges the tree as 300 ps more input delay on ``i_rst_n`` (five
-buffer levels of fanout 12 at about 45 ps each at the slow corner, and wire). This allowance is an
+four ready outputs at the block's ports that the reset gates (``o_pready``, ``o_axi_rready``,
+``o_axi_bready`` and ``o_rd_tready``). It also reports the worst of them at each corner. ABC
+buffers the reset tree inside each module, but the net of ``i_rst_n`` itself reaches every module
+of a hierarchical run and is buffered only in placement, so the run gives that one net no load,
+as an ideal clock net has none, and charges the tree as 300 ps more input delay on ``i_rst_n``
+(five buffer levels of fanout 12 at about 45 ps each at the slow corner, and wire). This allowance is an
 estimate, not a measured tree. The unit layouts (``make pnr``) time the buffered tree without that
 assumption. Neither the constraint file nor a timing script carries a timing exception. The run
 writes these files to its report folder.
@@ -528,12 +529,13 @@ Top level alone, large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make -C syn synth-top-alone TOP_BUILD=large`` times the top with both engines as empty modules
-(speed-script netlist). It has 1,612,082 instances and 152,110 flip-flops, 198,552 µm² of
+(speed-script netlist). It has 1,616,284 instances and 152,223 flip-flops, 199,336 µm² of
 standard cells and 162,985 µm² of macros (280 ``fakeram7_128x64``, 172 ``fakeregfile_128x64``, 4
-``fakeram7_2048x39``). Synthesis took 2,866 s and the timing run 683 s. The worst setup slack is
-−359.4 ps, and all 903 failing endpoints are reached from ``i_rst_n``. The worst path from a
-flip-flop or a macro has +256.4 ps and the worst from another input +818.1 ps. The hold check at
-the fast corner gives +2.1 ps with ideal clocks. The table gives the larger units one level below
+``fakeram7_2048x39``). Synthesis took 1,676 s and the timing run 271 s. The worst setup slack is
++195.0 ps, from a flip-flop of the recovery wait queue in ``u_recovery_seq`` into the drop
+registers of ``u_recovery_seq/u_slots``. The worst path from ``i_rst_n`` has +455.2 ps and
+ends at ``o_pready``, after the reset arrives 1,005.9 ps into the cycle with the tree allowance.
+The hold check at the fast corner gives +1.8 ps with ideal clocks. The table gives the larger units one level below
 ``cel_top``, with the worst slack of any path that ends in the unit, reset paths included. A unit
 written with a dot was flattened into the top.
 
@@ -547,53 +549,53 @@ written with a dot was flattened into the top.
      - macro area
      - worst setup slack
    * - ``u_err_log``
-     - 222,332
+     - 222,859
      - 16,356
-     - 26,588.5
+     - 26,616.2
      - 561.8
-     - +10.5
+     - +628.2
    * - ``u_encoder``
-     - 263,460
+     - 262,567
      - 18,308
-     - 32,624.5
+     - 32,624.9
      - 28,089.6
-     - +393.7
+     - +647.0
    * - ``u_recovery_seq``
-     - 207,266
+     - 202,082
      - 31,706
-     - 27,572.0
+     - 27,384.3
      - 5,056.1
-     - −359.4
+     - +195.0
    * - ``u_frame_buf``
-     - 192,765
+     - 202,378
      - 15,241
-     - 22,619.2
+     - 23,171.9
      - 101,122.6
-     - −131.1
+     - +664.8
    * - ``u_precheck``
-     - 172,904
+     - 172,163
      - 12,435
-     - 20,644.7
+     - 20,677.2
      - 5,617.9
-     - +548.3
+     - +601.3
    * - ``u_out_check.u_syndrome``
-     - 147,554
+     - 146,974
      - 7,408
-     - 16,954.2
+     - 16,996.7
      - 5,617.9
-     - +679.1
+     - +1,057.0
    * - ``u_job_mgr.u_table``
-     - 70,935
+     - 71,032
      - 8,371
-     - 8,838.8
+     - 8,841.0
      - 561.8
-     - −146.7
+     - +324.3
    * - ``u_job_mgr.u_dispatch``
-     - 55,981
+     - 56,427
      - 8,775
-     - 7,523.7
+     - 7,578.1
      - 2,809.0
-     - −170.2
+     - +387.2
    * - ``u_rl_tracker``
      - 58,494
      - 1,128
@@ -601,23 +603,23 @@ written with a dot was flattened into the top.
      - -
      - +503.0
    * - ``u_regs``
-     - 10,274
+     - 9,691
      - 1,839
-     - 1,458.1
+     - 1,471.0
      - -
-     - +721.4
+     - +1,030.4
    * - ``u_code_table``
-     - 6,219
+     - 6,047
      - 673
-     - 796.7
+     - 781.3
      - 13,547.9
-     - +125.0
+     - +762.3
    * - logic flattened into ``cel_top``
-     - 7,042
+     - 7,021
      - 1,335
-     - 948.1
+     - 951.4
      - -
-     - −62.1
+     - +410.6
 
 .. list-table:: Modules of ``TOP_DETAIL_UNITS``, large build, top alone
    :header-rows: 1
@@ -627,44 +629,37 @@ written with a dot was flattened into the top.
      - worst setup slack
    * - slot share ``u_frame_buf/u_slots`` (``HARD_SHARE``)
      - 85
-     - −131.1
+     - +664.8
    * - event unit ``u_recovery_seq/u_events`` (pass-counted GC guard)
      - 22,317
-     - +185.1
+     - +628.6
    * - encoder code copy ``u_encoder/u_colmem``
      - 1,444
      - +1,163.7
    * - precheck code copy ``u_precheck/u_code``
      - 1,444
-     - +956.6
+     - +1,167.7
    * - checker code copy ``u_out_check/u_syndrome/u_colmem``
      - 1,444
-     - +679.1
+     - +1,163.7
    * - code table entries ``u_code_table/u_master``
      - 159
-     - +1,120.1
+     - +1,111.5
    * - sequencer context table ``u_recovery_seq/u_ctx_ram``
      - 947
-     - +44.9
+     - +700.7
    * - sequencer state table ``u_recovery_seq/u_state_ram``
      - 506
-     - +44.9
+     - +415.2
    * - sequencer hold table ``u_recovery_seq/u_hold_ram``
      - 140
-     - +44.9
+     - +483.0
 
-The failing paths start at ``i_rst_n``, which arrives 1,005.9 ps into the cycle with the tree
-allowance, and pass through the combinational reset gates of internal handshakes, such as the
-``o_valid`` and ``o_ready`` of ``cel_fifo_ecc``, into the logic behind them. The worst runs
-through the event choice of ``u_recovery_seq/u_events`` into the drop registers of
-``u_recovery_seq/u_slots`` (−359.4 ps); the others end in the job table's done bits, the completion
-queue and the dispatch's job store. Without the allowance the worst is −59.4 ps.
-
-The small build's top alone (``make -C syn synth-top-alone TOP_BUILD=small``) has 704,479
-instances. Its worst setup slack is −137.5 ps, again on a path from ``i_rst_n`` into the
-sequencer's drop registers. The worst path from a flip-flop or a macro has +304.8 ps and the worst
-from another input +950.0 ps. The hold check gives −1.6 ps at the write data of a frame-buffer
-macro with ideal clocks.
+The small build's top alone (``make -C syn synth-top-alone TOP_BUILD=small``) has 699,704
+instances. Synthesis took 646 s and the timing run 135 s. Its worst setup slack is +324.2 ps, on
+a path from the sequencer's event register into its hold table. The worst path from ``i_rst_n``
+has +437.1 ps and ends at ``o_pready``. The hold check gives −1.6 ps at the write data of a
+frame-buffer macro with ideal clocks.
 
 Unit layouts
 ~~~~~~~~~~~~

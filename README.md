@@ -188,8 +188,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 | deliberate test bugs caught | every row of the mutant table | of 200 rows: 182 killed, 9 proved equivalent (31, 49, 65, 76, 95, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`) and 7 surviving (106, 109, 134, 142, 172, 186 and 187, known issue). Rows 69, 157 and 168, whose lines this release changed, and the new row 205 ran on this release's RTL, the 30 rows of `make mutants` in its `.ci/run`, and the other rows on earlier RTL; the whole table has not run on this release's RTL | `make mutants`, `make mutants-all`, `make mutant-proofs` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
-| `cel_top` with empty engines, large build, slow corner before placement, ABC's speed script, reset paths timed with a 300 ps allowance for the reset tree | 0 ps or more at 2,353 ps | −359.4 ps on paths from `i_rst_n` (903 failing endpoints, every one reached from the pin through the reset gates of internal handshakes, known issue); paths from flip-flops and macros +256.4 ps, from the other inputs +818.1 ps; hold +2.1 ps; 1,612,082 instances | `make -C syn synth-top-alone TOP_BUILD=large` |
-| `cel_top` with empty engines, small build, as above | 0 ps or more at 2,353 ps | −137.5 ps on paths from `i_rst_n` (known issue); paths from flip-flops and macros +304.8 ps, from the other inputs +950.0 ps; hold −1.6 ps at a frame-buffer macro's write data with ideal clocks; 704,479 instances | `make -C syn synth-top-alone TOP_BUILD=small` |
+| `cel_top` with empty engines, large build, slow corner before placement, ABC's speed script, reset paths timed with a 300 ps allowance for the reset tree | 0 ps or more at 2,353 ps | +195.0 ps (recovery wait queue into the sequencer's drop registers); paths from `i_rst_n` +455.2 ps; hold +1.8 ps with ideal clocks; 1,616,284 instances | `make -C syn synth-top-alone TOP_BUILD=large` |
+| `cel_top` with empty engines, small build, as above | 0 ps or more at 2,353 ps | +324.2 ps (sequencer event register into its hold table); paths from `i_rst_n` +437.1 ps; hold −1.6 ps at a frame-buffer macro's write data with ideal clocks; 699,704 instances | `make -C syn synth-top-alone TOP_BUILD=small` |
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | +896.2 ps (broadcast input into a row-list address register); 565,519 instances, 84,193 flip-flops, 414 `fakeregfile_128x64` | `make -C syn synth-t2 T2_BUILD=small` |
 | tier-1 code copy, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +183.4 ps, hold +19.1 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_code_copy T1_BUILD=small` |
 | unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +141.3 ps (WC) and +834.4 ps (BC), hold +20.5 ps (BC) and +21.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,729 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
@@ -221,7 +221,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| 425 MHz is not met on the reset paths, and the whole design has not been timed with its engines | with empty engines, every path from a flip-flop, a macro or a data input meets 425 MHz in both builds (+256.4 ps large, +304.8 ps small), and the paths from `i_rst_n` miss by 359.4 ps (large) and 137.5 ps (small) under the 300 ps allowance for the reset tree (by 59.4 ps large without it). They run from the pin through combinational reset gates of internal handshakes (for example `o_valid` and `o_ready` of `cel_fifo_ecc`) into the sequencer's event choice and on into its slot and drop registers, the job table and the completion queue. Both sides of these handshakes are reset at the same edge, so the gates can be dropped from internal handshakes and kept on the block's ports; that change is not made. `make synth` links the unit netlists under each engine and times the tops against engine timing models, but it has not run end to end, and paths into and out of an engine are timed against its model, not its gates |
+| The whole design has not been timed with its engines | with empty engines, every path meets 425 MHz in both builds (+195.0 ps large, +324.2 ps small), the paths from `i_rst_n` included under the 300 ps allowance for the reset tree, which is an estimate. `make synth` links the unit netlists under each engine and times the tops against engine timing models, but it has not run end to end, and paths into and out of an engine are timed against its model, not its gates |
 | The large-build tier-2 engine has no synthesis figure | run unit by unit, ABC was killed (status 9, memory) on the flattened `cel_t2_pass2` while the machine was short of memory; two earlier whole-engine attempts did not finish in over two hours; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
