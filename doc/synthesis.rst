@@ -702,10 +702,20 @@ Verilator.
      - +761.6
      - +51.5
      - 0, 0, 0
+   * - ``cel_regs``
+     - 12,465
+     - 34.3 %
+     - +595.7
+     - +44.5
+     - +803.6
+     - +40.9
+     - 0, 0, 0
 
-The layouts took 3,097 s (code table) and 8,546 s (channel port) on two threads. The code table's
-routed netlist passes ``unit-code-table-large`` and leaves reset from X with its seven control
-outputs known. The gate-level checks have not run on the channel port's netlist.
+The layouts took 3,097 s (code table), 8,546 s (channel port) and 3,329 s (register file) on two
+threads. The routed netlists of the code table and the register file pass their unit benches
+(``make gls-code-table`` and ``make gls-regs`` with ``GLS_NETLIST=6_final.v``) and leave reset
+from X with their seven and eight control outputs known. The gate-level checks have not run on
+the channel port's netlist.
 
 Timing structure
 ----------------
