@@ -41,7 +41,7 @@ the result of those runs on the RTL of this release.
        of that code: equal decodes, and
        a completion span within a quarter of what a code-copy reload on every other decoded frame
        would add) and ``tb-read-throughput`` (the top-level rate at a 50 µs sensing time).
-     - all pass in ``make test`` and ``make test-large``; ``tb-read-codes`` 23,417 cycles on one code and alternating, ``tb-read-throughput`` 9.06 GB/s
+     - all pass in ``make test`` and ``make test-large``; ``tb-read-codes`` 22,472 cycles on one code and alternating, ``tb-read-throughput`` 9.06 GB/s
    * - 3
      - Holding a frame slot from request to data through a 50 µs sensing time limits the block to
        about 1.2 GB/s.

@@ -183,7 +183,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,587,248 cycles (3,621 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked), on this release's RTL | `make tb-small-rl-tracker-full` |
 | read-level tracker at the top level, RTL tracker on the NAND model, large build, seed 1: counted reads within one step of the best level, 1,536 drifted reads on every die of four channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.9% (1,013 of 1,024; 252 of 256 at 180 mV and at 240 mV) in 3,838,574 cycles (6,132 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 38 adopted retry offsets checked), on this release's RTL | `make tb-rl-tracker-full` |
 | corrected user data per second at 425 MHz, tR = 50 µs, four channels, bound tier-1 check network | 8.9 GB/s | 9.06 GB/s (299 sectors in 57,434 cycles at a raw BER of 9.68e-4, every one of 800 jobs `OK`; the read model gives 9.41 GB/s over 359 sectors in 66,423 cycles at 9.73e-4), on this release's RTL | `make tb-read-throughput` |
-| span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 23,417 against 23,417 cycles, bound 25,481, on this release's RTL | `make tb-read-codes` |
+| span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,472 against 22,472 cycles, bound 24,536, on this release's RTL | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran on this release's RTL, among them 192 jobs of `tb-small-ram-ecc-sweep-full` with 37 single and 34 double faults placed (191 `OK`, one `ECC_ERROR`), 64 jobs of its short run in `make test` (12 single and 10 double faults, all `OK`) and 384 jobs of `tb-ram-ecc-sweep` with 31 single and 34 double faults placed (380 `OK`, four `ECC_ERROR`), with no miscorrection flag | `make test`, `make test-large`, `make test-full` |
 | deliberate test bugs caught | every row of the mutant table | of 200 rows: 182 killed, 9 proved equivalent (31, 49, 65, 76, 95, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`) and 7 surviving (106, 109, 134, 142, 172, 186 and 187, known issue). Rows 69, 157 and 168, whose lines this release changed, and the new row 205 ran on this release's RTL, the 30 rows of `make mutants` in its `.ci/run`, and the other rows on earlier RTL; the whole table has not run on this release's RTL | `make mutants`, `make mutants-all`, `make mutant-proofs` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
