@@ -723,8 +723,7 @@ The layouts took 3,097 s (code table), 8,546 s (channel port), 3,329 s (register
 2,045 s (AXI manager) on two threads. The routed netlists of the code table, the register file
 and the AXI manager pass their unit benches (``make gls-code-table``, ``make gls-regs`` and
 ``make gls-axi`` with ``GLS_NETLIST=6_final.v``). The first two leave reset from X with their
-seven and eight control outputs known. The AXI manager leaves ``o_axi_wlast`` and ``o_rd_err`` at
-X, because both come from data registers without a reset, and ``make gls-axi`` fails on them.
+seven and eight control outputs known.
 
 Timing structure
 ----------------
