@@ -158,12 +158,10 @@ bench and takes the engine's objects from the compile cache. The RAM fault hook 
 in C (`dv/tb/cel_tb_ram_fault.cpp`), so that hooks inside the engine block and the bench share it.
 
 Measured time of `.ci/run` on two cores (`taskset -c 6,7`, `JOBS=2`, `CI=true`, empty HOME, cold
-compile cache, clean clone of this release before its last fix of the `tb-err-attribution` bench,
-the durations table and the documents, with other builds kept on the remaining six cores): 2,888 s
-in all, of which 314 s for lint, elab and the proofs and the rest for the tests and the 30 mutant
-rows. 92 tests passed and 2 failed: `tb-small-ladder-attribution` (a known issue) and
-`tb-small-err-attribution`, whose bench checked a completion's response before it could arrive
-(fixed since, and passing on its own run). All 30 mutant rows were killed.
+compile cache, clean clone of this release before its last documentation and durations commits,
+with other runs kept on the remaining six cores): 2,679 s in all, of which 283 s for lint, elab
+and the proofs and 2,395 s for the tests and the 30 mutant rows. 93 tests passed and 1 failed,
+`tb-small-ladder-attribution` (a known issue). All 30 mutant rows were killed.
 
 ## Measured results
 
