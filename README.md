@@ -178,11 +178,11 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
-| read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,587,248 cycles (3,621 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked), on this release's RTL | `make tb-small-rl-tracker-full` |
-| read-level tracker at the top level, RTL tracker on the NAND model, large build, seed 1: counted reads within one step of the best level, 1,536 drifted reads on every die of four channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.9% (1,013 of 1,024; 252 of 256 at 180 mV and at 240 mV) in 3,838,574 cycles (6,132 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 38 adopted retry offsets checked), on this release's RTL | `make tb-rl-tracker-full` |
+| read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,587,248 cycles (3,335 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked), on this release's RTL | `make tb-small-rl-tracker-full` |
+| read-level tracker at the top level, RTL tracker on the NAND model, large build, seed 1: counted reads within one step of the best level, 1,536 drifted reads on every die of four channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.9% (1,013 of 1,024; 252 of 256 at 180 mV and at 240 mV) in 3,838,574 cycles (5,782 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 38 adopted retry offsets checked), on this release's RTL | `make tb-rl-tracker-full` |
 | corrected user data per second at 425 MHz, tR = 50 µs, four channels, bound tier-1 check network | 8.9 GB/s | 9.06 GB/s (299 sectors in 57,434 cycles at a raw BER of 9.68e-4, every one of 800 jobs `OK`; the read model gives 9.41 GB/s over 359 sectors in 66,423 cycles at 9.73e-4), on this release's RTL | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,472 against 22,472 cycles, bound 24,536, on this release's RTL | `make tb-read-codes` |
-| silent corruptions | zero | zero in every test that ran on this release's RTL, among them 192 jobs of `tb-small-ram-ecc-sweep-full` with 37 single and 34 double faults placed (191 `OK`, one `ECC_ERROR`), 64 jobs of its short run in `make test` (12 single and 10 double faults, all `OK`) and 384 jobs of `tb-ram-ecc-sweep` with 31 single and 34 double faults placed (380 `OK`, four `ECC_ERROR`), with no miscorrection flag | `make test`, `make test-large`, `make test-full` |
+| silent corruptions | zero | zero in every test that ran on this release's RTL, among them 192 jobs of `tb-small-ram-ecc-sweep-full` with 37 single and 34 double faults placed (191 `OK`, one `ECC_ERROR`), 64 jobs of its short run in `make test` (12 single and 10 double faults, all `OK`) and 384 jobs of `tb-ram-ecc-sweep` with 25 single and 36 double faults placed (all `OK`). One `OK` read of `tb-ram-ecc-sweep` carries the miscorrection flag, which the bench allows once a fault has been placed, and its data were checked exact; neither sweep of the small build raised the flag | `make test`, `make test-large`, `make test-full` |
 | deliberate test bugs caught | every row of the mutant table | of 200 rows: 182 killed, 9 proved equivalent (31, 49, 65, 76, 95, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`) and 7 surviving (106, 109, 134, 142, 172, 186 and 187, known issue). Rows 69, 157 and 168, whose lines this release changed, and the new row 205 ran on this release's RTL, the 30 rows of `make mutants` in its `.ci/run`, and the other rows on earlier RTL; the whole table has not run on this release's RTL | `make mutants`, `make mutants-all`, `make mutant-proofs` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
@@ -235,7 +235,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | More than `JOB_SLOTS` jobs killed behind one stalled dispatch queue head stop descriptor acceptance | a killed job's queue entry stays in its queue until it reaches the head, and each queue holds 2 × `JOB_SLOTS` entries, so once the stale entries behind a head that waits on a stalled encoded-data stream fill that room, a new descriptor waits for room in its queue |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
 | Of the six units that `make pnr` lays out, only `cel_code_table` and `cel_chan_port` have been laid out and signed off (results table) | `cel_regs`, `cel_axi_mgr`, `cel_fb_bank` and `cel_rl_tracker` have not been run. The gate-level checks (`make gls`) have run on the code table's routed netlist only. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
-| CI is far above the ten-minute aim of the requirements | the two-core `.ci/run` takes 2,888 s (above), within the hour but not near ten minutes. The small bench build (655 s), its top-level tests and the unit benches are most of it. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
+| CI is far above the ten-minute aim of the requirements | the two-core `.ci/run` takes 2,679 s (above), within the hour but not near ten minutes. The small bench build (611 s), its top-level tests and the unit benches are most of it. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
 | The tracker runs do not pass their logs through the read model, and every die of the benches uses one `LLR_TABLE` | the ladder outcomes of the tracker runs' reads are not checked against the model, and the fixed table is what loses the 180 mV upper pages above |
