@@ -234,7 +234,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | A dropped read on a channel whose stream stops in the middle of another job's plane is released only when that plane ends | the channel port releases no entry while a queued word waits for its plane's report, so that no release falls between the words of a plane and their report. The bound of the interface chapter counts only a plane of the dropped job itself |
 | More than `JOB_SLOTS` jobs killed behind one stalled dispatch queue head stop descriptor acceptance | a killed job's queue entry stays in its queue until it reaches the head, and each queue holds 2 × `JOB_SLOTS` entries, so once the stale entries behind a head that waits on a stalled encoded-data stream fill that room, a new descriptor waits for room in its queue |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
-| `make pnr` fails on `cel_fb_bank`, and `cel_rl_tracker` has not been signed off | Two layouts of the frame-buffer bank were run. With the constraint file as it stands, the layout stopped in clock-tree synthesis: hold repair on the paths from the input ports into the RAM wrapper's request registers (worst −270.4 ps before repair, −174.5 ps after 3,054 buffers) reached the resizer's buffer limit, and setup repair left −254.6 ps at `o_rd_single`. A second layout counted the bank's port budgets from a parent clock 225 ps after the clock pin (its registers' earliest clock arrival after clock-tree synthesis), which models the parent's flip-flops on the same tree; it routed with 0 DRC violations and 0 unrouted, unextracted and open nets, but has setup −53.8 ps (WC) at `o_rd_single` and hold −33.6 ps (BC) at 64 write-data pins of the macros, whose clock arrives later than that of their request registers (setup BC +531.4 ps, hold WC +81.1 ps; 13,708 instances and 35 macros at 41.5%). On the routed tree the earliest register clock is 154.8 ps, so 225 ps overstates that credit, and that constraint change is not in the repository. The `o_rd_single` path runs from the read row register through the read select and the unregistered SECDED decode, and needs an RTL change. `cel_rl_tracker` (58,494 instances) was not laid out to the end. The `cel_chan_port` figures are from the RTL before this release took the reset gates off its request port, and `make gls` has not run on its netlist. `make gls-axi` fails: the AXI manager's routed netlist passes its unit bench, but leaves reset from X with `o_axi_wlast` and `o_rd_err` unknown, because both come from data registers without a reset and the check counts every one-bit output as a control output. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
+| `make pnr` fails on `cel_fb_bank`, and `cel_rl_tracker` has not been signed off | Two layouts of the frame-buffer bank were run. With the constraint file as it stands, the layout stopped in clock-tree synthesis: hold repair on the paths from the input ports into the RAM wrapper's request registers (worst −270.4 ps before repair, −174.5 ps after 3,054 buffers) reached the resizer's buffer limit, and setup repair left −254.6 ps at `o_rd_single`. A second layout counted the bank's port budgets from a parent clock 225 ps after the clock pin (its registers' earliest clock arrival after clock-tree synthesis), which models the parent's flip-flops on the same tree; it routed with 0 DRC violations and 0 unrouted, unextracted and open nets, but has setup −53.8 ps (WC) at `o_rd_single` and hold −33.6 ps (BC) at 64 write-data pins of the macros, whose clock arrives later than that of their request registers (setup BC +531.4 ps, hold WC +81.1 ps; 13,708 instances and 35 macros at 41.5%). On the routed tree the earliest register clock is 154.8 ps, so 225 ps overstates that credit, and that constraint change is not in the repository. The `o_rd_single` path runs from the read row register through the read select and the unregistered SECDED decode, and needs an RTL change. The layout of `cel_rl_tracker` was stopped in detailed routing, which after 30 minutes had 5,228 violations left in its first pass; after global routing and repair it had +0.4 ps of setup slack (WC, estimated parasitics) and no hold violation. The `cel_chan_port` figures are from the RTL before this release took the reset gates off its request port, and `make gls` has not run on its netlist. `make gls-axi` fails: the AXI manager's routed netlist passes its unit bench, but leaves reset from X with `o_axi_wlast` and `o_rd_err` unknown, because both come from data registers without a reset and the check counts every one-bit output as a control output. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
 | CI is far above the ten-minute aim of the requirements | the two-core `.ci/run` takes 2,679 s (above), within the hour but not near ten minutes. The small bench build (611 s), its top-level tests and the unit benches are most of it. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
