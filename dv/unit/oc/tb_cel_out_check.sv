@@ -174,7 +174,7 @@ module tb_cel_out_check;
   int stall_cycles = 0;
   bit measure = 0;
   bit source_hold = 0;
-  logic rst_q = 1'b0;
+  logic rst_q = 1'b1;
 
   // outcome counts
   int n_success = 0;
@@ -969,12 +969,9 @@ module tb_cel_out_check;
   end
 
   // reset: nothing offered from the first edge in reset, ready in the first cycle after it
-  logic reset_edge_seen = 1'b0;
-
   always @(posedge clk) begin
-    reset_edge_seen <= !rst_n;
     if (!rst_n) begin
-      if (reset_edge_seen && (result_valid || wr_req_valid || wr_dvalid)) begin
+      if (!rst_q && (result_valid || wr_req_valid || wr_dvalid)) begin
         fail("port active in reset");
       end
     end else if (!rst_q) begin
