@@ -563,40 +563,41 @@ is not 0 and of ``soft_addr`` for reads) give ``BAD_DESCRIPTOR``, a code that is
 ``BAD_CODE``, and a payload of more than kb·Z bits gives ``BAD_DESCRIPTOR``. A ``code_id`` of 8
 or more is a field error. ``flags``, the reserved bytes and ``page.frame`` are not checked.
 
-A checked descriptor takes a free slot, one every other cycle at most. A slot is free when it
-has no job, no live entry in a dispatch queue and is not held by the error log
-(``i_slot_draining``). A killed job's entry stops holding the slot in the cycle after the kill,
-wherever it stands in its queue, so the slot is free once the completion is posted and the log's
-hold has ended. The entry stays in its queue until it reaches the head and is dropped there without
-touching the slot. The head is dropped at once unless the slot holds a live job of the queue's
-kind. Otherwise it is taken to the stage, where the position stored with the slot's job differs
-from the entry's, and dropped there. Each queue holds 2 × ``JOB_SLOTS`` entries, and a descriptor
-also waits for room in its queue. The log raises its bit in the cycle in which the post clears the
-slot's busy bit, so the search, which is registered, never sees the slot free in between. An
-assertion checks that no slot is allocated while it is held, and the unit testbench holds every posted slot for 90 cycles and checks
-each ``o_alloc_valid`` against the hold of the acceptance cycle. The code enable is sampled
-again in the acceptance cycle, and ``o_inuse_inc`` is pulsed in that same cycle, so a code that has
-just been disabled turns the job into ``BAD_CODE``. A refused descriptor also takes a slot, which
-only carries its completion and counts in jobs active until it is posted. It is never handed to a
-unit and does not count as in use. An accepted job's tick count is stored with it for the timeout.
-Both the stored job (``u_dispatch.u_jobs``) and the tick count (``u_table.u_stamps``) are kept in
-``cel_sram_secded_1r1w`` RAMs. ``o_ecc_corrected`` and ``o_ecc_uncorrectable`` of
-``cel_job_mgr`` are registered pulses, one per corrected or uncorrectable word of either table.
-``o_entry_ecc_corrected`` and ``o_entry_ecc_failed`` give the same pulses for the stored job alone,
-with the job's slot in ``o_entry_ecc_slot``, and ``o_stamp_ecc_corrected`` and
-``o_stamp_ecc_failed`` give them for the tick counts.
-``o_end_valid`` pulses with ``o_end_slot``, ``o_end_status`` and ``o_end_rung`` one cycle after a
-completion with ``BUS_ERROR``, ``TIMEOUT``, ``ABORTED`` or ``ECC_ERROR`` is queued from the
-encoder's result, from the scanner, or from a read result that the sequencer returned
-``ABORTED``, whose rung it carries (0 for the others). ``o_end_write`` is 1 when the ended job is
-a write job, also for a job that was never handed on. ``o_log_tag`` is the tag of slot
-``i_log_slot``, read combinationally from the tag flops for the error log.
+A checked descriptor takes a free slot, one every other cycle at most, and waits for nothing else. A
+slot is free when it has no job, no entry in a dispatch queue and is not held by the error log
+(``i_slot_draining``). A killed job's entry is unlinked from its queue wherever it stands, at most
+``JOB_SLOTS`` + 1 cycles after the kill, so its slot is free once the entry is unlinked, the
+completion is posted and the log's hold has ended. The log raises its bit in the cycle in which the
+post clears the slot's busy bit, so the search, which is registered, never sees the slot free in
+between. An assertion checks that no slot is allocated while it is held, and the unit testbench
+holds every posted slot for 90 cycles and checks each ``o_alloc_valid`` against the hold of the
+acceptance cycle. The code enable is sampled again in the acceptance cycle, and ``o_inuse_inc`` is
+pulsed in that same cycle, so a code that has just been disabled turns the job into ``BAD_CODE``. A
+refused descriptor also takes a slot, which only carries its completion and counts in jobs active
+until it is posted. It is never handed to a unit and does not count as in use. An accepted job's
+tick count is stored with it for the timeout. Both the stored job (``u_dispatch.u_jobs``) and the
+tick count (``u_table.u_stamps``) are kept in ``cel_sram_secded_1r1w`` RAMs. ``o_ecc_corrected`` and
+``o_ecc_uncorrectable`` of ``cel_job_mgr`` are registered pulses, one per corrected or uncorrectable
+word of either table. ``o_entry_ecc_corrected`` and ``o_entry_ecc_failed`` give the same pulses for
+the stored job alone, with the job's slot in ``o_entry_ecc_slot``, and ``o_stamp_ecc_corrected`` and
+``o_stamp_ecc_failed`` give them for the tick counts. ``o_end_valid`` pulses with ``o_end_slot``,
+``o_end_status`` and ``o_end_rung`` one cycle after a completion with ``BUS_ERROR``, ``TIMEOUT``,
+``ABORTED`` or ``ECC_ERROR`` is queued from the encoder's result, from the scanner, or from a read
+result that the sequencer returned ``ABORTED``, whose rung it carries (0 for the others).
+``o_end_write`` is 1 when the ended job is a write job, also for a job that was never handed on.
+``o_log_tag`` is the tag of slot ``i_log_slot``, read combinationally from the tag flops for the
+error log.
 
 Accepted jobs wait in two queues in acceptance order, one for write jobs and one for read jobs, so
-that a read path that takes nothing never holds back write jobs. A job is presented from a register
-and leaves the job manager on the handshake. ``o_enc_job_valid`` and ``o_rd_job_valid`` can fall
-without a handshake when the presented job is aborted or times out, so a unit must not rely on the
-job staying valid. A dispatch takes two cycles. Write jobs take precedence, and read jobs are
+that a read path that takes nothing never holds back write jobs. Each queue is a doubly linked list
+over the slots, with the next and previous slot of every entry held in flops, so every free slot has
+room in either queue. In one cycle the queues can take a job at a tail, move one head towards its
+unit and unlink one killed entry. Killed entries are found by a registered search over all slots
+that starts after the slot last unlinked, one per cycle, which gives the bound above. A head moves
+on only while its job is live, and a killed head waits for its unlink. A job is presented from a
+register and leaves the job manager on the handshake. ``o_enc_job_valid`` and ``o_rd_job_valid`` can
+fall without a handshake when the presented job is aborted or times out, so a unit must not rely on
+the job staying valid. A dispatch takes two cycles. Write jobs take precedence, and read jobs are
 dispatched in the cycles in which the write stage is busy. ``o_enc_job.meta_len`` is the
 descriptor's sector value.
 
@@ -646,8 +647,8 @@ not full, together with its phase bit, and up to eight entries are written at a 
 written as a one-beat burst to the bus word that holds it, with ``wstrb`` selecting its 16 bytes.
 Entries are retired in ring order on an OKAY response: ``CQ_TAIL`` moves past it, the completion
 posted event is pulsed, the slot is released, and ``o_inuse_dec`` follows one cycle later. A slot
-becomes free again once its completion is posted, its job has no live entry in a dispatch queue and
-the error log no longer holds it.
+becomes free again once its completion is posted, its job has no entry in a dispatch queue and the
+error log no longer holds it.
 
 An error response halts the completion ring and pulses its fatal event. Responses to the writes
 that followed are ignored, and once they have all returned and the ring enable has gone from 0 to

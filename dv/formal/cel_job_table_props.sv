@@ -66,7 +66,7 @@ module cel_job_table_props
       completed_nxt[alloc_slot_r] = 1'b0;
     end
 
-    // dispatch queues, which a killed job leaves at once whatever its place
+    // dispatch queues, which never hand out a killed job, wherever its entry stands
     queued_enc_nxt = queued_enc_nxt & ~killed_r;
     queued_rd_nxt  = queued_rd_nxt & ~killed_r;
     if (o_push_valid) begin

@@ -101,8 +101,7 @@ module cel_job_mgr
   logic          [JOB_SLOTS-1:0] killed;
   logic          [JOB_SLOTS-1:0] queued_write;
   logic          [JOB_SLOTS-1:0] queued_read;
-  logic                          write_room;
-  logic                          read_room;
+  logic          [JOB_SLOTS-1:0] linked;
   logic                          enc_handed;
   logic          [   SLOT_W-1:0] enc_slot;
   logic                          rd_handed;
@@ -190,8 +189,7 @@ module cel_job_mgr
       .o_killed          (killed),
       .o_queued_write    (queued_write),
       .o_queued_read     (queued_read),
-      .i_write_room      (write_room),
-      .i_read_room       (read_room),
+      .i_linked          (linked),
       .i_enc_handed      (enc_handed),
       .i_enc_slot        (enc_slot),
       .i_rd_handed       (rd_handed),
@@ -238,8 +236,7 @@ module cel_job_mgr
       .i_killed         (killed),
       .i_queued_write   (queued_write),
       .i_queued_read    (queued_read),
-      .o_write_room     (write_room),
-      .o_read_room      (read_room),
+      .o_linked         (linked),
       .o_enc_handed     (enc_handed),
       .o_enc_slot       (enc_slot),
       .o_rd_handed      (rd_handed),

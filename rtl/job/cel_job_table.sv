@@ -26,8 +26,7 @@ module cel_job_table
     output logic           [JOB_SLOTS-1:0] o_killed,
     output logic           [JOB_SLOTS-1:0] o_queued_write,
     output logic           [JOB_SLOTS-1:0] o_queued_read,
-    input  logic                           i_write_room,
-    input  logic                           i_read_room,
+    input  logic           [JOB_SLOTS-1:0] i_linked,
     input  logic                           i_enc_handed,
     input  logic           [   SLOT_W-1:0] i_enc_slot,
     input  logic                           i_rd_handed,
@@ -115,7 +114,6 @@ module cel_job_table
   cel_status_e                                acc_status;
   logic                                       acc_good;
   logic                                       acc_room;
-  logic                                       queue_room;
   logic                                       accept;
   logic                                       acc_bad_req;
 
@@ -183,8 +181,9 @@ module cel_job_table
 
   // Free slot search in groups of sixteen, registered. A slot stays out of the search while the
   // error log drains its events, and the log raises that bit in the cycle its busy bit falls.
-  // The held bit of a killed job falls at once, wherever its entry stands in a queue.
-  assign free_map = ~busy_r & ~held_r & ~i_slot_draining;
+  // The held bit of a killed job falls at once, and its slot stays out until the dispatch has
+  // unlinked the job's queue entry.
+  assign free_map = ~busy_r & ~held_r & ~i_slot_draining & ~i_linked;
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
@@ -222,10 +221,8 @@ module cel_job_table
   end
 
   assign acc_good = (acc_status == ST_OK);
-  // Entries of killed jobs stay in their queue until popped, so a job also waits for room there.
-  assign queue_room = (i_acc_desc.opcode == OP_READ) ? i_read_room : i_write_room;
   assign acc_bad_req = i_acc_valid && acc_room && !acc_good;
-  assign o_acc_ready = acc_room && (acc_good ? queue_room : grant_acc);
+  assign o_acc_ready = acc_room && (acc_good || grant_acc);
   assign accept = i_acc_valid && o_acc_ready;
 
   assign o_inuse_inc = accept && acc_good;
@@ -584,6 +581,9 @@ module cel_job_table
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> !busy_r[alloc_slot_r] && !held_r[alloc_slot_r]);
+
+  a_alloc_unlinked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !i_linked[alloc_slot_r]);
 
   a_alloc_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -877,6 +877,7 @@ module tb_cel_job_mgr;
   unit_job_t rd_held[$];
   cel_result_t rd_done_q[$];
   int rd_ready_pct = 0;
+  int rd_order[$];
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -904,6 +905,7 @@ module tb_cel_job_mgr;
           j.handed = 1'b1;
           j.slot = int'(rd_job.slot);
           jobs[tag] = j;
+          rd_order.push_back(tag);
           u.tag = tag;
           u.slot = int'(rd_job.slot);
           u.started = 1'b0;
@@ -1154,6 +1156,34 @@ module tb_cel_job_mgr;
     cmd.tag = 16'(tag);
     mark_abortable(1, tag, 0, '0, 0);
     abort_cmd(cmd);
+  endtask
+
+  // Tag aborts on consecutive cycles, with one assignment of abort_q per cycle. Called from a
+  // foreach loop, abort_tag has been seen to deliver only the first command under Verilator, its
+  // clearing assignment winning over the next command.
+  task automatic abort_tags(int tags[$]);
+    foreach (tags[i]) begin
+      cel_abort_cmd_t cmd;
+      cmd = '0;
+      cmd.abort_tag = 1'b1;
+      cmd.tag = 16'(tags[i]);
+      mark_abortable(1, tags[i], 0, '0, 0);
+      foreach (enc_held[k]) begin
+        if (enc_held[k].tag == tags[i] && jobs[tags[i]].kill_at < 0 && !jobs[tags[i]].drop_seen) begin
+          jobs[tags[i]].kill_at = now;
+          jobs[tags[i]].kill_by = now + DROP_LATENCY + enc_held.size() + rd_held.size();
+        end
+      end
+      foreach (rd_held[k]) begin
+        if (rd_held[k].tag == tags[i] && jobs[tags[i]].kill_at < 0 && !jobs[tags[i]].drop_seen) begin
+          jobs[tags[i]].kill_at = now;
+          jobs[tags[i]].kill_by = now + DROP_LATENCY + enc_held.size() + rd_held.size();
+        end
+      end
+      abort_q <= cmd;
+      @(posedge i_clk);
+    end
+    abort_q <= '0;
   endtask
 
   task automatic abort_chan(logic [NUM_CHANNELS-1:0] mask);
@@ -2166,16 +2196,34 @@ module tb_cel_job_mgr;
   longint post_at[JOB_SLOTS];
   longint alloc_at[JOB_SLOTS];
   int queue_reuses = 0;
-  int stale_drops = 0;
+  int stage_discards = 0;
+
+  // cycles each slot has spent linked in a dispatch queue with its job killed
+  int unlink_wait[JOB_SLOTS];
+  int unlink_wait_max = 0;
+  int unlinks = 0;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       foreach (post_at[s]) post_at[s] = -1;
       foreach (alloc_at[s]) alloc_at[s] = -1;
+      foreach (unlink_wait[s]) unlink_wait[s] = 0;
     end else begin
       if (post_valid) post_at[post_slot] = now;
       if (alloc_valid) alloc_at[alloc_slot] = now;
-      if (dut.u_dispatch.enc_valid_r && dut.u_dispatch.enc_stale) stale_drops++;
+      if (dut.u_dispatch.enc_valid_r && dut.u_dispatch.enc_killed) stage_discards++;
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (dut.u_dispatch.linked_r[s] && dut.u_table.killed_r[s]) begin
+          unlink_wait[s]++;
+          if (unlink_wait[s] > unlink_wait_max) unlink_wait_max = unlink_wait[s];
+          if (unlink_wait[s] == JOB_SLOTS + 2) begin
+            fail($sformatf("slot %0d still linked %0d cycles after its kill", s, JOB_SLOTS + 2));
+          end
+        end else if (unlink_wait[s] != 0) begin
+          unlinks++;
+          unlink_wait[s] = 0;
+        end
+      end
     end
   end
 
@@ -2213,8 +2261,8 @@ module tb_cel_job_mgr;
 
   // Every slot is taken by a write job queued behind a head that the encoder never takes. Killed
   // jobs from the end and the middle of the write queue free their slots, a read and then a write
-  // take the first, a write the second, and the stale queue entries are dropped once the encoder
-  // takes jobs again while the slots' new jobs run once each.
+  // take the first, a write the second, and once the encoder takes jobs again the slots' new jobs
+  // run once each and no killed job reaches the write stage.
   task automatic phase_queue_kill();
     int writes[$];
     int read_tag;
@@ -2279,11 +2327,10 @@ module tb_cel_job_mgr;
     if (tag_in_slot(middle_slot) != middle_reuse_tag) fail("the freed slot went to another job");
     if (jobs[writes[0]].handed) fail("queue head handed while the encoder was stalled");
 
-    stale_drops = 0;
+    stage_discards = 0;
     enc_ready_pct = 100;
     wait_all();
-    // both stale entries reach the stage, since the slots' new jobs are queued writes
-    if (stale_drops != 2) fail($sformatf("%0d stale entries dropped by the stage, 2 expected", stale_drops));
+    if (stage_discards != 0) fail($sformatf("%0d killed jobs reached the write stage", stage_discards));
     foreach (writes[i]) begin
       if (i != JOB_SLOTS / 2 && i != JOB_SLOTS - 1 && jobs[writes[i]].cpl_status != ST_OK) begin
         fail($sformatf("tag %0d completed %0d", writes[i], jobs[writes[i]].cpl_status));
@@ -2295,6 +2342,327 @@ module tb_cel_job_mgr;
     end
     enc_ready_pct = 70;
     rd_ready_pct  = 0;
+    check_idle();
+  endtask
+
+  task automatic wait_active(int count, int limit, output bit reached);
+    int n;
+    n = 0;
+    while (int'(status.jobs_active) != count && n < limit) begin
+      @(posedge i_clk);
+      n++;
+    end
+    reached = (int'(status.jobs_active) == count);
+  endtask
+
+  task automatic wait_completed(int tags[$], int limit, output bit all_done);
+    int n;
+    n = 0;
+    all_done = 1'b0;
+    while (!all_done && n < limit) begin
+      all_done = 1'b1;
+      foreach (tags[i]) if (!jobs[tags[i]].completed) all_done = 1'b0;
+      if (!all_done) begin
+        @(posedge i_clk);
+        n++;
+      end
+    end
+  endtask
+
+  function automatic bit tag_listed(int tags[$], int tag);
+    foreach (tags[i]) if (tags[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void check_order(string what, int seen[$], int expected[$]);
+    if (seen.size() != expected.size()) begin
+      fail($sformatf("%s: %0d jobs handed, %0d expected", what, seen.size(), expected.size()));
+      return;
+    end
+    foreach (expected[i]) begin
+      if (seen[i] != expected[i]) begin
+        fail($sformatf("%s: job %0d in order is tag %0d, expected %0d", what, i, seen[i],
+                       expected[i]));
+        return;
+      end
+    end
+  endfunction
+
+  // The encoder stalls on a presented write with live writes queued behind it. Rounds of writes
+  // on random channels are accepted and aborted, 3 x JOB_SLOTS of them in all, and each round must
+  // be accepted in full. A read on an idle channel submitted after them must reach the read path.
+  // Kills at the head, in the middle and at the tail of both queues then leave the survivors in
+  // acceptance order, and a flush of both queues leaves them empty and working.
+  task automatic phase_stalled_aborts();
+    int live[$];
+    int reads[$];
+    int round_tags[$];
+    int killed[$];
+    int expect_writes[$];
+    int expect_reads[$];
+    int read_tag;
+    int round_size;
+    int enc_mark;
+    int rd_mark;
+    int n;
+    bit ok;
+    bit stalled;
+    phase = "stalled aborts";
+    phase_id++;
+    kill_status   = ST_ABORTED;
+    enc_ready_pct = 0;
+    rd_ready_pct  = 0;
+    for (int i = 0; i < 8; i++) begin
+      int tag;
+      tag = new_tag();
+      live.push_back(tag);
+      submit(0, write_desc(tag, 0, 0));
+    end
+    wait_active(8, 4000, ok);
+    if (!ok || !enc_job_valid) fail("stalled writes not accepted and presented");
+
+    // rounds of aborted writes behind the stalled head
+    round_size = JOB_SLOTS / 4;
+    stalled = 1'b0;
+    for (int r = 0; r < 12 && !stalled; r++) begin
+      round_tags.delete();
+      for (int i = 0; i < round_size; i++) begin
+        int tag;
+        tag = new_tag();
+        round_tags.push_back(tag);
+        submit(0, write_desc(tag, 1, $urandom_range(NUM_CHANNELS - 1)));
+      end
+      wait_active(8 + round_size, 4000, ok);
+      if (!ok) begin
+        fail($sformatf("round %0d: %0d jobs active, %0d expected, after %0d aborts", r,
+                       status.jobs_active, 8 + round_size, r * round_size));
+        stalled = 1'b1;
+        continue;
+      end
+      abort_tags(round_tags);
+      wait_completed(round_tags, 4000, ok);
+      if (!ok) fail($sformatf("round %0d: aborted jobs not completed", r));
+      wait_active(8, 2000, ok);
+      if (!ok) fail($sformatf("round %0d: %0d jobs active after the aborts", r, status.jobs_active));
+    end
+    if (jobs[live[0]].handed) fail("stalled write handed");
+
+    // a read for an idle channel behind the aborted writes
+    rd_ready_pct = 100;
+    read_tag = new_tag();
+    submit(0, read_desc(read_tag, 1, 1));
+    n = 0;
+    while (!jobs[read_tag].handed && n < 2000) begin
+      @(posedge i_clk);
+      n++;
+    end
+    if (!jobs[read_tag].handed) fail("read behind aborted writes not handed to the read path");
+    round_tags = '{read_tag};
+    wait_completed(round_tags, 2000, ok);
+    if (!ok) fail("read behind aborted writes not completed");
+
+    // the stall is only undone by a flush, after which the rest of the phase has nothing to use
+    if (stalled || !ok) begin
+      flush_all();
+      wait_all();
+      enc_ready_pct = 70;
+      rd_ready_pct  = 0;
+      check_idle();
+      return;
+    end
+
+    // kills at the head, in the middle and at the tail of both queues, two of them adjacent
+    rd_ready_pct = 0;
+    for (int i = 0; i < 8; i++) begin
+      int tag;
+      tag = new_tag();
+      live.push_back(tag);
+      submit(0, write_desc(tag, 0, $urandom_range(NUM_CHANNELS - 1)));
+      tag = new_tag();
+      reads.push_back(tag);
+      submit(0, read_desc(tag, 1, $urandom_range(NUM_CHANNELS - 1)));
+    end
+    wait_active(24, 4000, ok);
+    wait_cycles(20);
+    if (!ok || !rd_job_valid) fail("queued writes and reads not accepted and presented");
+    killed = '{live[1], live[4], live[5], live[15], reads[1], reads[4], reads[7]};
+    abort_tags(killed);
+    wait_completed(killed, 4000, ok);
+    if (!ok) fail("jobs killed in their queues not completed");
+    for (int i = 0; i < 3; i++) begin
+      int tag;
+      tag = new_tag();
+      live.push_back(tag);
+      submit(0, write_desc(tag, 0, 1));
+      tag = new_tag();
+      reads.push_back(tag);
+      submit(0, read_desc(tag, 1, NUM_CHANNELS - 1));
+    end
+    wait_active(23, 4000, ok);
+    if (!ok) fail($sformatf("%0d jobs active after the kills, 23 expected", status.jobs_active));
+    foreach (live[i]) if (!tag_listed(killed, live[i])) expect_writes.push_back(live[i]);
+    foreach (reads[i]) if (!tag_listed(killed, reads[i])) expect_reads.push_back(reads[i]);
+    enc_mark = enc_order.size();
+    rd_mark = rd_order.size();
+    enc_ready_pct = 100;
+    rd_ready_pct = 100;
+    wait_all();
+    check_order("writes after kills", enc_order[enc_mark:$], expect_writes);
+    check_order("reads after kills", rd_order[rd_mark:$], expect_reads);
+    foreach (expect_writes[i]) begin
+      if (jobs[expect_writes[i]].cpl_status != ST_OK) fail($sformatf("tag %0d did not run",
+                                                                      expect_writes[i]));
+    end
+
+    // a flush of both queues, then both in use again
+    enc_ready_pct = 0;
+    rd_ready_pct  = 0;
+    for (int i = 0; i < 10; i++) begin
+      submit(0, write_desc(new_tag(), 0, $urandom_range(NUM_CHANNELS - 1)));
+      if (i % 2 == 0) submit(0, read_desc(new_tag(), 1, $urandom_range(NUM_CHANNELS - 1)));
+    end
+    wait_active(15, 4000, ok);
+    if (!ok) fail("jobs before the flush not accepted");
+    flush();
+    wait_all();
+    expect_writes.delete();
+    expect_reads.delete();
+    for (int i = 0; i < 6; i++) begin
+      int tag;
+      tag = new_tag();
+      expect_writes.push_back(tag);
+      submit(0, write_desc(tag, 0, i % NUM_CHANNELS));
+      tag = new_tag();
+      expect_reads.push_back(tag);
+      submit(0, read_desc(tag, 1, i % NUM_CHANNELS));
+    end
+    wait_active(12, 4000, ok);
+    if (!ok) fail("jobs after the flush not accepted");
+    enc_mark = enc_order.size();
+    rd_mark = rd_order.size();
+    enc_ready_pct = 100;
+    rd_ready_pct = 100;
+    wait_all();
+    check_order("writes after a flush", enc_order[enc_mark:$], expect_writes);
+    check_order("reads after a flush", rd_order[rd_mark:$], expect_reads);
+
+    enc_ready_pct = 70;
+    rd_ready_pct  = 0;
+    check_idle();
+  endtask
+
+  // acceptance order of live jobs, by tag
+  int accept_index[int];
+  int accepts = 0;
+  int last_accept_tag = -1;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && dut.u_table.accept && dut.u_table.acc_good) begin
+      accept_index[int'(dut.u_table.i_acc_desc.tag)] = accepts;
+      accepts++;
+      last_accept_tag = int'(dut.u_table.i_acc_desc.tag);
+    end
+  end
+
+  function automatic void check_accept_order(string what, int handed[$]);
+    int last;
+    last = -1;
+    foreach (handed[i]) begin
+      if (accept_index[handed[i]] <= last) begin
+        fail($sformatf("%s: tag %0d handed out of acceptance order", what, handed[i]));
+        return;
+      end
+      last = accept_index[handed[i]];
+    end
+  endfunction
+
+  // Jobs of both kinds arrive quickly while a second process aborts the head of a queue, the
+  // entry behind it, the tail, the job just accepted or an earlier one, so that pushes, pops and
+  // unlinks of one queue meet in the same cycle. Survivors must leave in acceptance order.
+  bit stress_on;
+  int stress_kill_pct;
+
+  task automatic stress_killer();
+    while (stress_on) begin
+      cel_abort_cmd_t cmd;
+      int tag;
+      int q;
+      int slot;
+      cmd = '0;
+      tag = -1;
+      q = $urandom_range(1);
+      if ($urandom_range(99) < stress_kill_pct) begin
+        slot = int'(dut.u_dispatch.head_r[q]);
+        case ($urandom_range(4))
+          0: if (dut.u_dispatch.any_r[q]) tag = tag_in_slot(slot);
+          1: begin
+            slot = int'(dut.u_dispatch.next_r[slot]);
+            if (dut.u_dispatch.any_r[q] && dut.u_dispatch.linked_r[slot]) tag = tag_in_slot(slot);
+          end
+          2: begin
+            slot = int'(dut.u_dispatch.tail_r[q]);
+            if (dut.u_dispatch.any_r[q]) tag = tag_in_slot(slot);
+          end
+          3: tag = last_accept_tag;
+          default: tag = next_tag - 1 - $urandom_range(20);
+        endcase
+      end
+      if (tag > 0 && jobs.exists(tag) && !jobs[tag].completed) begin
+        cmd.abort_tag = 1'b1;
+        cmd.tag = 16'(tag);
+        jobs[tag].abortable = 1'b1;
+      end
+      abort_q <= cmd;
+      @(posedge i_clk);
+    end
+    abort_q <= '0;
+  endtask
+
+  task automatic phase_queue_stress(int n, int ready_pct, int kill_pct);
+    int enc_mark;
+    int rd_mark;
+    int handed[$];
+    phase = "queue stress";
+    phase_id++;
+    kill_status   = ST_ABORTED;
+    mem.lat_min   = 2;
+    mem.lat_max   = 6;
+    enc_ready_pct = ready_pct;
+    rd_ready_pct  = ready_pct;
+    stress_kill_pct = kill_pct;
+    enc_start_max = 8;
+    enc_run_max   = 8;
+    enc_mark = enc_order.size();
+    rd_mark = rd_order.size();
+    stress_on = 1'b1;
+    fork
+      stress_killer();
+    join_none
+    for (int i = 0; i < n; i++) begin
+      int tag;
+      tag = new_tag();
+      if ($urandom_range(1) == 0) begin
+        submit($urandom_range(1), write_desc(tag, 0, $urandom_range(NUM_CHANNELS - 1)));
+      end else begin
+        submit($urandom_range(1), read_desc(tag, 1, $urandom_range(NUM_CHANNELS - 1)));
+      end
+    end
+    wait_cycles(200);
+    stress_on = 1'b0;
+    wait_cycles(2);
+    enc_ready_pct = 100;
+    rd_ready_pct  = 100;
+    wait_all();
+    handed = enc_order[enc_mark:$];
+    check_accept_order("writes", handed);
+    handed = rd_order[rd_mark:$];
+    check_accept_order("reads", handed);
+    mem.lat_min   = 100;
+    mem.lat_max   = 200;
+    enc_ready_pct = 70;
+    rd_ready_pct  = 0;
+    enc_start_max = 60;
+    enc_run_max   = 120;
     check_idle();
   endtask
 
@@ -2424,12 +2792,18 @@ module tb_cel_job_mgr;
     new_config(9, 9, 6, 0);
     phase_slots_full();
     phase_queue_kill();
+    phase_stalled_aborts();
+    phase_queue_stress(1000, 40, 30);
+    phase_queue_stress(1500, 20, 70);
+    phase_queue_stress(1500, 90, 90);
 
     if (mem.errors != 0) fail($sformatf("%0d protocol errors in the memory model", mem.errors));
     $display("jobs %0d, completion writes %0d, drops %0d (%0d late), in-use increments %0d",
              next_tag - 1, cq_writes, unit_drops, late_drops, inuse_incs);
     $display("drops timed against their command: %0d", drops_checked);
     $display("slot holds %0d, allocations checked against them %0d", drain_posts, drained_allocs);
+    $display("queue entries unlinked %0d, longest wait %0d cycles", unlinks, unlink_wait_max);
+    if (unlinks < 2 * JOB_SLOTS) fail("few queue entries unlinked");
     if (drain_posts < 100 || drained_allocs < 100) fail("few slot holds or allocations checked");
     if (drops_checked < 50) fail("few drops timed against their command");
     if (queue_reuses != 3) fail($sformatf("%0d of 3 slots of queued killed jobs reused", queue_reuses));
