@@ -527,7 +527,7 @@ ring. It is built from five parts:
    * - ``o_post_valid``, ``o_post_slot``
      - out
      - 1, ``SLOT_W``
-     - completion posted, in the cycle that frees its slot
+     - completion posted, in the cycle that clears its slot's busy bit
    * - ``o_alloc_valid``, ``o_alloc_slot``
      - out
      - 1, ``SLOT_W``
