@@ -300,6 +300,23 @@ Top-level tests
        of the same read submitted alone on the idle block, and 16 cycles. Once channel 0 is
        released, every other write must complete ``OK`` exactly once with its codeword, the
        aborted one ``ABORTED`` with none, and the read ``OK``.
+   * - ``tb-kill-stalled-plane``
+     - reads killed while a plane of another read on their channel stops in the middle of its
+       transfer. The sequencer of the last channel starts every plane 800 cycles after its
+       request. Read X from the GC ring, whose timeout is off, and then read Y of another die
+       have every request taken. ``i_rreq_ready`` is then held low, and read Z of a third die
+       presents its request. Once four beats of X's first plane have been taken, ``i_rd_tvalid``
+       stays low, and 50 cycles later Y and Z are aborted with ``ABORT_TAG``. The case must be
+       reached as stated (X's plane stopped after exactly four beats, Y's requests taken with no
+       plane started, Z's request presented and not taken). Y and Z must each complete
+       ``ABORTED`` within the bound of the interface chapter (9,911 cycles, 6,012 in the small
+       build) from their abort, while X's plane stays stopped and no request is taken. The rest
+       of X's plane is then sent, and X must complete ``OK`` with its data. Once the channel
+       takes requests again, the planes of Y and Z must be absorbed with no write to their
+       buffers, every read must have completed exactly once, and a new read on the channel must
+       complete ``OK``. The same follows with a host timeout of 12 ticks of 256 cycles in place
+       of the aborts, counted from each first descriptor read with one tick added, and neither
+       timeout may expire within 50 cycles of the stop.
    * - ``tb-read-ladder-ecc``
      - tier-2 memory faults placed by the bench hook while a ladder case page is read alone. On
        the ``relaxed`` case, whose frame 0 succeeds only on the relaxed rung, one flipped bit in a
@@ -479,8 +496,8 @@ its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``write-buserr``
 ``read-abort``, ``read-dead``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
 ``rl-tracker-ladder``, ``trk-freeze``, ``err-log``, ``log-stats``, ``err-attribution``,
-``ladder-attribution``, ``ram-ecc``, ``ram-ecc-sweep``, ``kill-waiting``, ``log-queued-kill``,
-``t1-ctrl``, ``meta-zero`` and ``t2-full-code``. The bench
+``ladder-attribution``, ``ram-ecc``, ``ram-ecc-sweep``, ``kill-waiting``, ``kill-stalled-plane``,
+``log-queued-kill``, ``t1-ctrl``, ``meta-zero`` and ``t2-full-code``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The

@@ -245,7 +245,8 @@ module cel_tb_chan_seq
         if (!plane_active && !cfg.dead[CHANNEL] && requests.size() != 0 &&
             requests[0].ready_at <= cycle)
           start_plane();
-        if (plane_active && !rng.chance(cfg.rd_gap_pct[CHANNEL])) begin
+        if (plane_active && plane_beat != cfg.rd_hold_after[CHANNEL] &&
+            !rng.chance(cfg.rd_gap_pct[CHANNEL])) begin
           o_rd_tvalid <= 1'b1;
           o_rd_tdata <= plane_word(plane_beat);
           o_rd_tlast <= (plane_beat == plane_beats - 1);

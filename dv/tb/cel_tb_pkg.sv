@@ -1088,6 +1088,8 @@ package cel_tb_pkg;
     int rd_gap_pct[NUM_CHANNELS];
     int rd_error_pct[NUM_CHANNELS];
     int rd_error_next[NUM_CHANNELS];
+    // beats of a plane after which its stream holds tvalid low, -1 for none
+    int rd_hold_after[NUM_CHANNELS];
     int tr_cycles[NUM_CHANNELS][DIES_PER_CHANNEL];
     bit die_serial[NUM_CHANNELS];
     bit dead[NUM_CHANNELS];
@@ -1117,6 +1119,7 @@ package cel_tb_pkg;
         rd_gap_pct[c] = 10;
         rd_error_pct[c] = 0;
         rd_error_next[c] = 0;
+        rd_hold_after[c] = -1;
         die_serial[c] = 1;
         dead[c] = 0;
         foreach (tr_cycles[c][d]) tr_cycles[c][d] = 400 + 50 * d;

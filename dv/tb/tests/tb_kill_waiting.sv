@@ -38,6 +38,24 @@ function automatic int kill_jobs_active(logic [31:0] status);
   return int'(status[24:16]);
 endfunction
 
+// completion of a killed job against the bound of the interface chapter
+function automatic void kill_check_bound(cel_tb_job job, longint unsigned killed, string scene);
+  if (job.completions == 0)
+    tb_error($sformatf("%s %s: no completion %0d cycles after the kill at %0d, bound %0d",
+                       job.describe(), scene, cycle - killed, killed, LADDER_KILL_BOUND));
+  else if (job.cpl_cycle > killed + LADDER_KILL_BOUND)
+    tb_error($sformatf("%s %s: completed %s %0d cycles after the kill at %0d, bound %0d",
+                       job.describe(), scene, status_name(job.status), job.cpl_cycle - killed,
+                       killed, LADDER_KILL_BOUND));
+endfunction
+
+// writes to the buffers of a read since its doorbell
+function automatic int kill_buffer_writes(cel_tb_job job);
+  return mem.touches(job.data_addr, job.data_addr + SECTOR_BYTES, job.doorbell_cycle, 1) +
+      mem.touches(job.meta_addr, job.meta_addr + META_MAX_BYTES, job.doorbell_cycle, 1) +
+      mem.touches(job.soft_addr, job.soft_addr + job.soft_bytes(), job.doorbell_cycle, 1);
+endfunction
+
 // A read on a channel that never takes its request is aborted, or times out. Its completion is
 // due within the bound of the interface chapter from the kill, because no plane of it is in
 // transfer and it issued no write. A channel reset must not complete it again, and once the
@@ -82,14 +100,9 @@ task automatic kill_untaken_read(cel_tb_job source, cel_tb_job next_source, bit 
     killed = victim.abort_cycle;
     kill_wait_completion(victim, LADDER_KILL_BOUND + 1000);
   end
-  if (victim.completions == 0)
-    tb_error($sformatf("%s on channel %0d with its request never taken: no completion %0d cycles after the kill at %0d, bound %0d (request presented at %0d)",
-                       victim.describe(), channel, LADDER_KILL_BOUND + 1000, killed,
-                       LADDER_KILL_BOUND, kill_request_seen[channel]));
-  else if (victim.cpl_cycle > killed + LADDER_KILL_BOUND)
-    tb_error($sformatf("%s with its request never taken completed %s %0d cycles after the kill, bound %0d",
-                       victim.describe(), status_name(victim.status), victim.cpl_cycle - killed,
-                       LADDER_KILL_BOUND));
+  kill_check_bound(victim, killed,
+                   $sformatf("on channel %0d with its request never taken (presented at %0d)",
+                             channel, kill_request_seen[channel]));
 
   // a channel reset completes nothing a second time
   cpl_before_reset = victim.completions;
@@ -112,9 +125,7 @@ task automatic kill_untaken_read(cel_tb_job source, cel_tb_job next_source, bit 
   else
     $display("kill of a read with its request never taken (%s): completed %s %0d cycles after the kill",
              what, status_name(victim.status), longint'(victim.cpl_cycle) - longint'(killed));
-  writes = mem.touches(victim.data_addr, victim.data_addr + SECTOR_BYTES, victim.doorbell_cycle, 1) +
-      mem.touches(victim.meta_addr, victim.meta_addr + META_MAX_BYTES, victim.doorbell_cycle, 1) +
-      mem.touches(victim.soft_addr, victim.soft_addr + victim.soft_bytes(), victim.doorbell_cycle, 1);
+  writes = kill_buffer_writes(victim);
   if (writes != 0)
     tb_error($sformatf("%s: %0d writes to its buffers after a kill before any data", victim.describe(),
                        writes));
