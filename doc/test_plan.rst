@@ -300,6 +300,22 @@ Top-level tests
        of the same read submitted alone on the idle block, and 16 cycles. Once channel 0 is
        released, every other write must complete ``OK`` exactly once with its codeword, the
        aborted one ``ABORTED`` with none, and the read ``OK``.
+   * - ``tb-kill-queue-room``
+     - room for new jobs while killed write jobs wait behind a stalled head. Rings of 256 entries
+       are enabled, ``i_wr_tready[0]`` is held low, and eight write jobs on channel 0 are
+       submitted, of which the first must be presented. Then 64 write jobs (16 in the small build)
+       on random channels are submitted in each round, and every round must be taken in full:
+       ``STATUS`` must reach 72 jobs active (24 in the small build) and ``HSQ_HEAD`` the tail,
+       and while it has not, the count must rise within 500 cycles. The jobs are then aborted with
+       ``ABORT_TAG``, each must complete ``ABORTED`` exactly once with no codeword, and
+       ``STATUS`` must return to 8 jobs active. The next round starts once the error log's hold
+       of the freed slots has ended. The rounds abort 3 × ``JOB_SLOTS`` jobs in all (768, 96 in
+       the small build). A read of a page on the last channel is then submitted behind them on
+       the host ring. Its request must be presented within 500 cycles more than that of the same
+       read submitted alone before the writes, and it must complete ``OK`` within twice the
+       time of that read plus 2,000 cycles. Channel 0 must take no beat and keep its first
+       codeword presented throughout. Once it is released, the eight writes must complete ``OK``
+       exactly once with their codewords.
    * - ``tb-read-ladder-ecc``
      - tier-2 memory faults placed by the bench hook while a ladder case page is read alone. On
        the ``relaxed`` case, whose frame 0 succeeds only on the relaxed rung, one flipped bit in a
@@ -479,8 +495,8 @@ its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``write-buserr``
 ``read-abort``, ``read-dead``, ``read-reset``, ``read-codes``, ``read-buserr``, ``read-ecc``, ``regs``,
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
 ``rl-tracker-ladder``, ``trk-freeze``, ``err-log``, ``log-stats``, ``err-attribution``,
-``ladder-attribution``, ``ram-ecc``, ``ram-ecc-sweep``, ``kill-waiting``, ``log-queued-kill``,
-``t1-ctrl``, ``meta-zero`` and ``t2-full-code``. The bench
+``ladder-attribution``, ``ram-ecc``, ``ram-ecc-sweep``, ``kill-waiting``, ``kill-queue-room``,
+``log-queued-kill``, ``t1-ctrl``, ``meta-zero`` and ``t2-full-code``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The

@@ -838,6 +838,7 @@ module cel_tb_top;
   `include "tests/tb_trk_freeze.sv"
   `include "tests/tb_ladder_attribution.sv"
   `include "tests/tb_kill_waiting.sv"
+  `include "tests/tb_kill_queue_room.sv"
   `include "tests/tb_log_queued_kill.sv"
   `include "tests/tb_t1_ctrl.sv"
   `include "tests/tb_meta_zero.sv"
@@ -1155,6 +1156,14 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_kill_waiting();
+      finish_test();
+    end
+
+  initial
+    if (selected("kill-queue-room")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_kill_queue_room();
       finish_test();
     end
 
