@@ -839,6 +839,7 @@ module cel_tb_top;
   `include "tests/tb_ladder_attribution.sv"
   `include "tests/tb_kill_waiting.sv"
   `include "tests/tb_kill_stalled_plane.sv"
+  `include "tests/tb_kill_queue_room.sv"
   `include "tests/tb_log_queued_kill.sv"
   `include "tests/tb_t1_ctrl.sv"
   `include "tests/tb_meta_zero.sv"
@@ -1164,6 +1165,14 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_kill_stalled_plane();
+      finish_test();
+    end
+
+  initial
+    if (selected("kill-queue-room")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_kill_queue_room();
       finish_test();
     end
 
