@@ -59,6 +59,8 @@ module cel_chan_port
   logic                                   release_valid;
   logic            [          SLOT_W-1:0] release_slot;
   logic                                   release_take;
+  logic                                   report_owed;
+  logic            [          SLOT_W-1:0] report_slot;
 
   cel_chan_req u_req (
       .i_clk          (i_clk),
@@ -84,6 +86,8 @@ module cel_chan_port
       .o_release_valid(release_valid),
       .o_release_slot (release_slot),
       .i_release_take (release_take),
+      .i_report_owed  (report_owed),
+      .i_report_slot  (report_slot),
       .o_head         (head),
       .o_head_id      (head_id),
       .o_count        (count),
@@ -105,6 +109,8 @@ module cel_chan_port
       .i_release_valid    (release_valid),
       .i_release_slot     (release_slot),
       .o_release_take     (release_take),
+      .o_report_owed      (report_owed),
+      .o_report_slot      (report_slot),
       .i_rd_tvalid        (i_rd_tvalid),
       .o_rd_tready        (o_rd_tready),
       .i_rd_tdata         (i_rd_tdata),

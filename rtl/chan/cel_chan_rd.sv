@@ -17,6 +17,8 @@ module cel_chan_rd
     input  logic                                   i_release_valid,
     input  logic            [          SLOT_W-1:0] i_release_slot,
     output logic                                   o_release_take,
+    output logic                                   o_report_owed,
+    output logic            [          SLOT_W-1:0] o_report_slot,
 
     input  logic                   i_rd_tvalid,
     output logic                   o_rd_tready,
@@ -157,6 +159,7 @@ module cel_chan_rd
   logic            [CHAN_OUT_COUNT_W-1:0] count_nxt;
   logic                                   queued_owed_r;
   logic                                   queued_owed_nxt;
+  logic            [          SLOT_W-1:0] queued_slot_r;
   logic                                   sent_owed_r;
   logic                                   sent_owed_nxt;
   logic            [          SLOT_W-1:0] sent_slot_r;
@@ -359,9 +362,10 @@ module cel_chan_rd
       flush_nxt = 1'b0;
     end
 
-    // early release, in a cycle the queue has no other use for, never between words and report
+    // Early release, in a cycle the queue has no other use for. The request side offers none of
+    // the slot whose queued words still wait for their report.
     o_release_take = 1'b0;
-    if (!queue_push && queue_ready && !queued_owed_r && i_release_valid) begin
+    if (!queue_push && queue_ready && i_release_valid) begin
       o_release_take = 1'b1;
       queue_push     = 1'b1;
       queue_in.kind  = QK_RELEASE;
@@ -480,6 +484,15 @@ module cel_chan_rd
   end
 
   always_ff @(posedge i_clk) begin
+    if (queue_push && (queue_in.kind == QK_WORD)) begin
+      queued_slot_r <= queue_in.slot;
+    end
+  end
+
+  assign o_report_owed = queued_owed_r;
+  assign o_report_slot = queued_slot_r;
+
+  always_ff @(posedge i_clk) begin
     if (o_fb_valid && i_fb_ready) begin
       sent_slot_r  <= o_fb.slot;
       sent_plane_r <= o_fb.plane;
@@ -512,9 +525,9 @@ module cel_chan_rd
       {o_fb_valid, o_plane_done_valid, o_drop_release}
   ));
 
-  // A plane with words queued keeps a state that reports it, and its entry is not released
-  // before the report. At the ports, words of a plane are followed by its report before any
-  // other word, report or release.
+  // A plane with words queued keeps a state that reports it, and no entry of its slot is
+  // released before the report. At the ports, words of a plane are followed by its report
+  // before any other word or report and before any release of its slot.
   a_report_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queued_owed_r |->
@@ -522,7 +535,8 @@ module cel_chan_rd
 
   a_release_after_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_push && (queue_in.kind == QK_RELEASE) |-> !queued_owed_r);
+      queue_push && (queue_in.kind == QK_RELEASE) |->
+      !queued_owed_r || (queue_in.slot != queued_slot_r));
 
   a_report_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -538,7 +552,8 @@ module cel_chan_rd
       (o_plane_done.slot == sent_slot_r) && (o_plane_done.plane == sent_plane_r));
 
   a_release_after_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop_release |-> !sent_owed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drop_release |-> !sent_owed_r || (o_drop_release_slot != sent_slot_r));
 
   a_cut_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -29,6 +29,8 @@ module cel_chan_req
     output logic                                   o_release_valid,
     output logic            [          SLOT_W-1:0] o_release_slot,
     input  logic                                   i_release_take,
+    input  logic                                   i_report_owed,
+    input  logic            [          SLOT_W-1:0] i_report_slot,
     output cel_chan_entry_t                        o_head,
     output logic            [        REQ_ID_W-1:0] o_head_id,
     output logic            [CHAN_OUT_COUNT_W-1:0] o_count,
@@ -70,9 +72,13 @@ module cel_chan_req
   logic            [  CHAN_OUT_DEPTH-1:0] owed_r;
   logic            [  CHAN_OUT_DEPTH-1:0] owed_nxt;
   logic            [  CHAN_OUT_DEPTH-1:0] owed_behind;
+  logic            [  CHAN_OUT_DEPTH-1:0] report_wait;
+  logic                                   rreq_report_wait;
+  logic                                   rreq_free;
   logic                                   behind_entry;
   logic                                   behind_any;
   logic            [  CHAN_OUT_PTR_W-1:0] behind_index;
+  logic            [          SLOT_W-1:0] behind_slot;
   logic                                   head_owed;
   logic                                   release_head;
   logic            [  CHAN_OUT_PTR_W-1:0] release_index;
@@ -259,27 +265,41 @@ module cel_chan_req
     end
   end
 
+  // A release of the slot whose words wait in the reader for their report would fall between
+  // them and the report, so it waits. Releases of other slots go ahead, whatever that plane does.
+  always_comb begin
+    for (int unsigned e = 0; e < CHAN_OUT_DEPTH; e++) begin
+      report_wait[e] = i_report_owed && (entry_r[e].slot == i_report_slot);
+    end
+  end
+
+  assign rreq_report_wait = i_report_owed && (rreq_entry_r.slot == i_report_slot);
+  assign rreq_free = rreq_owed_r && !rreq_report_wait;
+
   // lowest owed entry behind the head, then the request register, which is behind every entry
   always_comb begin
-    owed_behind = owed_r;
+    owed_behind = owed_r & ~report_wait;
     owed_behind[head_r] = 1'b0;
     behind_entry = |owed_behind;
     behind_index = '0;
+    behind_slot = '0;
     for (int e = CHAN_OUT_DEPTH - 1; e >= 0; e--) begin
       if (owed_behind[e]) begin
         behind_index = CHAN_OUT_PTR_W'(e);
+        behind_slot  = entry_r[e].slot;
       end
     end
   end
 
   assign head_owed = owed_r[head_r];
   assign release_head = head_owed && i_head_free;
-  assign behind_any = behind_entry || rreq_owed_r;
-  assign release_request = !release_head && !behind_entry && rreq_owed_r;
+  assign behind_any = behind_entry || rreq_free;
+  assign release_request = !release_head && !behind_entry && rreq_free;
   assign release_index = release_head ? head_r : behind_index;
   assign o_head_owed = head_owed;
   assign o_release_valid = release_head || behind_any;
-  assign o_release_slot = release_request ? rreq_entry_r.slot : entry_r[release_index].slot;
+  assign o_release_slot = release_request ? rreq_entry_r.slot :
+      (release_head ? entry_r[head_r].slot : behind_slot);
 
   // release given by the held request, for the assertions
   always_ff @(posedge i_clk) begin
