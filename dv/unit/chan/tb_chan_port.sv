@@ -1271,6 +1271,154 @@ module tb_chan_port;
     credits = 6'd32;
   endtask
 
+  // A plane stops in the middle of its transfer and stays stopped while another job is dropped,
+  // with its entry behind the plane's, its request held in the output register, or both. The
+  // other job must end with its release within a few cycles. A drop of the plane's own job
+  // instead releases its entry behind only after the plane's report. Then the plane goes on and
+  // is reported with its words.
+  localparam int unsigned STALL_CYCLES = 200;
+
+  typedef enum int {
+    STALL_BEHIND,
+    STALL_HELD,
+    STALL_BOTH,
+    STALL_OWN
+  } stall_case_e;
+
+  int stalled_count = 0;
+
+  task automatic run_stalled_plane(stall_case_e kind, int unsigned planes);
+    int unsigned plane_slot;
+    int unsigned behind_slot;
+    int unsigned held_slot;
+    int unsigned drops;
+    int unsigned early_releases;
+    int unsigned late_releases;
+    int unsigned waited;
+    int unsigned beats;
+    int unsigned stall_at;
+    int errors_before;
+    seq_req_t s;
+    $display("%0t: stalled plane, %s, %0d planes", $time, kind.name(), planes);
+    errors_before = errors;
+    credits = 6'd32;
+    hold_planes = 1'b1;
+    requests_on = 1'b0;
+    rreq_ready_pct = 100;
+    plane_slot = next_rand() % JOB_SLOTS;
+    behind_slot = (plane_slot + 1 + next_rand() % (JOB_SLOTS - 2)) % JOB_SLOTS;
+    held_slot = (behind_slot + 1) % JOB_SLOTS;
+    if (kind == STALL_OWN) behind_slot = plane_slot;
+    repeat (2) @(posedge i_clk);
+    tally_after_reset = 1'b0;
+    tally_words = 0;
+    tally_release = 0;
+    foreach (tally_done[i]) tally_done[i] = 0;
+
+    // the plane's request, then the other job's
+    @(negedge i_clk);
+    drive_request(planes - 1, plane_slot);
+    while (seq_queue.size() == 0) @(posedge i_clk);
+    s = seq_queue.pop_front();
+    if (kind != STALL_HELD) begin
+      @(negedge i_clk);
+      drive_request(next_rand() % 3, behind_slot);
+      while (seq_queue.size() == 0) @(posedge i_clk);
+    end
+    if (kind == STALL_HELD || kind == STALL_BOTH) begin
+      rreq_ready_pct = 0;
+      @(negedge i_clk);
+      drive_request(next_rand() % 3, held_slot);
+      repeat (5) @(posedge i_clk);
+      #1;
+      if (!rreq_valid) fail($sformatf("%s: request not held", kind.name()));
+    end
+
+    // at least two words out, then the stream stops
+    @(negedge i_clk);
+    beats = (s.td + 1) / 2;
+    stall_at = 2 * COL_BEATS + 1 + next_rand() % (beats - 2 * COL_BEATS - 2);
+    for (int unsigned b = 0; b < stall_at; b++) begin
+      cel_rd_user_t user;
+      user = '0;
+      send_beat({next_rand(), next_rand()}, 1'b0, s.id, user);
+    end
+    repeat (10) @(posedge i_clk);
+    #1;
+    if (tally_words < 2 || tally_done.sum() != 0 || tally_release != 0) begin
+      fail($sformatf("%s: before the drops words %0d reports %0d releases %0d", kind.name(),
+                     tally_words, tally_done.sum(), tally_release));
+    end
+
+    // drops while the plane is stopped
+    drops = 0;
+    if (kind != STALL_HELD) begin
+      inject_drop = 1'b1;
+      inject_slot = behind_slot;
+      @(posedge i_clk);
+      #1;
+      drops++;
+    end
+    if (kind == STALL_HELD || kind == STALL_BOTH) begin
+      inject_drop = 1'b1;
+      inject_slot = held_slot;
+      @(posedge i_clk);
+      #1;
+      drops++;
+    end
+    early_releases = (kind == STALL_OWN) ? 0 : drops;
+    late_releases = (kind == STALL_OWN) ? 1 + int'(planes > 1) : 0;
+    waited = 0;
+    while (waited < STALL_CYCLES) begin
+      @(posedge i_clk);
+      #1;
+      waited++;
+      if (tally_release < early_releases && waited == HELD_RELEASE_CYCLES) begin
+        fail($sformatf("%s: %0d of %0d releases %0d cycles after the last drop, plane stopped",
+                       kind.name(), tally_release, early_releases, HELD_RELEASE_CYCLES));
+      end
+    end
+    if (tally_release != early_releases || tally_done.sum() != 0 || rd_tvalid) begin
+      fail($sformatf("%s: with the plane stopped releases %0d reports %0d; expected %0d 0",
+                     kind.name(), tally_release, tally_done.sum(), early_releases));
+    end
+
+    // the rest of the plane, then its other planes
+    @(negedge i_clk);
+    for (int unsigned b = stall_at; b < beats; b++) begin
+      cel_rd_user_t user;
+      user = '0;
+      send_beat({next_rand(), next_rand()}, b == beats - 1, s.id, user);
+    end
+    waited = 0;
+    while ((tally_done.sum() == 0 || tally_release != early_releases + late_releases) &&
+           waited < 100) begin
+      @(posedge i_clk);
+      #1;
+      waited++;
+    end
+    if (tally_done[PLANE_OK] != 1 || tally_release != early_releases + late_releases ||
+        waited > 10) begin
+      fail($sformatf("%s: %0d cycles after the plane reports ok %0d releases %0d; expected 1 %0d",
+                     kind.name(), waited, tally_done[PLANE_OK], tally_release,
+                     early_releases + late_releases));
+    end
+    for (int unsigned p = 1; p < planes; p++) send_plane(s.id, p, s.td, 0);
+
+    // the dropped requests take their planes and retire
+    rreq_ready_pct = 100;
+    hold_planes = 1'b0;
+    drain(40000);
+    if (tally_release != early_releases + late_releases ||
+        tally_done[PLANE_OK] != ((kind == STALL_OWN) ? 1 : int'(planes)) ||
+        tally_done.sum() != tally_done[PLANE_OK]) begin
+      fail($sformatf("%s: at the end releases %0d reports ok %0d other %0d", kind.name(),
+                     tally_release, tally_done[PLANE_OK], tally_done.sum() - tally_done[PLANE_OK]));
+    end
+    if (errors != errors_before) $display("%0t: stalled plane %s failed", $time, kind.name());
+    stalled_count++;
+  endtask
+
   task automatic run_phase(string name, int unsigned cycles);
     $display("%0t: phase %s", $time, name);
     requests_on = 1'b1;
@@ -1409,6 +1557,13 @@ module tb_chan_port;
     run_held_request(HELD_DROP_ISSUE, 2);
     run_held_request(HELD_RESET_LIVE, 2);
 
+    // a plane of another job stopped in transfer
+    run_stalled_plane(STALL_BEHIND, 1);
+    run_stalled_plane(STALL_HELD, 2);
+    run_stalled_plane(STALL_BOTH, 1 + next_rand() % 3);
+    run_stalled_plane(STALL_OWN, 1);
+    run_stalled_plane(STALL_OWN, 2);
+
     repeat (20) @(posedge i_clk);
     total_words = count_words;
     $display("words %0d, done ok %0d read %0d len %0d skipped %0d, releases %0d, orphans %0d",
@@ -1423,7 +1578,7 @@ module tb_chan_port;
     foreach (count_status[i]) if (count_status[i] < 3) fail($sformatf("status %0d rare", i));
     if (count_release < 3 || count_orphan < 3 || count_skip_newer < 3 || count_resets_mid < 3 ||
         count_drop_at_end < 1 || directed_count != 11 || dead_count != 2 || held_count != 6 ||
-        cw_checked < 1000 || cw_starts < 100 || cw_starts_waited < 100) begin
+        stalled_count != 5 || cw_checked < 1000 || cw_starts < 100 || cw_starts_waited < 100) begin
       fail("a case was not reached");
     end
     if (errors != 0) begin
