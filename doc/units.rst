@@ -1031,8 +1031,11 @@ plane's report and gives no release. Every other drop entry gives its release as
 report of it can follow. An entry behind the head releases at once. The head releases once the
 plane of it in transfer has been reported, and at once when no plane of it is in transfer or
 starting. A dropped request in the output register also releases at once, because the channel
-need never take it. A release takes a cycle in which the output queue takes nothing else and no
-queued word waits for its report, so it never falls between the words of a plane and their report.
+need never take it. A release takes a cycle in which the output queue takes nothing else. While
+words of a plane are queued and its report is not, a release of the same slot waits for that
+report, so it never falls between the words of a plane of its slot and their report. Releases of
+other slots do not wait, also while the plane is stopped in the middle of its transfer, so a
+stalled plane holds back the end of its own job only.
 
 A released entry stays in the FIFO. It absorbs its planes, keeps its credit and retires without
 a further signal. A released request stays presented on ``o_rreq_*`` until the channel takes it,
@@ -1081,20 +1084,27 @@ Tests
 
 ``make unit-chan-port-large`` and ``make unit-chan-port-small`` run
 ``dv/unit/chan/tb_chan_port.sv``. A model of the port predicts every word, report and release in
-order from the requests, the planes and the drops and channel resets that the testbench applies,
-and a separate checker enforces the report rule of the column words. Random requests with 0 to 2
-soft reads run through phases with backpressure on every side, read errors, wrong plane indices,
-short and long planes, planes of old and of newer ids, drops, channel resets and credits of 63,
-then a block reset under traffic with a request in the first cycle after it. Eleven directed cases
-follow. Each places a drop, a channel reset or both at a chosen beat of a plane that has sent
-words, and the reports of each status and the releases are counted against the expected numbers.
-Two cases of a dead channel end the run: requests whose planes never come hold every credit (6,
-then a random count), their slots are dropped, and every drop entry must release within 20 cycles
-of the last drop while the port takes no request. After a channel reset the planes of the old ids
-come first, and every new read must be reported ``PLANE_OK`` with no further release. Releases are
-checked per slot against the drop entries that owe one, since their place among the words and
-reports depends on when the queue is free. Each target runs the testbench twice: with the default
-stimulus and the random initial state of seed 1, and with stimulus and initial state of seed 3.
+order from the requests, the planes and the drops and channel resets that the testbench applies, and
+a separate checker enforces the report rule of the column words. Random requests with 0 to 2 soft
+reads run through phases with backpressure on every side, read errors, wrong plane indices, short
+and long planes, planes of old and of newer ids, drops, channel resets and credits of 63, then a
+block reset under traffic with a request in the first cycle after it. Eleven directed cases follow.
+Each places a drop, a channel reset or both at a chosen beat of a plane that has sent words, and the
+reports of each status and the releases are counted against the expected numbers. Two cases of a
+dead channel follow: requests whose planes never come hold every credit (6, then a random count),
+their slots are dropped, and every drop entry must release within 20 cycles of the last drop while
+the port takes no request. After a channel reset the planes of the old ids come first, and every new
+read must be reported ``PLANE_OK`` with no further release. Six cases then hold a request that the
+channel does not take, and five of them drop it, with no channel reset, before or after one, or in
+the cycle in which the channel finally takes it. The release must come within 4 cycles of the drop.
+Five cases end the run with a plane stopped after at least two words. Another job is dropped, with
+an entry behind the plane's, a request held in the output register or both, and must release within
+4 cycles of the last drop while the plane stays stopped for 200 cycles. When the plane's own job is
+dropped instead, its entry behind releases only after the plane's report. The plane is then
+completed and reported with its words. Releases are checked per slot against the drop entries that
+owe one, since their place among the words and reports depends on when the queue is free. Each
+target runs the testbench twice: with the default stimulus and the random initial state of seed 1,
+and with stimulus and initial state of seed 3.
 
 .. list-table:: Last results (first run)
    :header-rows: 1
@@ -1103,10 +1113,10 @@ stimulus and the random initial state of seed 1, and with stimulus and initial s
      - results
      - outcome
    * - ``unit-chan-port-large``
-     - 80,920 words, 1,343 reports, 194 releases, 345 drops, 44 channel resets, 96,129 packets
+     - 83,579 words, 1,120 reports, 184 releases, 337 drops, 42 channel resets, 100,700 packets
      - pass
    * - ``unit-chan-port-small``
-     - 111,407 words, 1,203 reports, 232 releases, 347 drops, 29 channel resets, 74,512 packets
+     - 120,645 words, 1,305 reports, 220 releases, 341 drops, 39 channel resets, 81,220 packets
      - pass
 
 Library
