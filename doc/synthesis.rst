@@ -231,7 +231,7 @@ with ``GROUP_ROWS`` = 2, checked against the same model one cycle later.
      - ``fakeregfile_128x64``
      - 8 each (2 rows of 4)
    * - job dispatch (``u_job_mgr.u_dispatch.u_jobs``)
-     - 256 x 248
+     - 256 x 239
      - ``fakeregfile_128x64``
      - 8, of which 6 remain
    * - job table stamps (``u_job_mgr.u_table.u_stamps``)
@@ -267,7 +267,7 @@ the macro outlines with their halo, summed over every instance of the memory.
      - 29,743, 37,179
    * - job dispatch entries
      - 1
-     - 256 x 248
+     - 256 x 239
      - SECDED, 32
      - ``fakeregfile_128x64``
      - 8, 10
@@ -374,9 +374,9 @@ cycle, which a RAM cannot do.
    * - job table codes and channels
      - 256 x 3, 256 x 2
      - channels in the abort-by-channel compare, codes read one at a time (768 bits)
-   * - dispatch queues of write and read slots (``u_dispatch``)
+   * - dispatch lists, next and previous slot of every entry (``u_dispatch``)
      - 2 x 256 x 8
-     - ``cel_fifo`` below its RAM limit
+     - read at both heads and at the entry being unlinked, written at up to three entries a cycle
    * - descriptor buffer (``u_fetch.u_buffer``)
      - 8 x 289
      - ``cel_fifo`` below its RAM limit
@@ -529,13 +529,13 @@ Top level alone, large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make -C syn synth-top-alone TOP_BUILD=large`` times the top with both engines as empty modules
-(speed-script netlist). It has 1,616,284 instances and 152,223 flip-flops, 199,336 µm² of
+(speed-script netlist). It has 1,614,987 instances and 148,514 flip-flops, 198,751 µm² of
 standard cells and 162,985 µm² of macros (280 ``fakeram7_128x64``, 172 ``fakeregfile_128x64``, 4
-``fakeram7_2048x39``). Synthesis took 1,676 s and the timing run 271 s. The worst setup slack is
-+195.0 ps, from a flip-flop of the recovery wait queue in ``u_recovery_seq`` into the drop
+``fakeram7_2048x39``). Synthesis took 2,003 s and the timing run 330 s. The worst setup slack is
++199.9 ps, from a flip-flop of the recovery wait queue in ``u_recovery_seq`` into the drop
 registers of ``u_recovery_seq/u_slots``. The worst path from ``i_rst_n`` has +455.2 ps and
 ends at ``o_pready``, after the reset arrives 1,005.9 ps into the cycle with the tree allowance.
-The hold check at the fast corner gives +1.8 ps with ideal clocks. The table gives the larger units one level below
+The hold check at the fast corner gives +1.7 ps with ideal clocks. The table gives the larger units one level below
 ``cel_top``, with the worst slack of any path that ends in the unit, reset paths included. A unit
 written with a dot was flattened into the top.
 
@@ -549,15 +549,15 @@ written with a dot was flattened into the top.
      - macro area
      - worst setup slack
    * - ``u_err_log``
-     - 222,859
+     - 222,925
      - 16,356
-     - 26,616.2
+     - 26,612.6
      - 561.8
-     - +628.2
+     - +628.0
    * - ``u_encoder``
-     - 262,567
+     - 261,877
      - 18,308
-     - 32,624.9
+     - 32,589.1
      - 28,089.6
      - +647.0
    * - ``u_recovery_seq``
@@ -565,13 +565,13 @@ written with a dot was flattened into the top.
      - 31,706
      - 27,384.3
      - 5,056.1
-     - +195.0
+     - +199.9
    * - ``u_frame_buf``
      - 202,378
      - 15,241
      - 23,171.9
      - 101,122.6
-     - +664.8
+     - +649.5
    * - ``u_precheck``
      - 172,163
      - 12,435
@@ -585,23 +585,23 @@ written with a dot was flattened into the top.
      - 5,617.9
      - +1,057.0
    * - ``u_job_mgr.u_table``
-     - 71,032
+     - 70,857
      - 8,371
-     - 8,841.0
+     - 8,832.1
      - 561.8
-     - +324.3
+     - +370.5
    * - ``u_job_mgr.u_dispatch``
-     - 56,427
-     - 8,775
-     - 7,578.1
+     - 51,637
+     - 5,088
+     - 6,513.9
      - 2,809.0
-     - +387.2
+     - +496.2
    * - ``u_rl_tracker``
-     - 58,494
+     - 58,585
      - 1,128
-     - 6,166.0
+     - 6,188.1
      - -
-     - +503.0
+     - +504.3
    * - ``u_regs``
      - 9,691
      - 1,839
@@ -609,17 +609,17 @@ written with a dot was flattened into the top.
      - -
      - +1,030.4
    * - ``u_code_table``
-     - 6,047
+     - 6,000
      - 673
-     - 781.3
+     - 778.0
      - 13,547.9
-     - +762.3
+     - +740.7
    * - logic flattened into ``cel_top``
      - 7,021
      - 1,335
      - 951.4
      - -
-     - +410.6
+     - +434.1
 
 .. list-table:: Modules of ``TOP_DETAIL_UNITS``, large build, top alone
    :header-rows: 1
@@ -629,7 +629,7 @@ written with a dot was flattened into the top.
      - worst setup slack
    * - slot share ``u_frame_buf/u_slots`` (``HARD_SHARE``)
      - 85
-     - +664.8
+     - +649.5
    * - event unit ``u_recovery_seq/u_events`` (pass-counted GC guard)
      - 22,317
      - +628.6
@@ -655,8 +655,8 @@ written with a dot was flattened into the top.
      - 140
      - +483.0
 
-The small build's top alone (``make -C syn synth-top-alone TOP_BUILD=small``) has 699,704
-instances. Synthesis took 646 s and the timing run 135 s. Its worst setup slack is +324.2 ps, on
+The small build's top alone (``make -C syn synth-top-alone TOP_BUILD=small``) has 699,964
+instances. Synthesis took 769 s and the timing run 149 s. Its worst setup slack is +347.5 ps, on
 a path from the sequencer's event register into its hold table. The worst path from ``i_rst_n``
 has +437.1 ps and ends at ``o_pready``. The hold check gives −1.6 ps at the write data of a
 frame-buffer macro with ideal clocks.

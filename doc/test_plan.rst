@@ -794,7 +794,7 @@ Mutants
 
 The mutant table ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults of the
 RTL, each with the test that must catch it. A row is applied to a copy of the tree and never to
-the product. The table has 200 rows, 118 on control lines and 82 on data lines. Every RTL file
+the product. The table has 203 rows, 120 on control lines and 83 on data lines. Every RTL file
 with flip-flops or arithmetic on signals has at least one row, except ``cel_t1_word_pipe`` and
 the RAM macro models, in which no line takes an operator of the list below. Every row names a
 unit test, so that it builds only its unit bench.

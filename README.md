@@ -183,11 +183,11 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, four channels, bound tier-1 check network | 8.9 GB/s | 9.06 GB/s (299 sectors in 57,434 cycles at a raw BER of 9.68e-4, every one of 800 jobs `OK`; the read model gives 9.41 GB/s over 359 sectors in 66,423 cycles at 9.73e-4), on this release's RTL | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,472 against 22,472 cycles, bound 24,536, on this release's RTL | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran on this release's RTL, among them 192 jobs of `tb-small-ram-ecc-sweep-full` with 37 single and 34 double faults placed (191 `OK`, one `ECC_ERROR`), 64 jobs of its short run in `make test` (12 single and 10 double faults, all `OK`) and 384 jobs of `tb-ram-ecc-sweep` with 25 single and 36 double faults placed (all `OK`). One `OK` read of `tb-ram-ecc-sweep` carries the miscorrection flag, which the bench allows once a fault has been placed, and its data were checked exact; neither sweep of the small build raised the flag | `make test`, `make test-large`, `make test-full` |
-| deliberate test bugs caught | every row of the mutant table | of 200 rows: 182 killed, 9 proved equivalent (31, 49, 65, 76, 95, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`) and 7 surviving (106, 109, 134, 142, 172, 186 and 187, known issue). Rows 69, 157 and 168, whose lines this release changed, and the new row 205 ran on this release's RTL, the 30 rows of `make mutants` in its `.ci/run`, and the other rows on earlier RTL; the whole table has not run on this release's RTL | `make mutants`, `make mutants-all`, `make mutant-proofs` |
+| deliberate test bugs caught | every row of the mutant table | of 203 rows: 185 killed, 9 proved equivalent (31, 49, 65, 76, 95, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`) and 7 surviving (106, 109, 134, 142, 172, 186 and 187, known issue). The rows in the channel port and the job manager (29, 30, 148 to 150, 158 to 166) and the new rows 206, 207 and 208 ran on this release's RTL, the 30 rows of `make mutants` in its `.ci/run`, and the other rows on earlier RTL; the whole table has not run on this release's RTL | `make mutants`, `make mutants-all`, `make mutant-proofs` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
-| `cel_top` with empty engines, large build, slow corner before placement, ABC's speed script, reset paths timed with a 300 ps allowance for the reset tree | 0 ps or more at 2,353 ps | +195.0 ps (recovery wait queue into the sequencer's drop registers); paths from `i_rst_n` +455.2 ps; hold +1.8 ps with ideal clocks; 1,616,284 instances | `make -C syn synth-top-alone TOP_BUILD=large` |
-| `cel_top` with empty engines, small build, as above | 0 ps or more at 2,353 ps | +324.2 ps (sequencer event register into its hold table); paths from `i_rst_n` +437.1 ps; hold −1.6 ps at a frame-buffer macro's write data with ideal clocks; 699,704 instances | `make -C syn synth-top-alone TOP_BUILD=small` |
+| `cel_top` with empty engines, large build, slow corner before placement, ABC's speed script, reset paths timed with a 300 ps allowance for the reset tree | 0 ps or more at 2,353 ps | +199.9 ps (recovery wait queue into the sequencer's drop registers); paths from `i_rst_n` +455.2 ps; hold +1.7 ps with ideal clocks; 1,614,987 instances | `make -C syn synth-top-alone TOP_BUILD=large` |
+| `cel_top` with empty engines, small build, as above | 0 ps or more at 2,353 ps | +347.5 ps (sequencer event register into its hold table); paths from `i_rst_n` +437.1 ps; hold −1.6 ps at a frame-buffer macro's write data with ideal clocks; 699,964 instances | `make -C syn synth-top-alone TOP_BUILD=small` |
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | +896.2 ps (broadcast input into a row-list address register); 565,519 instances, 84,193 flip-flops, 414 `fakeregfile_128x64` | `make -C syn synth-t2 T2_BUILD=small` |
 | tier-1 code copy, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +183.4 ps, hold +19.1 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_code_copy T1_BUILD=small` |
 | unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +141.3 ps (WC) and +834.4 ps (BC), hold +20.5 ps (BC) and +21.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,729 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
@@ -221,7 +221,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| The whole design has not been timed with its engines | with empty engines, every path meets 425 MHz in both builds (+195.0 ps large, +324.2 ps small), the paths from `i_rst_n` included under the 300 ps allowance for the reset tree, which is an estimate. `make synth` links the unit netlists under each engine and times the tops against engine timing models, but it has not run end to end, and paths into and out of an engine are timed against its model, not its gates |
+| The whole design has not been timed with its engines | with empty engines, every path meets 425 MHz in both builds (+199.9 ps large, +347.5 ps small), the paths from `i_rst_n` included under the 300 ps allowance for the reset tree, which is an estimate. `make synth` links the unit netlists under each engine and times the tops against engine timing models, but it has not run end to end, and paths into and out of an engine are timed against its model, not its gates |
 | The large-build tier-2 engine has no synthesis figure | run unit by unit, ABC was killed (status 9, memory) on the flattened `cel_t2_pass2` while the machine was short of memory; two earlier whole-engine attempts did not finish in over two hours; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
 | The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
@@ -231,8 +231,6 @@ Each figure was measured by the make target named beside it, in simulation unles
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | `tb-ladder-attribution` and `tb-small-ladder-attribution` fail (listed in `dv/known_failures.txt`) | two RTL causes, traced in the small build and not mended. Tier-1 edge-state and frame-memory events (memories 32 + e and 40 + e) are raised without a job slot, so they are logged with tag, channel, die and page 0, while the interface chapter has every event name its job. Tier 2 still reads its memories after the sequencer has returned an aborted or timed-out job, and those events are logged after the job manager's end has emptied the slot's record, so they carry the tag but channel, die and page 0. The runs also find ends and faults that are never logged (7 small, 12 large); in the small run all seven follow from the same two causes, and the large run's are not traced, nor its one placed frame-memory fault that is never applied |
-| A dropped read on a channel whose stream stops in the middle of another job's plane is released only when that plane ends | the channel port releases no entry while a queued word waits for its plane's report, so that no release falls between the words of a plane and their report. The bound of the interface chapter counts only a plane of the dropped job itself |
-| More than `JOB_SLOTS` jobs killed behind one stalled dispatch queue head stop descriptor acceptance | a killed job's queue entry stays in its queue until it reaches the head, and each queue holds 2 × `JOB_SLOTS` entries, so once the stale entries behind a head that waits on a stalled encoded-data stream fill that room, a new descriptor waits for room in its queue |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
 | `make pnr` fails on `cel_fb_bank`, and `cel_rl_tracker` has not been signed off | Two layouts of the frame-buffer bank were run. With the constraint file as it stands, the layout stopped in clock-tree synthesis: hold repair on the paths from the input ports into the RAM wrapper's request registers (worst −270.4 ps before repair, −174.5 ps after 3,054 buffers) reached the resizer's buffer limit, and setup repair left −254.6 ps at `o_rd_single`. A second layout counted the bank's port budgets from a parent clock 225 ps after the clock pin (its registers' earliest clock arrival after clock-tree synthesis), which models the parent's flip-flops on the same tree; it routed with 0 DRC violations and 0 unrouted, unextracted and open nets, but has setup −53.8 ps (WC) at `o_rd_single` and hold −33.6 ps (BC) at 64 write-data pins of the macros, whose clock arrives later than that of their request registers (setup BC +531.4 ps, hold WC +81.1 ps; 13,708 instances and 35 macros at 41.5%). On the routed tree the earliest register clock is 154.8 ps, so 225 ps overstates that credit, and that constraint change is not in the repository. The `o_rd_single` path runs from the read row register through the read select and the unregistered SECDED decode, and needs an RTL change. The layout of `cel_rl_tracker` was stopped in detailed routing, which after 30 minutes had 5,228 violations left in its first pass; after global routing and repair it had +0.4 ps of setup slack (WC, estimated parasitics) and no hold violation. The `cel_chan_port` figures are from the RTL before this release took the reset gates off its request port, and `make gls` has not run on its netlist. `make gls-axi` fails: the AXI manager's routed netlist passes its unit bench, but leaves reset from X with `o_axi_wlast` and `o_rd_err` unknown, because both come from data registers without a reset and the check counts every one-bit output as a control output. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
 | CI is far above the ten-minute aim of the requirements | the two-core `.ci/run` takes 2,679 s (above), within the hour but not near ten minutes. The small bench build (611 s), its top-level tests and the unit benches are most of it. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
