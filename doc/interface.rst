@@ -1039,8 +1039,9 @@ written to the log. To make this hold, a slot whose completion has been posted i
 new descriptor until every event raised before the post has been written. The slot is held for 99
 to 196 cycles after the post in the large build and for 69 to 136 cycles in the small build. The
 slot of a job killed while it waits to be handed on is also held until the job has left its queue,
-at most ``JOB_SLOTS`` + 1 cycles after the kill. The jobs-active count and ``STATUS.idle`` do not count a held slot, so a descriptor can wait for a slot
-while the block reports fewer active jobs than there are slots.
+at most ``JOB_SLOTS`` + 1 cycles after the kill. The jobs-active count and ``STATUS.idle`` do not
+count a held slot, so a descriptor can wait for a slot while the block reports fewer active jobs
+than there are slots.
 
 An event that a unit raises for a slot after the slot's completion was posted (for example from an
 engine that is still stopping after an abort) is written with tag, channel, die and page 0 as long

@@ -72,9 +72,11 @@ Unit tests
    * - ``unit-job-*``, ``unit-axi-*``
      - job manager and AXI manager
      - ring fetch and priority, descriptor checks, aborts, timeouts, exactly-once completion,
-       jobs killed in the middle of a stalled dispatch queue (slot free within the hold, stale
-       entry dropped, new job on the slot run once), the job type of every end event, burst
-       splitting, error routing
+       jobs killed at the head, in the middle and at the tail of a stalled dispatch queue (slot
+       free once unlinked and held, order of the survivors kept, new job on the slot run once),
+       rounds of aborts behind a stalled write head well past 2 × ``JOB_SLOTS`` with every round
+       accepted, a flush, random kills against pushes and pops, the job type of every end event,
+       burst splitting, error routing
    * - ``unit-trk-*``
      - read-level tracker
      - every offset, disparity and epoch of every die against the model in every cycle: odd and

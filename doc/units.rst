@@ -563,8 +563,8 @@ is not 0 and of ``soft_addr`` for reads) give ``BAD_DESCRIPTOR``, a code that is
 ``BAD_CODE``, and a payload of more than kb·Z bits gives ``BAD_DESCRIPTOR``. A ``code_id`` of 8
 or more is a field error. ``flags``, the reserved bytes and ``page.frame`` are not checked.
 
-A checked descriptor takes a free slot, one every other cycle at most, and waits for nothing else. A
-slot is free when it has no job, no entry in a dispatch queue and is not held by the error log
+A checked descriptor takes a free slot, one every other cycle at most. A good one waits for
+nothing else, and a refused one also waits for its turn in the completion queue. A slot is free when it has no job, no entry in a dispatch queue and is not held by the error log
 (``i_slot_draining``). A killed job's entry is unlinked from its queue wherever it stands, at most
 ``JOB_SLOTS`` + 1 cycles after the kill, so its slot is free once the entry is unlinked, the
 completion is posted and the log's hold has ended. The log raises its bit in the cycle in which the
@@ -1035,8 +1035,9 @@ starting. A dropped request in the output register also releases at once, becaus
 need never take it. A release takes a cycle in which the output queue takes nothing else. While
 words of a plane are queued and its report is not, a release of the same slot waits for that
 report, so it never falls between the words of a plane of its slot and their report. Releases of
-other slots do not wait, also while the plane is stopped in the middle of its transfer, so a
-stalled plane holds back the end of its own job only.
+other slots do not wait for that report, so a read stream that stops in the middle of a plane
+holds back the end of that plane's own job only. A release still needs room in the two-entry
+output queue, which drains only as the frame buffer takes the queued words.
 
 A released entry stays in the FIFO. It absorbs its planes, keeps its credit and retires without
 a further signal. A released request stays presented on ``o_rreq_*`` until the channel takes it,
