@@ -1098,14 +1098,18 @@ the port takes no request. After a channel reset the planes of the old ids come 
 read must be reported ``PLANE_OK`` with no further release. Six cases then hold a request that the
 channel does not take, and five of them drop it, with no channel reset, before or after one, or in
 the cycle in which the channel finally takes it. The release must come within 4 cycles of the drop.
-Five cases end the run with a plane stopped after at least two words. Another job is dropped, with
-an entry behind the plane's, a request held in the output register or both, and must release within
-4 cycles of the last drop while the plane stays stopped for 200 cycles. When the plane's own job is
-dropped instead, its entry behind releases only after the plane's report. The plane is then
-completed and reported with its words. Releases are checked per slot against the drop entries that
-owe one, since their place among the words and reports depends on when the queue is free. Each
-target runs the testbench twice: with the default stimulus and the random initial state of seed 1,
-and with stimulus and initial state of seed 3.
+Eight cases end the run with a plane stopped after at least two words. In three of them another job
+is dropped, with an entry behind the plane's, a request held in the output register or both, and
+must release within 4 cycles of the last drop while the plane stays stopped for 200 cycles. In the
+other five the plane's own job is dropped, with an entry behind, a held request or both. The
+testbench checks that the drop found words of the plane waiting for its report and the request still
+held. No release of the job may come while the plane is stopped, and the last one must come at most
+4 cycles plus one per release after the plane's report. The plane is then completed and reported
+with its words, and after each of the five the port must again issue exactly as many requests as it
+has credits. Releases are checked per slot against the drop entries that owe one, since their place
+among the words and reports depends on when the queue is free. Each target runs the testbench twice:
+with the default stimulus and the random initial state of seed 1, and with stimulus and initial
+state of seed 3.
 
 .. list-table:: Last results (first run)
    :header-rows: 1
@@ -1114,10 +1118,10 @@ and with stimulus and initial state of seed 3.
      - results
      - outcome
    * - ``unit-chan-port-large``
-     - 83,579 words, 1,120 reports, 184 releases, 337 drops, 42 channel resets, 100,700 packets
+     - 88,386 words, 1,154 reports, 190 releases, 340 drops, 42 channel resets, 106,737 packets
      - pass
    * - ``unit-chan-port-small``
-     - 120,645 words, 1,305 reports, 220 releases, 341 drops, 39 channel resets, 81,220 packets
+     - 126,016 words, 1,343 reports, 226 releases, 344 drops, 39 channel resets, 85,328 packets
      - pass
 
 Library

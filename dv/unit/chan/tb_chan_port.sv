@@ -1274,15 +1274,17 @@ module tb_chan_port;
   // A plane stops in the middle of its transfer and stays stopped while another job is dropped,
   // with its entry behind the plane's, its request held in the output register, or both. The
   // other job must end with its release within a few cycles. A drop of the plane's own job
-  // instead releases its entry behind only after the plane's report. Then the plane goes on and
-  // is reported with its words.
+  // instead releases its entry behind and its held request only after the plane's report. Then
+  // the plane goes on and is reported with its words.
   localparam int unsigned STALL_CYCLES = 200;
 
   typedef enum int {
     STALL_BEHIND,
     STALL_HELD,
     STALL_BOTH,
-    STALL_OWN
+    STALL_OWN,
+    STALL_OWN_HELD,
+    STALL_OWN_BOTH
   } stall_case_e;
 
   int stalled_count = 0;
@@ -1297,9 +1299,16 @@ module tb_chan_port;
     int unsigned waited;
     int unsigned beats;
     int unsigned stall_at;
+    int unsigned reported_at;
+    bit own;
+    bit behind;
+    bit held;
     int errors_before;
     seq_req_t s;
     $display("%0t: stalled plane, %s, %0d planes", $time, kind.name(), planes);
+    own = (kind == STALL_OWN || kind == STALL_OWN_HELD || kind == STALL_OWN_BOTH);
+    behind = (kind != STALL_HELD && kind != STALL_OWN_HELD);
+    held = (kind != STALL_BEHIND && kind != STALL_OWN);
     errors_before = errors;
     credits = 6'd32;
     hold_planes = 1'b1;
@@ -1308,7 +1317,10 @@ module tb_chan_port;
     plane_slot = next_rand() % JOB_SLOTS;
     behind_slot = (plane_slot + 1 + next_rand() % (JOB_SLOTS - 2)) % JOB_SLOTS;
     held_slot = (behind_slot + 1) % JOB_SLOTS;
-    if (kind == STALL_OWN) behind_slot = plane_slot;
+    if (own) begin
+      behind_slot = plane_slot;
+      held_slot   = plane_slot;
+    end
     repeat (2) @(posedge i_clk);
     tally_after_reset = 1'b0;
     tally_words = 0;
@@ -1320,12 +1332,12 @@ module tb_chan_port;
     drive_request(planes - 1, plane_slot);
     while (seq_queue.size() == 0) @(posedge i_clk);
     s = seq_queue.pop_front();
-    if (kind != STALL_HELD) begin
+    if (behind) begin
       @(negedge i_clk);
       drive_request(next_rand() % 3, behind_slot);
       while (seq_queue.size() == 0) @(posedge i_clk);
     end
-    if (kind == STALL_HELD || kind == STALL_BOTH) begin
+    if (held) begin
       rreq_ready_pct = 0;
       @(negedge i_clk);
       drive_request(next_rand() % 3, held_slot);
@@ -1350,24 +1362,34 @@ module tb_chan_port;
                      tally_words, tally_done.sum(), tally_release));
     end
 
-    // drops while the plane is stopped
+    // drops while the plane is stopped, one for the plane's own job
     drops = 0;
-    if (kind != STALL_HELD) begin
+    if (behind) begin
       inject_drop = 1'b1;
       inject_slot = behind_slot;
       @(posedge i_clk);
       #1;
       drops++;
     end
-    if (kind == STALL_HELD || kind == STALL_BOTH) begin
+    if (held && !(own && behind)) begin
       inject_drop = 1'b1;
       inject_slot = held_slot;
       @(posedge i_clk);
       #1;
       drops++;
     end
-    early_releases = (kind == STALL_OWN) ? 0 : drops;
-    late_releases = (kind == STALL_OWN) ? 1 + int'(planes > 1) : 0;
+
+    // the drop must have found the plane's words unreported and the request held
+    if (own && !(drop && owed && owed_slot == plane_slot)) begin
+      fail($sformatf("%s: no word of the plane waits for its report at the drop", kind.name()));
+    end
+    if (held && !(drop && rreq_valid && !rreq_ready && pending_valid && pending.drop &&
+                  pending.slot == held_slot && seq_queue.size() == int'(behind))) begin
+      fail($sformatf("%s: request of slot %0d not held at the drop", kind.name(), held_slot));
+    end
+
+    early_releases = own ? 0 : drops;
+    late_releases = own ? int'(behind) + int'(held) + int'(planes > 1) : 0;
     waited = 0;
     while (waited < STALL_CYCLES) begin
       @(posedge i_clk);
@@ -1391,17 +1413,28 @@ module tb_chan_port;
       send_beat({next_rand(), next_rand()}, b == beats - 1, s.id, user);
     end
     waited = 0;
+    reported_at = 0;
     while ((tally_done.sum() == 0 || tally_release != early_releases + late_releases) &&
            waited < 100) begin
       @(posedge i_clk);
       #1;
       waited++;
+      if (tally_done.sum() != 0 && reported_at == 0) reported_at = waited;
     end
     if (tally_done[PLANE_OK] != 1 || tally_release != early_releases + late_releases ||
         waited > 10) begin
       fail($sformatf("%s: %0d cycles after the plane reports ok %0d releases %0d; expected 1 %0d",
                      kind.name(), waited, tally_done[PLANE_OK], tally_release,
                      early_releases + late_releases));
+    end
+    if (own && waited - reported_at > HELD_RELEASE_CYCLES + late_releases) begin
+      fail($sformatf("%s: last release %0d cycles after the report, expected at most %0d",
+                     kind.name(), waited - reported_at, HELD_RELEASE_CYCLES + late_releases));
+    end
+
+    // a released request stays presented until the channel takes it
+    if (held && (!rreq_valid || seq_queue.size() != int'(behind))) begin
+      fail($sformatf("%s: request no longer held after its release", kind.name()));
     end
     for (int unsigned p = 1; p < planes; p++) send_plane(s.id, p, s.td, 0);
 
@@ -1410,11 +1443,14 @@ module tb_chan_port;
     hold_planes = 1'b0;
     drain(40000);
     if (tally_release != early_releases + late_releases ||
-        tally_done[PLANE_OK] != ((kind == STALL_OWN) ? 1 : int'(planes)) ||
+        tally_done[PLANE_OK] != (own ? 1 : int'(planes)) ||
         tally_done.sum() != tally_done[PLANE_OK]) begin
       fail($sformatf("%s: at the end releases %0d reports ok %0d other %0d", kind.name(),
                      tally_release, tally_done[PLANE_OK], tally_done.sum() - tally_done[PLANE_OK]));
     end
+
+    // every credit of the case has come back
+    if (own) credit_probe(int'(behind) + int'(held) + 1);
     if (errors != errors_before) $display("%0t: stalled plane %s failed", $time, kind.name());
     stalled_count++;
   endtask
@@ -1563,6 +1599,9 @@ module tb_chan_port;
     run_stalled_plane(STALL_BOTH, 1 + next_rand() % 3);
     run_stalled_plane(STALL_OWN, 1);
     run_stalled_plane(STALL_OWN, 2);
+    run_stalled_plane(STALL_OWN_HELD, 1);
+    run_stalled_plane(STALL_OWN_HELD, 2);
+    run_stalled_plane(STALL_OWN_BOTH, 2);
 
     repeat (20) @(posedge i_clk);
     total_words = count_words;
@@ -1578,7 +1617,7 @@ module tb_chan_port;
     foreach (count_status[i]) if (count_status[i] < 3) fail($sformatf("status %0d rare", i));
     if (count_release < 3 || count_orphan < 3 || count_skip_newer < 3 || count_resets_mid < 3 ||
         count_drop_at_end < 1 || directed_count != 11 || dead_count != 2 || held_count != 6 ||
-        stalled_count != 5 || cw_checked < 1000 || cw_starts < 100 || cw_starts_waited < 100) begin
+        stalled_count != 8 || cw_checked < 1000 || cw_starts < 100 || cw_starts_waited < 100) begin
       fail("a case was not reached");
     end
     if (errors != 0) begin
