@@ -451,9 +451,10 @@ module cel_job_dispatch
       i_push_valid |-> !((enc_pend_r || enc_valid_r) && (enc_slot_r == push_slot)) &&
       !((rd_pend_r || rd_valid_r) && (rd_slot_r == push_slot)));
 
-  a_pop_live :
+  a_pop_not_unlinked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pop[WRITE] |-> !i_killed[head_r[WRITE]]) and (pop[READ] |-> !i_killed[head_r[READ]]));
+      !(pop[WRITE] && unlink[WRITE] && (pick_slot_r == head_r[WRITE])) &&
+      !(pop[READ] && unlink[READ] && (pick_slot_r == head_r[READ])));
 
   a_one_pend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enc_pend_r && rd_pend_r));
