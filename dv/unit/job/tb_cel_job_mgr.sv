@@ -1158,9 +1158,9 @@ module tb_cel_job_mgr;
     abort_cmd(cmd);
   endtask
 
-  // Tag aborts on consecutive cycles, with one assignment of abort_q per cycle. Called from a
-  // foreach loop, abort_tag has been seen to deliver only the first command under Verilator, its
-  // clearing assignment winning over the next command.
+  // Tag aborts on consecutive cycles. In a loop of abort_tag calls, the clearing assignment of
+  // one call and the command of the next fall in the same time step, and Verilator can let the
+  // clear win, so every command but the first is lost. This task assigns abort_q once a cycle.
   task automatic abort_tags(int tags[$]);
     foreach (tags[i]) begin
       cel_abort_cmd_t cmd;
@@ -2576,11 +2576,66 @@ module tb_cel_job_mgr;
     end
   endfunction
 
-  // Jobs of both kinds arrive quickly while a second process aborts the head of a queue, the
-  // entry behind it, the tail, the job just accepted or an earlier one, so that pushes, pops and
-  // unlinks of one queue meet in the same cycle. Survivors must leave in acceptance order.
+  // Jobs of both kinds arrive quickly while a second process aborts the head of a queue, an entry
+  // a few places behind it, the tail, the job just accepted or an earlier one, so that pushes,
+  // pops and unlinks of one queue meet in the same cycle. Survivors must leave in acceptance
+  // order. The consumers stall in stretches, so the queues grow long, and most aborts are given
+  // while the queues drain, so that their entries are unlinked between pops.
   bit stress_on;
   int stress_kill_pct;
+
+  // same-cycle list cases met in one stress run, per queue
+  bit stress_count_on;
+  int stress_skip_next[2];
+  int stress_tail_push[2];
+  int stress_unlink_emptied[2];
+  int stress_head_push[2];
+  int stress_pop_unlink[2];
+
+  task automatic stress_stalls(int ready_pct);
+    while (stress_on) begin
+      int stretch;
+      enc_ready_pct = (enc_ready_pct == 0) ? ready_pct : 0;
+      rd_ready_pct  = enc_ready_pct;
+      stretch = $urandom_range(20, 80);
+      for (int i = 0; i < stretch && stress_on; i++) @(posedge i_clk);
+    end
+  endtask
+
+  task automatic stress_counter();
+    while (stress_count_on) begin
+      @(negedge i_clk);
+      for (int q = 0; q < 2; q++) begin
+        bit unlink_head;
+        unlink_head = dut.u_dispatch.unlink[q] &&
+            (dut.u_dispatch.pick_slot_r == dut.u_dispatch.head_r[q]);
+        if (dut.u_dispatch.skip_next[q]) stress_skip_next[q]++;
+        if (dut.u_dispatch.tail_gone[q] && dut.u_dispatch.push[q]) stress_tail_push[q]++;
+        if (dut.u_dispatch.emptied[q] && !dut.u_dispatch.pop[q]) stress_unlink_emptied[q]++;
+        if (unlink_head && dut.u_dispatch.push[q]) stress_head_push[q]++;
+        if (dut.u_dispatch.pop[q] && dut.u_dispatch.unlink[q]) stress_pop_unlink[q]++;
+      end
+    end
+  endtask
+
+  localparam int STRESS_CASE_MIN = 1;
+
+  function automatic void check_stress_case(string name, int counts[2]);
+    $display("  %s: write %0d, read %0d", name, counts[0], counts[1]);
+    if (counts[0] + counts[1] < STRESS_CASE_MIN) begin
+      fail($sformatf("%s met %0d times, fewer than %0d", name, counts[0] + counts[1],
+                     STRESS_CASE_MIN));
+    end
+  endfunction
+
+  function automatic void check_stress_counts();
+    $display("same-cycle list cases of the queue stress");
+    check_stress_case("pop with unlink of the entry behind the head", stress_skip_next);
+    check_stress_case("push with unlink of the tail", stress_tail_push);
+    check_stress_case("list emptied by an unlink", stress_unlink_emptied);
+    check_stress_case("push with unlink of the head", stress_head_push);
+    check_stress_case("pop with unlink", stress_pop_unlink);
+  endfunction
 
   task automatic stress_killer();
     while (stress_on) begin
@@ -2588,15 +2643,21 @@ module tb_cel_job_mgr;
       int tag;
       int q;
       int slot;
+      int kill_pct;
       cmd = '0;
       tag = -1;
       q = $urandom_range(1);
-      if ($urandom_range(99) < stress_kill_pct) begin
+      kill_pct = (enc_ready_pct == 0) ? stress_kill_pct / 2 : stress_kill_pct;
+      if ($urandom_range(99) < kill_pct) begin
         slot = int'(dut.u_dispatch.head_r[q]);
         case ($urandom_range(4))
           0: if (dut.u_dispatch.any_r[q]) tag = tag_in_slot(slot);
           1: begin
-            slot = int'(dut.u_dispatch.next_r[slot]);
+            int depth;
+            depth = $urandom_range(1, 6);
+            for (int k = 0; k < depth && slot != int'(dut.u_dispatch.tail_r[q]); k++) begin
+              slot = int'(dut.u_dispatch.next_r[slot]);
+            end
             if (dut.u_dispatch.any_r[q] && dut.u_dispatch.linked_r[slot]) tag = tag_in_slot(slot);
           end
           2: begin
@@ -2634,9 +2695,19 @@ module tb_cel_job_mgr;
     enc_run_max   = 8;
     enc_mark = enc_order.size();
     rd_mark = rd_order.size();
+    foreach (stress_skip_next[q]) begin
+      stress_skip_next[q] = 0;
+      stress_tail_push[q] = 0;
+      stress_unlink_emptied[q] = 0;
+      stress_head_push[q] = 0;
+      stress_pop_unlink[q] = 0;
+    end
     stress_on = 1'b1;
+    stress_count_on = 1'b1;
     fork
       stress_killer();
+      stress_stalls(ready_pct);
+      stress_counter();
     join_none
     for (int i = 0; i < n; i++) begin
       int tag;
@@ -2653,6 +2724,8 @@ module tb_cel_job_mgr;
     enc_ready_pct = 100;
     rd_ready_pct  = 100;
     wait_all();
+    stress_count_on = 1'b0;
+    check_stress_counts();
     handed = enc_order[enc_mark:$];
     check_accept_order("writes", handed);
     handed = rd_order[rd_mark:$];
