@@ -695,12 +695,12 @@ Verilator.
      - +21.9
      - 0, 0, 0
    * - ``cel_chan_port``
-     - 27,429
-     - 52.3 %
-     - +490.2
-     - +50.4
-     - +761.6
-     - +51.5
+     - 28,786
+     - 52.2 %
+     - +289.1
+     - +50.3
+     - +781.4
+     - +53.1
      - 0, 0, 0
    * - ``cel_regs``
      - 12,465
@@ -719,7 +719,7 @@ Verilator.
      - +22.5
      - 0, 0, 0
 
-The layouts took 3,097 s (code table), 8,546 s (channel port), 3,329 s (register file) and
+The layouts took 3,097 s (code table), 8,568 s (channel port), 3,329 s (register file) and
 2,045 s (AXI manager) on two threads. The routed netlists of the code table, the register file
 and the AXI manager pass their unit benches (``make gls-code-table``, ``make gls-regs`` and
 ``make gls-axi`` with ``GLS_NETLIST=6_final.v``). The first two leave reset from X with their

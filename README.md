@@ -178,8 +178,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 | encoder cycles per codeword, 131 payload columns, unit level | one column per cycle | 131.0 | `make test-enc-large` |
 | encoder cycles per codeword at the top level, 131 + 9 columns | one column per cycle | 139.5 | `make tb-enc-throughput` |
 | read-level tracker model on the NAND channel model: counted reads within one step of the best level, 2,048 reads of one channel at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.8% (1,517 of 1,536; 99.7%, 100.0%, 99.5% and 95.8% by retention level) | `make rl-tracker-drift` |
-| read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,587,248 cycles (3,335 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked), on this release's RTL | `make tb-small-rl-tracker-full` |
-| read-level tracker at the top level, RTL tracker on the NAND model, large build, seed 1: counted reads within one step of the best level, 1,536 drifted reads on every die of four channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.9% (1,013 of 1,024; 252 of 256 at 180 mV and at 240 mV) in 3,838,574 cycles (5,782 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 38 adopted retry offsets checked), on this release's RTL | `make tb-rl-tracker-full` |
+| read-level tracker at the top level, RTL tracker on the NAND model, small build, seed 1: counted reads within one step of the best level (fewest raw bit errors over the model's sweep of every offset), 1,536 drifted reads on every die of two channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 97.9% (1,002 of 1,024; 100.0% at 60 mV, 100.0% at 120 mV, 97.7% at 180 mV, 93.8% at 240 mV) in 10,587,248 cycles (3,910 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 76 adopted retry offsets checked), on this release's RTL | `make tb-small-rl-tracker-full` |
+| read-level tracker at the top level, RTL tracker on the NAND model, large build, seed 1: counted reads within one step of the best level, 1,536 drifted reads on every die of four channels at 60, 120, 180 and 240 mV, all three page types, the first 16 reads of each die not counted | 95% | 98.9% (1,013 of 1,024; 252 of 256 at 180 mV and at 240 mV) in 3,838,574 cycles (7,182 s), with every rung-0 offset of the 1,536 reads as the tracker model predicts (`trk_check.py`, 38 adopted retry offsets checked), on this release's RTL | `make tb-rl-tracker-full` |
 | corrected user data per second at 425 MHz, tR = 50 µs, four channels, bound tier-1 check network | 8.9 GB/s | 9.06 GB/s (299 sectors in 57,434 cycles at a raw BER of 9.68e-4, every one of 800 jobs `OK`; the read model gives 9.41 GB/s over 359 sectors in 66,423 cycles at 9.73e-4), on this release's RTL | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,472 against 22,472 cycles, bound 24,536, on this release's RTL | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran on this release's RTL, among them 192 jobs of `tb-small-ram-ecc-sweep-full` with 37 single and 34 double faults placed (191 `OK`, one `ECC_ERROR`), 64 jobs of its short run in `make test` (12 single and 10 double faults, all `OK`) and 384 jobs of `tb-ram-ecc-sweep` with 25 single and 36 double faults placed (all `OK`). One `OK` read of `tb-ram-ecc-sweep` carries the miscorrection flag, which the bench allows once a fault has been placed, and its data were checked exact; neither sweep of the small build raised the flag | `make test`, `make test-large`, `make test-full` |
@@ -191,7 +191,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | +896.2 ps (broadcast input into a row-list address register); 565,519 instances, 84,193 flip-flops, 414 `fakeregfile_128x64` | `make -C syn synth-t2 T2_BUILD=small` |
 | tier-1 code copy, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +183.4 ps, hold +19.1 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_code_copy T1_BUILD=small` |
 | unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +141.3 ps (WC) and +834.4 ps (BC), hold +20.5 ps (BC) and +21.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,729 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
-| unit layout of `cel_chan_port`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +490.2 ps (WC) and +761.6 ps (BC), hold +50.4 ps (BC) and +51.5 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 27,429 instances at 52.3% utilization, on the RTL before this release took the reset gates off the port's request ready and `o_rreq_valid` | `make pnr PNR_UNIT=cel_chan_port` |
+| unit layout of `cel_chan_port`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +289.1 ps (WC) and +781.4 ps (BC), hold +50.3 ps (BC) and +53.1 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 28,786 instances at 52.2% utilization, 8,568 s of layout on this release's RTL. The worst setup path runs from the plane packer into the output queue. The routed netlist fails `make gls-chan-port` (known issue) | `make pnr PNR_UNIT=cel_chan_port`, `make gls-chan-port GLS_NETLIST=6_final.v` |
 | unit layout of `cel_regs`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +595.7 ps (WC) and +803.6 ps (BC), hold +44.5 ps (BC) and +40.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 12,465 instances at 34.3% utilization. The routed netlist passes `unit-regs-large` and leaves reset from X with its 8 control outputs known | `make pnr PNR_UNIT=cel_regs`, `make gls-regs GLS_NETLIST=6_final.v` |
 | unit layout of `cel_axi_mgr`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +647.8 ps (WC) and +808.6 ps (BC), hold +49.7 ps (BC) and +22.5 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 8,958 instances at 36.6% utilization. The routed netlist passes `unit-axi-large`, but leaves reset from X with `o_axi_wlast` and `o_rd_err` unknown (known issue) | `make pnr PNR_UNIT=cel_axi_mgr`, `make gls-axi GLS_NETLIST=6_final.v` |
 | tier-1 front, back and check network, small build, each alone, slow corner before placement | 0 ps or more at 2,353 ps | +582.2 ps (635,655 instances), +522.0 ps (126,486) and +635.0 ps (119,535) | `make -C syn synth-t1 T1_UNIT=<unit> T1_BUILD=small` |
@@ -232,7 +232,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | `tb-ladder-attribution` and `tb-small-ladder-attribution` fail (listed in `dv/known_failures.txt`) | two RTL causes, traced in the small build and not mended. Tier-1 edge-state and frame-memory events (memories 32 + e and 40 + e) are raised without a job slot, so they are logged with tag, channel, die and page 0, while the interface chapter has every event name its job. Tier 2 still reads its memories after the sequencer has returned an aborted or timed-out job, and those events are logged after the job manager's end has emptied the slot's record, so they carry the tag but channel, die and page 0. The runs also find ends and faults that are never logged (7 small, 12 large); in the small run all seven follow from the same two causes, and the large run's are not traced, nor its one placed frame-memory fault that is never applied |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
-| `make pnr` fails on `cel_fb_bank`, and `cel_rl_tracker` has not been signed off | Two layouts of the frame-buffer bank were run. With the constraint file as it stands, the layout stopped in clock-tree synthesis: hold repair on the paths from the input ports into the RAM wrapper's request registers (worst −270.4 ps before repair, −174.5 ps after 3,054 buffers) reached the resizer's buffer limit, and setup repair left −254.6 ps at `o_rd_single`. A second layout counted the bank's port budgets from a parent clock 225 ps after the clock pin (its registers' earliest clock arrival after clock-tree synthesis), which models the parent's flip-flops on the same tree; it routed with 0 DRC violations and 0 unrouted, unextracted and open nets, but has setup −53.8 ps (WC) at `o_rd_single` and hold −33.6 ps (BC) at 64 write-data pins of the macros, whose clock arrives later than that of their request registers (setup BC +531.4 ps, hold WC +81.1 ps; 13,708 instances and 35 macros at 41.5%). On the routed tree the earliest register clock is 154.8 ps, so 225 ps overstates that credit, and that constraint change is not in the repository. The `o_rd_single` path runs from the read row register through the read select and the unregistered SECDED decode, and needs an RTL change. The layout of `cel_rl_tracker` was stopped in detailed routing, which after 30 minutes had 5,228 violations left in its first pass; after global routing and repair it had +0.4 ps of setup slack (WC, estimated parasitics) and no hold violation. The `cel_chan_port` figures are from the RTL before this release took the reset gates off its request port, and `make gls` has not run on its netlist. `make gls-axi` fails: the AXI manager's routed netlist passes its unit bench, but leaves reset from X with `o_axi_wlast` and `o_rd_err` unknown, because both come from data registers without a reset and the check counts every one-bit output as a control output. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
+| `make pnr` fails on `cel_fb_bank`, and `cel_rl_tracker` has not been signed off | Two layouts of the frame-buffer bank were run. With the constraint file as it stands, the layout stopped in clock-tree synthesis: hold repair on the paths from the input ports into the RAM wrapper's request registers (worst −270.4 ps before repair, −174.5 ps after 3,054 buffers) reached the resizer's buffer limit, and setup repair left −254.6 ps at `o_rd_single`. A second layout counted the bank's port budgets from a parent clock 225 ps after the clock pin (its registers' earliest clock arrival after clock-tree synthesis), which models the parent's flip-flops on the same tree; it routed with 0 DRC violations and 0 unrouted, unextracted and open nets, but has setup −53.8 ps (WC) at `o_rd_single` and hold −33.6 ps (BC) at 64 write-data pins of the macros, whose clock arrives later than that of their request registers (setup BC +531.4 ps, hold WC +81.1 ps; 13,708 instances and 35 macros at 41.5%). On the routed tree the earliest register clock is 154.8 ps, so 225 ps overstates that credit, and that constraint change is not in the repository. The `o_rd_single` path runs from the read row register through the read select and the unregistered SECDED decode, and needs an RTL change. The layout of `cel_rl_tracker` was stopped in detailed routing, which after 30 minutes had 5,228 violations left in its first pass; after global routing and repair it had +0.4 ps of setup slack (WC, estimated parasitics) and no hold violation. `make gls-chan-port` fails on the channel port's routed netlist and also on its synthesized netlist (`GLS_NETLIST=1_2_yosys.v`), so the cause is not the layout: reset from X leaves `o_wr_tlast` unknown, and the unit bench stops on its cycle watchdog in its first phase (no end after 10 million cycles). Neither cause has been traced. `make gls-axi` fails: the AXI manager's routed netlist passes its unit bench, but leaves reset from X with `o_axi_wlast` and `o_rd_err` unknown, because both come from data registers without a reset and the check counts every one-bit output as a control output. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
 | CI is far above the ten-minute aim of the requirements | the two-core `.ci/run` takes 2,679 s (above), within the hour but not near ten minutes. The small bench build (611 s), its top-level tests and the unit benches are most of it. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
