@@ -564,7 +564,8 @@ is not 0 and of ``soft_addr`` for reads) give ``BAD_DESCRIPTOR``, a code that is
 or more is a field error. ``flags``, the reserved bytes and ``page.frame`` are not checked.
 
 A checked descriptor takes a free slot, one every other cycle at most. A good one waits for
-nothing else, and a refused one also waits for its turn in the completion queue. A slot is free when it has no job, no entry in a dispatch queue and is not held by the error log
+nothing else, and a refused one also waits for its turn in the completion queue. A slot is free
+when it has no job, no entry in a dispatch queue and is not held by the error log
 (``i_slot_draining``). A killed job's entry is unlinked from its queue wherever it stands, at most
 ``JOB_SLOTS`` + 1 cycles after the kill, so its slot is free once the entry is unlinked, the
 completion is posted and the log's hold has ended. The log raises its bit in the cycle in which the
