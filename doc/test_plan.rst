@@ -69,14 +69,22 @@ Unit tests
      - registers and code table
      - reset values, access types, PSLVERR cases, each refusal reason, enable only after every
        acknowledgement, in-use counting, single and double flips in the code table's entries
-   * - ``unit-job-*``, ``unit-axi-*``
-     - job manager and AXI manager
+   * - ``unit-job-*``
+     - job manager
      - ring fetch and priority, descriptor checks, aborts, timeouts, exactly-once completion,
        jobs killed at the head, in the middle and at the tail of a stalled dispatch queue (slot
        free once unlinked and held, order of the survivors kept, new job on the slot run once),
        rounds of aborts behind a stalled write head well past 2 × ``JOB_SLOTS`` with every round
-       accepted, a flush, random kills against pushes and pops, the job type of every end event,
-       burst splitting, error routing
+       accepted, a flush, random kills against pushes and pops, the job type of every end event
+   * - ``unit-axi-*``
+     - AXI manager
+     - reads and writes on every client against a memory model with random latency, ready and
+       read order, the data, last and error of every beat and response, burst splitting, error
+       routing, channel stability, fairness, ``o_busy``, reset in mid-traffic, the same traffic
+       against a memory that raises ARREADY, AWREADY and WREADY only in the cycle after it saw
+       the valid (at full rate and at random, reached on each of the three channels), each beat
+       of a write burst taken in the cycle after the previous one whenever its client offers it
+       with the memory's ready at 100%, and a failure after 20000 cycles without progress
    * - ``unit-trk-*``
      - read-level tracker
      - every offset, disparity and epoch of every die against the model in every cycle: odd and

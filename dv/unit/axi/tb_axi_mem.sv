@@ -84,6 +84,7 @@ module tb_axi_mem #(
   int unsigned                  b_gap_pct = 20;
   int unsigned                  lat_min = 20;
   int unsigned                  lat_max = 80;
+  bit                           ready_waits_valid = 1'b0;
   bit                           reorder = 1'b1;
   bit                           exokay = 1'b1;
   bit                           log_writes = 1'b0;
@@ -91,6 +92,9 @@ module tb_axi_mem #(
   bit                           trace = 1'b0;
   longint unsigned              reads = 0;
   longint unsigned              writes = 0;
+  longint unsigned              ar_waits = 0;
+  longint unsigned              aw_waits = 0;
+  longint unsigned              w_waits = 0;
 
   logic            [DATA_W-1:0] mem               [longint unsigned];
   err_region_t                  err_pages         [      $];
@@ -412,9 +416,28 @@ module tb_axi_mem #(
         end
       end
 
-      o_arready <= chance(ar_ready_pct);
-      o_awready <= chance(aw_ready_pct);
-      o_wready  <= chance(w_ready_pct);
+      // ready from a random draw, or with ready_waits_valid only in the cycle after its valid
+      // was seen, as a subordinate may do
+      if (ready_waits_valid) begin
+        logic ar_next;
+        logic aw_next;
+        logic w_next;
+        ar_next = i_arvalid && chance(ar_ready_pct);
+        aw_next = i_awvalid && chance(aw_ready_pct);
+        w_next  = i_wvalid && chance(w_ready_pct);
+
+        // a valid held through a low ready that then rose
+        if (i_arvalid && !o_arready && ar_next) ar_waits++;
+        if (i_awvalid && !o_awready && aw_next) aw_waits++;
+        if (i_wvalid && !o_wready && w_next) w_waits++;
+        o_arready <= ar_next;
+        o_awready <= aw_next;
+        o_wready  <= w_next;
+      end else begin
+        o_arready <= chance(ar_ready_pct);
+        o_awready <= chance(aw_ready_pct);
+        o_wready  <= chance(w_ready_pct);
+      end
     end
   end
 

@@ -213,6 +213,7 @@ module tb_cel_axi_mgr;
   int outstanding = 0;
   bit traffic_on = 1'b0;
   int unsigned max_busy_gap = 0;
+  int unsigned wr_data_pct = 75;
 
   function automatic void fail(string msg);
     errors++;
@@ -375,6 +376,63 @@ module tb_cel_axi_mgr;
     end
   end
 
+  // write data rate: with ready at 100%, once a beat of a burst other than its last is taken,
+  // the next beat must be taken in the next cycle if its client offers it in that cycle
+  bit w_rate_check = 1'b0;
+  int unsigned w_rate_beats = 0;
+  int w_owner[$];
+  bit w_next_due = 1'b0;
+  int w_due_client = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_owner.delete();
+      w_next_due = 1'b0;
+    end else begin
+      if (w_next_due && !(wvalid && wready)) begin
+        fail($sformatf("write client %0d: offered beat not taken in the cycle after the last one",
+                       w_due_client));
+      end
+      w_next_due = 1'b0;
+      if (wvalid && wready) begin
+        if (w_owner.size() == 0) begin
+          fail("w beat without a client beat taken");
+        end else begin
+          int c;
+          c = w_owner.pop_front();
+          if (w_rate_check && !wlast && wr_dvalid[c]) begin
+            w_next_due = 1'b1;
+            w_due_client = c;
+            w_rate_beats++;
+          end
+        end
+      end
+      for (int c = 0; c < NUM_WR; c++) begin
+        if (wr_dvalid[c] && wr_dready[c]) w_owner.push_back(c);
+      end
+    end
+  end
+
+  // progress: with requests in flight, some request, beat or response moves within
+  // STALL_LIMIT cycles, else the run ends
+  localparam int unsigned STALL_LIMIT = 20000;
+  int unsigned stall_cycles = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && outstanding > 0 && rd_valid == '0 && (wr_dvalid & wr_dready) == '0 &&
+        (wr_resp_valid & wr_resp_ready) == '0 && (rd_req_valid & rd_req_ready) == '0 &&
+        (wr_req_valid & wr_req_ready) == '0) begin
+      stall_cycles++;
+      if (stall_cycles == STALL_LIMIT) begin
+        $display("FAIL: axi_mgr: no progress for %0d cycles with %0d requests in flight",
+                 STALL_LIMIT, outstanding);
+        $fatal(1);
+      end
+    end else begin
+      stall_cycles = 0;
+    end
+  end
+
   // reset behaviour, from the first clock edge in reset on
   logic rst_seen_n = 1'b1;
   always @(posedge i_clk) rst_seen_n <= i_rst_n;
@@ -444,7 +502,7 @@ module tb_cel_axi_mgr;
         end
         if (wr_dvalid[c] && !wr_dready[c]) begin
           wr_dvalid_q[c] <= 1'b1;
-        end else if (wr_beats[c].size() > 0 && $urandom_range(99) < 75) begin
+        end else if (wr_beats[c].size() > 0 && $urandom_range(99) < wr_data_pct) begin
           wr_dvalid_q[c] <= 1'b1;
           wr_data_q[c]   <= wr_beats[c][0].data;
           wr_strb_q[c]   <= wr_beats[c][0].strb;
@@ -513,6 +571,22 @@ module tb_cel_axi_mgr;
     wait fork;
   endtask
 
+  // memory ready counts at the start of a phase
+  longint unsigned waits_base[3];
+
+  function automatic void waits_mark();
+    waits_base[0] = mem.ar_waits;
+    waits_base[1] = mem.aw_waits;
+    waits_base[2] = mem.w_waits;
+  endfunction
+
+  // the ready-after-valid case must be met on every channel
+  function automatic void waits_check(string phase);
+    if (mem.ar_waits == waits_base[0]) fail({phase, ": arready never rose after arvalid"});
+    if (mem.aw_waits == waits_base[1]) fail({phase, ": awready never rose after awvalid"});
+    if (mem.w_waits == waits_base[2]) fail({phase, ": wready never rose after wvalid"});
+  endfunction
+
   task automatic check_memory();
     foreach (exp_mem[b]) begin
       if (mem.read_beat(b << BEAT_LOG2) != exp_mem[b]) begin
@@ -554,12 +628,16 @@ module tb_cel_axi_mgr;
     mem.b_gap_pct = 0;
     mem.reorder = 1'b0;
     fair_check = 1'b1;
+    w_rate_check = 1'b1;
+    w_rate_beats = 0;
     traffic(30, 30);
     drain(200000);
     fair_check = 1'b0;
+    w_rate_check = 1'b0;
     check_memory();
-    $display("phase 2: %0d read beats, %0d bursts read, %0d bursts written", rd_beats_seen,
-             mem.reads, mem.writes);
+    if (w_rate_beats == 0) fail("phase 2: no write beat rate-checked");
+    $display("phase 2: %0d read beats, %0d bursts read, %0d bursts written, %0d beats rate-checked",
+             rd_beats_seen, mem.reads, mem.writes, w_rate_beats);
 
     // reset in mid-traffic, then a request in the first cycle after reset
     mem.ar_ready_pct = 60;
@@ -622,6 +700,47 @@ module tb_cel_axi_mgr;
     check_memory();
     $display("phase 3: %0d read beats, %0d bursts read, %0d bursts written", rd_beats_seen,
              mem.reads, mem.writes);
+
+    // ready only after valid, full rate, every write beat offered
+    mem.ready_waits_valid = 1'b1;
+    mem.ar_ready_pct = 100;
+    mem.aw_ready_pct = 100;
+    mem.w_ready_pct = 100;
+    mem.r_gap_pct = 0;
+    mem.b_gap_pct = 0;
+    mem.reorder = 1'b0;
+    wr_data_pct = 100;
+    w_rate_check = 1'b1;
+    w_rate_beats = 0;
+    waits_mark();
+    traffic(30, 30);
+    drain(200000);
+    w_rate_check = 1'b0;
+    check_memory();
+    waits_check("phase 4");
+    if (w_rate_beats == 0) fail("phase 4: no write beat rate-checked");
+    $display("phase 4: %0d read beats, %0d bursts read, %0d bursts written, %0d beats rate-checked",
+             rd_beats_seen, mem.reads, mem.writes, w_rate_beats);
+    $display("phase 4: ready after valid %0d ar, %0d aw, %0d w", mem.ar_waits - waits_base[0],
+             mem.aw_waits - waits_base[1], mem.w_waits - waits_base[2]);
+
+    // ready only after valid, random ready, latency and reordering
+    mem.ar_ready_pct = 70;
+    mem.aw_ready_pct = 70;
+    mem.w_ready_pct = 70;
+    mem.r_gap_pct = 20;
+    mem.b_gap_pct = 20;
+    mem.reorder = 1'b1;
+    wr_data_pct = 75;
+    waits_mark();
+    traffic(40, 30);
+    drain(200000);
+    check_memory();
+    waits_check("phase 5");
+    $display("phase 5: %0d read beats, %0d bursts read, %0d bursts written", rd_beats_seen,
+             mem.reads, mem.writes);
+    $display("phase 5: ready after valid %0d ar, %0d aw, %0d w", mem.ar_waits - waits_base[0],
+             mem.aw_waits - waits_base[1], mem.w_waits - waits_base[2]);
 
     if (mem.errors != 0)
       fail($sformatf("%0d protocol errors seen by the memory model", mem.errors));
