@@ -221,6 +221,16 @@ Top-level tests
        one write beat of their data (first, middle or last beat) or metadata (last beat), shuffled
        among the others. Each of them must complete ``BUS_ERROR`` and the others ``OK`` with their
        data, and no write may reach a read's buffers after its completion.
+   * - ``tb-axi-ready-wait``
+     - write and read jobs against a memory model that asserts ``i_axi_awready``,
+       ``i_axi_wready`` and ``i_axi_arready`` only in the cycle after one with its valid high, as
+       an AXI4 subordinate that waits for VALID may. Six pages are written on channels 0 and 1
+       and read back, every third job from the GC ring, first with the bench's usual ready
+       percentages and then with every ready following its valid one cycle later. Every job must
+       complete ``OK`` exactly once, each read with its data. In each round, on each of the three
+       channels, a transfer must be taken after its valid was raised with ready low, and ready
+       must never be high after a cycle with valid low. A manager that waits for ready before it
+       asserts valid takes no transfer on that channel.
    * - ``tb-read-ecc``
      - frame-buffer storage faults placed by the bench hook in frame 0 of one read at a time,
        while reads of other pages run on every channel: one flipped bit on a bypassed and on a
@@ -515,7 +525,8 @@ its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``write-buserr``
 ``ram-fault``, ``read-ladder``, ``read-weak-die``, ``read-ladder-abort``, ``read-ladder-ecc``, ``rl-tracker``,
 ``rl-tracker-ladder``, ``trk-freeze``, ``err-log``, ``log-stats``, ``err-attribution``,
 ``ladder-attribution``, ``ram-ecc``, ``ram-ecc-sweep``, ``kill-waiting``, ``kill-stalled-plane``,
-``kill-queue-room``, ``log-queued-kill``, ``t1-ctrl``, ``meta-zero`` and ``t2-full-code``. The bench
+``kill-queue-room``, ``log-queued-kill``, ``t1-ctrl``, ``meta-zero``, ``t2-full-code`` and
+``axi-ready-wait``. The bench
 takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
 small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
 and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The

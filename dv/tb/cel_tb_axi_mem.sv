@@ -113,6 +113,13 @@ module cel_tb_axi_mem
       tb_error($sformatf("axi %s: burst at %h of %0d beats crosses 4 KiB", kind, addr, len + 1));
   endfunction
 
+  // The draw is taken in every cycle, so the knob changes no other draw. A subordinate that waits
+  // for valid raises ready only after a cycle with valid high.
+  function automatic bit ready_next(int percent, logic valid);
+    bit draw = rng.chance(percent);
+    return draw && (valid || !cfg.ready_waits_valid);
+  endfunction
+
   // pick among the ids whose head burst is due, the oldest one when reordering is off
   function automatic int pick_read();
     int due[$];
@@ -243,7 +250,7 @@ module cel_tb_axi_mem
         mem.log_access(1'b0, burst.id, burst.addr, burst.beats);
         reads_accepted++;
       end
-      o_arready <= rng.chance(cfg.ar_ready_pct);
+      o_arready <= ready_next(cfg.ar_ready_pct, i_arvalid);
 
       // read data, interleaved between ids only at burst boundaries
       if (o_rvalid && i_rready) begin
@@ -306,8 +313,8 @@ module cel_tb_axi_mem
         write_beats++;
       end
       retire_writes();
-      o_awready <= rng.chance(cfg.aw_ready_pct);
-      o_wready  <= rng.chance(cfg.w_ready_pct);
+      o_awready <= ready_next(cfg.aw_ready_pct, i_awvalid);
+      o_wready  <= ready_next(cfg.w_ready_pct, i_wvalid);
 
       // write response
       if (o_bvalid && i_bready) begin

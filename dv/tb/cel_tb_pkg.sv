@@ -1081,6 +1081,8 @@ package cel_tb_pkg;
     int wr_latency_min;
     int wr_latency_max;
     bit reorder;
+    // awready, wready and arready are raised only after a cycle with their valid high
+    bit ready_waits_valid;
     int wr_ready_pct[NUM_CHANNELS];
     int wr_stall_pct[NUM_CHANNELS];
     int wr_stall_max[NUM_CHANNELS];
@@ -1111,6 +1113,7 @@ package cel_tb_pkg;
       wr_latency_min = 2;
       wr_latency_max = 40;
       reorder = 1;
+      ready_waits_valid = 0;
       foreach (wr_ready_pct[c]) begin
         wr_ready_pct[c] = 60;
         wr_stall_pct[c] = 1;

@@ -844,6 +844,7 @@ module cel_tb_top;
   `include "tests/tb_t1_ctrl.sv"
   `include "tests/tb_meta_zero.sv"
   `include "tests/tb_t2_full_code.sv"
+  `include "tests/tb_axi_ready_wait.sv"
 
   // One process per test, so that each test and the tasks inlined into it compile to a function
   // of their own. In one process they formed a single function too large for the C++ compiler.
@@ -1205,6 +1206,14 @@ module cel_tb_top;
       test_started = 1;
       @(posedge clk);
       test_t2_full_code();
+      finish_test();
+    end
+
+  initial
+    if (selected("axi-ready-wait")) begin
+      test_started = 1;
+      @(posedge clk);
+      test_axi_ready_wait();
       finish_test();
     end
 

@@ -18,7 +18,8 @@ TB_WRITE_TESTS := write-all write-buserr bad-desc code-rewrite code-enable-race 
 	enc-throughput irq gc-guard fatal log-queued-kill
 TB_MODEL_TESTS := nand-model
 TB_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
-	read-ecc kill-waiting kill-stalled-plane kill-queue-room t1-ctrl meta-zero t2-full-code
+	read-ecc kill-waiting kill-stalled-plane kill-queue-room t1-ctrl meta-zero t2-full-code \
+	axi-ready-wait
 TB_LADDER_TESTS := read-ladder read-weak-die read-ladder-abort read-ladder-ecc
 TB_READ_TESTS += $(TB_LADDER_TESTS)
 TB_WRITE_TARGETS := $(addprefix tb-,$(TB_WRITE_TESTS))
@@ -30,7 +31,8 @@ TB_TARGETS := $(TB_WRITE_TARGETS) $(TB_MODEL_TARGETS) $(TB_READ_TARGETS)
 TB_SMALL_WRITE_TESTS := write-all reset write-buserr bad-desc code-rewrite abort irq fatal \
 	log-queued-kill
 TB_SMALL_READ_TESTS := read-all read-special read-abort read-dead read-reset read-codes read-buserr \
-	read-ecc kill-waiting kill-stalled-plane kill-queue-room t1-ctrl meta-zero t2-full-code
+	read-ecc kill-waiting kill-stalled-plane kill-queue-room t1-ctrl meta-zero t2-full-code \
+	axi-ready-wait
 TB_SMALL_READ_TESTS += $(TB_LADDER_TESTS)
 TB_SMALL_WRITE_TARGETS := $(addprefix tb-small-,$(TB_SMALL_WRITE_TESTS))
 TB_SMALL_READ_TARGETS := $(addprefix tb-small-,$(TB_SMALL_READ_TESTS))
