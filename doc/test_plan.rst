@@ -815,7 +815,7 @@ Mutants
 
 The mutant table ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults of the
 RTL, each with the test that must catch it. A row is applied to a copy of the tree and never to
-the product. The table has 203 rows, 120 on control lines and 83 on data lines. Every RTL file
+the product. The table has 206 rows, 123 on control lines and 83 on data lines. Every RTL file
 with flip-flops or arithmetic on signals has at least one row, except ``cel_t1_word_pipe`` and
 the RAM macro models, in which no line takes an operator of the list below. Every row names a
 unit test, so that it builds only its unit bench.
@@ -849,7 +849,9 @@ applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` made ``<=``
 ``|`` and ``^`` made ``|``. Declarations, assertions, lint sinks, generate loop headers, lines that
 end in ``begin`` and lines whose text occurs twice in their file are never picked. A draw only
 adds rows, and the table is committed before its new rows are run. A row leaves the table only
-when its fault does not build or its line is gone.
+when its fault does not build or its line is gone. Rows 209 to 211 were written by hand, not
+drawn: each makes one AXI address or data channel's output register wait for its ready before it
+takes a transfer, so that the block waits for ready before it raises valid.
 
 ``make mutants``, which CI runs, takes the 30 rows listed in ``dv/mutants/ci_rows.txt``, and
 ``make mutants-all`` takes every row of the table. The list was picked once by
