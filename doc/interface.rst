@@ -122,10 +122,9 @@ Bursts are INCR with full-width beats (``axsize`` = log2 of the bus width in byt
 beats, and never cross a 4 KiB boundary. ``axcache`` is 0011 (normal, bufferable), ``axprot`` is
 000 and ``axlock`` is 0. Write data is issued in address order and never ahead of its address by
 more than one burst. The block never waits for ``i_axi_awready``, ``i_axi_wready`` or
-``i_axi_arready`` before it raises the matching valid, so a subordinate may wait for the valid
-before it raises its ready. Each of the three channels holds its transfer in an output register
-that takes the next one in the cycle its transfer is taken, so a burst's beats can follow in
-consecutive cycles. Reads may be outstanding on several IDs at once, and read data of different
+``i_axi_arready`` before it raises the matching valid, and a subordinate may wait for the valid
+before it raises its ready. Once a write beat is taken, the next beat of its burst is presented
+in the following cycle whenever its data is at hand. Reads may be outstanding on several IDs at once, and read data of different
 IDs may interleave at burst granularity. A response of SLVERR or DECERR on any beat fails the
 operation that caused it (see `Errors, aborts and timeouts`_). An EXOKAY response is treated as OKAY.
 

@@ -80,11 +80,13 @@ Unit tests
      - AXI manager
      - reads and writes on every client against a memory model with random latency, ready and
        read order, the data, last and error of every beat and response, burst splitting, error
-       routing, channel stability, fairness, ``o_busy``, reset in mid-traffic, the same traffic
-       against a memory that raises ARREADY, AWREADY and WREADY only in the cycle after it saw
-       the valid (at full rate and at random, reached on each of the three channels), each beat
-       of a write burst taken in the cycle after the previous one whenever its client offers it
-       with the memory's ready at 100%, and a failure after 20000 cycles without progress
+       routing, channel stability, fairness, ``o_busy``, reset in mid-traffic, traffic on every
+       client against a memory that raises its address and write-data readies only in the cycle
+       after one with the matching valid high (at full rate and at random, reached on each of
+       the three channels, and a failure if a ready is high after a cycle without its valid),
+       each beat of a write burst taken in the cycle after the previous one whenever its client
+       offers it with the memory's ready at 100%, and a failure after 20,000 cycles without
+       progress
    * - ``unit-trk-*``
      - read-level tracker
      - every offset, disparity and epoch of every die against the model in every cycle: odd and
@@ -232,7 +234,7 @@ Top-level tests
    * - ``tb-axi-ready-wait``
      - write and read jobs against a memory model that asserts ``i_axi_awready``,
        ``i_axi_wready`` and ``i_axi_arready`` only in the cycle after one with its valid high, as
-       an AXI4 subordinate that waits for VALID may. Six pages are written on channels 0 and 1
+       an AXI4 subordinate that waits for the valid may. Six pages are written on channels 0 and 1
        and read back, every third job from the GC ring, first with the bench's usual ready
        percentages and then with every ready following its valid one cycle later. Every job must
        complete ``OK`` exactly once, each read with its data. In each round, on each of the three
@@ -534,11 +536,10 @@ its tests run as ``tb-small-<test>``: ``write-all``, ``reset``, ``write-buserr``
 ``rl-tracker-ladder``, ``trk-freeze``, ``err-log``, ``log-stats``, ``err-attribution``,
 ``ladder-attribution``, ``ram-ecc``, ``ram-ecc-sweep``, ``kill-waiting``, ``kill-stalled-plane``,
 ``kill-queue-room``, ``log-queued-kill``, ``t1-ctrl``, ``meta-zero``, ``t2-full-code`` and
-``axi-ready-wait``. The bench
-takes the channel count, Z, the AXI width and the frames per sector from ``cel_pkg``. A
-small-build write job must send two packets, frame 0 and then frame 1, each with its own length,
-and each frame is logged for ``check_encoded.py`` with its own page value and payload bytes. The
-read model reads the build from the ``build`` line of the job log.
+``axi-ready-wait``. The bench takes the channel count, Z, the AXI width and the frames per sector
+from ``cel_pkg``. A small-build write job must send two packets, frame 0 and then frame 1, each
+with its own length, and each frame is logged for ``check_encoded.py`` with its own page value and
+payload bytes. The read model reads the build from the ``build`` line of the job log.
 
 Test selections
 ---------------
@@ -850,8 +851,8 @@ applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` made ``<=``
 end in ``begin`` and lines whose text occurs twice in their file are never picked. A draw only
 adds rows, and the table is committed before its new rows are run. A row leaves the table only
 when its fault does not build or its line is gone. Rows 209 to 211 were written by hand, not
-drawn: each makes one AXI address or data channel's output register wait for its ready before it
-takes a transfer, so that the block waits for ready before it raises valid.
+drawn. Each makes the output register of one AXI address or write-data channel wait for its
+ready before it takes a transfer, so that the block waits for ready before it raises valid.
 
 ``make mutants``, which CI runs, takes the 30 rows listed in ``dv/mutants/ci_rows.txt``, and
 ``make mutants-all`` takes every row of the table. The list was picked once by

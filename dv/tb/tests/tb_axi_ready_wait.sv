@@ -22,19 +22,19 @@ always @(posedge clk) begin
   if (!rst_n) begin
     ready_wait_valid_r <= '0;
     ready_wait_stalled <= '0;
-  end else if (cfg.ready_waits_valid) begin
-    for (int k = 0; k < READY_WAIT_CHANNELS; k++) begin
-      if (ready[k] && !ready_wait_valid_r[k]) ready_wait_early[k]++;
-      if (valid[k] && !ready[k] && !ready_wait_valid_r[k]) begin
-        ready_wait_raised[k]++;
-        ready_wait_stalled[k] <= 1'b1;
-      end else if (valid[k] && ready[k] && ready_wait_stalled[k]) begin
-        ready_wait_taken[k]++;
-        ready_wait_stalled[k] <= 1'b0;
+  end else begin
+    if (cfg.ready_waits_valid) begin
+      for (int k = 0; k < READY_WAIT_CHANNELS; k++) begin
+        if (ready[k] && !ready_wait_valid_r[k]) ready_wait_early[k]++;
+        if (valid[k] && !ready[k] && !ready_wait_valid_r[k]) begin
+          ready_wait_raised[k]++;
+          ready_wait_stalled[k] <= 1'b1;
+        end else if (valid[k] && ready[k] && ready_wait_stalled[k]) begin
+          ready_wait_taken[k]++;
+          ready_wait_stalled[k] <= 1'b0;
+        end
       end
     end
-    ready_wait_valid_r <= valid;
-  end else begin
     ready_wait_valid_r <= valid;
   end
 end
@@ -80,7 +80,7 @@ task automatic ready_wait_round(string name, int count);
       tb_error($sformatf("%s: %0d completions, %s, expected once OK", jobs[i].describe(),
                          jobs[i].completions, status_name(jobs[i].status)));
   for (int k = 0; k < READY_WAIT_CHANNELS; k++) begin
-    $display("axi-ready-wait: %s: %s valid raised with ready low %0d times, taken after the wait %0d times",
+    $display("axi-ready-wait: %s: %s valid raised with ready low %0d times, %0d taken after it",
              name, ready_wait_name(k), ready_wait_raised[k], ready_wait_taken[k]);
     if (ready_wait_early[k] != 0)
       tb_error($sformatf("%s: %s ready high after a cycle with valid low %0d times", name,

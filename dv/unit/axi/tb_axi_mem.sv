@@ -232,9 +232,14 @@ module tb_axi_mem #(
   logic [ ID_W+64+8-1:0] ar_d;
   logic [ ID_W+64+8-1:0] aw_d;
   logic [DATA_W+BYTES:0] w_d;
+  bit                    waits_d = 1'b0;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
+      // with ready_waits_valid, no ready may be high after a cycle without its valid
+      if (waits_d && o_arready && !arvalid_d) fail("arready high after a cycle without arvalid");
+      if (waits_d && o_awready && !awvalid_d) fail("awready high after a cycle without awvalid");
+      if (waits_d && o_wready && !wvalid_d) fail("wready high after a cycle without wvalid");
       if (arvalid_d && !arready_d && (!i_arvalid || ar_d != {i_arid, i_araddr, i_arlen})) begin
         fail("ar changed before ready");
       end
@@ -254,6 +259,7 @@ module tb_axi_mem #(
     ar_d      <= {i_arid, i_araddr, i_arlen};
     aw_d      <= {i_awid, i_awaddr, i_awlen};
     w_d       <= {i_wdata, i_wstrb, i_wlast};
+    waits_d   <= ready_waits_valid;
   end
 
   // channels

@@ -572,19 +572,21 @@ module tb_cel_axi_mgr;
   endtask
 
   // memory ready counts at the start of a phase
-  longint unsigned waits_base[3];
+  longint unsigned ar_waits_base;
+  longint unsigned aw_waits_base;
+  longint unsigned w_waits_base;
 
   function automatic void waits_mark();
-    waits_base[0] = mem.ar_waits;
-    waits_base[1] = mem.aw_waits;
-    waits_base[2] = mem.w_waits;
+    ar_waits_base = mem.ar_waits;
+    aw_waits_base = mem.aw_waits;
+    w_waits_base = mem.w_waits;
   endfunction
 
   // the ready-after-valid case must be met on every channel
   function automatic void waits_check(string phase);
-    if (mem.ar_waits == waits_base[0]) fail({phase, ": arready never rose after arvalid"});
-    if (mem.aw_waits == waits_base[1]) fail({phase, ": awready never rose after awvalid"});
-    if (mem.w_waits == waits_base[2]) fail({phase, ": wready never rose after wvalid"});
+    if (mem.ar_waits == ar_waits_base) fail({phase, ": arready never rose after arvalid"});
+    if (mem.aw_waits == aw_waits_base) fail({phase, ": awready never rose after awvalid"});
+    if (mem.w_waits == w_waits_base) fail({phase, ": wready never rose after wvalid"});
   endfunction
 
   task automatic check_memory();
@@ -721,8 +723,8 @@ module tb_cel_axi_mgr;
     if (w_rate_beats == 0) fail("phase 4: no write beat rate-checked");
     $display("phase 4: %0d read beats, %0d bursts read, %0d bursts written, %0d beats rate-checked",
              rd_beats_seen, mem.reads, mem.writes, w_rate_beats);
-    $display("phase 4: ready after valid %0d ar, %0d aw, %0d w", mem.ar_waits - waits_base[0],
-             mem.aw_waits - waits_base[1], mem.w_waits - waits_base[2]);
+    $display("phase 4: ready after valid %0d ar, %0d aw, %0d w", mem.ar_waits - ar_waits_base,
+             mem.aw_waits - aw_waits_base, mem.w_waits - w_waits_base);
 
     // ready only after valid, random ready, latency and reordering
     mem.ar_ready_pct = 70;
@@ -739,8 +741,8 @@ module tb_cel_axi_mgr;
     waits_check("phase 5");
     $display("phase 5: %0d read beats, %0d bursts read, %0d bursts written", rd_beats_seen,
              mem.reads, mem.writes);
-    $display("phase 5: ready after valid %0d ar, %0d aw, %0d w", mem.ar_waits - waits_base[0],
-             mem.aw_waits - waits_base[1], mem.w_waits - waits_base[2]);
+    $display("phase 5: ready after valid %0d ar, %0d aw, %0d w", mem.ar_waits - ar_waits_base,
+             mem.aw_waits - aw_waits_base, mem.w_waits - w_waits_base);
 
     if (mem.errors != 0)
       fail($sformatf("%0d protocol errors seen by the memory model", mem.errors));
