@@ -232,6 +232,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | A channel sequencer that stops accepting in the middle of a codeword holds that write job until the block is reset | AXI4-Stream does not allow a started packet to be withdrawn |
 | `elab` does not search loops through the combinational read port of a memory held in flops | `scc` skips memory cells; the engine's own input-to-output check counts them as combinational |
 | `tb-ladder-attribution` and `tb-small-ladder-attribution` fail (listed in `dv/known_failures.txt`) | two RTL causes, traced in the small build and not mended. Tier-1 edge-state and frame-memory events (memories 32 + e and 40 + e) are raised without a job slot, so they are logged with tag, channel, die and page 0, while the interface chapter has every event name its job. Tier 2 still reads its memories after the sequencer has returned an aborted or timed-out job, and those events are logged after the job manager's end has emptied the slot's record, so they carry the tag but channel, die and page 0. The runs also find ends and faults that are never logged (7 small, 12 large); in the small run all seven follow from the same two causes, and the large run's are not traced, nor its one placed frame-memory fault that is never applied |
+| No test checks the rate of the AXI address channels | the AXI manager bench checks that write beats follow in consecutive cycles, but not addresses: with the write and read address registers changed to take a new burst only when empty (one address every other cycle), `unit-axi-large` and `unit-axi-small` still pass. The write address may also wait while four bursts of write data are queued, a depth that the interface chapter does not give. How such a slower address channel would move the throughput figures has not been measured |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
 | `make pnr` fails on `cel_fb_bank`, and `cel_rl_tracker` has not been signed off | Two layouts of the frame-buffer bank were run. With the constraint file as it stands, the layout stopped in clock-tree synthesis: hold repair on the paths from the input ports into the RAM wrapper's request registers (worst −270.4 ps before repair, −174.5 ps after 3,054 buffers) reached the resizer's buffer limit, and setup repair left −254.6 ps at `o_rd_single`. A second layout counted the bank's port budgets from a parent clock 225 ps after the clock pin (its registers' earliest clock arrival after clock-tree synthesis), which models the parent's flip-flops on the same tree; it routed with 0 DRC violations and 0 unrouted, unextracted and open nets, but has setup −53.8 ps (WC) at `o_rd_single` and hold −33.6 ps (BC) at 64 write-data pins of the macros, whose clock arrives later than that of their request registers (setup BC +531.4 ps, hold WC +81.1 ps; 13,708 instances and 35 macros at 41.5%). On the routed tree the earliest register clock is 154.8 ps, so 225 ps overstates that credit, and that constraint change is not in the repository. The `o_rd_single` path runs from the read row register through the read select and the unregistered SECDED decode, and needs an RTL change. The layout of `cel_rl_tracker` was stopped in detailed routing, which after 30 minutes had 5,228 violations left in its first pass; after global routing and repair it had +0.4 ps of setup slack (WC, estimated parasitics) and no hold violation. `make gls-chan-port` fails on the channel port's routed netlist and also on its synthesized netlist (`GLS_NETLIST=1_2_yosys.v`), so the cause is not the layout: reset from X leaves `o_wr_tlast` unknown, and the unit bench stops on its cycle watchdog in its first phase (no end after 10 million cycles). Neither cause has been traced. `make gls-axi` fails: the AXI manager's routed netlist passes its unit bench, but leaves reset from X with `o_axi_wlast` and `o_rd_err` unknown, because both come from data registers without a reset and the check counts every one-bit output as a control output. No layout covers the top or the engines, so the reset tree of the whole block is timed only by the allowance above |
 | `.ci/run` takes longer than an hour on two cores, and far above the ten-minute aim of the requirements | the two-core run took 3,665 s (above). Against the run of the release before, which took 2,679 s with other runs on the remaining cores, tests whose sources did not change took 25 to 80% longer (`test-t2-small` 85 s to 152 s, the small bench build 611 s to 912 s), so this machine's speed varies from run to run. This release adds about 200 s: `tb-small-kill-stalled-plane`, `tb-small-kill-queue-room` and the longer unit benches of the channel port and the job manager. The small bench build, its top-level tests and the unit benches are most of the time. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
