@@ -571,6 +571,18 @@ module tb_cel_axi_mgr;
     wait fork;
   endtask
 
+  // ready and gap percentages of the memory model on its three manager channels and two
+  // response channels, and its read reordering
+  function automatic void mem_rates(int unsigned ready_pct, int unsigned r_gap_pct,
+                                    int unsigned b_gap_pct, bit reorder);
+    mem.ar_ready_pct = ready_pct;
+    mem.aw_ready_pct = ready_pct;
+    mem.w_ready_pct = ready_pct;
+    mem.r_gap_pct = r_gap_pct;
+    mem.b_gap_pct = b_gap_pct;
+    mem.reorder = reorder;
+  endfunction
+
   // memory ready counts at the start of a phase
   longint unsigned ar_waits_base;
   longint unsigned aw_waits_base;
@@ -623,12 +635,7 @@ module tb_cel_axi_mgr;
              rd_err_seen, wr_err_seen);
 
     // full rate, in order
-    mem.ar_ready_pct = 100;
-    mem.aw_ready_pct = 100;
-    mem.w_ready_pct = 100;
-    mem.r_gap_pct = 0;
-    mem.b_gap_pct = 0;
-    mem.reorder = 1'b0;
+    mem_rates(100, 0, 0, 1'b0);
     fair_check = 1'b1;
     w_rate_check = 1'b1;
     w_rate_beats = 0;
@@ -642,11 +649,7 @@ module tb_cel_axi_mgr;
              rd_beats_seen, mem.reads, mem.writes, w_rate_beats);
 
     // reset in mid-traffic, then a request in the first cycle after reset
-    mem.ar_ready_pct = 60;
-    mem.aw_ready_pct = 60;
-    mem.w_ready_pct = 60;
-    mem.r_gap_pct = 10;
-    mem.reorder = 1'b1;
+    mem_rates(60, 10, 0, 1'b1);
     fork
       traffic(1000, 1000);
     join_none
@@ -705,12 +708,7 @@ module tb_cel_axi_mgr;
 
     // ready only after valid, full rate, every write beat offered
     mem.ready_waits_valid = 1'b1;
-    mem.ar_ready_pct = 100;
-    mem.aw_ready_pct = 100;
-    mem.w_ready_pct = 100;
-    mem.r_gap_pct = 0;
-    mem.b_gap_pct = 0;
-    mem.reorder = 1'b0;
+    mem_rates(100, 0, 0, 1'b0);
     wr_data_pct = 100;
     w_rate_check = 1'b1;
     w_rate_beats = 0;
@@ -727,12 +725,7 @@ module tb_cel_axi_mgr;
              mem.aw_waits - aw_waits_base, mem.w_waits - w_waits_base);
 
     // ready only after valid, random ready, latency and reordering
-    mem.ar_ready_pct = 70;
-    mem.aw_ready_pct = 70;
-    mem.w_ready_pct = 70;
-    mem.r_gap_pct = 20;
-    mem.b_gap_pct = 20;
-    mem.reorder = 1'b1;
+    mem_rates(70, 20, 20, 1'b1);
     wr_data_pct = 75;
     waits_mark();
     traffic(40, 30);
