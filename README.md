@@ -163,7 +163,7 @@ durations commits, with a unit layout and top-level bench builds running on the 
 cores): 3,278 s in all, of which 333 s for lint, elab and the proofs and 2,944 s for the tests and
 the 30 mutant rows. 96 tests passed and 1 failed, `tb-small-ladder-attribution` (a known issue).
 All 30 mutant rows were killed. This is within the hour that the two-core run must fit, by 322 s;
-the same run took 3,665 s on the release before (known issue).
+the two-core run of the release before took 3,665 s (known issue).
 
 ## Measured results
 
