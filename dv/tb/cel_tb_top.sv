@@ -643,8 +643,7 @@ module cel_tb_top;
       written.push_back(job);
       fw_place(job);
       if (i % 8 == 7 || i == count - 1) begin
-        if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
-        if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
+        fw_doorbells();
       end
     end
     fw_drain(400_000);
@@ -655,8 +654,7 @@ module cel_tb_top;
     foreach (reads[i]) begin
       fw_place(reads[i]);
       if (i % batch == batch - 1 || i == reads.size() - 1) begin
-        if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
-        if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
+        fw_doorbells();
         wait_cycles(rng.range(0, 200));
       end
     end
@@ -692,6 +690,12 @@ module cel_tb_top;
     write_descriptor(job.desc_addr, job);
     sq_tail[job.ring] = (sq_tail[job.ring] + 1) % size;
     sb.add_job(job);
+  endtask
+
+  // rings the doorbell of each ring that has descriptors placed since its last one
+  task automatic fw_doorbells();
+    if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
+    if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
   endtask
 
   task automatic fw_doorbell(int ring);

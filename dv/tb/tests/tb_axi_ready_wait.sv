@@ -60,8 +60,7 @@ task automatic ready_wait_round(string name, int count);
     jobs.push_back(job);
     fw_place(job);
   end
-  if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
-  if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
+  fw_doorbells();
   fw_drain(100_000);
 
   // read back

@@ -328,11 +328,6 @@ task automatic ecc_submit_writes(int code, int count, int allowed);
   end
 endtask
 
-task automatic ecc_doorbells();
-  if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
-  if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
-endtask
-
 // one round of work that reads the memory of a class, on both codes
 task automatic ecc_round(int work, int allowed, bit may_miscorrect = 0, int channel = 0);
   real drift = 0.0;
@@ -369,7 +364,7 @@ task automatic ecc_round(int work, int allowed, bit may_miscorrect = 0, int chan
     end
     default: ;
   endcase
-  ecc_doorbells();
+  fw_doorbells();
   fw_drain(400_000);
   if (work == ECC_LADDER) flash[ecc_ladder.channel].retention[ecc_ladder.die] = drift;
   if (work == ECC_QUEUED) u_apb.write_ok(REG_CHAN_CREDITS, 32);
@@ -445,7 +440,7 @@ task automatic ecc_class_case(ecc_class_t c, int flips);
       else ecc_submit_reads(code, NUM_CHANNELS, allowed, c.may_miscorrect);
       for (int i = start; i < ecc_jobs.size(); i++) after.push_back(ecc_jobs[i]);
     end
-    ecc_doorbells();
+    fw_doorbells();
     fw_drain(400_000);
   end
 
@@ -835,7 +830,7 @@ task automatic test_ram_ecc_sweep();
     ecc_submit_writes(0, NUM_CHANNELS, write_allowed);
     for (int i = first_job; i < ecc_jobs.size(); i++)
       if (ecc_jobs[i].opcode == OP_READ) ecc_jobs[i].may_miscorrect = 1;
-    ecc_doorbells();
+    fw_doorbells();
     fw_drain(400_000);
 
     for (int i = first_fault; i < cel_tb_ram_fault_pkg::ram_fault_count(); i++)

@@ -18,8 +18,7 @@ task automatic test_write_all();
     cel_tb_job job = new_write(ring, code_id, channel, rng.below(DIES_PER_CHANNEL), meta_len);
     fw_place(job);
     if (rng.chance(40) || i == jobs - 1) begin
-      if (sq_published[RING_HOST] != sq_tail[RING_HOST]) fw_doorbell(RING_HOST);
-      if (sq_published[RING_GC] != sq_tail[RING_GC]) fw_doorbell(RING_GC);
+      fw_doorbells();
       wait_cycles(rng.range(0, 300));
     end
   end
