@@ -118,7 +118,7 @@ writes these files to its report folder.
      - top only: instances, flip-flops, worst setup slack and endpoint count of the deeper
        modules in ``TOP_DETAIL_UNITS``, matched by instance path (a flattened module keeps its
        path in the names of its registers)
-   * - ``model_WC.lib``, ``model_BC.lib``, ``model.lef``
+   * - ``model_WC.lib``, ``model_BC.lib``, ``cel_t1_engine.lef`` or ``cel_t2_engine.lef``
      - engine only, in the results folder: the timing model at each corner and an abstract with
        its pins, which OpenROAD needs to link an instance
 

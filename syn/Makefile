@@ -69,12 +69,15 @@ $(call summary,$(1),$(2),$(3)): $(call times,$(1),$(2),$(3)).synthesis \
 	  SYN_REQUIRED_UNITS="$$$$(cat $(call results,$(1),$(2),$(3))/unit_instances.txt)" \
 	  SYN_MODEL=$(call results,$(1),$(2),$(3))/model \
 	  && python3 model_lef.py $(call results,$(1),$(2),$(3))/model_WC.lib \
-	  > $(call results,$(1),$(2),$(3))/model.lef,$(call target,$(1),$(2),$(3)))
+	  > $(call results,$(1),$(2),$(3))/$(2).lef,$(call target,$(1),$(2),$(3)))
 endef
 
 # Timing of the top with the engine models, so that every path into and out of an engine instance is
-# timed.
+# timed. OpenROAD names a LEF library after its file and skips a second library of the same name,
+# so each model's abstract is named after its engine.
 ENGINES = $(call results,t1,cel_t1_engine,$(1)) $(call results,t2,cel_t2_engine,$(1))
+ENGINE_LEFS = $(call results,t1,cel_t1_engine,$(1))/cel_t1_engine.lef \
+  $(call results,t2,cel_t2_engine,$(1))/cel_t2_engine.lef
 define top_timing
 $(call summary,top,top,$(1)): $(call times,top,top,$(1)).synthesis \
   $(call summary,t1,cel_t1_engine,$(1)) $(call summary,t2,cel_t2_engine,$(1)) sta.tcl
@@ -82,7 +85,7 @@ $(call summary,top,top,$(1)): $(call times,top,top,$(1)).synthesis \
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=synth_sta \
 	  SYN_MODEL_LIBS_WC='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model_WC.lib)' \
 	  SYN_MODEL_LIBS_BC='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model_BC.lib)' \
-	  SYN_MODEL_LEFS='$(foreach engine,$(call ENGINES,$(1)),$(engine)/model.lef)' \
+	  SYN_MODEL_LEFS='$(call ENGINE_LEFS,$(1))' \
 	  SYN_DETAIL_UNITS='$(TOP_DETAIL_UNITS)' \
 	  SYN_REQUIRED_UNITS="$$$$(cat $(call results,top,top,$(1))/unit_instances.txt)",\
 	  $(call target,top,top,$(1)))
