@@ -167,8 +167,8 @@ cells-t1-checks:
 	  print "FAIL: cells-t1-checks: no cell count in $(T1_CHECKS_STAT)"; exit 1 } \
 	  print "cel_t1_checks $(T1_BUILD): " cells " generic cells" }' $(T1_CHECKS_STAT)
 
-# Layout of one unit of the large build, from its own synthesis through routing and the final
-# report. The sign-off script then times the routed unit at both corners.
+# Layout of one unit, from its own synthesis through routing and the final report, at the build
+# that syn/pnr.mk gives it. The sign-off script then times the routed unit at both corners.
 include pnr.mk
 PNR_UNIT ?= cel_code_table
 PNR = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/pnr SYN_DESIGN=unit \
@@ -177,27 +177,33 @@ PNR = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK
 # The detailed router needs memory in proportion to its threads, and with three it was stopped by
 # the memory limit of the build machine, so the steps from detailed routing on run on one.
 PNR_ROUTE_CORES ?= 1
-pnr_results = $(WORK)/pnr/results/asap7/$(1)_large/base
-pnr_reports = $(WORK)/pnr/reports/asap7/$(1)_large/base
+# layouts that run at once in make pnr
+PNR_JOBS ?= 3
+pnr_nick = $(1)_$(call pnr_build,$(1))
+pnr_results = $(WORK)/pnr/results/asap7/$(call pnr_nick,$(1))/base
+pnr_reports = $(WORK)/pnr/reports/asap7/$(call pnr_nick,$(1))/base
 
 define pnr_run
-$(WORK)/times/$(1)_large.layout: $(SYNTH_SETUP) pnr.mk | check-flow
+$(WORK)/times/$(call pnr_nick,$(1)).layout: $(SYNTH_SETUP) pnr.mk | check-flow
 	mkdir -p $(WORK)/times
 	$(call timed,$$@,layout,$(call PNR,$(1),$(NUM_CORES)) $(call pnr_results,$(1))/5_1_grt.odb && \
 	  $(call PNR,$(1),$(PNR_ROUTE_CORES)) $(call pnr_results,$(1))/6_final.v \
 	  $(call pnr_results,$(1))/6_final.sdc,pnr-unit PNR_UNIT=$(1))
 
-$(call pnr_reports,$(1))/pnr_summary.txt: $(WORK)/times/$(1)_large.layout pnr_sta.tcl
-	$(call timed,$(WORK)/times/$(1)_large.signoff,signoff,$(call PNR,$(1),$(NUM_CORES)) run \
+$(call pnr_reports,$(1))/pnr_summary.txt: $(WORK)/times/$(call pnr_nick,$(1)).layout pnr_sta.tcl
+	$(call timed,$(WORK)/times/$(call pnr_nick,$(1)).signoff,signoff,$(call PNR,$(1),$(NUM_CORES)) run \
 	  RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta,pnr-unit PNR_UNIT=$(1))
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_run,$(unit))))
 
-.PHONY: pnr pnr-unit
-# every unit of the list, one at a time, then the summary of their reports
+.PHONY: pnr pnr-unit pnr-all
+# every unit of the list, PNR_JOBS at a time, then the summary of their reports; a failed layout
+# does not stop the others, and the summary fails on it
 pnr:
-	$(MAKE) $(foreach unit,$(PNR_UNITS),$(call pnr_reports,$(unit))/pnr_summary.txt)
-	python3 read_pnr.py $(WORK)/pnr $(WORK)/times $(PNR_UNITS)
+	-$(MAKE) -k -j$(PNR_JOBS) pnr-all
+	python3 read_pnr.py $(WORK)/pnr $(WORK)/times $(foreach unit,$(PNR_UNITS),$(call pnr_nick,$(unit)))
+
+pnr-all: $(foreach unit,$(PNR_UNITS),$(call pnr_reports,$(unit))/pnr_summary.txt)
 
 pnr-unit: $(call pnr_reports,$(PNR_UNIT))/pnr_summary.txt
-	python3 read_pnr.py $(WORK)/pnr $(WORK)/times $(PNR_UNIT)
+	python3 read_pnr.py $(WORK)/pnr $(WORK)/times $(call pnr_nick,$(PNR_UNIT))

@@ -1,9 +1,17 @@
-# units laid out by make pnr, in this order, each from its own synthesis of the large build
-PNR_UNITS := cel_code_table cel_regs cel_axi_mgr cel_chan_port cel_fb_bank cel_rl_tracker
+# Units laid out by make pnr. The block is far past 40,000 cells, so it is laid out unit by unit:
+# every unit of cel_top, with the engines taken through their own units. A unit that is small
+# enough is laid out at the large build's size, and the others at the small build's (CEL_SMALL).
+PNR_UNITS_LARGE := cel_code_table cel_regs cel_axi_mgr cel_chan_port cel_fb_bank cel_rl_tracker
+PNR_UNITS_SMALL := cel_log_buffers cel_job_mgr cel_frame_buf cel_recovery_seq cel_precheck \
+  cel_out_check cel_err_log cel_encoder $(T1_UNITS) $(T2_UNITS)
+PNR_UNITS := $(PNR_UNITS_LARGE) $(PNR_UNITS_SMALL)
+pnr_build = $(if $(filter $(PNR_UNITS_SMALL),$(1)),small,large)
 
-# parameters that a unit takes from its parent, at the large build's values
+# parameters that a unit takes from its parent, at the build's values
 PNR_PARAMS_cel_code_table := NUM_READERS 8
 PNR_PARAMS_cel_fb_bank := NUM_REQ 13 NUM_WRITERS 4
+
+PNR_UTILIZATION := 50
 
 # The code table core is taller than wide and not much larger than its four macros (166.6 µm
 # tall), because a square core at 40 % took the detailed router past 7 GB.
@@ -14,6 +22,6 @@ PNR_ASPECT_cel_code_table := 1.5
 # has, so they are laid out at 30 %.
 PNR_UTILIZATION_cel_regs := 30
 PNR_UTILIZATION_cel_axi_mgr := 30
-PNR_UTILIZATION_cel_chan_port := 50
-PNR_UTILIZATION_cel_fb_bank := 40
-PNR_UTILIZATION_cel_rl_tracker := 50
+# The bank is mostly macros. At 55 % its core is 147 µm wide against 187 µm at 40 %, which shortens
+# its clock tree, and at 65 % the macro placer finds no tiling.
+PNR_UTILIZATION_cel_fb_bank := 55

@@ -2,9 +2,9 @@
 """Summarize the layouts of the named units and check each against sign-off.
 
 Every unit must have its sign-off summary, the detailed router's log and the wall time of both
-steps. A missing file, a missing line or a line that cannot be read stops the script. A unit fails
-it with negative setup or hold slack at either corner (WC or BC), a routing violation, a net that
-is unrouted, not extracted or open, or an unplaced macro.
+steps. A missing file, a missing line or a line that cannot be read fails the unit, and so do
+negative setup or hold slack at either corner (WC or BC), a routing violation, a net that is
+unrouted, not extracted or open, and an unplaced macro. Every unit named is read.
 """
 import os
 import re
@@ -67,8 +67,7 @@ def read_time(path):
     return int(match.group(2)), match.group(3)
 
 
-def summarize(work, times, unit):
-    nick = "%s_large" % unit
+def summarize(work, times, nick):
     row = read_summary(os.path.join(work, "reports", "asap7", nick, "base", "pnr_summary.txt"))
     row["drc"] = read_violations(os.path.join(work, "logs", "asap7", nick, "base", "5_2_route.log"))
     row["layout"], row["command"] = read_time(os.path.join(times, nick + ".layout"))
@@ -92,26 +91,27 @@ def main():
     if len(sys.argv) < 4:
         sys.exit("usage: read_pnr.py WORK TIMES UNIT...")
     work, times, units = sys.argv[1], sys.argv[2], sys.argv[3:]
-    header = "%-16s %9s %6s %8s %10s %10s %6s %9s %9s %9s %9s %5s %8s %11s %5s %10s %8s  %s" % (
+    header = "%-24s %9s %6s %8s %10s %10s %6s %9s %9s %9s %9s %5s %8s %11s %5s %10s %8s  %s" % (
         "unit", "instances", "macros", "unplaced", "cell area", "macro area", "util", "setup WC",
         "hold BC", "setup BC", "hold WC", "drc", "unrouted", "unextracted", "open", "power mW",
         "layout", "command")
     print(header)
     failed = []
-    try:
-        for unit in units:
+    for unit in units:
+        try:
             row, faults = summarize(work, times, unit)
-            print(("%-16s %9d %6d %8d %10.1f %10.1f %5.1f%% %+9.1f %+9.1f %+9.1f %+9.1f %5d %8d "
-                   "%11d %5d %10.3f %7ds  %s") % (
-                unit, row["instances"], row["macros"], row["unplaced macros"], row["cell area"],
-                row["macro area"], row["utilization"], row["setup WC"], row["hold BC"],
-                row["setup BC"], row["hold WC"], row["drc"], row["unrouted nets"],
-                row["unextracted nets"], row["open nets"], row["power WC"],
-                row["layout"] + row["signoff"], row["command"]))
-            failed += ["%s: %s" % (unit, fault) for fault in faults]
-    except ReportError as error:
-        print("FAIL: %s" % error)
-        return 1
+        except ReportError as error:
+            print("%-24s %s" % (unit, "no layout"))
+            failed.append("%s: %s" % (unit, error))
+            continue
+        print(("%-24s %9d %6d %8d %10.1f %10.1f %5.1f%% %+9.1f %+9.1f %+9.1f %+9.1f %5d %8d "
+               "%11d %5d %10.3f %7ds  %s") % (
+            unit, row["instances"], row["macros"], row["unplaced macros"], row["cell area"],
+            row["macro area"], row["utilization"], row["setup WC"], row["hold BC"],
+            row["setup BC"], row["hold WC"], row["drc"], row["unrouted nets"],
+            row["unextracted nets"], row["open nets"], row["power WC"],
+            row["layout"] + row["signoff"], row["command"]))
+        failed += ["%s: %s" % (unit, fault) for fault in faults]
     for fault in failed:
         print("FAIL: %s" % fault)
     return 1 if failed else 0
