@@ -10,6 +10,7 @@ pnr_build = $(if $(filter $(PNR_UNITS_SMALL),$(1)),small,large)
 # parameters that a unit takes from its parent, at the build's values
 PNR_PARAMS_cel_code_table := NUM_READERS 8
 PNR_PARAMS_cel_fb_bank := NUM_REQ 13 NUM_WRITERS 4
+PNR_PARAMS_cel_err_log := SOURCES 26
 
 PNR_UTILIZATION := 50
 
