@@ -740,11 +740,18 @@ Before placement a net that drives many macro pins has no buffer tree. When the 
 arbitration drove the RAM directly, about 1,160 ps of logic ran from the channel port's read side
 through the write port's slot address and the arbitration, and one gate then drove the enables of
 the 35 macros of the bank. The bank therefore registers its request in the RAM wrapper with
-``GROUP_ROWS`` = 1, and the SECDED correction after the RAM is left unregistered, so the read data
-still reaches the lanes two cycles after the grant. A write takes effect one cycle after its
-grant.
+``GROUP_ROWS`` = 1. A write takes effect one cycle after its grant.
 
 For the same reason the tier-1 edge memory takes its read address from a register in
 ``cel_t1_front`` and its write address from a register in ``cel_t1_vn``, one register per bank, so
 each drives the 20 tiles of its own bank instead of all 160. The column sum of ``cel_t1_vn``,
 which feeds the edge write data and the deltas, is a balanced tree of four adder levels.
+
+The read path of the frame-buffer bank runs from the wrapper's row register through the read select
+of the tile rows and the SECDED correction to the lanes. When the correction was left unregistered,
+that path had to fit in what the output budget leaves of the period, and ``o_rd_single`` missed
+setup after routing. The decoders therefore use their output register. ``o_rd_data`` leaves the bank
+from flops, and ``o_rd_valid``, ``o_rd_single`` and ``o_rd_double`` through one AND or OR over the
+flops of the ECC groups, so the read outputs have the whole output budget. Read data reaches the
+lanes three cycles after the grant. Each lane keeps three reads in flight and a five-entry queue, so
+it still reads one word per cycle.

@@ -1687,11 +1687,11 @@ same cycle.
      - free map of the hard-read slots, slots held per channel, one binding per cycle, binding
        report
    * - ``cel_fb_rd_lane``
-     - one plane stream: address sequence, credits, four-word output queue
+     - one plane stream: address sequence, credits, five-word output queue
    * - ``cel_fb_soft``
      - soft combiner over three lanes
    * - ``cel_fb_bank``
-     - one bank: round-robin arbiter, RAM with a registered request, correction
+     - one bank: round-robin arbiter, RAM with a registered request, registered correction
    * - ``cel_fb_addr``
      - word address of word k of plane q
    * - ``cel_fb_rr_arb``
@@ -1812,10 +1812,12 @@ A plane stream (precheck, checker, each engine) is requested with a ``cel_fb_rd_
 slot, plane, ``payload_bits``, ``kb`` and mb. The lane reads words 0 to pc + mb − 1 in order and
 labels them with their block column, 0 to pc − 1 and then ``kb`` to ``kb`` + mb − 1, with ``last``
 on the final word. A lane holds one stream being read and one request waiting, so the next stream
-starts in the cycle after the last word of the previous one is read. The first word is offered
-four cycles after the request is taken when its bank is free. Words wait in a four-entry queue,
-and a lane reads only while the queue and the two reads in flight leave room for the word, so a
-consumer can stall at any time.
+starts in the cycle after the last word of the previous one is read. A bank returns the corrected
+word from registers three cycles after it grants the read, and the first word is offered five
+cycles after the request is taken when its bank is free. Words wait in a five-entry queue, and a
+lane reads only while the queue and the three reads in flight leave room for the word, so a
+consumer can stall at any time. With a consumer that is always ready, a lane reads one word per
+cycle.
 
 A request with ``free_at_end`` set on a hard-read slot frees the slot when its last word has been
 read from the bank. The slot can then be bound again, while that word still waits in the queue.
@@ -1904,9 +1906,10 @@ Tests
        back plane by plane and as one, two and three soft planes through a table of distinct
        entries with +7, −7 and −8, every entry of the planes read used and none beyond; on that
        slot a single error in plane 1 and a double error in plane 2, which only the soft lanes
-       fold; no bank wait above R − 1; precheck streams back to back at one word per cycle; a
-       block reset in mid-traffic with a write in the first cycle after it
-     - pass; worst bank wait 7 of 12 cycles (large), 4 of 7 (small)
+       fold; no bank wait above R − 1; precheck streams back to back at one word per cycle, the
+       first word five cycles after its request; a block reset in mid-traffic with a write in the
+       first cycle after it
+     - pass; worst bank wait 6 of 12 cycles (large), 5 of 7 (small)
    * - ``unit-fb-arb``
      - round-robin arbiter against a model, at 13, 8 and 4 requesters, random and saturated
      - pass; worst wait R − 1 grants, reached under saturation

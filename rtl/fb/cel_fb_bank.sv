@@ -66,7 +66,8 @@ module cel_fb_bank
 
   // The RAM registers the request, one address copy per row of tiles, because the arbitration
   // leaves no time to drive the enables of every macro of the bank in the grant cycle. The
-  // correction is then left unregistered, so read data still reaches the lanes two cycles after
+  // decoders register the corrected word too, so that the row select and the correction have the
+  // whole cycle and the outputs leave from flops. Read data reaches the lanes three cycles after
   // the grant.
   cel_sram_1rw #(
       .WIDTH     (SRAM_W),
@@ -92,10 +93,10 @@ module cel_fb_bank
     end
   end
 
-  // correct on the way out
+  // correct into the output registers
   for (genvar g = 0; g < ECC_GROUPS; g++) begin : g_ecc
     cel_secded_dec #(
-        .OUT_REG(1'b0)
+        .OUT_REG(1'b1)
     ) u_dec (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),

@@ -34,9 +34,9 @@ module cel_fb_rd_lane
     output cel_fb_slot_t              o_ecc_buffer
 );
 
-  // Words are read two cycles ahead of the queue, and a queue of four keeps one word a cycle
+  // Words are read three cycles ahead of the queue, and a queue of five keeps one word a cycle
   // going with registered credits.
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 5;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned RECOVERY_PLANES = 3;
 
@@ -74,8 +74,10 @@ module cel_fb_rd_lane
   stream_t                          waiting_stream_nxt;
   logic                             flight1_valid_r;
   logic                             flight2_valid_r;
+  logic                             flight3_valid_r;
   flight_t                          flight1_r;
   flight_t                          flight2_r;
+  flight_t                          flight3_r;
   flight_t                          flight_now;
 
   logic                             take;
@@ -110,8 +112,8 @@ module cel_fb_rd_lane
   end
 
   // registered credits: queued plus in flight
-  assign o_bank_valid = active_r &&
-      ((32'(queue_count) + 32'(flight1_valid_r) + 32'(flight2_valid_r)) < QUEUE_DEPTH);
+  assign o_bank_valid = active_r && ((32'(queue_count) + 32'(flight1_valid_r) +
+      32'(flight2_valid_r) + 32'(flight3_valid_r)) < QUEUE_DEPTH);
   assign issue = o_bank_valid && i_bank_grant;
   assign last_issue = (word_r == stream_r.words - 1'b1);
   assign free_to_load = !active_r || (issue && last_issue);
@@ -176,11 +178,13 @@ module cel_fb_rd_lane
       waiting_r       <= 1'b0;
       flight1_valid_r <= 1'b0;
       flight2_valid_r <= 1'b0;
+      flight3_valid_r <= 1'b0;
     end else begin
       active_r        <= active_nxt;
       waiting_r       <= waiting_nxt;
       flight1_valid_r <= issue;
       flight2_valid_r <= flight1_valid_r;
+      flight3_valid_r <= flight2_valid_r;
     end
   end
 
@@ -191,15 +195,16 @@ module cel_fb_rd_lane
     waiting_stream_r <= waiting_stream_nxt;
     flight1_r        <= flight_now;
     flight2_r        <= flight1_r;
+    flight3_r        <= flight2_r;
   end
 
   // corrected word from the bank that served it
   always_comb begin
     arriving          = '0;
-    arriving.col      = flight2_r.col;
-    arriving.last     = flight2_r.last;
-    arriving.data     = i_bank_data[flight2_r.bank];
-    arriving.ecc_fail = i_bank_double[flight2_r.bank];
+    arriving.col      = flight3_r.col;
+    arriving.last     = flight3_r.last;
+    arriving.data     = i_bank_data[flight3_r.bank];
+    arriving.ecc_fail = i_bank_double[flight3_r.bank];
   end
 
   cel_fifo #(
@@ -208,7 +213,7 @@ module cel_fb_rd_lane
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(flight2_valid_r),
+      .i_valid(flight3_valid_r),
       .o_ready(queue_ready),
       .i_data (arriving),
       .o_valid(o_valid),
@@ -217,18 +222,18 @@ module cel_fb_rd_lane
       .o_count(queue_count)
   );
 
-  assign o_release_valid = flight2_valid_r && flight2_r.free_at_end;
-  assign o_release_slot = flight2_r.hard_slot;
-  assign o_ecc_corrected = flight2_valid_r && i_bank_single[flight2_r.bank];
-  assign o_ecc_uncorrectable = flight2_valid_r && i_bank_double[flight2_r.bank];
-  assign o_ecc_buffer = flight2_r.buffer;
+  assign o_release_valid = flight3_valid_r && flight3_r.free_at_end;
+  assign o_release_slot = flight3_r.hard_slot;
+  assign o_ecc_corrected = flight3_valid_r && i_bank_single[flight3_r.bank];
+  assign o_ecc_uncorrectable = flight3_valid_r && i_bank_double[flight3_r.bank];
+  assign o_ecc_buffer = flight3_r.buffer;
 
   a_queue_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight2_valid_r |-> queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight3_valid_r |-> queue_ready);
 
   a_bank_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flight2_valid_r |-> i_bank_valid[flight2_r.bank]);
+      flight3_valid_r |-> i_bank_valid[flight3_r.bank]);
 
   a_request_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,6 +11,7 @@ module tb_frame_buf;
   localparam int unsigned ROWS_PER_PLANE = (FB_PLANE_WORDS + FB_BANKS - 2) / FB_BANKS + 1;
   localparam int unsigned ECC_GROUPS = Z / 64;
   localparam int unsigned MAX_QUEUED = 2;
+  localparam int FIRST_WORD_CYCLES = 5;
 
   typedef struct {
     int job;
@@ -219,6 +220,7 @@ module tb_frame_buf;
   int                  job_kind;
   bit                  measure_on;
   int                  measure_words;
+  int                  measure_request;
   int                  measure_first;
   int                  measure_last;
   int                  total_corrected;
@@ -855,6 +857,7 @@ module tb_frame_buf;
         if (rq_valid[s] && rq_ready[s]) begin
           req_fire = 1'b1;
           rd_expect[s].push_back(rd_pending[s].pop_front());
+          if (s == PLAIN_PC && measure_on && measure_request < 0) measure_request = cycle;
         end
         if (ecc_corrected[STREAM]) seen_corrected[STREAM]++;
         if (ecc_uncorrectable[STREAM]) seen_uncorrectable[STREAM]++;
@@ -1395,6 +1398,7 @@ module tb_frame_buf;
       repeat (20) @(negedge clk);
       expect_words = 0;
       measure_words = 0;
+      measure_request = -1;
       measure_on = 1'b1;
       for (int i = 0; i < 3 && i < held_hard.size(); i++) begin
         int wpi;
@@ -1410,6 +1414,10 @@ module tb_frame_buf;
       if (expect_words == 0 || measure_words != expect_words ||
           measure_last - measure_first + 1 != expect_words)
         fail("precheck streams were not read back to back at one word a cycle");
+      $display("first precheck word %0d cycles after its request", measure_first - measure_request);
+      if (measure_request < 0 || measure_first - measure_request != FIRST_WORD_CYCLES)
+        fail($sformatf("first precheck word %0d cycles after its request, not %0d",
+                       measure_first - measure_request, FIRST_WORD_CYCLES));
       hold_hard = 1'b0;
       stalls = 1'b1;
       run_jobs(0, 100000);
