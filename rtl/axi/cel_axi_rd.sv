@@ -158,9 +158,16 @@ module cel_axi_rd
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= 1'b0;
+    end else if (beat) begin
+      err_r <= (i_rresp == AXI_RESP_SLVERR) || (i_rresp == AXI_RESP_DECERR);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (beat) begin
       data_r <= i_rdata;
-      err_r  <= (i_rresp == AXI_RESP_SLVERR) || (i_rresp == AXI_RESP_DECERR);
     end
   end
 

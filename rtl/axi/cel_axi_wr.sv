@@ -208,10 +208,17 @@ module cel_axi_wr
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wlast_r <= 1'b0;
+    end else if (w_take) begin
+      wlast_r <= order_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (w_take) begin
       wdata_r <= i_data[order_head.client];
       wstrb_r <= i_strb[order_head.client];
-      wlast_r <= order_pop;
     end
   end
 
