@@ -61,7 +61,9 @@ module cel_chan_wr
 
   assign o_wr_tdata = cw_out.data;
   assign o_wr_tkeep = cw_out.keep;
-  assign o_wr_tlast = cw_out.last;
+  // The buffer has no reset, so the last flag is qualified with valid to keep it known from
+  // reset on.
+  assign o_wr_tlast = o_wr_tvalid && cw_out.last;
   assign o_wr_tuser = cw_out.user;
   assign o_cw_sent  = o_wr_tvalid && i_wr_tready && o_wr_tlast;
 
