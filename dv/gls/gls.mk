@@ -46,6 +46,11 @@ $(GLS_TARGETS): SIM_CXX_OPT := -O0
 # Reset from X in Icarus, then the unit bench in Verilator from random state, both on the netlist
 # behind the unit's own port list. A missing netlist, an X or a bench without its PASS line
 # fails the target.
+# The cell models declare `timescale 1ns/10ps, which would carry over into the bench read after
+# them and stretch its clock a thousandfold against its absolute watchdog. Every module is held
+# to the 1 ps default of the RTL runs, which is safe because the cell models carry no delays.
+GLS_TIMESCALE := --timescale-override 1ps/1ps
+
 define GLS_RULE
 gls-$(1):
 	@test -f $$(GLS_PNR)/$$(GLS_MODULE_$(1))_large/base/$$(GLS_NETLIST) || \
@@ -59,7 +64,7 @@ gls-$(1):
 	  $$(BUILD)/gls/$(1)/reset_tb.v $$(BUILD)/gls/$(1)/netlist.v $$(GLS_CELLS) $$(GLS_MACROS) \
 	  > $$(BUILD)/gls/$(1)/reset_build.log 2>&1 || (tail -20 $$(BUILD)/gls/$(1)/reset_build.log; exit 1)
 	nice -n 10 vvp -n $$(BUILD)/gls/$(1)/reset.vvp | tee $$(BUILD)/gls/$(1)/reset.log
-	nice -n 10 $$(VERILATOR) $$(VFLAGS_SIM) -DCEL_GLS --top-module $$(GLS_TOP_$(1)) \
+	nice -n 10 $$(VERILATOR) $$(VFLAGS_SIM) $$(GLS_TIMESCALE) -DCEL_GLS --top-module $$(GLS_TOP_$(1)) \
 	  -Mdir $$(BUILD)/gls/$(1)/obj -o tb $$(GLS_CELLS) $$(GLS_MACROS) $$(BUILD)/gls/$(1)/netlist.v \
 	  $$(GLS_SRC_$(1)) $$(BUILD)/gls/$(1)/wrapper.sv \
 	  > $$(BUILD)/gls/$(1)/build.log 2>&1 || (tail -20 $$(BUILD)/gls/$(1)/build.log; exit 1)
