@@ -723,7 +723,11 @@ The layouts took 3,097 s (code table), 8,568 s (channel port), 3,329 s (register
 2,045 s (AXI manager) on two threads. The routed netlists of the code table, the register file
 and the AXI manager pass their unit benches (``make gls-code-table``, ``make gls-regs`` and
 ``make gls-axi`` with ``GLS_NETLIST=6_final.v``). The first two leave reset from X with their
-seven and eight control outputs known.
+seven and eight control outputs known. The synthesized netlists of the AXI manager and the
+channel port (``GLS_NETLIST=1_2_yosys.v``) pass both parts of ``make gls-axi`` and
+``make gls-chan-port``, with 15 and 10 control outputs known after reset. Their routed netlists
+were laid out from RTL that leaves ``o_axi_wlast``, ``o_rd_err`` and ``o_wr_tlast`` unknown
+after reset, and have not been rerun.
 
 Timing structure
 ----------------
