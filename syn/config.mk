@@ -53,8 +53,9 @@ export CTS_CLUSTER_DIAMETER = 20
 # The platform keeps every xp cell out, the hold buffers HB1xp67 to HB4xp67 among them. The layouts
 # may use those, because an input captured by a flop waits out the whole clock-tree delay beyond
 # the 5 % input hold budget, and with BUFx2 alone the resizer reached its buffer limit on the
-# frame-buffer bank's write data. The list is the platform's without them.
-export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
+# frame-buffer bank's write data. The list is the platform's without them, and it overrides the
+# platform's, which is read after this file.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
   N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
 else
 export DESIGN_NAME = cel_top
