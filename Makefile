@@ -165,8 +165,8 @@ mutants-draw:
 synth:
 	$(MAKE) -C syn synth
 
-# unit layouts one at a time, PNR_UNIT for one of them
-PNR_CORES ?= 3
+# every unit layout, three at a time, or PNR_UNIT for one of them
+PNR_CORES ?= 2
 pnr:
 	$(MAKE) -C syn $(if $(PNR_UNIT),pnr-unit PNR_UNIT=$(PNR_UNIT),pnr) NUM_CORES=$(PNR_CORES)
 
