@@ -26,3 +26,15 @@ PNR_UTILIZATION_cel_axi_mgr := 30
 # The bank is mostly macros. At 55 % its core is 147 µm wide against 187 µm at 40 %, which shortens
 # its clock tree, and at 65 % the macro placer finds no tiling.
 PNR_UTILIZATION_cel_fb_bank := 55
+
+# The pin placer needs about 0.1 µm of core edge per port bit, so a unit with many ports for its
+# cells is laid out at the utilization that gives its edge room for them.
+PNR_UTILIZATION_cel_recovery_seq := 40
+PNR_UTILIZATION_cel_t1_word_pipe := 25
+PNR_UTILIZATION_cel_t1_edge_mem := 18
+PNR_UTILIZATION_cel_t1_front := 18
+PNR_UTILIZATION_cel_t1_vn := 13
+PNR_UTILIZATION_cel_t1_back := 11
+PNR_UTILIZATION_cel_t2_frame := 12
+PNR_UTILIZATION_cel_t2_pass1 := 22
+PNR_UTILIZATION_cel_t2_pass2 := 30
