@@ -664,16 +664,59 @@ frame-buffer macro with ideal clocks.
 Unit layouts
 ~~~~~~~~~~~~
 
-``make pnr`` lays out ``cel_code_table``, ``cel_regs``, ``cel_axi_mgr``, ``cel_chan_port``,
-``cel_fb_bank`` and ``cel_rl_tracker`` one at a time with the stock flow, each from its own
-synthesis of the large build with the parameters of ``syn/pnr.mk``, and ``make pnr
-PNR_UNIT=<unit>`` lays out one. The sign-off run ``syn/pnr_sta.tcl`` reads the routed database and
-its extracted parasitics, propagates the clock and writes the unit's summary, and
-``syn/read_pnr.py`` fails the unit on a negative setup or hold slack at either corner, a router DRC
-violation, an unplaced macro, a signal net without a wire, a driver with loads whose net was not
-extracted, and a driver whose extracted net misses a load. A missing or unreadable figure fails the
-unit as well. ``make gls`` then runs each unit's netlist from X in Icarus and its unit bench in
-Verilator.
+The block is far past 40,000 cells, so ``make pnr`` lays it out unit by unit with the stock flow,
+from the one configuration ``syn/config.mk`` and the constraint file above. ``syn/pnr.mk`` lists
+every unit of ``cel_top`` and every unit of both engines (``T1_UNITS`` and ``T2_UNITS``), and each
+unit is synthesized on its own for its layout. The code table, the register file, the AXI
+manager, the channel port, the frame-buffer bank and the read-level tracker are laid out at the
+large build's size, with the parameters that their parent gives them in that build. The other
+units (the job manager, the encoder, the frame buffer, the precheck, the recovery sequencer, the
+checker, the error log, the log buffers and the units of both engines) are laid out at the small
+build's size (``CEL_SMALL``), which is the reduced size of the requirements. ``make pnr`` runs
+``PNR_JOBS`` (3) layouts at once with two threads each, and ``make pnr PNR_UNIT=<unit>`` lays out
+one. The logic that an engine holds between its units (the tier-1 engine's own multiplexers, and
+the tier-2 bypass and message memories) is in no unit of the list.
+
+The sign-off run ``syn/pnr_sta.tcl`` reads the routed database and its extracted parasitics,
+propagates the clock and writes the unit's summary, and ``syn/read_pnr.py`` reads every unit of the
+list. It fails a unit on a negative setup or hold slack at either corner, a router DRC violation,
+an unplaced macro, a signal net without a wire, a driver with loads whose net was not extracted,
+a driver whose extracted net misses a load, and a missing or unreadable figure, so a unit whose
+layout has not run fails ``make pnr``. ``make gls`` then runs the netlists of the code table, the
+register file, the AXI manager and the channel port from X in Icarus and through their unit
+benches in Verilator.
+
+The layouts share these settings of the flow.
+
+.. list-table:: Layout settings
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - utilization
+     - 50 % unless ``syn/pnr.mk`` gives another
+     - lower for the units whose ports need more edge than their cells give (about 0.1 µm per
+       port bit), 55 % for the frame-buffer bank and 65 % for the code table
+   * - clock pin
+     - middle of the bottom edge (``syn/clock_pin.tcl``)
+     - placed by the pin placer, the clock pin of the frame-buffer bank landed near a corner, and
+       the unbuffered wire to the root buffer alone took about 100 ps at the fast corner
+   * - clock tree
+     - buffers every 40 µm, leaf clusters of at most 10 sinks within 20 µm
+     - with the defaults the bank's register tree had 370 ps of insertion delay at the fast corner
+   * - cells
+     - the platform's list without the hold buffers ``HB1xp67`` to ``HB4xp67``
+     - an input captured by a flop must outlast the clock tree's insertion delay beyond the 5 %
+       input hold budget, and with ``BUFx2`` alone hold repair reached the resizer's buffer limit
+       on the bank's write data
+
+The hold budget of the inputs is the reason for the last three rows. Every input of the
+frame-buffer bank's write data goes through the arbitration into the RAM wrapper's request
+register, whose clock arrives 240 ps to 290 ps after the clock pin at the fast corner, while the
+constraint file lets an input change 117.65 ps after the edge. Before these settings, hold repair
+stopped at the buffer limit with −174.5 ps left after 3,054 buffers. With them, the same paths
+start at about −120 ps and take 171 hold buffers.
 
 .. list-table:: Unit layouts, large build
    :header-rows: 1

@@ -137,6 +137,13 @@ Other targets kept out of `make ci` because of their run time: `make test-large`
 `make test-all`, `make mutant-proof-31`, `make t2-target`,
 `make tb-read-throughput`, `make synth`, `make -C syn synth-top`, `synth-t1` and `synth-t2`.
 
+`make synth` synthesizes both builds unit by unit and times each engine with its unit netlists
+linked and each top against the engines' timing models. `make pnr` lays the block out unit by
+unit, because it is far past 40,000 cells: every unit of `cel_top` and of both engines, the code
+table, register file, AXI manager, channel port, frame-buffer bank and read-level tracker at the
+large build's size and the others at the small build's, from the one configuration and constraint
+file in `syn/` (the synthesis chapter, Unit layouts). Both run outside CI and need `FLOW_HOME`.
+
 Coverage is collected by a separate build of the top-level benches: `make BUILD=<folder>
 TB_COVERAGE=1 test test-large coverage` builds them with covergroups and line and branch
 coverage, runs the tests and writes the report of every bin and every RTL file, and `make
