@@ -22,6 +22,14 @@ if {$reset_port == "NULL" || [$reset_port getNet] == "NULL"} {
 }
 set reset_net [get_nets [[$reset_port getNet] getName]]
 set_load -subtract_pin_load 0 $reset_net
+
+# ABC buffers the nets inside each module that it maps, but not the nets between modules or between
+# units synthesized on their own. One of them, the tier-1 frame control's start signal, drives the
+# load input of every LFSR of the tier-1 bank (197 pins) from one inverter. The netlist is therefore
+# repaired for the library's slew, capacitance and fanout limits before it is timed, as placement
+# would, without wire parasitics. The reset net keeps its allowance below instead of buffers.
+set_dont_touch $reset_net
+repair_design
 puts "reset net pins [llength [get_pins -of_objects $reset_net]]"
 
 # The buffer tree that placement builds on that net is charged as 300 ps more input delay on
