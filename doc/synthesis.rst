@@ -88,8 +88,8 @@ on one core.
 
 The timing run ``syn/sta.tcl`` loads the netlist with the Liberty files of both corners (``WC``
 and ``BC``), buffers and sizes it for the library's slew, capacitance and fanout limits
-(``repair_design``, without wire parasitics) and reports the worst setup and hold paths, the total negative slack, the instance
-count and the macro count per type. Every timing run, of a unit, an engine or the top, times the
+(``repair_design``, without wire parasitics) and reports the worst setup and hold paths, the
+total negative slack, the instance count and the macro count per type. Every timing run, of a unit, an engine or the top, times the
 paths from ``i_rst_n``: those into the synchronous reset of each flip-flop and those through the
 four ready outputs at the block's ports that the reset gates (``o_pready``, ``o_axi_rready``,
 ``o_axi_bready`` and ``o_rd_tready``). It also reports the worst of them at each corner. ABC
@@ -97,12 +97,12 @@ buffers the reset tree inside each module, but the net of ``i_rst_n`` itself rea
 of a hierarchical run and is buffered only in placement, so the run gives that one net no load,
 as an ideal clock net has none, and charges the tree as 300 ps more input delay on ``i_rst_n``
 (five buffer levels of fanout 12 at about 45 ps each at the slow corner, and wire). This allowance is an
-estimate, not a measured tree. The repair leaves the net of ``i_rst_n`` alone for the same reason.
-It is there for the nets that no synthesis run buffers: those between the kept modules of one run
-and those between units synthesized on their own. The tier-1 frame control's start signal, for
-one, reaches the load input of every LFSR of the bank (197 pins) from one inverter, and unbuffered
-it took 1,188 ps. The unit layouts (``make pnr``) time the buffered tree without that
-assumption. Neither the constraint file nor a timing script carries a timing exception. The run
+estimate, not a measured tree. The unit layouts (``make pnr``) time the buffered tree without that
+assumption. The repair leaves the net of ``i_rst_n`` alone for the same reason. It is there for
+the nets that no synthesis run buffers: those between the kept modules of one run and those
+between units synthesized on their own. The tier-1 frame control's start signal, for one, reaches
+the load input of every LFSR of the bank (197 pins) from one inverter, and unbuffered it took
+1,188 ps. Neither the constraint file nor a timing script carries a timing exception. The run
 writes these files to its report folder.
 
 .. list-table:: Timing reports
