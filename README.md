@@ -230,9 +230,9 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| The whole design has not been timed with its engines | with empty engines, every path meets 425 MHz in both builds (+199.9 ps large, +347.5 ps small), the paths from `i_rst_n` included under the 300 ps allowance for the reset tree, which is an estimate. `make synth` links the unit netlists under each engine and times the tops against engine timing models, but it has not run end to end, and paths into and out of an engine are timed against its model, not its gates |
-| The large-build tier-2 engine has no synthesis figure | run unit by unit, ABC was killed (status 9, memory) on the flattened `cel_t2_pass2` while the machine was short of memory; two earlier whole-engine attempts did not finish in over two hours; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
-| The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. `make synth` has not been run since the check bits were added, so no timing of the added decoders (tier-1 code copies, sequencer tables and the others) is known |
+| `make synth` fails: the tier-1 engine misses 425 MHz in the small build, and the large build's tier-1 engine, tier-2 engine and top are not timed | the run was made on the RTL before the frame-buffer bank's registered outputs and the AXI and channel-port reset fixes (the engines do not contain those units). Every unit run of both builds and the small build's tier-2 engine (700,977 instances, +596.1 ps) were timed. The small build's tier-1 engine (1,876,678 instances with its units linked) has −114.1 ps at 32 endpoints: the path runs from `i_load_job` under the 30 % input budget through the frame control and a chain of 15 XOR gates that ABC's area script made of the frame memory's write parity, into a `fakeregfile_32x46` macro, and needs an RTL change (a registered load or a parity tree). Its timing run took 9.7 GB, and the large build's tier-1 engine (3,571,244 instances before repair) needs about twice that, which this 23 GB machine does not hold beside any other job; one attempt was stopped by hand to keep the memory for the layouts and another small-build attempt was killed by the kernel for memory. The large build's tier-2 engine and both tops were not timed after the repair step was added, so no figure of the whole design with its engines is known. With empty engines, every path of the top met 425 MHz in both builds (+199.9 ps large, +347.5 ps small) on earlier RTL |
+| The large-build tier-2 engine has no timing figure | its units were all synthesized by `make synth` (`cel_t2_pass2` 601,300 instances, `cel_t2_pass1` 337,600), but the engine's timing run with them linked was not run, for the memory reason of the row above; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
+| The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. the unit runs of `make synth` time the tier-1 and tier-2 code copies with their decoders, but the tops, which hold the sequencer tables and the other protected memories, were not timed |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
 | The code-switch span of `tb-read-codes` before this release was measured with the unbound tier-1 check network | the results table now gives the span of the weight-5 code groups with the bound network. Verilator writes 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the large bench; the flat bench of the unbound network was not verilated again for a comparison |
 | The tier-1 check network's size is known only for the bound network (118,991 and 237,775 Yosys generic cells in the small and large builds, `make -C syn cells-t1-checks`) | the same count of the unbound network (every source to every row, recorded at 320,223 generic cells in the small build before the binding) was still in ABC 95 minutes after its start on the loaded machine and was not finished, and there is no mapped-instance count of the network because no whole engine synthesis has finished |
