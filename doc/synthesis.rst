@@ -666,6 +666,49 @@ a path from the sequencer's event register into its hold table. The worst path f
 has +437.1 ps and ends at ``o_pready``. The hold check gives −1.6 ps at the write data of a
 frame-buffer macro with ideal clocks.
 
+Engines and top with their units, small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran on the RTL before the frame-buffer bank's registered read outputs and the
+reset fixes of the AXI manager and the channel port, none of which is inside an engine. Every unit
+run of both builds finished. The engine and top runs of the small build give these figures.
+
+.. list-table:: Linked runs of ``make synth``, small build
+   :header-rows: 1
+
+   * - run
+     - instances
+     - worst setup slack
+     - worst hold slack (BC, ideal clocks)
+     - timing run
+   * - ``cel_t1_engine`` with its 14 unit netlists
+     - 1,876,678
+     - −114.1 (32 endpoints)
+     - +19.1
+     - 1,490 s, 9.7 GB
+   * - ``cel_t2_engine`` with its 6 unit netlists
+     - 700,977
+     - +596.1
+     - −1.9
+     - 577 s
+   * - ``cel_top`` with both engine models
+     - 699,966
+     - +347.5
+     - −1.6
+     - 348 s
+
+Every failing endpoint of the tier-1 engine is a write-data pin of a ``fakeregfile_32x46`` tile
+of the frame memory. The path starts at ``i_load_job`` under the 30 % input budget, runs through
+the frame control (700 ps) and then through the write parity of ``cel_sram_parity_1r1w``, which
+ABC's area script mapped as a chain of 15 XOR gates instead of a tree. The top's worst path runs
+from the sequencer's event register into its hold table, and paths into and out of the tier-1
+engine model have +380.4 ps. The hold figures are those of the macro write data with ideal clocks,
+which clock-tree synthesis and hold repair settle in a layout.
+
+The large build's engines and top were not timed. The large tier-1 engine links 3,571,244
+instances, about twice the small one, and its timing run would need about 20 GB, which the 23 GB
+build machine does not hold beside any other job.
+
 Unit layouts
 ~~~~~~~~~~~~
 
