@@ -199,10 +199,11 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `cel_top` with empty engines, small build, as above | 0 ps or more at 2,353 ps | +347.5 ps (sequencer event register into its hold table); paths from `i_rst_n` +437.1 ps; hold −1.6 ps at a frame-buffer macro's write data with ideal clocks; 699,964 instances | `make -C syn synth-top-alone TOP_BUILD=small` |
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | +896.2 ps (broadcast input into a row-list address register); 565,519 instances, 84,193 flip-flops, 414 `fakeregfile_128x64` | `make -C syn synth-t2 T2_BUILD=small` |
 | tier-1 code copy, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +183.4 ps, hold +19.1 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_code_copy T1_BUILD=small` |
-| unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +141.3 ps (WC) and +834.4 ps (BC), hold +20.5 ps (BC) and +21.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,729 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
-| unit layout of `cel_chan_port`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +289.1 ps (WC) and +781.4 ps (BC), hold +50.3 ps (BC) and +53.1 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 28,786 instances at 52.2% utilization, 8,568 s of layout on this release's RTL. The worst setup path runs from the plane packer into the output queue. The routed netlist fails `make gls-chan-port` (known issue) | `make pnr PNR_UNIT=cel_chan_port`, `make gls-chan-port GLS_NETLIST=6_final.v` |
-| unit layout of `cel_regs`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +595.7 ps (WC) and +803.6 ps (BC), hold +44.5 ps (BC) and +40.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 12,465 instances at 34.3% utilization. The routed netlist passes `unit-regs-large` and leaves reset from X with its 8 control outputs known | `make pnr PNR_UNIT=cel_regs`, `make gls-regs GLS_NETLIST=6_final.v` |
-| unit layout of `cel_axi_mgr`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +647.8 ps (WC) and +808.6 ps (BC), hold +49.7 ps (BC) and +22.5 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 8,958 instances at 36.6% utilization, the same figures on a layout of this release's RTL (2,074 s). That routed netlist passes the bench of `unit-axi-large` with its ready-after-valid phases, but leaves reset from X with `o_axi_wlast` and `o_rd_err` unknown (known issue) | `make pnr PNR_UNIT=cel_axi_mgr`, `make gls-axi GLS_NETLIST=6_final.v` |
+| unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +141.3 ps (WC) and +834.4 ps (BC), hold +20.5 ps (BC) and +21.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,729 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known. Laid out before the clock-pin, clock-tree and hold-cell settings of the layout configuration, and not run again since | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
+| unit layout of `cel_chan_port`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +289.1 ps (WC) and +781.4 ps (BC), hold +50.3 ps (BC) and +53.1 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 28,786 instances at 52.2% utilization, 8,568 s of layout. The worst setup path runs from the plane packer into the output queue. Laid out from the RTL before the write TLAST was qualified with TVALID and before the layout settings of this release, and not run again since, so its routed netlist fails `make gls-chan-port` (known issue) | `make pnr PNR_UNIT=cel_chan_port`, `make gls-chan-port GLS_NETLIST=6_final.v` |
+| unit layout of `cel_regs`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +595.7 ps (WC) and +803.6 ps (BC), hold +44.5 ps (BC) and +40.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 12,465 instances at 34.3% utilization. The routed netlist passes `unit-regs-large` and leaves reset from X with its 8 control outputs known. Laid out before the layout settings of this release, and not run again since | `make pnr PNR_UNIT=cel_regs`, `make gls-regs GLS_NETLIST=6_final.v` |
+| unit layout of `cel_axi_mgr`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +563.9 ps (WC) and +769.5 ps (BC), hold +49.0 ps (BC) and +45.6 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 8,575 instances at 37.1% utilization, 4,989 s of layout beside other runs. The routed netlist passes the bench of `unit-axi-large` and leaves reset from X with its 15 control outputs known | `make pnr PNR_UNIT=cel_axi_mgr`, `make gls-axi GLS_NETLIST=6_final.v` |
+| unit layouts of tier-1 units, small build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | `cel_t1_word_pipe` setup +581.9 ps (WC), hold +26.1 ps (BC); `cel_t1_sched` +523.1 ps, +30.4 ps; `cel_t1_frame_ctrl` +17.6 ps, +50.0 ps; `cel_t1_unload` +816.8 ps, +35.2 ps; each with 0 DRC violations and 0 unrouted, unextracted and open nets, and positive setup BC and hold WC (synthesis chapter, Unit layouts) | `make pnr PNR_UNIT=<unit>` |
 | tier-1 front, back and check network, small build, each alone, slow corner before placement | 0 ps or more at 2,353 ps | +582.2 ps (635,655 instances), +522.0 ps (126,486) and +635.0 ps (119,535) | `make -C syn synth-t1 T1_UNIT=<unit> T1_BUILD=small` |
 | tier-1 variable-node stage, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | −452.5 ps, every failing endpoint on the port-to-port path to `o_edge_wdata` under the two 30 % port budgets; +200.1 ps inside the unit; 701,744 instances | `make -C syn synth-t1 T1_UNIT=cel_t1_vn T1_BUILD=small` |
 | `tb-small-read-weak-die` on seeds 1 to 5: host reads beside the weak die against twice their latency alone plus 2,000 cycles | within the bound | every seed passes; worst margin 3,403 cycles (seed 4: 35,285 against 38,688) | `make tb-small-read-weak-die TB_SEED=<n>` |
