@@ -766,10 +766,11 @@ constraint file lets an input change 117.65 ps after the edge. Before these sett
 stopped at the buffer limit with −174.5 ps left after 3,054 buffers. With them, the same paths
 start at about −120 ps and take 171 hold buffers.
 
-.. list-table:: Unit layouts, large build
+.. list-table:: Unit layouts
    :header-rows: 1
 
    * - unit
+     - build
      - instances
      - utilization
      - setup WC
@@ -777,15 +778,19 @@ start at about −120 ps and take 171 hold buffers.
      - setup BC
      - hold WC
      - DRC, unrouted, open
-   * - ``cel_code_table``
-     - 5,729 and 4 macros
-     - 65.5 %
-     - +141.3
-     - +20.5
-     - +834.4
-     - +21.9
+     - layout and sign-off (s)
+   * - ``cel_axi_mgr``
+     - large
+     - 8,575
+     - 37.1 %
+     - +563.9
+     - +49.0
+     - +769.5
+     - +45.6
      - 0, 0, 0
+     - 5,016
    * - ``cel_chan_port``
+     - large
      - 28,786
      - 52.2 %
      - +289.1
@@ -793,7 +798,29 @@ start at about −120 ps and take 171 hold buffers.
      - +781.4
      - +53.1
      - 0, 0, 0
+     - 8,568 (earlier RTL and settings)
+   * - ``cel_code_table``
+     - large
+     - 5,729 and 4 macros
+     - 65.5 %
+     - +141.3
+     - +20.5
+     - +834.4
+     - +21.9
+     - 0, 0, 0
+     - 3,097 (earlier settings)
+   * - ``cel_fb_bank``
+     - large
+     - 13,660 and 35 macros
+     - 57.0 %
+     - +75.5
+     - +0.1
+     - +546.3
+     - +52.8
+     - 0, 0, 0
+     - 13,565
    * - ``cel_regs``
+     - large
      - 12,465
      - 34.3 %
      - +595.7
@@ -801,24 +828,69 @@ start at about −120 ps and take 171 hold buffers.
      - +803.6
      - +40.9
      - 0, 0, 0
-   * - ``cel_axi_mgr``
-     - 8,958
-     - 36.6 %
-     - +647.8
-     - +49.7
-     - +808.6
-     - +22.5
+     - 3,329 (earlier settings)
+   * - ``cel_t1_frame_ctrl``
+     - small
+     - 3,276
+     - 63.8 %
+     - +17.6
+     - +50.0
+     - +514.1
+     - +84.1
      - 0, 0, 0
+     - 2,024
+   * - ``cel_t1_sched``
+     - small
+     - 2,329
+     - 60.5 %
+     - +523.1
+     - +30.4
+     - +754.0
+     - +36.1
+     - 0, 0, 0
+     - 941
+   * - ``cel_t1_unload``
+     - small
+     - 3,435
+     - 54.6 %
+     - +816.8
+     - +35.2
+     - +1,237.4
+     - +59.2
+     - 0, 0, 0
+     - 2,016
+   * - ``cel_t1_word_pipe``
+     - small
+     - 3,472
+     - 36.2 %
+     - +581.9
+     - +26.1
+     - +780.4
+     - +28.7
+     - 0, 0, 0
+     - 2,312
 
-The layouts took 3,097 s (code table), 8,568 s (channel port), 3,329 s (register file) and
-2,045 s (AXI manager) on two threads. The routed netlists of the code table, the register file
-and the AXI manager pass their unit benches (``make gls-code-table``, ``make gls-regs`` and
-``make gls-axi`` with ``GLS_NETLIST=6_final.v``). The first two leave reset from X with their
-seven and eight control outputs known. The synthesized netlists of the AXI manager and the
-channel port (``GLS_NETLIST=1_2_yosys.v``) pass both parts of ``make gls-axi`` and
-``make gls-chan-port``, with 15 and 10 control outputs known after reset. Their routed netlists
-were laid out from RTL that leaves ``o_axi_wlast``, ``o_rd_err`` and ``o_wr_tlast`` unknown
-after reset, and have not been rerun.
+
+The times are wall-clock times of layout and sign-off on two threads (one from detailed routing on),
+taken while synthesis, simulation and other layouts shared the build machine. The layouts of the
+code table, the register file and the channel port were made before the clock-pin, clock-tree and
+hold-cell settings above, the channel port's also from the RTL before its write TLAST was
+qualified with TVALID, and none of the three has been run again. No other unit of ``syn/pnr.mk``
+has been laid out (README, known issues).
+
+The frame-buffer bank's worst setup path at the slow corner runs from a request input through the
+arbitration to a grant output, between the two 30 % port budgets. Its tightest hold path at the
+fast corner (+0.1 ps) runs from a write-data register of the RAM wrapper to its macro, whose clock
+arrives later. Its register tree has 171 hold buffers from clock-tree synthesis and 21 from global
+routing. The detailed router took 3 hours 21 minutes and 7.2 GB on one thread for its 35 macros and 13,660
+instances.
+
+The routed netlists of the code table, the register file and the AXI manager pass their unit
+benches (``make gls-code-table``, ``make gls-regs`` and ``make gls-axi`` with
+``GLS_NETLIST=6_final.v``) and leave reset from X with their 7, 8 and 15 control outputs known. The
+synthesized netlists of the AXI manager and the channel port (``GLS_NETLIST=1_2_yosys.v``) pass
+both parts of ``make gls-axi`` and ``make gls-chan-port``, with 15 and 10 control outputs known
+after reset. The channel port's routed netlist comes from the RTL before that fix.
 
 Timing structure
 ----------------
