@@ -165,12 +165,14 @@ bench and takes the engine's objects from the compile cache. The RAM fault hook 
 in C (`dv/tb/cel_tb_ram_fault.cpp`), so that hooks inside the engine block and the bench share it.
 
 Measured time of `.ci/run` on two cores (`taskset -c 6,7`, `JOBS=2`, `CI=true`, empty HOME, cold
-compile cache, clean clone of this release before its last bench tidying, documentation and
-durations commits, with a unit layout and top-level bench builds running on the other
-cores): 3,278 s in all, of which 333 s for lint, elab and the proofs and 2,944 s for the tests and
-the 30 mutant rows. 96 tests passed and 1 failed, `tb-small-ladder-attribution` (a known issue).
-All 30 mutant rows were killed. This is within the hour that the two-core run must fit, by 322 s;
-the two-core run of the release before took 3,665 s (known issue).
+compile cache, clean clone of the release before this one, with a unit layout and top-level bench
+builds running on the other cores): 3,278 s in all, of which 333 s for lint, elab and the proofs
+and 2,944 s for the tests and the 30 mutant rows. This is within the hour that the two-core run
+must fit, by 322 s. This release's `.ci/run` was not timed on two cores. It ran with `JOBS=3`
+(`CI=true`, empty HOME, cold compile cache, clean clone) beside synthesis, three layouts and the
+full-length tests on the 8-core machine and took 2,787 s (354 s for lint, elab and the proofs, and
+2,433 s for the tests and the mutant rows): 96 tests passed and 1 failed,
+`tb-small-ladder-attribution` (a known issue), and all 30 mutant rows were killed.
 
 ## Measured results
 
@@ -245,7 +247,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | No test checks the rate of the AXI address channels | the AXI manager bench checks that write beats follow in consecutive cycles, but not addresses: with the write and read address registers changed to take a new burst only when empty (one address every other cycle), `unit-axi-large` and `unit-axi-small` still pass. The write address may also wait while four bursts of write data are queued, a depth that the interface chapter does not give. How such a slower address channel would move the throughput figures has not been measured |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
 | `make pnr` fails: 26 of its 34 units have no layout of this release | `syn/pnr.mk` lists every unit of the top and of both engines (34), and `make pnr` fails each unit without a passing layout. Laid out with this release's settings and passing: `cel_fb_bank` and `cel_axi_mgr` (large build), `cel_t1_word_pipe`, `cel_t1_sched`, `cel_t1_frame_ctrl` and `cel_t1_unload` (small build). `cel_code_table`, `cel_regs` and `cel_chan_port` passed with the flow settings before the clock-pin, clock-tree and hold-cell changes (the channel port also on RTL before its TLAST fix) and were not run again, so the channel port's routed netlist still fails `make gls-chan-port GLS_NETLIST=6_final.v`; its synthesized netlist passes. `cel_rl_tracker` has no sign-off: its detailed routing needs 6.5 GB on one thread, and one run was killed by the kernel for memory while synthesis timing ran beside it; the next stopped before detailed routing to keep the memory for the synthesis runs. Not laid out at all: the job manager, encoder, frame buffer, precheck, recovery sequencer, checker, error log and log buffers, ten tier-1 units and the six tier-2 units, all at the small build's size. The detailed router ran at about 1 hour per pass on the 14,000-instance bank here, and the largest small-build units (`cel_t1_vn` 701,744, `cel_t1_front` 635,655, `cel_t2_pass2` 295,122 instances) are far beyond what this machine routes in a session. The logic that each engine holds between its units (the tier-1 engine's own 23,218 cells in the small build, and the tier-2 bypass and message memories) is in no unit of the list. No layout covers the top or the engines whole, so the reset tree of the whole block is timed only by the synthesis allowance |
-| `.ci/run` on two cores is near its hour, and far above the ten-minute aim of the requirements | this release's two-core run took 3,278 s (above), 322 s inside the hour, and the release before took 3,665 s with the same tests but for `tb-small-axi-ready-wait` (15 s) and the longer AXI manager bench; this machine's speed varies from run to run by more than the margin (unchanged tests have run 25 to 80% slower from one measurement to the next). The small bench build (816 s in this run), its top-level tests and the unit benches are most of the time. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
+| `.ci/run` on two cores is near its hour, and far above the ten-minute aim of the requirements | the two-core run of the release before this one took 3,278 s (above), 322 s inside the hour, and the one before that 3,665 s; this release's run was not timed on two cores, and its tests are those of the release before with a frame-buffer read one cycle longer; this machine's speed varies from run to run by more than the margin (unchanged tests have run 25 to 80% slower from one measurement to the next). The small bench build (816 s in this run), its top-level tests and the unit benches are most of the time. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
 | The tracker runs do not pass their logs through the read model, and every die of the benches uses one `LLR_TABLE` | the ladder outcomes of the tracker runs' reads are not checked against the model, and the fixed table is what loses the 180 mV upper pages above |
