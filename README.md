@@ -194,7 +194,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | corrected user data per second at 425 MHz, tR = 50 µs, four channels, bound tier-1 check network | 8.9 GB/s | 9.06 GB/s (299 sectors in 57,434 cycles at a raw BER of 9.68e-4, every one of 800 jobs `OK`; the read model gives 9.41 GB/s over 359 sectors in 66,423 cycles at 9.73e-4), on this release's RTL | `make tb-read-throughput` |
 | span of 96 decoded reads on the weight-5 code alternating between two code slots against the same reads on one slot, noiseless dies with one planted error per 500 bits | no reload stall (the test's bound: at most n·E/(8·NUM_T1) = 2,064 cycles more) | 22,472 against 22,472 cycles, bound 24,536, on this release's RTL | `make tb-read-codes` |
 | silent corruptions | zero | zero in every test that ran on this release's RTL, among them 192 jobs of `tb-small-ram-ecc-sweep-full` with 37 single and 34 double faults placed (191 `OK`, one `ECC_ERROR`), 64 jobs of its short run in `make test` (12 single and 10 double faults, all `OK`) and 384 jobs of `tb-ram-ecc-sweep` with 25 single and 36 double faults placed (all `OK`). One `OK` read of `tb-ram-ecc-sweep` carries the miscorrection flag, which the bench allows once a fault has been placed, and its data were checked exact; neither sweep of the small build raised the flag | `make test`, `make test-large`, `make test-full` |
-| deliberate test bugs caught | every row of the mutant table | of 206 rows: 188 killed, 9 proved equivalent (31, 49, 65, 76, 95, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`) and 7 surviving (106, 109, 134, 142, 172, 186 and 187, known issue). The rows in the channel port and the job manager (29, 30, 148 to 150, 158 to 166) and the rows 206 to 211 ran on this release's RTL, the 30 rows of `make mutants` in its `.ci/run`, and the other rows on earlier RTL; the whole table has not run on this release's RTL | `make mutants`, `make mutants-all`, `make mutant-proofs` |
+| deliberate test bugs caught | every row of the mutant table | of 206 rows: 188 killed, 9 proved equivalent (31, 49, 65, 76, 95, 110, 111, 124 and 125, `dv/mutants/equivalent.txt`), 2 waived (116 and 122, `dv/mutants/waivers.txt`) and 7 surviving (106, 109, 134, 142, 172, 186 and 187, known issue). Rows 5, 7, 17 and 134, whose lines moved, ran on this release's RTL (the first three killed, 134 surviving and proved equivalent again on the small build), the 30 rows of `make mutants` in its `.ci/run`, and the other rows on earlier RTL; the whole table has not run on this release's RTL | `make mutants`, `make mutants-all`, `make mutant-proofs` |
 | tier-1 frame memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +622.5 ps, 50,480 instances, 96 `fakeregfile_32x46` | `make -C syn synth-t1 T1_UNIT=cel_t1_frame_mem` |
 | tier-1 edge memory, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +1,274.9 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_edge_mem` |
 | `cel_top` with empty engines, large build, slow corner before placement, ABC's speed script, reset paths timed with a 300 ps allowance for the reset tree | 0 ps or more at 2,353 ps | +199.9 ps (recovery wait queue into the sequencer's drop registers); paths from `i_rst_n` +455.2 ps; hold +1.7 ps with ideal clocks; 1,614,987 instances | `make -C syn synth-top-alone TOP_BUILD=large` |
