@@ -165,7 +165,7 @@ mutants-draw:
 synth:
 	$(MAKE) -C syn synth
 
-# every unit layout, three at a time, or PNR_UNIT for one of them
+# every unit layout, two at a time, or PNR_UNIT for one of them
 PNR_CORES ?= 2
 pnr:
 	$(MAKE) -C syn $(if $(PNR_UNIT),pnr-unit PNR_UNIT=$(PNR_UNIT),pnr) NUM_CORES=$(PNR_CORES)

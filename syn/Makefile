@@ -178,13 +178,13 @@ PNR = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK
 # the memory limit of the build machine, so the steps from detailed routing on run on one.
 PNR_ROUTE_CORES ?= 1
 # layouts that run at once in make pnr
-PNR_JOBS ?= 3
+PNR_JOBS ?= 2
 pnr_nick = $(1)_$(call pnr_build,$(1))
 pnr_results = $(WORK)/pnr/results/asap7/$(call pnr_nick,$(1))/base
 pnr_reports = $(WORK)/pnr/reports/asap7/$(call pnr_nick,$(1))/base
 
 define pnr_run
-$(WORK)/times/$(call pnr_nick,$(1)).layout: $(SYNTH_SETUP) pnr.mk | check-flow
+$(WORK)/times/$(call pnr_nick,$(1)).layout: $(SYNTH_SETUP) pnr.mk clock_pin.tcl | check-flow
 	mkdir -p $(WORK)/times
 	$(call timed,$$@,layout,$(call PNR,$(1),$(NUM_CORES)) $(call pnr_results,$(1))/5_1_grt.odb && \
 	  $(call PNR,$(1),$(PNR_ROUTE_CORES)) $(call pnr_results,$(1))/6_final.v \
@@ -198,10 +198,11 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_run,$(unit))))
 
 .PHONY: pnr pnr-unit pnr-all
 # every unit of the list, PNR_JOBS at a time, then the summary of their reports; a failed layout
-# does not stop the others, and the summary fails on it
+# does not stop the others, and fails the target even where an older report is still there
 pnr:
-	-$(MAKE) -k -j$(PNR_JOBS) pnr-all
-	python3 read_pnr.py $(WORK)/pnr $(WORK)/times $(foreach unit,$(PNR_UNITS),$(call pnr_nick,$(unit)))
+	status=0; $(MAKE) -k -j$(PNR_JOBS) pnr-all || status=1; \
+	  python3 read_pnr.py $(WORK)/pnr $(WORK)/times $(foreach unit,$(PNR_UNITS),$(call pnr_nick,$(unit))) \
+	  && exit $$status
 
 pnr-all: $(foreach unit,$(PNR_UNITS),$(call pnr_reports,$(unit))/pnr_summary.txt)
 

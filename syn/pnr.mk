@@ -1,9 +1,12 @@
 # Units laid out by make pnr. The block is far past 40,000 cells, so it is laid out unit by unit:
-# every unit of cel_top, with the engines taken through their own units. A unit that is small
-# enough is laid out at the large build's size, and the others at the small build's (CEL_SMALL).
-PNR_UNITS_LARGE := cel_code_table cel_regs cel_axi_mgr cel_chan_port cel_fb_bank cel_rl_tracker
+# every unit of cel_top, with the engines taken through their own units. A unit under 40,000 cells in
+# the large build is laid out at the large build's size, and the larger ones at the small build's
+# (CEL_SMALL).
+PNR_UNITS_LARGE := cel_code_table cel_regs cel_axi_mgr cel_chan_port cel_fb_bank cel_rl_tracker \
+  cel_t1_code_copy cel_t1_frame_ctrl cel_t1_lfsr_bank cel_t1_prep cel_t1_sched cel_t1_unload \
+  cel_t1_word_pipe cel_t1_count cel_t2_frame cel_t2_sched
 PNR_UNITS_SMALL := cel_log_buffers cel_job_mgr cel_frame_buf cel_recovery_seq cel_precheck \
-  cel_out_check cel_err_log cel_encoder $(T1_UNITS) $(T2_UNITS)
+  cel_out_check cel_err_log cel_encoder $(filter-out $(PNR_UNITS_LARGE),$(T1_UNITS) $(T2_UNITS))
 PNR_UNITS := $(PNR_UNITS_LARGE) $(PNR_UNITS_SMALL)
 pnr_build = $(if $(filter $(PNR_UNITS_SMALL),$(1)),small,large)
 
@@ -35,6 +38,7 @@ PNR_UTILIZATION_cel_t1_edge_mem := 18
 PNR_UTILIZATION_cel_t1_front := 18
 PNR_UTILIZATION_cel_t1_vn := 13
 PNR_UTILIZATION_cel_t1_back := 11
-PNR_UTILIZATION_cel_t2_frame := 12
+PNR_UTILIZATION_cel_t2_frame := 6
+PNR_UTILIZATION_cel_t1_count := 40
 PNR_UTILIZATION_cel_t2_pass1 := 22
 PNR_UTILIZATION_cel_t2_pass2 := 30
