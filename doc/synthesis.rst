@@ -89,21 +89,22 @@ on one core.
 The timing run ``syn/sta.tcl`` loads the netlist with the Liberty files of both corners (``WC``
 and ``BC``), buffers and sizes it for the library's slew, capacitance and fanout limits
 (``repair_design``, without wire parasitics) and reports the worst setup and hold paths, the
-total negative slack, the instance count and the macro count per type. Every timing run, of a unit, an engine or the top, times the
-paths from ``i_rst_n``: those into the synchronous reset of each flip-flop and those through the
-four ready outputs at the block's ports that the reset gates (``o_pready``, ``o_axi_rready``,
-``o_axi_bready`` and ``o_rd_tready``). It also reports the worst of them at each corner. ABC
-buffers the reset tree inside each module, but the net of ``i_rst_n`` itself reaches every module
-of a hierarchical run and is buffered only in placement, so the run gives that one net no load,
-as an ideal clock net has none, and charges the tree as 300 ps more input delay on ``i_rst_n``
-(five buffer levels of fanout 12 at about 45 ps each at the slow corner, and wire). This allowance is an
-estimate, not a measured tree. The unit layouts (``make pnr``) time the buffered tree without that
-assumption. The repair leaves the net of ``i_rst_n`` alone for the same reason. It is there for
-the nets that no synthesis run buffers: those between the kept modules of one run and those
-between units synthesized on their own. The tier-1 frame control's start signal, for one, reaches
-the load input of every LFSR of the bank (197 pins) from one inverter, and unbuffered it took
-1,188 ps. Neither the constraint file nor a timing script carries a timing exception. The run
-writes these files to its report folder.
+total negative slack, the instance count and the macro count per type. Every timing run, of a
+unit, an engine or the top, times the paths from ``i_rst_n``: those into the synchronous reset of
+each flip-flop and those through the four ready outputs at the block's ports that the reset gates
+(``o_pready``, ``o_axi_rready``, ``o_axi_bready`` and ``o_rd_tready``). It also reports the worst
+of them at each corner. ABC buffers the reset tree inside each module, but the net of ``i_rst_n``
+itself reaches every module of a hierarchical run and is buffered only in placement, so the run
+gives that one net no load, as an ideal clock net has none, and charges the tree as 300 ps more
+input delay on ``i_rst_n`` (five buffer levels of fanout 12 at about 45 ps each at the slow
+corner, and wire). This allowance is an estimate, not a measured tree. The unit layouts
+(``make pnr``) time the buffered tree without that assumption. The repair leaves the net of
+``i_rst_n`` alone for the same reason. It is there for the nets that no synthesis run buffers:
+those between the kept modules of one run and those between units synthesized on their own. The
+tier-1 frame control's start signal, for one, reaches the load input of every LFSR of the bank
+(197 pins) from one inverter, and unbuffered it took 1,188 ps. The figures of the Results section
+before the linked runs were taken before the repair was added. Neither the constraint file nor a
+timing script carries a timing exception. The run writes these files to its report folder.
 
 .. list-table:: Timing reports
    :header-rows: 1
@@ -666,8 +667,8 @@ a path from the sequencer's event register into its hold table. The worst path f
 has +437.1 ps and ends at ``o_pready``. The hold check gives −1.6 ps at the write data of a
 frame-buffer macro with ideal clocks.
 
-Engines and top with their units, small build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Linked runs, small build
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` ran on the RTL before the frame-buffer bank's registered read outputs and the
 reset fixes of the AXI manager and the channel port, none of which is inside an engine. Every unit
@@ -702,8 +703,9 @@ of the frame memory. The path starts at ``i_load_job`` under the 30 % input budg
 the frame control (700 ps) and then through the write parity of ``cel_sram_parity_1r1w``, which
 ABC's area script mapped as a chain of 15 XOR gates instead of a tree. The top's worst path runs
 from the sequencer's event register into its hold table, and paths into and out of the tier-1
-engine model have +380.4 ps. The hold figures are those of the macro write data with ideal clocks,
-which clock-tree synthesis and hold repair settle in a layout.
+engine model have +380.4 ps. The negative hold figures are at macro write data with ideal clocks.
+They are timed again only in the unit layouts, and no layout covers either engine or the top
+whole.
 
 The large build's engines and top were not timed. The large tier-1 engine links 3,571,244
 instances, about twice the small one, and its timing run would need about 20 GB, which the 23 GB
@@ -714,16 +716,17 @@ Unit layouts
 
 The block is far past 40,000 cells, so ``make pnr`` lays it out unit by unit with the stock flow,
 from the one configuration ``syn/config.mk`` and the constraint file above. ``syn/pnr.mk`` lists
-every unit of ``cel_top`` and every unit of both engines (``T1_UNITS`` and ``T2_UNITS``), and each
-unit is synthesized on its own for its layout. The code table, the register file, the AXI
-manager, the channel port, the frame-buffer bank and the read-level tracker are laid out at the
-large build's size, with the parameters that their parent gives them in that build. The other
-units (the job manager, the encoder, the frame buffer, the precheck, the recovery sequencer, the
-checker, the error log, the log buffers and the units of both engines) are laid out at the small
-build's size (``CEL_SMALL``), which is the reduced size of the requirements. ``make pnr`` runs
-``PNR_JOBS`` (3) layouts at once with two threads each, and ``make pnr PNR_UNIT=<unit>`` lays out
-one. The logic that an engine holds between its units (the tier-1 engine's own multiplexers, and
-the tier-2 bypass and message memories) is in no unit of the list.
+every unit of ``cel_top`` and every unit of both engines (``T1_UNITS`` and ``T2_UNITS``), 34 in
+all, with the frame buffer's bank (``cel_fb_bank``) beside the frame buffer. Each unit is
+synthesized on its own for its layout. The 16 units under 40,000 cells in the large build (the code
+table, the register file, the AXI manager, the channel port, the frame-buffer bank, the read-level
+tracker, eight tier-1 units and two tier-2 units) are laid out at the large build's size, with the
+parameters that their parent gives them there. The other 18 are laid out at the small build's size
+(``CEL_SMALL``), the reduced size of the requirements. ``make pnr`` runs ``PNR_JOBS`` (2) layouts
+at once with two threads each, because the detailed routers of the bank and the tracker take about
+7 GB each, and ``make pnr PNR_UNIT=<unit>`` lays out one. The logic that an engine holds between
+its units (the tier-1 engine's own multiplexers, and the tier-2 bypass and message memories) is in
+no unit of the list.
 
 The sign-off run ``syn/pnr_sta.tcl`` reads the routed database and its extracted parasitics,
 propagates the clock and writes the unit's summary, and ``syn/read_pnr.py`` reads every unit of the
@@ -870,7 +873,6 @@ start at about −120 ps and take 171 hold buffers.
      - 0, 0, 0
      - 2,312
 
-
 The times are wall-clock times of layout and sign-off on two threads (one from detailed routing on),
 taken while synthesis, simulation and other layouts shared the build machine. The layouts of the
 code table, the register file and the channel port were made before the clock-pin, clock-tree and
@@ -882,8 +884,8 @@ The frame-buffer bank's worst setup path at the slow corner runs from a request 
 arbitration to a grant output, between the two 30 % port budgets. Its tightest hold path at the
 fast corner (+0.1 ps) runs from a write-data register of the RAM wrapper to its macro, whose clock
 arrives later. Its register tree has 171 hold buffers from clock-tree synthesis and 21 from global
-routing. The detailed router took 3 hours 21 minutes and 7.2 GB on one thread for its 35 macros and 13,660
-instances.
+routing. The detailed router took 3 hours 21 minutes and 7.2 GB on one thread for its 35 macros
+and 13,660 instances.
 
 The routed netlists of the code table, the register file and the AXI manager pass their unit
 benches (``make gls-code-table``, ``make gls-regs`` and ``make gls-axi`` with

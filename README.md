@@ -139,10 +139,11 @@ Other targets kept out of `make ci` because of their run time: `make test-large`
 
 `make synth` synthesizes both builds unit by unit and times each engine with its unit netlists
 linked and each top against the engines' timing models. `make pnr` lays the block out unit by
-unit, because it is far past 40,000 cells: every unit of `cel_top` and of both engines, the code
-table, register file, AXI manager, channel port, frame-buffer bank and read-level tracker at the
-large build's size and the others at the small build's, from the one configuration and constraint
-file in `syn/` (the synthesis chapter, Unit layouts). Both run outside CI and need `FLOW_HOME`.
+unit, because it is far past 40,000 cells: the 34 units of `cel_top` and of both engines, with the
+frame buffer's bank beside the frame buffer. The 16 units under 40,000 cells in the large build are
+laid out at its size and the other 18 at the small build's, from the one configuration and
+constraint file in `syn/` (the synthesis chapter, Unit layouts). Both run outside CI and need
+`FLOW_HOME`.
 
 Coverage is collected by a separate build of the top-level benches: `make BUILD=<folder>
 TB_COVERAGE=1 test test-large coverage` builds them with covergroups and line and branch
@@ -204,8 +205,8 @@ Each figure was measured by the make target named beside it, in simulation unles
 | unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +141.3 ps (WC) and +834.4 ps (BC), hold +20.5 ps (BC) and +21.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,729 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known. Laid out before the clock-pin, clock-tree and hold-cell settings of the layout configuration, and not run again since | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
 | unit layout of `cel_chan_port`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +289.1 ps (WC) and +781.4 ps (BC), hold +50.3 ps (BC) and +53.1 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 28,786 instances at 52.2% utilization, 8,568 s of layout. The worst setup path runs from the plane packer into the output queue. Laid out from the RTL before the write TLAST was qualified with TVALID and before the layout settings of this release, and not run again since, so its routed netlist fails `make gls-chan-port` (known issue) | `make pnr PNR_UNIT=cel_chan_port`, `make gls-chan-port GLS_NETLIST=6_final.v` |
 | unit layout of `cel_regs`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +595.7 ps (WC) and +803.6 ps (BC), hold +44.5 ps (BC) and +40.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 12,465 instances at 34.3% utilization. The routed netlist passes `unit-regs-large` and leaves reset from X with its 8 control outputs known. Laid out before the layout settings of this release, and not run again since | `make pnr PNR_UNIT=cel_regs`, `make gls-regs GLS_NETLIST=6_final.v` |
-| unit layout of `cel_axi_mgr`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +563.9 ps (WC) and +769.5 ps (BC), hold +49.0 ps (BC) and +45.6 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 8,575 instances at 37.1% utilization, 4,989 s of layout beside other runs. The routed netlist passes the bench of `unit-axi-large` and leaves reset from X with its 15 control outputs known | `make pnr PNR_UNIT=cel_axi_mgr`, `make gls-axi GLS_NETLIST=6_final.v` |
-| unit layout of `cel_fb_bank`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +75.5 ps (WC) and +546.3 ps (BC), hold +0.1 ps (BC) and +52.8 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 13,660 instances and 35 macros at 57.0% utilization, 13,565 s of layout beside other runs, 3 h 21 min of it in detailed routing on one thread | `make pnr PNR_UNIT=cel_fb_bank` |
+| unit layout of `cel_axi_mgr`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +563.9 ps (WC) and +769.5 ps (BC), hold +49.0 ps (BC) and +45.6 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 8,575 instances at 37.1% utilization, 5,016 s of layout and sign-off beside other runs. The routed netlist passes the bench of `unit-axi-large` and leaves reset from X with its 15 control outputs known | `make pnr PNR_UNIT=cel_axi_mgr`, `make gls-axi GLS_NETLIST=6_final.v` |
+| unit layout of `cel_fb_bank`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +75.5 ps (WC) and +546.3 ps (BC), hold +0.1 ps (BC) and +52.8 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 13,660 instances and 35 macros at 57.0% utilization, 13,565 s of layout and sign-off beside other runs, 3 h 21 min of it in detailed routing on one thread | `make pnr PNR_UNIT=cel_fb_bank` |
 | unit layouts of tier-1 units, small build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | `cel_t1_word_pipe` setup +581.9 ps (WC), hold +26.1 ps (BC); `cel_t1_sched` +523.1 ps, +30.4 ps; `cel_t1_frame_ctrl` +17.6 ps, +50.0 ps; `cel_t1_unload` +816.8 ps, +35.2 ps; each with 0 DRC violations and 0 unrouted, unextracted and open nets, and positive setup BC and hold WC (synthesis chapter, Unit layouts) | `make pnr PNR_UNIT=<unit>` |
 | tier-1 front, back and check network, small build, each alone, slow corner before placement | 0 ps or more at 2,353 ps | +582.2 ps (635,655 instances), +522.0 ps (126,486) and +635.0 ps (119,535) | `make -C syn synth-t1 T1_UNIT=<unit> T1_BUILD=small` |
 | tier-1 variable-node stage, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | −452.5 ps, every failing endpoint on the port-to-port path to `o_edge_wdata` under the two 30 % port budgets; +200.1 ps inside the unit; 701,744 instances | `make -C syn synth-t1 T1_UNIT=cel_t1_vn T1_BUILD=small` |
@@ -234,9 +235,9 @@ Each figure was measured by the make target named beside it, in simulation unles
 | The read model's error predictions rest on readings the specification leaves open | a double frame-buffer fault on a page judged erased is taken to fail the read; after the rung-0 retry rule the model applies the same to later rungs; a refused soft-data write in a small-build sector is not tied to a frame by the log, so that sector may end `UNCORRECTABLE` or `BUS_ERROR`; a skipped first read followed by a hard read at its offset, where rung 1 would read elsewhere, is taken as the page read again past the tier-2 wait limit; tier-2 corrected counts follow the sign of the channel LLR, as the tier-2 model counts them; a soft read with a read error or a wrong length is checked only for `UNCORRECTABLE`; a frame whose write is skipped altogether is caught only by the data comparison; the rate check's two-sensing-time window and 0.9e-3 floor of the raw error rate are the model's reading of "sustained" and "at 1e-3" |
 | The frame-buffer fault hook of the bench knows only the two macro tilings and the flop model in use, and finds the plane from the channel model's last plane start | another tiling makes `fb_fault_arm` fail at run time; a plane whose first 16 columns are not written before the next plane starts would be misattributed |
 | Tier 2 takes 297 cycles per iteration against 220 | the even and odd lists of a row differ in length, so 237 pairs is the floor of this pairing; the rest is columns that lead one row and are shared with the row before (putting those last too would give about 275, by the scheduler's estimate) |
-| `make synth` fails: the tier-1 engine misses 425 MHz in the small build, and the large build's tier-1 engine, tier-2 engine and top are not timed | the run was made on the RTL before the frame-buffer bank's registered outputs and the AXI and channel-port reset fixes (the engines do not contain those units). Every unit run of both builds and the small build's tier-2 engine (700,977 instances, +596.1 ps) were timed. The small build's tier-1 engine (1,876,678 instances with its units linked) has −114.1 ps at 32 endpoints: the path runs from `i_load_job` under the 30 % input budget through the frame control and a chain of 15 XOR gates that ABC's area script made of the frame memory's write parity, into a `fakeregfile_32x46` macro, and needs an RTL change (a registered load or a parity tree). Its timing run took 9.7 GB, and the large build's tier-1 engine (3,571,244 instances before repair) needs about twice that, which this 23 GB machine does not hold beside any other job; one attempt was stopped by hand to keep the memory for the layouts and another small-build attempt was killed by the kernel for memory. The large build's tier-2 engine and both tops were not timed after the repair step was added, so no figure of the whole design with its engines is known. With empty engines, every path of the top met 425 MHz in both builds (+199.9 ps large, +347.5 ps small) on earlier RTL |
+| `make synth` fails: the tier-1 engine misses 425 MHz in the small build, and the large build's tier-1 engine, tier-2 engine and top are not timed | the run was made on the RTL before the frame-buffer bank's registered outputs and the AXI and channel-port reset fixes (the engines do not contain those units). Every unit run of both builds and the small build's tier-2 engine (700,977 instances, +596.1 ps) were timed. The small build's tier-1 engine (1,876,678 instances with its units linked) has −114.1 ps at 32 endpoints: the path runs from `i_load_job` under the 30 % input budget through the frame control and a chain of 15 XOR gates that ABC's area script made of the frame memory's write parity, into a `fakeregfile_32x46` macro, and needs an RTL change (a registered load or a parity tree). Its timing run took 9.7 GB, and the large build's tier-1 engine (3,571,244 instances before repair) needs about twice that, which this 23 GB machine does not hold beside any other job; one attempt was stopped by hand to keep the memory for the layouts and another small-build attempt was killed by the kernel for memory. The small build's top was timed against both engine models (+347.5 ps). The large build's tier-2 engine and top were not timed, so no figure of the large build's whole design with its engines is known. With empty engines, every path of the top met 425 MHz in both builds (+199.9 ps large, +347.5 ps small) on earlier RTL |
 | The large-build tier-2 engine has no timing figure | its units were all synthesized by `make synth` (`cel_t2_pass2` 601,300 instances, `cel_t2_pass1` 337,600), but the engine's timing run with them linked was not run, for the memory reason of the row above; its RAM and flip-flop bits in `doc/tier2.rst` come from the design parameters and `make -C syn flops-t2` |
-| The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. the unit runs of `make synth` time the tier-1 and tier-2 code copies with their decoders, but the tops, which hold the sequencer tables and the other protected memories, were not timed |
+| The synthesis chapter's table of mapped memories gives the code table's entries and the encoder's column memory at 20 and 65 bits | with SECDED they store 28 and 81 bits; the tilings of every protected memory in that chapter come from `cel_macro_pkg`, not from a run. The unit runs of `make synth` time the tier-1 and tier-2 code copies with their decoders, but the tops, which hold the sequencer tables and the other protected memories, were not timed |
 | A tier-1 pass takes 69 cycles on the 9-row code against ceil(E/8) = 55 | the bound check network places every column in one cycle and each row in one of three slots, so a weight-3 column shares a cycle with at most one column of weight 2 or 3; letting a column spread over two cycles would give 56 (`make t1-explore`), at the cost of a variable-node stage that sums over three words. The 600-cycle codeword target still holds (table above) |
 | The code-switch span of `tb-read-codes` before this release was measured with the unbound tier-1 check network | the results table now gives the span of the weight-5 code groups with the bound network. Verilator writes 101.8 MB of C++ for the engine, once as a hierarchical block, and 113.6 MB for the rest of the large bench; the flat bench of the unbound network was not verilated again for a comparison |
 | The tier-1 check network's size is known only for the bound network (118,991 and 237,775 Yosys generic cells in the small and large builds, `make -C syn cells-t1-checks`) | the same count of the unbound network (every source to every row, recorded at 320,223 generic cells in the small build before the binding) was still in ABC 95 minutes after its start on the loaded machine and was not finished, and there is no mapped-instance count of the network because no whole engine synthesis has finished |
@@ -247,7 +248,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | No test checks the rate of the AXI address channels | the AXI manager bench checks that write beats follow in consecutive cycles, but not addresses: with the write and read address registers changed to take a new burst only when empty (one address every other cycle), `unit-axi-large` and `unit-axi-small` still pass. The write address may also wait while four bursts of write data are queued, a depth that the interface chapter does not give. How such a slower address channel would move the throughput figures has not been measured |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
 | `make pnr` fails: 26 of its 34 units have no layout of this release | `syn/pnr.mk` lists every unit of the top and of both engines (34), and `make pnr` fails each unit without a passing layout. Laid out with this release's settings and passing: `cel_fb_bank` and `cel_axi_mgr` (large build), `cel_t1_word_pipe`, `cel_t1_sched`, `cel_t1_frame_ctrl` and `cel_t1_unload` (small build). `cel_code_table`, `cel_regs` and `cel_chan_port` passed with the flow settings before the clock-pin, clock-tree and hold-cell changes (the channel port also on RTL before its TLAST fix) and were not run again, so the channel port's routed netlist still fails `make gls-chan-port GLS_NETLIST=6_final.v`; its synthesized netlist passes. `cel_rl_tracker` has no sign-off: its detailed routing needs 6.5 GB on one thread, and one run was killed by the kernel for memory while synthesis timing ran beside it; the next stopped before detailed routing to keep the memory for the synthesis runs. Not laid out at all: the job manager, encoder, frame buffer, precheck, recovery sequencer, checker, error log and log buffers, ten tier-1 units and the six tier-2 units, all at the small build's size. The detailed router ran at about 1 hour per pass on the 14,000-instance bank here, and the largest small-build units (`cel_t1_vn` 701,744, `cel_t1_front` 635,655, `cel_t2_pass2` 295,122 instances) are far beyond what this machine routes in a session. The logic that each engine holds between its units (the tier-1 engine's own 23,218 cells in the small build, and the tier-2 bypass and message memories) is in no unit of the list. No layout covers the top or the engines whole, so the reset tree of the whole block is timed only by the synthesis allowance |
-| `.ci/run` on two cores is near its hour, and far above the ten-minute aim of the requirements | the two-core run of the release before this one took 3,278 s (above), 322 s inside the hour, and the one before that 3,665 s; this release's run was not timed on two cores, and its tests are those of the release before with a frame-buffer read one cycle longer; this machine's speed varies from run to run by more than the margin (unchanged tests have run 25 to 80% slower from one measurement to the next). The small bench build (816 s in this run), its top-level tests and the unit benches are most of the time. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
+| `.ci/run` on two cores is near its hour, and far above the ten-minute aim of the requirements | the two-core run of the release before this one took 3,278 s (above), 322 s inside the hour, and the one before that 3,665 s; this release's run was not timed on two cores, and its tests are those of the release before with a frame-buffer read one cycle longer; this machine's speed varies from run to run by more than the margin (unchanged tests have run 25 to 80% slower from one measurement to the next). The small bench build (816 s in that run), its top-level tests and the unit benches are most of the time. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
 | The tracker runs do not pass their logs through the read model, and every die of the benches uses one `LLR_TABLE` | the ladder outcomes of the tracker runs' reads are not checked against the model, and the fixed table is what loses the 180 mV upper pages above |
