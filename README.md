@@ -202,7 +202,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `cel_top` with empty engines, small build, as above | 0 ps or more at 2,353 ps | +347.5 ps (sequencer event register into its hold table); paths from `i_rst_n` +437.1 ps; hold −1.6 ps at a frame-buffer macro's write data with ideal clocks; 699,964 instances | `make -C syn synth-top-alone TOP_BUILD=small` |
 | tier-2 engine, small build, slow corner before placement | 0 ps or more at 2,353 ps | +896.2 ps (broadcast input into a row-list address register); 565,519 instances, 84,193 flip-flops, 414 `fakeregfile_128x64` | `make -C syn synth-t2 T2_BUILD=small` |
 | tier-1 code copy, small build, alone, slow corner before placement | 0 ps or more at 2,353 ps | +183.4 ps, hold +19.1 ps | `make -C syn synth-t1 T1_UNIT=cel_t1_code_copy T1_BUILD=small` |
-| unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +141.3 ps (WC) and +834.4 ps (BC), hold +20.5 ps (BC) and +21.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,729 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known. Laid out before the clock-pin, clock-tree and hold-cell settings of the layout configuration, and not run again since | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
+| unit layout of `cel_code_table`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +114.1 ps (WC) and +822.6 ps (BC), hold +19.0 ps (BC) and +23.0 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 5,569 instances and 4 macros at 65.5% utilization. The routed netlist passes `unit-code-table-large` and leaves reset from X with its 7 control outputs known | `make pnr PNR_UNIT=cel_code_table`, `make gls-code-table GLS_NETLIST=6_final.v` |
 | unit layout of `cel_chan_port`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +289.1 ps (WC) and +781.4 ps (BC), hold +50.3 ps (BC) and +53.1 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 28,786 instances at 52.2% utilization, 8,568 s of layout. The worst setup path runs from the plane packer into the output queue. Laid out from the RTL before the write TLAST was qualified with TVALID and before the layout settings of this release, and not run again since, so its routed netlist fails `make gls-chan-port` (known issue) | `make pnr PNR_UNIT=cel_chan_port`, `make gls-chan-port GLS_NETLIST=6_final.v` |
 | unit layout of `cel_regs`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +595.7 ps (WC) and +803.6 ps (BC), hold +44.5 ps (BC) and +40.9 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 12,465 instances at 34.3% utilization. The routed netlist passes `unit-regs-large` and leaves reset from X with its 8 control outputs known. Laid out before the layout settings of this release, and not run again since | `make pnr PNR_UNIT=cel_regs`, `make gls-regs GLS_NETLIST=6_final.v` |
 | unit layout of `cel_axi_mgr`, large build, slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup +563.9 ps (WC) and +769.5 ps (BC), hold +49.0 ps (BC) and +45.6 ps (WC); 0 DRC violations, 0 unrouted, 0 unextracted and 0 open nets; 8,575 instances at 37.1% utilization, 5,016 s of layout and sign-off beside other runs. The routed netlist passes the bench of `unit-axi-large` and leaves reset from X with its 15 control outputs known | `make pnr PNR_UNIT=cel_axi_mgr`, `make gls-axi GLS_NETLIST=6_final.v` |
@@ -247,7 +247,7 @@ Each figure was measured by the make target named beside it, in simulation unles
 | `tb-ladder-attribution` and `tb-small-ladder-attribution` fail (listed in `dv/known_failures.txt`) | two RTL causes, traced in the small build and not mended. Tier-1 edge-state and frame-memory events (memories 32 + e and 40 + e) are raised without a job slot, so they are logged with tag, channel, die and page 0, while the interface chapter has every event name its job. Tier 2 still reads its memories after the sequencer has returned an aborted or timed-out job, and those events are logged after the job manager's end has emptied the slot's record, so they carry the tag but channel, die and page 0. The runs also find ends and faults that are never logged (7 small, 12 large); in the small run all seven follow from the same two causes, and the large run's are not traced, nor its one placed frame-memory fault that is never applied |
 | No test checks the rate of the AXI address channels | the AXI manager bench checks that write beats follow in consecutive cycles, but not addresses: with the write and read address registers changed to take a new burst only when empty (one address every other cycle), `unit-axi-large` and `unit-axi-small` still pass. The write address may also wait while four bursts of write data are queued, a depth that the interface chapter does not give. How such a slower address channel would move the throughput figures has not been measured |
 | `make ci` does not run coverage | the coverage build of the small bench is a second build of about the same cost as the test build, which the two-core hour does not hold; coverage runs by hand (`make BUILD=<folder> TB_COVERAGE=1 test coverage`) |
-| `make pnr` fails: most of its 34 units have no layout with this release's settings | `syn/pnr.mk` lists every unit of the top and of both engines, and `make pnr` fails each unit without a passing layout. Laid out with this release's settings and passing: `cel_fb_bank` and `cel_axi_mgr`. `cel_code_table`, `cel_regs` and `cel_chan_port` passed with the flow settings before the clock-pin, clock-tree and hold-cell changes (the channel port also on RTL before its TLAST fix) and were not run again, so the channel port's routed netlist still fails `make gls-chan-port GLS_NETLIST=6_final.v`; its synthesized netlist passes. `cel_t1_word_pipe`, `cel_t1_sched`, `cel_t1_frame_ctrl` and `cel_t1_unload` passed at the small build's size (synthesis chapter) before the list moved every unit under 40,000 cells to the large build, which is no sign-off of their configured size. `cel_rl_tracker` has no sign-off: its detailed routing needs 6.5 GB on one thread, one run was killed by the kernel for memory while synthesis timing ran beside it, and the next was stopped before detailed routing to keep the memory for the synthesis runs. Not laid out at all: the other tier-1 and tier-2 units at either size, and the job manager, encoder, frame buffer, precheck, recovery sequencer, checker, error log and log buffers at the small build's size. The detailed router took about an hour per pass on the 13,660-instance bank here, and the largest small-build units (`cel_t1_vn` 701,744, `cel_t1_front` 635,655 and `cel_t2_pass2` 295,122 instances) are far beyond what this machine routes in a session. The logic that each engine holds between its units (the tier-1 engine's own 23,218 cells in the small build, and the tier-2 bypass and message memories) is in no unit of the list. No layout covers the top or the engines whole, so the reset tree of the whole block is timed only by the synthesis allowance |
+| `make pnr` fails: most of its 34 units have no layout with this release's settings | `syn/pnr.mk` lists every unit of the top and of both engines, and `make pnr` fails each unit without a passing layout. Laid out with this release's settings and passing: `cel_fb_bank`, `cel_axi_mgr` and `cel_code_table`. `cel_regs` and `cel_chan_port` passed with the flow settings before the clock-pin, clock-tree and hold-cell changes (the channel port also on RTL before its TLAST fix) and were not run again, so the channel port's routed netlist still fails `make gls-chan-port GLS_NETLIST=6_final.v`; its synthesized netlist passes. `cel_t1_word_pipe`, `cel_t1_sched`, `cel_t1_frame_ctrl` and `cel_t1_unload` passed at the small build's size (synthesis chapter) before the list moved every unit under 40,000 cells to the large build, which is no sign-off of their configured size. `cel_rl_tracker` has no sign-off: its detailed routing needs 6.5 GB on one thread, one run was killed by the kernel for memory while synthesis timing ran beside it, and the next was stopped before detailed routing to keep the memory for the synthesis runs. Not laid out at all: the other tier-1 and tier-2 units at either size, and the job manager, encoder, frame buffer, precheck, recovery sequencer, checker, error log and log buffers at the small build's size. The detailed router took about an hour per pass on the 13,660-instance bank here, and the largest small-build units (`cel_t1_vn` 701,744, `cel_t1_front` 635,655 and `cel_t2_pass2` 295,122 instances) are far beyond what this machine routes in a session. The logic that each engine holds between its units (the tier-1 engine's own 23,218 cells in the small build, and the tier-2 bypass and message memories) is in no unit of the list. No layout covers the top or the engines whole, so the reset tree of the whole block is timed only by the synthesis allowance |
 | `.ci/run` on two cores is near its hour, and far above the ten-minute aim of the requirements | the two-core run of the release before this one took 3,278 s (above), 322 s inside the hour, and the one before that 3,665 s; this release's run was not timed on two cores, and its tests are those of the release before with a frame-buffer read one cycle longer; this machine's speed varies from run to run by more than the margin (unchanged tests have run 25 to 80% slower from one measurement to the next). The small bench build (816 s in that run), its top-level tests and the unit benches are most of the time. `make test` leaves out the large build's top-level bench and `test-t1-large`, which run in `make test-large`, outside CI |
 | Coverage: 103 small-build bins and 144 line and branch points have no test and no waiver, and the large build's coverage has not been measured | the figures come from a small bench built before the bench's own main was added (which writes the data before the tier-1 block's final process deletes its counters), run with a malloc setting that keeps the freed counters readable; the committed coverage build (`TB_COVERAGE=1`) has not been built or run. The gaps: the ladder and stop crosses (52 bins, most of them impossible pairs not yet waived), skip then re-read, a soft rung with one soft read, tracker steps of 3 to 7, log drops of 1 and of 16 or more, AXI `DECERR` on completions and soft data, `SLVERR` on metadata, and a refused code write with nothing in flight. Under `--coverage-line` alone, `test-oc-large` stops on `a_col_present` in `cel_oc_syndrome` in its double-flip phase; it passes in the normal build, and the cause is not known |
 | Formal proofs stop short in places | `cel_sram_parity_1r1w` is proved at 256 bits only (512, 1,280 and 2,560 do not finish in 600 s) and with a RAM model that returns the word in the same cycle; the ECC FIFO head is proved to depth 8 from reset at 8 bits; the short-beat stage of `cel_crc32c`, the registered output of the SECDED units and errors of three bits or more are not proved. `prove-chan-credits` assumes that the reader retires only outstanding requests, and `prove-job-done` that the dispatch queues never hand out a completed job; both assumptions are checked in the unit benches, not proved |
