@@ -804,14 +804,14 @@ start at about −120 ps and take 171 hold buffers.
      - 8,568 (earlier RTL and settings)
    * - ``cel_code_table``
      - large
-     - 5,729 and 4 macros
+     - 5,569 and 4 macros
      - 65.5 %
-     - +141.3
-     - +20.5
-     - +834.4
-     - +21.9
+     - +114.1
+     - +19.0
+     - +822.6
+     - +23.0
      - 0, 0, 0
-     - 3,097 (earlier settings)
+     - 5,875
    * - ``cel_fb_bank``
      - large
      - 13,660 and 35 macros
@@ -842,6 +842,16 @@ start at about −120 ps and take 171 hold buffers.
      - +84.1
      - 0, 0, 0
      - 2,024
+   * - ``cel_t1_prep``
+     - small
+     - 10,861
+     - 58.0 %
+     - +489.5
+     - +35.6
+     - +739.8
+     - +53.0
+     - 0, 0, 0
+     - 3,732
    * - ``cel_t1_sched``
      - small
      - 2,329
@@ -875,10 +885,11 @@ start at about −120 ps and take 171 hold buffers.
 
 The times are wall-clock times of layout and sign-off on two threads (one from detailed routing on),
 taken while synthesis, simulation and other layouts shared the build machine. The layouts of the
-code table, the register file and the channel port were made before the clock-pin, clock-tree and
-hold-cell settings above, the channel port's also from the RTL before its write TLAST was
-qualified with TVALID, and none of the three has been run again. No other unit of ``syn/pnr.mk``
-has been laid out (README, known issues).
+register file and the channel port were made before the clock-pin, clock-tree and hold-cell
+settings above, the channel port's also from the RTL before its write TLAST was qualified with
+TVALID, and neither has been run again. The rows of the small build's size are tier-1 units that
+``syn/pnr.mk`` has since moved to the large build, so they are no sign-off of the configured size.
+No other unit of ``syn/pnr.mk`` has a finished layout (README, known issues).
 
 The frame-buffer bank's worst setup path at the slow corner runs from a request input through the
 arbitration to a grant output, between the two 30 % port budgets. Its tightest hold path at the
