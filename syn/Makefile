@@ -20,7 +20,7 @@ export TMPDIR := /tmp
 
 # flow call, folders and make variables of one run: $(1) is t1, t2 or top, $(2) the unit and $(3)
 # the build
-ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/$(1) \
+ORFS = $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/$(1) \
   SYN_DESIGN=$(1) $(call run_vars,$(1),$(2),$(3)) NUM_CORES=$(NUM_CORES)
 run_vars = $(if $(filter t1,$(1)),T1_UNIT=$(2) T1_BUILD=$(3),$(if $(filter t2,$(1)),\
   T2_UNIT=$(2) T2_BUILD=$(3),TOP_BUILD=$(3)))
@@ -171,7 +171,9 @@ cells-t1-checks:
 # that syn/pnr.mk gives it. The sign-off script then times the routed unit at both corners.
 include pnr.mk
 PNR_UNIT ?= cel_code_table
-PNR = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/pnr SYN_DESIGN=unit \
+# The flow's make runs one step at a time. Its floorplan copies an SDC file that no rule names as
+# a target, so a parallel make stops there before the floorplan has written it.
+PNR = $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)/pnr SYN_DESIGN=unit \
   PNR_UNIT=$(1) NUM_CORES=$(2)
 
 # The detailed router needs memory in proportion to its threads, and with three it was stopped by
