@@ -125,6 +125,10 @@ module cel_t1_frame_ctrl
   logic           [      Z_W:0]             load_tail;
   logic           [  COL_W-1:0]             load_fc;
   logic           [      Z-1:0]             tail_mask;
+  logic                                     mem_we_r;
+  logic                                     mem_buf_r;
+  logic           [  COL_W-1:0]             mem_fc_r;
+  logic           [      Z-1:0]             mem_data_r;
   logic                                     go;
   logic                                     count_sel;
   logic                                     count_go;
@@ -151,10 +155,28 @@ module cel_t1_frame_ctrl
     end
   end
 
-  assign o_mem_load_we = load_beat;
-  assign o_mem_load_buf = load_ptr_r;
-  assign o_mem_load_fc = load_fc;
-  assign o_mem_load_data = i_load_data & tail_mask;
+  // The frame-memory write is registered. The column and the tail mask come from the job's length
+  // and code in the beat's cycle, and the memory's write parity follows them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_we_r <= 1'b0;
+    end else begin
+      mem_we_r <= load_beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_beat) begin
+      mem_buf_r  <= load_ptr_r;
+      mem_fc_r   <= load_fc;
+      mem_data_r <= i_load_data & tail_mask;
+    end
+  end
+
+  assign o_mem_load_we = mem_we_r;
+  assign o_mem_load_buf = mem_buf_r;
+  assign o_mem_load_fc = mem_fc_r;
+  assign o_mem_load_data = mem_data_r;
 
   // setup of the next frame in order, while the current one decodes
   assign o_prep_go = (prep_r == PREP_IDLE) && (hard_r[prep_ptr_r] == HARD_LOADED);
