@@ -50,6 +50,8 @@ export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/clock_pin.tcl
 export CTS_BUF_DISTANCE = 40
 export CTS_CLUSTER_SIZE = 10
 export CTS_CLUSTER_DIAMETER = 20
+# hold repair's target slack, in ps, where a unit's routed parasitics undo what repair left
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0)
 # The platform keeps every xp cell out, the hold buffers HB1xp67 to HB4xp67 among them. The layouts
 # may use those, because an input captured by a flop waits out the whole clock-tree delay beyond
 # the 5 % input hold budget, and with BUFx2 alone the resizer reached its buffer limit on the

@@ -42,3 +42,7 @@ PNR_UTILIZATION_cel_t2_frame := 6
 PNR_UTILIZATION_cel_t1_count := 40
 PNR_UTILIZATION_cel_t2_pass1 := 22
 PNR_UTILIZATION_cel_t2_pass2 := 30
+
+# Hold repair of the tier-2 scheduler stops at zero slack on flops that drive a register file's
+# write data directly, and the routed parasitics left one of them at -0.6 ps, so it repairs to 20 ps.
+PNR_HOLD_MARGIN_cel_t2_sched := 20
